@@ -1,0 +1,119 @@
+Pipit-VPU integration guide
+===========================
+
+This document is for the SoC integrator: the top-level ports of ``pip_top`` grouped by interface,
+clock and reset, configurations and their file lists, the AXI4 attributes the memory port uses,
+DFT ports, and the system-level rules. The host handshakes are specified in
+:doc:`host-interface`.
+
+Configurations and file lists
+-----------------------------
+
+===================== ======================= ==============================================
+configuration         file list               notes
+===================== ======================= ==============================================
+Edge-DSP (main)       ``rtl/edge_dsp.f``      VLEN 512, 4 lanes, 256-bit AXI4, 24 read bursts
+Sensor-Hub (smallest) ``rtl/sensor_hub.f``    VLEN 128, 2 lanes, 128-bit AXI4, 8 read bursts
+===================== ======================= ==============================================
+
+Each file list compiles that configuration's ``pip_cfg_pkg`` and then ``rtl/core.f``; paths are
+relative to the repository root. The top module is ``pip_top``; it has no parameters (every
+value comes from the configuration package). ``pip_cfg_check`` stops elaboration with an error
+on an illegal configuration.
+
+Clock and reset
+---------------
+
+One clock, ``i_clk``, 500 MHz, shared with the host; every flop of the block is in this domain and
+there is no clock-domain crossing inside the block. ``i_rst_n`` is a synchronous active-low reset:
+the integrator synchronises its deassertion to ``i_clk`` (with the SoC's reset synchroniser) and
+holds it for at least two cycles. After reset the VRF init sequence writes every word
+(``BANK_ROWS`` cycles: 16 at Edge-DSP, 8 at Sensor-Hub) and ``o_disp_ready`` stays low until it
+ends.
+
+Ports
+-----
+
+Widths: ``VL_W`` = log2(VLEN) + 1 (10 at Edge-DSP, 8 at Sensor-Hub); ``TAG_W`` = log2(IB
+entries) + 1 (5 and 4); ``AXI_ID_W`` = 5 and 3; ``AXI_DATA_W`` = 256 and 128; ``PADDR_W`` = 56.
+
+Host dispatch, resolution, commit, flush, completion (see :doc:`host-interface`)
+  ``i_disp_valid``, ``o_disp_ready``, ``o_disp_tag[TAG_W-1:0]``, ``i_disp_insn[31:0]``,
+  ``i_disp_pc[63:0]``, ``i_disp_opa[63:0]``, ``i_disp_opb[63:0]``, ``i_disp_vill``,
+  ``i_disp_vma``, ``i_disp_vta``, ``i_disp_vsew[2:0]``, ``i_disp_vlmul[2:0]``,
+  ``i_disp_vl[VL_W-1:0]``, ``i_disp_vstart[VL_W-1:0]``, ``i_disp_frm[2:0]``,
+  ``i_disp_vxrm[1:0]``, ``i_disp_priv[1:0]``;
+  ``o_resol_valid``, ``o_resol_tag``, ``o_resol_kind[1:0]``, ``o_resol_cause[4:0]``,
+  ``o_resol_tval[63:0]``, ``o_resol_elem[VL_W-1:0]``;
+  ``i_commit_valid``; ``i_flush_valid``, ``i_flush_tag``;
+  ``o_cpl_valid``, ``o_cpl_tag``, ``o_cpl_partial``, ``o_cpl_fflags[4:0]``, ``o_cpl_vxsat``,
+  ``o_cpl_xres_valid``, ``o_cpl_xres[63:0]``.
+
+Scalar arithmetic port
+  ``i_sreq_valid``, ``o_sreq_ready``, ``i_sreq_id[3:0]``, ``i_sreq_op[5:0]``, ``i_sreq_fmt_d``,
+  ``i_sreq_int_fmt[1:0]``, ``i_sreq_word``, ``i_sreq_rm[2:0]``, ``i_sreq_a[63:0]``,
+  ``i_sreq_b[63:0]``, ``i_sreq_c[63:0]``; ``o_srsp_valid``, ``o_srsp_id[3:0]``,
+  ``o_srsp_result[63:0]``, ``o_srsp_fflags[4:0]``.
+
+Scalar memory ordering handshake
+  ``i_ord_valid``, ``i_ord_store``, ``i_ord_tag[TAG_W-1:0]``, ``o_ord_ready``.
+
+Translation port (to the host MMU)
+  ``o_xreq_valid``, ``i_xreq_ready``, ``o_xreq_vpn[51:0]``, ``o_xreq_store``,
+  ``o_xreq_priv[1:0]``; ``i_xrsp_valid``, ``i_xrsp_ppn[PADDR_W-13:0]``, ``i_xrsp_page_fault``,
+  ``i_xrsp_access_fault``, ``i_xrsp_idempotent``, ``i_xrsp_cacheable``; ``o_mem_idle``.
+
+AXI4 master (memory port)
+  Write address ``o_axi_awvalid``, ``i_axi_awready``, ``o_axi_awid``, ``o_axi_awaddr``,
+  ``o_axi_awlen[7:0]``, ``o_axi_awsize[2:0]``, ``o_axi_awburst[1:0]``, ``o_axi_awlock``,
+  ``o_axi_awcache[3:0]``, ``o_axi_awprot[2:0]``, ``o_axi_awqos[3:0]``; write data
+  ``o_axi_wvalid``, ``i_axi_wready``, ``o_axi_wdata``, ``o_axi_wstrb``, ``o_axi_wlast``; write
+  response ``i_axi_bvalid``, ``o_axi_bready``, ``i_axi_bid``, ``i_axi_bresp[1:0]``; read address
+  ``o_axi_arvalid``, ``i_axi_arready``, ``o_axi_arid``, ``o_axi_araddr``, ``o_axi_arlen[7:0]``,
+  ``o_axi_arsize[2:0]``, ``o_axi_arburst[1:0]``, ``o_axi_arlock``, ``o_axi_arcache[3:0]``,
+  ``o_axi_arprot[2:0]``, ``o_axi_arqos[3:0]``; read data ``i_axi_rvalid``, ``o_axi_rready``,
+  ``i_axi_rid``, ``i_axi_rdata``, ``i_axi_rresp[1:0]``, ``i_axi_rlast``.
+
+APB4 slave (control block)
+  ``i_apb_psel``, ``i_apb_penable``, ``i_apb_pwrite``, ``i_apb_paddr[11:0]``,
+  ``i_apb_pwdata[31:0]``, ``i_apb_pstrb[3:0]``, ``i_apb_pprot[2:0]``; ``o_apb_pready``,
+  ``o_apb_prdata[31:0]``, ``o_apb_pslverr``.
+
+Interrupt, quiesce
+  ``o_irq`` (level); ``i_quiesce_req``, ``o_quiesce_ack``.
+
+DFT
+  ``i_scan_en`` (scan shift: RAM wrappers hold their contents, clock gates open);
+  MBIST: ``i_mbist_en``, ``i_mbist_sel[7:0]`` (RAM select: lane * 4 + bank for the VRF banks),
+  ``i_mbist_we``, ``i_mbist_addr[7:0]``, ``i_mbist_wdata[71:0]``, ``o_mbist_rdata[71:0]``
+  (read data one cycle after the address).
+
+AXI4 attributes
+---------------
+
+* INCR bursts (``AxBURST`` = 01) of up to 16 beats for unit-stride, mask and whole-register
+  accesses, full-width beats (``AxSIZE`` = log2 of the data width in bytes); a burst never
+  crosses a 4 KiB boundary. Strided and indexed accesses use single-beat narrow transfers of one
+  element.
+* ``AxCACHE``: 0011 (normal, non-cacheable, bufferable) for pages the translation reports
+  cacheable = 0 and idempotent = 1; 0000 (device, non-bufferable) for non-idempotent pages;
+  1111 for cacheable pages. ``AxPROT`` = {0 (data), 1 (non-secure), privileged = priv != U}.
+  ``AxLOCK`` = 0, ``AxQOS`` = 0.
+* ``ARID``: the read-table entry; returns of different IDs may arrive in any order. ``AWID``: two
+  outstanding writes that may overlap use the same ID so the interconnect keeps their order.
+* ``RREADY`` and ``BREADY`` are always high: every read beat has a buffer slot reserved when its
+  AR is issued.
+* The memory port is not coherent in this release: software keeps data shared with the host
+  uncached in the host's caches or cleans them before handing it to the vector unit.
+
+Ports whose unit is not built yet
+---------------------------------
+
+Ports whose unit is not in this release step drive a documented idle response, and each is a
+line in :doc:`known-issues`:
+
+* scalar arithmetic port: ``o_sreq_ready`` = 0, ``o_srsp_valid`` = 0 (the shared cluster is not
+  built);
+* APB4: every access completes in its first access cycle (``o_apb_pready`` = 1) with
+  ``o_apb_pslverr`` = 1 and ``o_apb_prdata`` = 0 (the control block is not built);
+* ``o_irq`` = 0.

@@ -1,0 +1,2 @@
+rtl/pkg/edge_dsp/pip_cfg_pkg.sv
+-f rtl/core.f
