@@ -1,0 +1,120 @@
+// pip_model_mem.cpp: vector loads and stores of the reference model.
+//
+// Semantics: RISC-V "V" Vector Extension 1.0, section 7 (unit-stride, strided, indexed, mask,
+// whole-register and fault-only-first accesses). Traps are precise at element k: elements
+// [vstart, k) are accessed, nothing at or past k changes. Element addresses must be aligned to
+// the element size (address-misaligned trap otherwise, checked before the page fault of the
+// same element). Bus errors complete the instruction: errored read beats return zeros and
+// errored write bytes are not written; the first one in element order is reported.
+#include "pip_model_int.h"
+
+namespace pip_model {
+
+void Exec::run_mem() {
+  const unsigned bits = in.bits;
+  const bool st = d.mem_store;
+  const unsigned mop = d.mem_mop;
+  const unsigned umop = d.mem_umop;
+  const bool whole = mop == 0 && umop == 0x08;
+  const bool maskls = mop == 0 && umop == 0x0b;
+  const bool ff = !st && mop == 0 && umop == 0x10;
+  const bool indexed = mop == 1 || mop == 3;
+  const unsigned width = (bits >> 12) & 7;
+  const unsigned enc_eewb = width == 0 ? 1 : 1u << (width - 4);  // 5:2, 6:4, 7:8
+  const unsigned eb = 1u << d.eew_vd;  // data element bytes (register and memory)
+  const unsigned ixb = enc_eewb;       // index element bytes (indexed only)
+  const unsigned nregs = d.emul_vd > 0 ? 1u << d.emul_vd : 1;
+  const uint64_t evl = (whole || maskls) ? d.evl : vl;
+  const bool masked = !d.vm;
+  const uint64_t base = in.opa;
+  const uint64_t stride = in.opb;
+
+  Dest t;
+  if (!st) dest_init(t, d.vd, eb, nregs, vstart, evl);
+  if (maskls) t.mask_tail_ones = true;  // vlm.v: always tail-agnostic (section 7.4)
+
+  uint64_t k = evl;  // first faulting element
+  uint8_t cause = CAUSE_NONE;
+  uint64_t tval = 0;
+  for (uint64_t i = vstart; i < evl; i++) {
+    if (masked && !mbit(0, i)) continue;
+    uint64_t addr;
+    if (indexed) addr = base + vget(d.vs2, i, ixb);
+    else if (mop == 2) addr = base + i * stride;
+    else addr = base + i * eb;
+    // Precise checks: alignment, then translation fault of the element's page.
+    if (addr % eb) {
+      k = i;
+      cause = st ? CAUSE_STORE_MISALIGNED : CAUSE_LOAD_MISALIGNED;
+      tval = addr;
+      break;
+    }
+    auto f = m.faults.find(addr >> 12);
+    if (f != m.faults.end()) {
+      const uint8_t kind = st ? f->second.second : f->second.first;
+      if (kind != FAULT_NONE) {
+        k = i;
+        if (kind == FAULT_PAGE) cause = st ? CAUSE_STORE_PAGE_FAULT : CAUSE_LOAD_PAGE_FAULT;
+        else cause = st ? CAUSE_STORE_ACCESS : CAUSE_LOAD_ACCESS;
+        tval = addr;
+        break;
+      }
+    }
+    if (st) {
+      const uint64_t v = vget(d.vd, i, eb);
+      for (unsigned b = 0; b < eb; b++) {
+        const uint64_t pa = m.translate(addr + b);
+        const int e = m.bus_error_at(pa, false);
+        if (e) {
+          if (!r.bus_error) {
+            r.bus_error = true;
+            r.bus_error_write = true;
+            r.bus_error_resp = (uint8_t)e;
+            r.bus_error_addr = pa;
+          }
+          continue;
+        }
+        memw.emplace_back(pa, (uint8_t)(v >> (8 * b)));
+      }
+    } else {
+      uint64_t v = 0;
+      for (unsigned b = 0; b < eb; b++) {
+        const uint64_t pa = m.translate(addr + b);
+        const int e = m.bus_error_at(pa, true);
+        if (e) {
+          if (!r.bus_error) {
+            r.bus_error = true;
+            r.bus_error_write = false;
+            r.bus_error_resp = (uint8_t)e;
+            r.bus_error_addr = pa;
+          }
+          continue;  // byte of an errored beat reads as zero
+        }
+        v |= (uint64_t)m.rd8(pa) << (8 * b);
+      }
+      t.val[i] = v;
+      t.st[i] = ES_RES;
+    }
+  }
+
+  if (cause != CAUSE_NONE) {
+    if (ff && k > 0) {
+      // Fault-only-first: no trap, vl trimmed to k; executes as if vl were k.
+      r.vl_trimmed = true;
+      r.new_vl = k;
+      for (uint64_t i = k; i < t.nel; i++) t.st[i] = ES_TAIL;
+      t.hi = k;
+    } else {
+      r.trap = true;
+      r.cause = cause;
+      r.tval = tval;
+      r.elem = k;
+      r.partial = k > vstart;
+      for (uint64_t i = k; i < t.nel; i++) t.st[i] = ES_OLD;
+      t.hi = k;
+    }
+  }
+  if (!st) dest_commit(t);
+}
+
+}  // namespace pip_model
