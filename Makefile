@@ -1,0 +1,79 @@
+# Pipit-VPU checks. Every target runs on each configuration in CONFIG (default: both).
+#   make lint    Verilator -Wall and slang on pip_top, Verible format check of rtl/ and dv/
+#   make test    dv/run_tests.py: builds and runs every bench in dv/tests (BENCH=glob selects)
+#   make elab    Yosys (read_slang): no unintended latch, combinational loop, undriven or
+#                multiply driven net, no asynchronous set or reset
+#   make format  rewrites rtl/ and dv/ SystemVerilog files with the project's Verible settings
+# A check whose tool is missing fails. BUILD=<dir> moves all output (default build).
+
+SHELL := bash
+.SHELLFLAGS := -euo pipefail -c
+.DEFAULT_GOAL := all
+
+CONFIG ?= edge_dsp sensor_hub
+TOP := pip_top
+BUILD ?= build
+BENCH ?=
+TIMEOUT ?= 300
+
+# Verilator waivers (each with its reason) apply to lint and to test builds.
+VLT := lint/verilator.vlt
+VERIBLE := verible-verilog-format --flagfile=lint/verible-format.flags
+# Generated files the formatter must not touch: lint/format-skip.txt, one path per line.
+FORMAT_SKIP := $(shell sed -e 's/\#.*//' lint/format-skip.txt)
+SV_FILES = $(filter-out $(FORMAT_SKIP),$(shell find rtl dv -name '*.sv' -o -name '*.svh' | sort))
+
+# Elaboration checks, run after proc on the hierarchy that read_slang keeps. pip_icg (named
+# pip_icg$<instance path> when read_slang specializes it) holds the only intended latch.
+LATCH_CELLS := t:$$dlatch t:$$adlatch %u t:$$dlatchsr %u t:$$sr %u
+ASYNC_CELLS := t:$$adff t:$$adffe %u t:$$aldff %u t:$$aldffe %u t:$$dffsr %u t:$$dffsre %u
+ICG_CELLS := pip_icg/* pip_icg$$*/* %u
+ELAB_SCRIPT = read_slang --best-effort-hierarchy --ignore-assertions -f rtl/$*.f --top $(TOP); \
+  hierarchy -check -top $(TOP); proc; \
+  select -assert-none $(LATCH_CELLS) $(ICG_CELLS) %d; \
+  select -assert-none $(ASYNC_CELLS); \
+  flatten; check -assert; opt_clean; \
+  write_rtlil $(BUILD)/$*/elab.il
+
+LINT_VERILATOR := $(CONFIG:%=lint-verilator-%)
+LINT_SLANG := $(CONFIG:%=lint-slang-%)
+ELAB := $(CONFIG:%=elab-%)
+
+.PHONY: all lint test elab format lint-format $(LINT_VERILATOR) $(LINT_SLANG) $(ELAB)
+
+all: lint test elab
+
+lint: $(LINT_VERILATOR) $(LINT_SLANG) lint-format
+
+$(LINT_VERILATOR): lint-verilator-%:
+	verilator --lint-only --quiet-stats -Wall --top-module $(TOP) $(VLT) -f rtl/$*.f
+
+$(LINT_SLANG): lint-slang-%:
+	slang --quiet -f lint/slang.f --top $(TOP) -f rtl/$*.f
+
+lint-format:
+	@test -n "$(SV_FILES)" || { echo "lint-format: no .sv files under rtl/ or dv/"; exit 1; }
+	$(VERIBLE) --verify --inplace $(SV_FILES)
+
+# The spike_model bench reads the Spike traces of every program.
+test: traces
+	python3 dv/run_tests.py --build-dir $(BUILD) --timeout $(TIMEOUT) $(CONFIG:%=--config %) \
+	  $(BENCH:%=--bench '%')
+
+# A wire left undriven is read as 'x by read_slang; after flatten it shows as a module-level
+# connection to an x constant.
+$(ELAB): elab-%:
+	@mkdir -p $(BUILD)/$* && rm -f $(BUILD)/$*/elab.il
+	tmp=$$(mktemp -d /tmp/pip.XXXXXX) && trap 'rm -rf "$$tmp"' EXIT && \
+	  TMPDIR=$$tmp TERM=xterm yosys -q -l $(BUILD)/$*/elab.log -p '$(ELAB_SCRIPT)' || \
+	  { grep -iE '^(error|warning)|: (error|warning):' $(BUILD)/$*/elab.log | head -20; exit 1; }
+	@if grep -nE "^  connect .*[0-9]+'[01z]*x" $(BUILD)/$*/elab.il; then \
+	  echo "elab $*: undriven nets above ($(BUILD)/$*/elab.il)"; exit 1; fi
+	@echo "elab $*: no latch, loop, undriven or multiply driven net"
+
+elab: $(ELAB)
+
+format:
+	$(VERIBLE) --inplace $(SV_FILES)
+
+include dv/spike/programs.mk

@@ -1,0 +1,14 @@
+// Signals of one pip_arb_rr instance, driven and sampled by common_arb_rr_test.
+interface common_arb_rr_if #(
+    parameter int unsigned N     = 4,
+    parameter int unsigned IDX_W = 2
+) (
+    input logic clk
+);
+  logic             rst_n;
+  logic [    N-1:0] req;
+  logic             accept;
+  logic [    N-1:0] grant;
+  logic [IDX_W-1:0] grant_idx;
+  logic             valid;
+endinterface
