@@ -1,0 +1,2 @@
+rtl/hif/pip_hif_ctrl.sv
+rtl/hif/pip_hif.sv
