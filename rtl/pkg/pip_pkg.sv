@@ -420,7 +420,9 @@ package pip_pkg;
     logic              vxsat;
     logic [XLEN-1:0]   xres;
   } pip_res_t;
-  localparam int unsigned RESQ_DEPTH = 4;  // result queue entries per source
+  // Result queue entries per source: a credit returns FU latency + 5 cycles after it is taken
+  // (VALU: 7), so one micro-op per cycle needs eight.
+  localparam int unsigned RESQ_DEPTH = 8;
 
   // Write progress (writeback to scoreboard), one per write channel and cycle.
   typedef struct packed {

@@ -1,0 +1,346 @@
+Arithmetic sequencer (pip_seq)
+==============================
+
+``pip_seq #(CH)`` is the control of one arithmetic channel. It takes issued instructions
+(``pip_iss_t``) in order, steps one element-group (EG) micro-op per cycle over the body
+``[vstart, vl)``, checks every micro-op with the scoreboard, runs three operand streams ahead
+into their own queues, aligns operands across lanes (widening, narrowing, extension, scalar
+and immediate operands, v0 bits), drives the lane functional units, packs and merges their
+results and pushes credit-reserved result tokens (``pip_res_t``) to the writeback. The same
+module serves ARITH0 (VALU lanes, :doc:`valu`), ARITH1 and ARITH2; only the functional unit
+behind it differs. Word addresses, the VRF layout, the scoreboard rules and the merge rule are
+those of :doc:`../architecture` (sections "Pipelines", "Scoreboard and chaining", "Vector
+register file", "Writeback").
+
+Files: ``rtl/pkg/pip_valu_pkg.sv`` (functional-unit bus types, sequencer-internal types),
+``rtl/seq/pip_seq.sv`` (top), ``pip_seq_ctrl.sv`` (instruction queue, stepping, hazard stage,
+launch), ``pip_seq_desc.sv`` (instruction descriptor at acceptance), ``pip_seq_elem.sv`` (element status of a micro-op), ``pip_seq_opq.sv`` (one operand
+stream), ``pip_seq_align.sv`` (alignment stage), ``pip_seq_res.sv`` (result stage). File list
+``rtl/seq/seq.f``.
+
+Parameters
+----------
+
+=============== ============================ =================================================
+name            default                      meaning
+=============== ============================ =================================================
+CH              0                            channel: 0 ARITH0, 1 ARITH1, 2 ARITH2 (< 3)
+OPQ_DEPTH       6                            entries (credits) per operand stream, >= 3
+FU_LAT          2 / 3 / 5 for CH 0 / 1 / 2   largest functional-unit latency; sizes the
+                                             metadata queue to ``FU_LAT + 2`` entries
+RES_CREDITS     ``pip_pkg::RESQ_DEPTH``      result-queue credits held at reset, >= 1
+=============== ============================ =================================================
+
+Elaboration stops (``$error``) if CH > 2, OPQ_DEPTH < 3, FU_LAT < 1, RES_CREDITS < 1,
+NLANES is not a power of two >= 2 or EGS_PER_REG is not a power of two.
+
+Ports
+-----
+
+Clock ``i_clk`` and synchronous active-low reset ``i_rst_n``. Types from ``pip_pkg`` unless
+marked ``valu::`` (``pip_valu_pkg``). Arrays are unpacked.
+
+================== ===== ======================== ==============================================
+port               dir   type                     meaning
+================== ===== ======================== ==============================================
+*issue*
+i_iss_valid        in    logic                    instruction offered (scheduler)
+o_iss_ready        out   logic                    accepts (registered)
+i_iss              in    pip_iss_t                the instruction
+*scoreboard*
+o_hz_req           out   pip_hz_req_t             hazard check of the micro-op in the hazard
+                                                  stage (registered)
+i_hz_ok            in    logic                    the check passes (same cycle)
+*VRF read*
+o_rreq[3]          out   pip_vrf_rreq_t           read request per role (0 vs2, 1 vs1, 2 vd),
+                                                  held until granted
+i_rgnt[3]          in    logic                    request granted this cycle
+i_rrsp[3]          in    pip_vrf_rrsp_t           data, VRF_RD_LAT cycles after the grant
+i_v0               in    logic [VLEN-1:0]         flop copy of v0
+*functional unit*
+o_fu_req[NLANES]   out   valu::pip_fu_req_t       micro-op to lane L (registered)
+i_fu_ready         in    logic                    a micro-op may be sent in the next cycle
+i_fu_rsp[NLANES]   in    valu::pip_fu_rsp_t       result of lane L, in request order
+*writeback*
+o_res              out   pip_res_t                result token (registered)
+i_res_credit       in    logic                    one result-queue entry freed
+*status*
+o_idle             out   logic                    nothing held in the sequencer
+================== ===== ======================== ==============================================
+
+``i_fu_ready`` lets a shared unit (cluster arbiter, iterative divider) delay a micro-op: high in
+cycle a, it allows the alignment stage to fire in cycle a, so that ``o_fu_req`` is valid in
+cycle a+1. The VALU never delays, and ARITH0 ties it to 1. It must come from a register of the
+functional unit. ``i_fu_rsp[L].valid`` must be equal in all lanes; responses come back in
+request order, at any latency (the VALU's is fixed at 2 cycles).
+
+Functional-unit buses (pip_valu_pkg)
+------------------------------------
+
+``pip_fu_req_t`` (one per lane, all lanes loaded in the same cycle):
+
+========= ================ ====================================================================
+field     width            meaning
+========= ================ ====================================================================
+valid     1                micro-op present
+op        7                unit operation (``pip_valu_op_e`` for ARITH0), from ``pip_dec_t.op``
+sew       2                log2 bytes of the micro-op element (see "Micro-op element width")
+a_ext     2                vs2 operand shape: 0 full word; r > 0: bits ``[64>>r - 1 : 0]`` hold
+                           elements of width ``8 << (sew - r)`` to be extended to ``sew``
+b_ext     1                vs1 operand shape: 1: bits [31:0] hold elements of width
+                           ``8 << (sew - 1)`` (widening and narrowing second operand)
+a, b, c   64 each          vs2, vs1 or scalar/immediate, vd (accumulator; unused by the VALU)
+ebit      8                per element: v0 bit (merge select, carry-in, borrow-in)
+eact      8                per element: active body element (flags of other elements dropped)
+ebase     VL_W             element index of the lane's element 0 (vid.v)
+vxrm      2                fixed-point rounding mode
+frm       3                floating-point rounding mode (unused by the VALU)
+========= ================ ====================================================================
+
+Element e of a lane word at width ``8 << s`` is bits ``[e*(8<<s) +: 8<<s]``; slot e of
+``ebit``/``eact`` belongs to it (slots ``>= 8 >> s`` are zero).
+
+``pip_fu_rsp_t`` (one per lane): ``valid``; ``data`` (64 bits; narrowing results packed in
+[31:0]); ``ebit`` (8, compare result or carry/borrow-out per element); ``vxsat`` (8, per
+element, already restricted to ``eact``); ``fflags`` (5, OR over active elements; 0 from the
+VALU).
+
+Instruction classes
+-------------------
+
+The sequencer derives everything from ``pip_iss_t``: ``vsew``, ``vl``, ``vstart``, ``vta``,
+``vma``, ``vxrm``, ``frm``, ``opa`` and from ``dec``: ``op``, ``vm``, ``vd``, ``vs1``, ``vs2``,
+``src1``, ``vs2_rd``, ``vd_rd``, ``vd_mask``, ``vs2_mask``, ``eew_vd``, ``eew_vs2``. The class
+follows from the decode fields, so it holds for every channel (ARITH0 ops listed):
+
+====== ====================================== ===================================================
+class  rule (ARITH0 ops)                      stepping
+====== ====================================== ===================================================
+MLOGIC vd and vs2 mask layout (MAND .. MXNOR) one micro-op per mask word (DLEN bits)
+MASKD  vd mask layout, vs2 not (MSEQ .. MSGT, one micro-op per source EG; ``8 << vsew`` micro-ops
+       MADC, MSBC)                            per destination mask word
+NARROW vs2 read, ``eew_vs2 > eew_vd`` (NSRL,  one micro-op per vs2 (2*SEW) EG; two per
+       NSRA, NCLIPU, NCLIP)                   destination EG
+NORM   all others                             one micro-op per destination EG
+====== ====================================== ===================================================
+
+Widening is a NORM instruction with ``eew_vd > vsew`` (WADDU, WADD, WSUBU, WSUB and their .w
+forms). The decoder's ``eew_vs1`` is not used: a scalar or vector vs1 is at SEW in every ARITH0
+op.
+
+Micro-op element width ``u`` (log2 bytes): ``eew_vd`` for NORM (``vsew + 1`` when widening),
+``eew_vs2`` (``vsew + 1``) for NARROW, ``vsew`` for MASKD. A micro-op covers
+``EPE = DLEN_BYTES >> u`` elements (``DLEN`` bits for MLOGIC), elements
+``[k*EPE, (k+1)*EPE)`` for micro-op index k (EG index within the operand group).
+
+Operand ratios: ``r2 = u - eew_vs2`` when vs2 is a vector read (1 for widening .vv/.vx, 0 for
+the .wv/.wx forms, 1..3 for vzext/vsext vf2/vf4/vf8), else 0; ``r1 = 1`` for widening and
+NARROW ops, else 0; destination shift ``dsh`` = 1 (NARROW), ``3 + u`` (MASKD), else 0.
+Op-specific rules (v0 as data, zero-extended immediates, vmv.s.x) apply to ARITH0 (``CH = 0``)
+only.
+
+Micro-op k reads vs2 word ``vs2*EGS_PER_REG + (k >> r2)``, vs1 word
+``vs1*EGS_PER_REG + (k >> r1)`` and writes destination word ``vd*EGS_PER_REG + (k >> dsh)``.
+A source word shared by several micro-ops (``r > 0``) is read once, by the first micro-op that
+uses it, and kept at the head of its queue until the last one; a destination word of several
+micro-ops (``dsh > 0``) is written once, by its last micro-op (the *emitting* micro-op).
+
+Body range and special cases:
+
+* Micro-ops run from ``k_lo = vstart >> log2(EPE)`` to ``k_hi = (vl-1) >> log2(EPE)``: only EGs
+  that hold body elements. The last micro-op always emits and its token has ``last = 1``.
+* vl = 0 or vstart >= vl: one *empty micro-op*: no hazard check, no read, sent to the
+  functional unit with ``eact = 0``, and a completion token (``lane_we = 0``, ``last = 1``).
+* MV_SX (vmv.s.x): element 0 only: with vl > 0 and vstart < vl it runs as vl = 1, vstart = 0
+  (RISC-V "V" Vector Extension 1.0, section 16.1); otherwise it is empty.
+* MV_NR (vmv<nr>r.v): ``i_iss.vl`` is the evl of the whole-register move; NORM at ``vsew``.
+* Scalar (``SRC1_XREG``: ``opa``) and immediate (``SRC1_IMM``: the 5-bit vs1 field) operands
+  are truncated or extended to SEW and replicated per element at ``vsew`` in every lane word.
+  The immediate is zero-extended for SLL, SRL, SRA, SSRL, SSRA, NSRL, NSRA, NCLIPU, NCLIP and
+  sign-extended for every other op (RISC-V "V" Vector Extension 1.0, section 10.1).
+* Element activity: element i is active when ``vm = 1`` or ``v0[i] = 1``, except for MERGE,
+  ADC, SBC, MADC and MSBC, where v0 is data and every body element is active.
+  ``ebit[i] = v0[i]`` for ADC, SBC and for MADC, MSBC, MERGE with ``vm = 0``; 1 for MERGE with
+  ``vm = 1`` (vmv.v.*); 0 otherwise.
+* Old destination (vd stream) is read for a destination word only when the word needs it:
+  masked instruction (``vm = 0`` and not a v0-as-data op) with ``vma = 0``; the first
+  destination word when vstart is not a multiple of its element count (prestart elements); the
+  last destination word when vl is not a multiple of its element count and ``vta = 0`` (never
+  for mask destinations, which are tail-agnostic). It is read with the first micro-op of the
+  word and consumed by the emitting one. ``dec.vd_rd`` (accumulator, ARITH1/2) reads every
+  destination word.
+
+Pipeline and timing
+-------------------
+
+Stages (cycle numbers for an instruction accepted in cycle 0, no stalls, micro-op j of the
+instruction, ``L`` = functional-unit latency, 2 for the VALU):
+
+===== =========================== ==================================================================
+cycle stage                       action
+===== =========================== ==================================================================
+0     accept                      ``i_iss_valid && o_iss_ready``: descriptor computed and pushed
+                                  into the 2-entry instruction queue
+1+j   step                        micro-op j formed from the queue head and the step counter,
+                                  loaded into the hazard stage
+2+j   hazard / launch             ``o_hz_req`` valid; with ``i_hz_ok`` and a credit in each stream
+                                  it reads, the micro-op launches: its reads enter the stream
+                                  request queues, its descriptor (with element status and v0
+                                  bits) enters the micro-op queue
+3+j   VRF request                 ``o_rreq[role]`` valid (earliest); held until ``i_rgnt``
+g+2   data                        ``i_rrsp[role]`` valid, g = grant cycle; into the stream queue
+a     align                       all operands the micro-op uses at their queue heads (data may
+                                  pass in the cycle it arrives), a result credit if it emits,
+                                  ``i_fu_ready``, metadata queue not full: operands aligned,
+                                  ``o_fu_req`` loaded; earliest a = g+2, or 3+j with no reads
+a+1   FU                          ``o_fu_req[L].valid``
+a+1+L FU result                   ``i_fu_rsp[L].valid``: result packed, merged, token formed
+a+2+L writeback                   ``o_res.valid`` (emitting micro-ops only)
+===== =========================== ==================================================================
+
+For a VALU micro-op with vector operands and no bank conflict: hazard check in cycle h, read
+request h+1, data h+3, ``o_fu_req`` valid h+4, ``i_fu_rsp`` h+6, ``o_res`` h+7. With no vector
+read (vid.v, vmv.v.x): ``o_fu_req`` h+2, ``o_res`` h+5.
+
+Throughput: one micro-op per cycle in every stage. The next instruction's first micro-op
+enters the hazard stage in the cycle after the previous instruction's last micro-op (no bubble
+between instructions, also for one-micro-op instructions issued every cycle);
+``o_iss_ready`` is high while the instruction queue has a free entry.
+
+Hazard stage
+------------
+
+``o_hz_req`` is driven from the hazard-stage register: ``valid`` while a non-empty micro-op is
+held; ``sb_id``; ``rd_valid[role]`` for each read this micro-op issues (vs2, vs1, vd) with
+``rd_word[role]``; ``wr_valid = 1`` and ``wr_word`` = its destination word (every micro-op of
+a word repeats the check). ``i_hz_ok`` is expected in the same cycle, combinational from the
+request and the scoreboard's registers. The request is held unchanged until the micro-op
+launches; a micro-op that has passed the check launches in that cycle unless a stream it reads
+has no credit or the micro-op queue is full, and then repeats the check next cycle (the
+conditions are monotonic). ``i_v0`` is sampled in the launch cycle; the scoreboard's v0 rule
+keeps it stable for the instruction.
+
+Operand streams
+---------------
+
+Each role has a stream (``pip_seq_opq``): a credit counter of ``OPQ_DEPTH``, a request queue
+and a data queue of ``OPQ_DEPTH`` entries each. A launch takes one credit per stream it reads
+and pushes the request; ``o_rreq`` shows the oldest request (``valid``, ``sb_id``, ``role``,
+``word``) until ``i_rgnt``; ``i_rrsp.valid`` two cycles after each grant pushes the data; the
+alignment stage pops it (fall-through: data can be used in its arrival cycle) and returns the
+credit. A credit is free again four cycles after it was taken, so ``OPQ_DEPTH = 4 + s``
+sustains one read per cycle when the stream's data waits up to s cycles for another stream
+(bank skew); the default 6 covers three streams starting in the same bank. Data without an
+outstanding grant, a push into a full queue and a credit underflow are assertion errors.
+
+Alignment stage
+---------------
+
+Per lane L (``N = NLANES``; the source EG viewed as chunks of ``64 >> r`` bits):
+
+* ``a``: r2 = 0: vs2 lane word L. r2 > 0: chunk ``q*N + L`` with ``q = k mod 2^r2`` (the q-th
+  ``1/2^r2`` of the source EG), in the low bits; ``a_ext = r2``.
+* ``b``: vector vs1: r1 = 0: lane word L; r1 = 1: 32-bit chunk ``(k mod 2)*N + L``,
+  ``b_ext = 1``. Scalar or immediate: the replicated 64-bit pattern (``b_ext = r1``).
+* ``c``: vd lane word L (zero when not read).
+* ``ebit``/``eact``: micro-op element slots ``[L*n, (L+1)*n)``, ``n = 8 >> u``.
+  ``ebase = k*EPE + L*n``.
+
+Mask-logical micro-ops pass vs2 and vs1 words unchanged (``sew`` is don't-care). The old
+destination word goes with the micro-op's metadata to the result stage.
+
+Result stage and byte enables
+-----------------------------
+
+Per element of the micro-op: *prestart* (index < vstart), *body* ([vstart, vl)), *tail*
+(>= vl, including elements past VLMAX of fractional LMUL); body elements are *active* or
+*inactive*. Each element becomes new (``be_new``), ones (``be_one``) or old:
+
+=============== ============== ====================================
+element         vector dest    mask destination (per bit)
+=============== ============== ====================================
+prestart        old            old
+body, active    new            result bit
+body, inactive  ones if vma,   1 if vma, else old
+                else old
+tail            ones if vta,   1 (always tail-agnostic)
+                else old
+=============== ============== ====================================
+
+* NORM: ``data`` = the lane words; ``be_new``/``be_one`` per byte from the element of the byte
+  at width u; ``old`` = old destination. One token per micro-op.
+* NARROW: lane L's 32-bit result goes to 32-bit chunk ``h*N + L`` of the destination EG
+  (``h = k mod 2``, half h); its bytes take the status of their elements. The half of the first
+  micro-op of a word is combined with the second; if the word's first micro-op has h = 1 the
+  lower half is prestart (old); if the last has h = 0 the upper half is tail. One token per
+  destination word.
+* MASKD: lane L's ``ebit[n-1:0]`` are bits ``[L*n, (L+1)*n)`` of the micro-op's EPE result bits,
+  placed at bits ``[(k mod 2^dsh)*EPE +: EPE]`` of the mask word. Bits below the first
+  micro-op of the instruction are prestart (old), bits above the last are tail (1). The
+  sequencer merges the word bit by bit (with old) and sends it with ``be_new`` all ones.
+* MLOGIC: the lane words are the result bits; bits below vstart are old, bits at or above vl
+  are 1; merged as for MASKD.
+* ``lane_we`` is all ones for every written word (whole-word writes, as the reference model
+  makes them; a word whose bytes all stay old is still written). A completion token has
+  ``lane_we = 0``, ``be_new = be_one = 0``.
+* ``vxsat`` of a token: OR of ``i_fu_rsp[L].vxsat`` of the micro-ops it covers; ``fflags``
+  likewise; ``xres = 0``.
+
+Examples (Edge-DSP, DLEN = 256):
+
+1. vadd.vv SEW=32, LMUL=1, vl=13, vstart=0, vm=0, vma=1, vta=0: micro-ops k=0 (elements 0..7)
+   and k=1 (8..15). k=1: elements 8..12 body, 13..15 tail; old vd read for k=1 only. Bytes of
+   active elements new, of inactive elements ones; bytes 20..31 (elements 13..15) old.
+2. vmseq.vv SEW=16, vl=40, vstart=3, vm=0, vma=0: micro-ops k=0..2 (16 elements each), one
+   mask word, old read with k=0, token with k=2: bits 0..2 old, active bits 3..39 the result,
+   inactive ones old, bits 40..255 one.
+3. vnsrl.wv SEW=8 (u = 16 bits), vl=20, vstart=0, vta=1: k=0 (wide elements 0..15, half 0) and
+   k=1 (16..31, half 1) build destination word 0; token with k=1: bytes 0..19 new, 20..31 ones.
+4. vwadd.vv SEW=16 (u = 32 bits), LMUL=1: destination EG j reads vs2/vs1 word ``j >> 1``
+   (read with j even, kept until j odd); lane L gets 32-bit chunk ``(j mod 2)*4 + L``.
+
+Credits and completion
+----------------------
+
+A result credit (``pip_credit_cnt``, ``RES_CREDITS``, refilled one per ``i_res_credit``) is
+taken when an emitting micro-op enters the functional unit (alignment stage), so the
+functional-unit pipeline and the result stage never stall. A credit taken in cycle a can be
+taken again ``L + 3 + W`` cycles later, where W is the writeback's delay from ``o_res.valid``
+to ``i_res_credit``; one micro-op per cycle needs ``RES_CREDITS >= L + 3 + W`` (7 for the VALU
+with W = 2). ``RESQ_DEPTH = 4`` limits ARITH0 to 4 emitting micro-ops per ``L + 3 + W``
+cycles.
+
+Ordering: tokens of an instruction leave in element order and after every token of older
+instructions of the channel. The writeback retires instructions from their ``last`` tokens.
+
+Reset, flush, idle
+------------------
+
+Reset empties every queue and stage, restores the credits (result: RES_CREDITS, streams:
+OPQ_DEPTH) and clears the step counter. The sequencer holds only committed instructions: there
+is no kill input. ``o_idle`` is high when the instruction queue, hazard stage, stream queues,
+micro-op queue, metadata queue, FU request register and ``o_res`` register are all empty
+(result credits outstanding in the writeback do not count).
+
+Assertions
+----------
+
+Issued instruction belongs to unit CH; ``o_hz_req`` and ``o_rreq`` stable until accepted or
+granted; stream data only two cycles after a grant; no queue overflow (credit errors); FU
+responses equal in all lanes and only with an entry in the metadata queue; result credit
+underflow or overflow; controls never unknown after reset.
+
+Status
+------
+
+Run: Verilator ``-Wall`` and slang lint, Yosys elaboration (``proc``, no latch, ``check
+-assert``) and Verible format on both configurations. The unit tests written from this
+document do not exist yet. The critical paths to confirm in synthesis are the launch enable
+(``i_hz_ok`` to the hazard-stage and micro-op-queue enables) and the alignment fire (stream
+data valid to the lane request register enables).
+
+Not built
+---------
+
+ARITH1/ARITH2 instances and their functional units (the interface above is ready for them).
+The ``xres`` scalar result is always 0 (no ARITH0 op produces one).

@@ -1,0 +1,342 @@
+// pip_seq_ctrl: instruction queue, micro-op stepping, hazard stage and launch of the arithmetic
+// sequencer (doc/units/seq.rst, "Pipeline and timing", "Hazard stage").
+// Issue: i_iss_valid/o_iss_ready (registered: a free entry in the 2-entry instruction queue);
+//   the descriptor (pip_seq_desc) is visible at the queue head in the next cycle.
+// Stepping: one micro-op per cycle from the head into the hazard-stage register; the last
+//   micro-op of an instruction pops it, and the next instruction's first micro-op follows in
+//   the next cycle.
+// Hazard stage: o_hz_req from the register; with i_hz_ok (same cycle), a credit in every stream
+//   the micro-op reads (i_opq_avail) and a free micro-op queue entry, the micro-op launches:
+//   o_opq_push per role, and its execution descriptor with element status enters the micro-op
+//   queue (pop side o_uop_valid/i_uop_pop/o_uop, visible in the next cycle).
+module pip_seq_ctrl
+  import pip_cfg_pkg::*;
+  import pip_pkg::*;
+  import pip_valu_pkg::*;
+#(
+    parameter int unsigned CH         = 0,
+    parameter int unsigned UOPQ_DEPTH = 6
+) (
+    // Clock and reset
+    input  logic                      i_clk,
+    input  logic                      i_rst_n,
+    // Issue from the scheduler
+    input  logic                      i_iss_valid,
+    output logic                      o_iss_ready,
+    input  pip_iss_t                  i_iss,
+    // Scoreboard hazard check
+    output pip_hz_req_t               o_hz_req,
+    input  logic                      i_hz_ok,
+    // Operand streams (index = role)
+    input  logic         [NROLES-1:0] i_opq_avail,
+    output logic         [NROLES-1:0] o_opq_push,
+    output pip_sbid_t                 o_opq_sb_id,
+    output pip_word_t                 o_opq_word [NROLES],
+    // Flop copy of v0
+    input  logic         [  VLEN-1:0] i_v0,
+    // Micro-op queue, pop side
+    output logic                      o_uop_valid,
+    input  logic                      i_uop_pop,
+    output pip_seq_exe_t              o_uop,
+    // Status: instruction queue, hazard stage and micro-op queue empty
+    output logic                      o_idle
+);
+
+  localparam int unsigned INSQ_DEPTH = 2;
+  localparam int unsigned INSQ_CNT_W = $clog2(INSQ_DEPTH + 1);
+  localparam int unsigned UOPQ_CNT_W = $clog2(UOPQ_DEPTH + 1);
+
+  if (UOPQ_DEPTH < 2) begin : gen_depth_check
+    $error("pip_seq_ctrl: UOPQ_DEPTH must be at least 2");
+  end
+
+  pip_seq_ins_t                   ins_new;
+  pip_seq_ins_t                   head;
+  logic                           head_valid;
+  logic                           ins_push;
+  logic                           ins_pop;
+  logic          [INSQ_CNT_W-1:0] insq_count;
+  logic                           insq_full;
+  logic                           insq_empty;
+  logic          [   UOP_K_W-1:0] k_r;
+  logic          [   UOP_K_W-1:0] k_cur;
+  logic                           fresh_r;
+  pip_seq_step_t                  step;
+  logic          [   UOP_K_W-1:0] m2;
+  logic          [   UOP_K_W-1:0] md;
+  logic          [   UOP_K_W-1:0] dw;
+  logic                           dw_first;
+  logic                           dw_last;
+  logic                           need3;
+  logic                           live_head;
+  logic                           s_valid_r;
+  pip_seq_ins_t                   s_ins_r;
+  pip_seq_step_t                  s_step_r;
+  logic                           s_adv;
+  logic                           load;
+  logic                           live;
+  logic                           hz_pass;
+  logic          [    NROLES-1:0] rd_now;
+  logic                           cred_ok;
+  logic                           launch;
+  logic          [DLEN_BYTES-1:0] el_new;
+  logic          [DLEN_BYTES-1:0] el_one;
+  logic          [DLEN_BYTES-1:0] el_bit;
+  logic          [DLEN_BYTES-1:0] el_act;
+  pip_seq_exe_t                   exe;
+  logic                           uopq_ready;
+  logic          [UOPQ_CNT_W-1:0] uopq_count;
+  logic                           uopq_full;
+  logic                           uopq_empty;
+  logic                           unused_status;
+
+  // ---------------------------------------------------------------------------------------
+  // Instruction queue
+  // ---------------------------------------------------------------------------------------
+  pip_seq_desc #(
+      .CH(CH)
+  ) u_desc (
+      .i_iss(i_iss),
+      .o_ins(ins_new)
+  );
+
+  assign ins_push = i_iss_valid && o_iss_ready;
+
+  pip_fifo #(
+      .DEPTH       (INSQ_DEPTH),
+      .T           (pip_seq_ins_t),
+      .FALL_THROUGH(1'b0),
+      .CHECK_PUSH  (1'b0),
+      .CHECK_POP   (1'b1)
+  ) u_insq (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_flush     (1'b0),
+      .i_push_valid(i_iss_valid),
+      .o_push_ready(o_iss_ready),
+      .i_push_data (ins_new),
+      .o_pop_valid (head_valid),
+      .i_pop_ready (ins_pop),
+      .o_pop_data  (head),
+      .o_count     (insq_count),
+      .o_full      (insq_full),
+      .o_empty     (insq_empty)
+  );
+
+  // ---------------------------------------------------------------------------------------
+  // Stepping: micro-op k of the head instruction
+  // ---------------------------------------------------------------------------------------
+  assign k_cur = fresh_r ? head.k_lo : k_r;
+  assign live_head = !head.empty;
+  assign m2 = ~({UOP_K_W{1'b1}} << head.r2);
+  assign md = (head.dsh >= 3'(UOP_K_W)) ? '1 : ~({UOP_K_W{1'b1}} << head.dsh);
+  assign dw = (head.dsh >= 3'(UOP_K_W)) ? '0 : (k_cur >> head.dsh);
+  assign dw_first = (dw == head.dw_lo);
+  assign dw_last = (dw == head.dw_hi);
+  assign need3     = head.rd3 || head.old_all || (dw_first && head.old_first) ||
+                     (dw_last && head.old_last);
+
+  always_comb begin
+    step            = '0;
+    step.k          = k_cur;
+    step.first      = (k_cur == head.k_lo);
+    step.last       = head.empty || (k_cur == head.k_hi);
+    step.seg        = k_cur & md;
+    step.word_first = step.first || ((k_cur & md) == '0);
+    step.emit       = step.last || ((k_cur & md) == md);
+    // vs2: a word shared by 2^r2 micro-ops is read by the first and popped by the last.
+    step.q2         = k_cur[2:0] & m2[2:0];
+    step.rd2_now    = live_head && head.rd2 && (step.first || ((k_cur & m2) == '0));
+    step.use2       = live_head && head.rd2;
+    step.pop2       = step.use2 && (step.last || ((k_cur & m2) == m2));
+    // vs1: shared by two micro-ops when r1 is set.
+    step.q1         = head.r1 && k_cur[0];
+    step.rd1_now    = live_head && head.rd1 && (step.first || !step.q1);
+    step.use1       = live_head && head.rd1;
+    step.pop1       = step.use1 && (step.last || !head.r1 || k_cur[0]);
+    // vd: read with the first micro-op of a destination word that needs it, used by the
+    // emitting one.
+    step.rd3_now    = live_head && need3 && step.word_first;
+    step.use3       = live_head && need3 && step.emit;
+    step.w2         = head.vs2_base + (pip_word_t'(k_cur) >> head.r2);
+    step.w1         = head.vs1_base + (pip_word_t'(k_cur) >> head.r1);
+    step.wd         = head.vd_base + pip_word_t'(dw);
+    step.ebase      = pip_vl_t'(k_cur) << head.epe_l2;
+    step.lo_c       = step.first ? head.lo_first : '0;
+    step.hi_c       = step.last ? head.hi_last : (OFS_W'(1) << head.epe_l2);
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Hazard stage register
+  // ---------------------------------------------------------------------------------------
+  assign s_adv   = !s_valid_r || launch;
+  assign load    = s_adv && head_valid;
+  assign ins_pop = load && step.last;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s_valid_r <= 1'b0;
+      k_r       <= '0;
+      fresh_r   <= 1'b1;
+    end else begin
+      if (s_adv) begin
+        s_valid_r <= head_valid;
+      end
+      if (load) begin
+        k_r     <= k_cur + 1'b1;
+        fresh_r <= step.last;
+      end
+    end
+  end
+
+  // The descriptor is loaded with an instruction's first micro-op and kept for the others.
+  always_ff @(posedge i_clk) begin
+    if (load && fresh_r) begin
+      s_ins_r <= head;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (load) begin
+      s_step_r <= step;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Hazard check and launch
+  // ---------------------------------------------------------------------------------------
+  assign live    = s_valid_r && !s_ins_r.empty;
+  assign hz_pass = !live || i_hz_ok;
+  assign rd_now  = {s_step_r.rd3_now, s_step_r.rd1_now, s_step_r.rd2_now};
+  assign cred_ok = &(~rd_now | i_opq_avail);
+  assign launch  = s_valid_r && hz_pass && cred_ok && uopq_ready;
+
+  always_comb begin
+    o_hz_req                   = '0;
+    o_hz_req.valid             = live;
+    o_hz_req.sb_id             = s_ins_r.sb_id;
+    o_hz_req.rd_valid          = live ? rd_now : '0;
+    o_hz_req.rd_word[ROLE_VS2] = s_step_r.w2;
+    o_hz_req.rd_word[ROLE_VS1] = s_step_r.w1;
+    o_hz_req.rd_word[ROLE_VS3] = s_step_r.wd;
+    o_hz_req.wr_valid          = live;
+    o_hz_req.wr_word           = s_step_r.wd;
+  end
+
+  assign o_opq_push           = {NROLES{launch}} & rd_now;
+  assign o_opq_sb_id          = s_ins_r.sb_id;
+  assign o_opq_word[ROLE_VS2] = s_step_r.w2;
+  assign o_opq_word[ROLE_VS1] = s_step_r.w1;
+  assign o_opq_word[ROLE_VS3] = s_step_r.wd;
+
+  pip_seq_elem u_elem (
+      .i_eew      (s_ins_r.eew),
+      .i_k        (s_step_r.k),
+      .i_lo_c     (s_step_r.lo_c),
+      .i_hi_c     (s_step_r.hi_c),
+      .i_mask_en  (s_ins_r.mask_en),
+      .i_ebit_mode(s_ins_r.ebit_mode),
+      .i_vma      (s_ins_r.vma),
+      .i_vta      (s_ins_r.vta),
+      .i_v0       (i_v0),
+      .o_new      (el_new),
+      .o_one      (el_one),
+      .o_bit      (el_bit),
+      .o_act      (el_act)
+  );
+
+  always_comb begin
+    exe            = '0;
+    exe.sb_id      = s_ins_r.sb_id;
+    exe.op         = s_ins_r.op;
+    exe.mode       = s_ins_r.mode;
+    exe.empty      = s_ins_r.empty;
+    exe.eew        = s_ins_r.eew;
+    exe.r2         = s_ins_r.r2;
+    exe.q2         = s_step_r.q2;
+    exe.r1         = s_ins_r.r1;
+    exe.q1         = s_step_r.q1;
+    exe.b_scalar   = s_ins_r.b_scalar;
+    exe.scalar     = s_ins_r.scalar;
+    exe.use2       = s_step_r.use2;
+    exe.pop2       = s_step_r.pop2;
+    exe.use1       = s_step_r.use1;
+    exe.pop1       = s_step_r.pop1;
+    exe.use3       = s_step_r.use3;
+    exe.emit       = s_step_r.emit;
+    exe.last       = s_step_r.last;
+    exe.word_first = s_step_r.word_first;
+    exe.wd         = s_step_r.wd;
+    exe.seg        = s_step_r.seg;
+    exe.ebase      = s_step_r.ebase;
+    // The empty micro-op has no active element.
+    exe.el_new     = s_ins_r.empty ? '0 : el_new;
+    exe.el_one     = s_ins_r.empty ? '0 : el_one;
+    exe.el_bit     = el_bit;
+    exe.el_act     = s_ins_r.empty ? '0 : el_act;
+    exe.lo_c       = s_step_r.lo_c;
+    exe.hi_c       = s_step_r.hi_c;
+    exe.vta        = s_ins_r.vta;
+    exe.vxrm       = s_ins_r.vxrm;
+    exe.frm        = s_ins_r.frm;
+  end
+
+  pip_fifo #(
+      .DEPTH       (UOPQ_DEPTH),
+      .T           (pip_seq_exe_t),
+      .FALL_THROUGH(1'b0),
+      .CHECK_PUSH  (1'b1),
+      .CHECK_POP   (1'b1)
+  ) u_uopq (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_flush     (1'b0),
+      .i_push_valid(launch),
+      .o_push_ready(uopq_ready),
+      .i_push_data (exe),
+      .o_pop_valid (o_uop_valid),
+      .i_pop_ready (i_uop_pop),
+      .o_pop_data  (o_uop),
+      .o_count     (uopq_count),
+      .o_full      (uopq_full),
+      .o_empty     (uopq_empty)
+  );
+
+  assign o_idle        = insq_empty && !s_valid_r && uopq_empty;
+  assign unused_status = ^{insq_count, insq_full, uopq_count, uopq_full, ins_push};
+
+  // Descriptor and step fields that only the stepping logic needs (it reads them from the
+  // queue head); synthesis removes their copies in the hazard-stage register.
+  logic unused_s;
+  assign unused_s = ^{s_ins_r.epe_l2, s_ins_r.dsh, s_ins_r.rd2, s_ins_r.rd1, s_ins_r.rd3,
+                      s_ins_r.old_all, s_ins_r.old_first, s_ins_r.old_last, s_ins_r.k_lo,
+                      s_ins_r.k_hi, s_ins_r.dw_lo, s_ins_r.dw_hi, s_ins_r.vs2_base,
+                      s_ins_r.vs1_base, s_ins_r.vd_base, s_ins_r.lo_first, s_ins_r.hi_last,
+                      s_step_r.first};
+
+`ifndef SYNTHESIS
+  a_hz_req_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_hz_req.valid && !launch |=> o_hz_req.valid && $stable(
+      o_hz_req
+  ))
+  else $error("pip_seq_ctrl: hazard request changed before its launch");
+  a_issue_unit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ins_push |-> (i_iss.dec.unit == pip_unit_e'(CH)))
+  else $error("pip_seq_ctrl: instruction issued to the wrong channel");
+  a_launch_credit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_opq_push & ~i_opq_avail) == '0)
+  else $error("pip_seq_ctrl: read launched without a stream credit");
+  a_k_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    load && !head.empty |-> (k_cur <= head.k_hi))
+  else $error("pip_seq_ctrl: micro-op index past the body");
+  a_ctrl_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
+      {i_iss_valid, i_hz_ok, i_opq_avail, i_uop_pop}
+  ))
+  else $error("pip_seq_ctrl: control input unknown");
+`endif
+
+endmodule

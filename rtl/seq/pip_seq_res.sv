@@ -1,0 +1,295 @@
+// pip_seq_res: result stage of the arithmetic sequencer (doc/units/seq.rst, "Result stage and
+// byte enables").
+// Function: on each functional-unit response (all lanes valid together, in request order) it
+//   pops the micro-op's metadata and forms its part of the destination word: NORM lane words
+//   with byte enables; NARROW 32-bit lane results placed in half (k mod 2) of the word; MASKD
+//   per-element bits packed at their position in the mask word; MLOGIC words merged bit by bit.
+//   NARROW and MASKD accumulate until the emitting micro-op of the word. Mask words are merged
+//   with the old destination here and sent with be_new all ones.
+// Output: o_res, registered: valid in the cycle after the emitting micro-op's response. A
+//   credit was taken for it before the micro-op entered the functional unit.
+module pip_seq_res
+  import pip_cfg_pkg::*;
+  import pip_pkg::*;
+  import pip_valu_pkg::*;
+(
+    // Clock and reset
+    input  logic        i_clk,
+    input  logic        i_rst_n,
+    // Functional-unit responses
+    input  pip_fu_rsp_t i_fu_rsp  [NLANES],
+    // Metadata queue head
+    input  logic        i_md_valid,
+    input  pip_seq_md_t i_md,
+    output logic        o_md_pop,
+    // Writeback
+    output pip_res_t    o_res,
+    // Status: a token is in the output register
+    output logic        o_busy
+);
+
+  localparam int unsigned HALF_W = DLEN / 2;
+  localparam int unsigned HALF_B = DLEN_BYTES / 2;
+
+  logic                                      rsp_v;
+  pip_eg_t                                   rdata;
+  logic     [    HALF_W-1:0]                 nres;  // narrow lane results, lane 0 lowest
+  logic     [           3:0][DLEN_BYTES-1:0] cmp_s;
+  logic     [DLEN_BYTES-1:0]                 cmp_bits;  // MASKD result bits of the micro-op
+  logic                                      cur_vx;
+  logic     [           4:0]                 cur_ff;
+  logic                                      half;
+  // NORM byte enables
+  logic     [DLEN_BYTES-1:0]                 nb_new;
+  logic     [DLEN_BYTES-1:0]                 nb_one;
+  // NARROW
+  logic     [    HALF_B-1:0]                 hb_new;
+  logic     [    HALF_B-1:0]                 hb_one;
+  logic     [      DLEN-1:0]                 nw_base_d;
+  logic     [DLEN_BYTES-1:0]                 nw_base_n;
+  logic     [DLEN_BYTES-1:0]                 nw_base_o;
+  logic     [      DLEN-1:0]                 nw_d;
+  logic     [DLEN_BYTES-1:0]                 nw_n;
+  logic     [DLEN_BYTES-1:0]                 nw_o;
+  // MASKD and MLOGIC
+  logic     [   DLEN_L2-1:0]                 off;
+  logic     [DLEN_BYTES-1:0]                 slot;
+  logic     [      DLEN-1:0]                 pos_msk;
+  logic     [      DLEN-1:0]                 mk_base_v;
+  logic     [      DLEN-1:0]                 mk_base_n;
+  logic     [      DLEN-1:0]                 mk_base_o;
+  logic     [      DLEN-1:0]                 mk_v;
+  logic     [      DLEN-1:0]                 mk_n;
+  logic     [      DLEN-1:0]                 mk_o;
+  logic     [      DLEN-1:0]                 ml_n;
+  logic     [      DLEN-1:0]                 ml_o;
+  logic     [      DLEN-1:0]                 bit_v;
+  logic     [      DLEN-1:0]                 bit_n;
+  logic     [      DLEN-1:0]                 bit_o;
+  logic     [      DLEN-1:0]                 bit_merged;
+  // Accumulators
+  logic     [      DLEN-1:0]                 acc_d_r;
+  logic     [      DLEN-1:0]                 acc_bn_r;
+  logic     [      DLEN-1:0]                 acc_bo_r;
+  logic     [DLEN_BYTES-1:0]                 acc_nn_r;
+  logic     [DLEN_BYTES-1:0]                 acc_no_r;
+  logic                                      vx_pend_r;
+  logic     [           4:0]                 ff_pend_r;
+  // Token
+  pip_res_t                                  tok;
+  logic                                      tok_v;
+  logic                                      res_valid_r;
+  pip_res_t                                  res_r;
+
+  assign rsp_v    = i_fu_rsp[0].valid;
+  assign o_md_pop = rsp_v;
+  assign half     = i_md.seg[0];
+
+  for (genvar l = 0; l < NLANES; l++) begin : gen_gather
+    assign rdata[l]       = i_fu_rsp[l].data;
+    assign nres[32*l+:32] = i_fu_rsp[l].data[31:0];
+  end
+
+  always_comb begin
+    cur_vx = 1'b0;
+    cur_ff = '0;
+    for (int l = 0; l < NLANES; l++) begin
+      cur_vx = cur_vx | (|i_fu_rsp[l].vxsat);
+      cur_ff = cur_ff | i_fu_rsp[l].fflags;
+    end
+  end
+
+  // MASKD bits: lane l's n = 8 >> eew bits are bits [l*n +: n] of the micro-op.
+  for (genvar s = 0; s < 4; s++) begin : gen_cmp
+    localparam int unsigned N = EL_SLOTS >> s;
+    logic [NLANES-1:0][N-1:0] lane_bits;
+    for (genvar l = 0; l < NLANES; l++) begin : gen_l
+      assign lane_bits[l] = i_fu_rsp[l].ebit[N-1:0];
+    end
+    assign cmp_s[s] = DLEN_BYTES'(lane_bits);
+  end
+  assign cmp_bits = cmp_s[i_md.eew];
+
+  // ---------------------------------------------------------------------------------------
+  // NORM: byte b takes the status of element b >> eew.
+  // ---------------------------------------------------------------------------------------
+  always_comb begin
+    for (int b = 0; b < DLEN_BYTES; b++) begin
+      nb_new[b] = i_md.el_new[b>>i_md.eew];
+      nb_one[b] = i_md.el_one[b>>i_md.eew];
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // NARROW: destination elements are eew - 1 wide; the micro-op fills half `half`.
+  // ---------------------------------------------------------------------------------------
+  always_comb begin
+    for (int b = 0; b < HALF_B; b++) begin
+      hb_new[b] = i_md.el_new[b>>(i_md.eew-2'd1)];
+      hb_one[b] = i_md.el_one[b>>(i_md.eew-2'd1)];
+    end
+  end
+
+  always_comb begin
+    if (i_md.word_first) begin
+      // Lower half before the first micro-op is prestart; upper half after a last h = 0
+      // micro-op is tail.
+      nw_base_d = '0;
+      nw_base_n = '0;
+      nw_base_o = (!half && i_md.vta) ? {{HALF_B{1'b1}}, {HALF_B{1'b0}}} : '0;
+    end else begin
+      nw_base_d = acc_d_r;
+      nw_base_n = acc_nn_r;
+      nw_base_o = acc_no_r;
+    end
+    if (half) begin
+      nw_d = {nres, nw_base_d[HALF_W-1:0]};
+      nw_n = {hb_new, nw_base_n[HALF_B-1:0]};
+      nw_o = {hb_one, nw_base_o[HALF_B-1:0]};
+    end else begin
+      nw_d = {nw_base_d[DLEN-1:HALF_W], nres};
+      nw_n = {nw_base_n[DLEN_BYTES-1:HALF_B], hb_new};
+      nw_o = {nw_base_o[DLEN_BYTES-1:HALF_B], hb_one};
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // MASKD: EPE = DLEN_BYTES >> eew bits at bit offset seg * EPE of the mask word.
+  // ---------------------------------------------------------------------------------------
+  assign off     = DLEN_L2'(i_md.seg) << (DLENB_L2 - int'(i_md.eew));
+  assign slot    = ~({DLEN_BYTES{1'b1}} << (DLEN_BYTES >> i_md.eew));
+  assign pos_msk = DLEN'(slot) << off;
+
+  always_comb begin
+    if (i_md.word_first) begin
+      // Bits below the first micro-op are prestart (old), bits above the last are tail (1).
+      mk_base_v = '0;
+      mk_base_n = '0;
+      mk_base_o = {DLEN{1'b1}} << off;
+    end else begin
+      mk_base_v = acc_d_r;
+      mk_base_n = acc_bn_r;
+      mk_base_o = acc_bo_r;
+    end
+    mk_v = (mk_base_v & ~pos_msk) | (DLEN'(cmp_bits & slot) << off);
+    mk_n = (mk_base_n & ~pos_msk) | (DLEN'(i_md.el_new & slot) << off);
+    mk_o = (mk_base_o & ~pos_msk) | (DLEN'(i_md.el_one & slot) << off);
+  end
+
+  // MLOGIC: body bits [lo_c, hi_c) new, bits at or above hi_c (vl) one, below lo_c old.
+  assign ml_o = {DLEN{1'b1}} << i_md.hi_c;
+  assign ml_n = ({DLEN{1'b1}} << i_md.lo_c) & ~ml_o;
+
+  always_comb begin
+    if (i_md.mode == SEQ_MLOGIC) begin
+      bit_v = rdata;
+      bit_n = ml_n;
+      bit_o = ml_o;
+    end else begin
+      bit_v = mk_v;
+      bit_n = mk_n;
+      bit_o = mk_o;
+    end
+    bit_merged = (bit_n & bit_v) | (~bit_n & bit_o) | (~bit_n & ~bit_o & i_md.old);
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Accumulators and pending flags
+  // ---------------------------------------------------------------------------------------
+  always_ff @(posedge i_clk) begin
+    if (rsp_v && (i_md.mode == SEQ_NARROW)) begin
+      acc_d_r  <= nw_d;
+      acc_nn_r <= nw_n;
+      acc_no_r <= nw_o;
+    end else if (rsp_v && (i_md.mode == SEQ_MASKD)) begin
+      acc_d_r  <= mk_v;
+      acc_bn_r <= mk_n;
+      acc_bo_r <= mk_o;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      vx_pend_r <= 1'b0;
+      ff_pend_r <= '0;
+    end else if (rsp_v) begin
+      vx_pend_r <= i_md.emit ? 1'b0 : (vx_pend_r | cur_vx);
+      ff_pend_r <= i_md.emit ? '0 : (ff_pend_r | cur_ff);
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Token
+  // ---------------------------------------------------------------------------------------
+  always_comb begin
+    tok        = '0;
+    tok.valid  = 1'b1;
+    tok.sb_id  = i_md.sb_id;
+    tok.word   = i_md.wd;
+    tok.old    = i_md.old;
+    tok.last   = i_md.last;
+    tok.vxsat  = vx_pend_r | cur_vx;
+    tok.fflags = ff_pend_r | cur_ff;
+    case (i_md.mode)
+      SEQ_NORM: begin
+        tok.data   = rdata;
+        tok.be_new = nb_new;
+        tok.be_one = nb_one;
+      end
+      SEQ_NARROW: begin
+        tok.data   = nw_d;
+        tok.be_new = nw_n;
+        tok.be_one = nw_o;
+      end
+      default: begin
+        tok.data   = bit_merged;
+        tok.be_new = '1;
+        tok.be_one = '0;
+      end
+    endcase
+    // Every written word is written whole (old bytes merged), as the reference model does.
+    tok.lane_we = '1;
+    if (i_md.empty) begin
+      tok.lane_we = '0;
+      tok.be_new  = '0;
+      tok.be_one  = '0;
+    end
+  end
+
+  assign tok_v = rsp_v && i_md.emit;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      res_valid_r <= 1'b0;
+    end else begin
+      res_valid_r <= tok_v;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (tok_v) begin
+      res_r <= tok;
+    end
+  end
+
+  always_comb begin
+    o_res       = res_r;
+    o_res.valid = res_valid_r;
+  end
+  assign o_busy = res_valid_r;
+
+`ifndef SYNTHESIS
+  for (genvar l = 1; l < NLANES; l++) begin : gen_a_lanes
+    a_lanes_together :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_fu_rsp[l].valid == i_fu_rsp[0].valid)
+    else $error("pip_seq_res: lane responses not aligned");
+  end
+  a_rsp_has_md :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rsp_v |-> i_md_valid)
+  else $error("pip_seq_res: functional-unit response without a micro-op");
+  a_rsp_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(rsp_v))
+  else $error("pip_seq_res: response valid unknown");
+`endif
+
+endmodule
