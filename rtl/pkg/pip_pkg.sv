@@ -439,6 +439,7 @@ package pip_pkg;
     pip_sbid_t sb_id;
     pip_tag_t  tag;
     logic      xres;
+    logic      partial;  // trapped instruction, reported as partial on completion
   } pip_alloc_t;
 
   // ---------------------------------------------------------------------------------------

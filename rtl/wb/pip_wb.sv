@@ -1,0 +1,283 @@
+// pip_wb: writeback. Result queues of the NRES sources, write-channel allocation, merge, SECDED
+// encode, write progress and in-order retirement (pip_wb_retire).
+// Sources push i_res[s] without ready into a RESQ_DEPTH-entry queue (pip_fifo, registered
+//   output); each source holds credits and gets one back per o_res_credit[s] pulse.
+// Allocation (cycle a): channel c serves bank c; among the queue heads whose word[1:0] is c,
+//   the oldest instruction (age = (sb_id - i_sb_head) mod SB_DEPTH, ties to the lower source
+//   index) is taken. Completion tokens (no lane enabled) take their channel like a write.
+//   In the same cycle each granted head is merged per byte (be_new ? data : be_one ? 8'hFF :
+//   old) and encoded (pip_secded_enc) into the channel register.
+// Write cycle (a+1): o_vrf_wr[c] (valid only when a lane is written), o_wprog[c] (every token),
+//   o_res_credit[s]; the retirement table takes the token's flags at the end of a+1.
+// Retirement: o_retire_* from a+2 at the earliest, o_cpl_* one cycle after the retirement.
+module pip_wb
+  import pip_cfg_pkg::*;
+  import pip_pkg::*;
+(
+    // Clock and reset
+    input  logic        i_clk,
+    input  logic        i_rst_n,
+    // Result sources (index = pip_unit_e)
+    input  pip_res_t    i_res         [NRES],
+    output logic        o_res_credit  [NRES],
+    // VRF write channels and write progress (channel c writes bank c)
+    output pip_vrf_wr_t o_vrf_wr      [NWCH],
+    output pip_wprog_t  o_wprog       [NWCH],
+    // Scheduler: allocation, age reference, retirement
+    input  pip_alloc_t  i_alloc,
+    input  pip_sbid_t   i_sb_head,
+    output logic        o_retire_valid,
+    output pip_sbid_t   o_retire_sb,
+    // Completion to the host
+    output logic        o_cpl_valid,
+    output pip_cpl_t    o_cpl
+);
+
+  localparam int unsigned SRC_IDX_W = $clog2(NRES);
+  localparam int unsigned CNT_W = $clog2(RESQ_DEPTH + 1);
+
+  if (NWCH != NBANKS) begin : gen_wch_check
+    $error("pip_wb: write channel c serves bank c, so NWCH must equal NBANKS");
+  end
+  if (SB_DEPTH != (1 << SB_IDX_W)) begin : gen_sb_depth_check
+    $error("pip_wb: SB_DEPTH must be a power of two (age is taken modulo 2**SB_IDX_W)");
+  end
+  if (RESQ_DEPTH < 2) begin : gen_resq_check
+    $error("pip_wb: RESQ_DEPTH must be at least 2 for one token per cycle per source");
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Result queues
+  // ---------------------------------------------------------------------------------------
+  pip_res_t                          head       [NRES];
+  logic     [NRES-1:0]               head_valid;
+  logic     [NRES-1:0]               pop;
+  logic     [NRES-1:0]               q_full;
+  logic     [NRES-1:0][SB_IDX_W-1:0] age;
+  pip_eg_t                           merged     [NRES];
+
+  for (genvar s = 0; s < NRES; s++) begin : gen_src
+    logic             unused_push_ready;
+    logic [CNT_W-1:0] unused_count;
+    logic             unused_empty;
+
+    pip_fifo #(
+        .DEPTH       (RESQ_DEPTH),
+        .T           (pip_res_t),
+        .FALL_THROUGH(1'b0),
+        .CHECK_PUSH  (1'b1),
+        .CHECK_POP   (1'b1)
+    ) u_resq (
+        .i_clk       (i_clk),
+        .i_rst_n     (i_rst_n),
+        .i_flush     (1'b0),
+        .i_push_valid(i_res[s].valid),
+        .o_push_ready(unused_push_ready),
+        .i_push_data (i_res[s]),
+        .o_pop_valid (head_valid[s]),
+        .i_pop_ready (pop[s]),
+        .o_pop_data  (head[s]),
+        .o_count     (unused_count),
+        .o_full      (q_full[s]),
+        .o_empty     (unused_empty)
+    );
+
+    assign age[s] = head[s].sb_id - i_sb_head;
+
+    // Merge of the head, in parallel with the allocation.
+    always_comb begin
+      for (int unsigned l = 0; l < NLANES; l++) begin
+        for (int unsigned j = 0; j < LANE_BYTES; j++) begin
+          if (head[s].be_new[l][j]) begin
+            merged[s][l][8*j+:8] = head[s].data[l][8*j+:8];
+          end else if (head[s].be_one[l][j]) begin
+            merged[s][l][8*j+:8] = 8'hFF;
+          end else begin
+            merged[s][l][8*j+:8] = head[s].old[l][8*j+:8];
+          end
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Allocation, select and encode (cycle a) into the channel registers
+  // ---------------------------------------------------------------------------------------
+  logic [NWCH-1:0][NRES-1:0] ch_req;
+  logic [NWCH-1:0][NRES-1:0] ch_gnt;
+  logic [NWCH-1:0]           ch_valid;
+
+  always_comb begin
+    pop = '0;
+    for (int unsigned c = 0; c < NWCH; c++) begin
+      pop |= ch_gnt[c];
+    end
+  end
+
+  // Channel registers: control (valid, write) reset, payload loaded with the grant.
+  logic        [  NWCH-1:0] wst_valid_r;
+  logic        [  NWCH-1:0] wst_we_r;
+  pip_sbid_t                wst_sb_r     [NWCH];
+  pip_word_t                wst_word_r   [NWCH];
+  logic        [NLANES-1:0] wst_lane_we_r[NWCH];
+  pip_eg_ecc_t              wst_code_r   [NWCH];
+  logic        [  NWCH-1:0] wst_last_r;
+  logic        [       4:0] wst_fflags_r [NWCH];
+  logic        [  NWCH-1:0] wst_vxsat_r;
+  logic        [  XLEN-1:0] wst_xres_r   [NWCH];
+
+  for (genvar c = 0; c < NWCH; c++) begin : gen_ch
+    logic        [SRC_IDX_W-1:0] unused_idx;
+    pip_sbid_t                   sel_sb;
+    pip_word_t                   sel_word;
+    logic        [   NLANES-1:0] sel_lane_we;
+    pip_eg_t                     sel_data;
+    logic                        sel_last;
+    logic        [          4:0] sel_fflags;
+    logic                        sel_vxsat;
+    logic        [     XLEN-1:0] sel_xres;
+    pip_eg_ecc_t                 sel_code;
+
+    for (genvar s = 0; s < NRES; s++) begin : gen_req
+      assign ch_req[c][s] = head_valid[s] && (head[s].word[BANK_W-1:0] == BANK_W'(c));
+    end
+
+    pip_arb_age #(
+        .N    (NRES),
+        .AGE_W(SB_IDX_W)
+    ) u_ch_arb (
+        .i_clk      (i_clk),
+        .i_rst_n    (i_rst_n),
+        .i_req      (ch_req[c]),
+        .i_age      (age),
+        .o_grant    (ch_gnt[c]),
+        .o_grant_idx(unused_idx),
+        .o_valid    (ch_valid[c])
+    );
+
+    // One-hot select of the granted head.
+    always_comb begin
+      sel_sb      = '0;
+      sel_word    = '0;
+      sel_lane_we = '0;
+      sel_data    = '0;
+      sel_last    = 1'b0;
+      sel_fflags  = '0;
+      sel_vxsat   = 1'b0;
+      sel_xres    = '0;
+      for (int unsigned s = 0; s < NRES; s++) begin
+        sel_sb |= ch_gnt[c][s] ? head[s].sb_id : '0;
+        sel_word |= ch_gnt[c][s] ? head[s].word : '0;
+        sel_lane_we |= ch_gnt[c][s] ? head[s].lane_we : '0;
+        sel_data |= ch_gnt[c][s] ? merged[s] : '0;
+        sel_last |= ch_gnt[c][s] && head[s].last;
+        sel_fflags |= ch_gnt[c][s] ? head[s].fflags : '0;
+        sel_vxsat |= ch_gnt[c][s] && head[s].vxsat;
+        sel_xres |= ch_gnt[c][s] ? head[s].xres : '0;
+      end
+    end
+
+    for (genvar l = 0; l < NLANES; l++) begin : gen_enc
+      pip_secded_enc u_enc (
+          .i_data(sel_data[l]),
+          .o_code(sel_code[l])
+      );
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        wst_valid_r[c] <= 1'b0;
+        wst_we_r[c]    <= 1'b0;
+      end else begin
+        wst_valid_r[c] <= ch_valid[c];
+        wst_we_r[c]    <= ch_valid[c] && (sel_lane_we != '0);
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (ch_valid[c]) begin
+        wst_sb_r[c]      <= sel_sb;
+        wst_word_r[c]    <= sel_word;
+        wst_lane_we_r[c] <= sel_lane_we;
+        wst_code_r[c]    <= sel_code;
+        wst_last_r[c]    <= sel_last;
+        wst_fflags_r[c]  <= sel_fflags;
+        wst_vxsat_r[c]   <= sel_vxsat;
+        wst_xres_r[c]    <= sel_xres;
+      end
+    end
+
+    // Write cycle outputs
+    always_comb begin
+      o_vrf_wr[c].valid   = wst_we_r[c];
+      o_vrf_wr[c].word    = wst_word_r[c];
+      o_vrf_wr[c].lane_we = wst_lane_we_r[c];
+      o_vrf_wr[c].data    = wst_code_r[c];
+      o_wprog[c].valid    = wst_valid_r[c];
+      o_wprog[c].sb_id    = wst_sb_r[c];
+      o_wprog[c].we       = wst_we_r[c];
+      o_wprog[c].word     = wst_word_r[c];
+      o_wprog[c].last     = wst_last_r[c];
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Credits: one pulse per token that left its queue, in the token's write cycle
+  // ---------------------------------------------------------------------------------------
+  logic [NRES-1:0] credit_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      credit_r <= '0;
+    end else begin
+      credit_r <= pop;
+    end
+  end
+
+  for (genvar s = 0; s < NRES; s++) begin : gen_credit
+    assign o_res_credit[s] = credit_r[s];
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Retirement
+  // ---------------------------------------------------------------------------------------
+  pip_wb_retire u_retire (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_alloc       (i_alloc),
+      .i_sb_head     (i_sb_head),
+      .i_wprog       (o_wprog),
+      .i_fflags      (wst_fflags_r),
+      .i_vxsat       (wst_vxsat_r),
+      .i_xres        (wst_xres_r),
+      .o_retire_valid(o_retire_valid),
+      .o_retire_sb   (o_retire_sb),
+      .o_cpl_valid   (o_cpl_valid),
+      .o_cpl         (o_cpl)
+  );
+
+  // ---------------------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  for (genvar s = 0; s < NRES; s++) begin : gen_src_check
+    a_no_overflow :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_res[s].valid && q_full[s]))
+    else $error("pip_wb: source %0d pushed into a full result queue (credit error)", s);
+    a_push_known :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(i_res[s].valid))
+    else $error("pip_wb: source %0d valid unknown", s);
+    a_head_stored :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) head_valid[s] |-> head[s].valid)
+    else $error("pip_wb: queue %0d head without its valid bit", s);
+  end
+
+  for (genvar c = 0; c < NWCH; c++) begin : gen_ch_check
+    a_bank_of_channel :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      wst_valid_r[c] |-> (wst_word_r[c][BANK_W-1:0] == BANK_W'(c)))
+    else $error("pip_wb: channel %0d writes another bank", c);
+  end
+`endif
+
+endmodule

@@ -1,0 +1,2 @@
+rtl/wb/pip_wb_retire.sv
+rtl/wb/pip_wb.sv
