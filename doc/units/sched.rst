@@ -1,0 +1,320 @@
+Scheduler (pip_sched)
+=====================
+
+``pip_sched`` issues committed, resolved instructions from the instruction buffer (IB) to their
+unit in program order, at most one per cycle, and keeps the scoreboard of the instructions in
+execution: eight entries allocated and freed in order, each with the word ranges and progress
+pointers of its destination and sources. Its hazard-check ports answer every micro-op
+requester, in the cycle of the request, whether the micro-op may proceed under the RAW, WAR,
+WAW and v0 rules of :doc:`../architecture` (section "Scoreboard and chaining"). It has no kill
+logic: only committed instructions reach it.
+
+Source files (``rtl/sched/sched.f``, in compile order):
+
+==================== =============================================================
+module               function
+==================== =============================================================
+pip_sched_range      word range of one operand (combinational)
+pip_sched_issue      IB handshake, issue buffer (pip_skid), ranges, issue stalls
+pip_sched_sb         scoreboard state: allocation, age matrix, progress, retirement
+pip_sched_hz         one hazard-check port (combinational)
+pip_sched            top: the above, NHZ hazard ports, stall event register
+==================== =============================================================
+
+Conventions
+-----------
+
+- Clock ``i_clk``, rising edge; reset ``i_rst_n`` synchronous, active low. "Cycle t" is the
+  clock period ending with rising edge t; a register loaded "at the end of t" shows its new
+  value in cycle t+1.
+- A handshake happens in a cycle where valid and ready are both high.
+- ``W = VRF_WORD_W`` is the width of a VRF word address (6 at Edge-DSP, 5 at Sensor-Hub);
+  ``EGS = EGS_PER_REG`` (2 and 1); ``S = log2(DLEN_BYTES)`` (5 and 4).
+- Entry numbers are ``0 .. SB_DEPTH-1`` (``SB_DEPTH`` = 8); ``sb_id`` names an entry.
+
+Ports
+-----
+
+Ports are those of :doc:`../architecture` section "Unit boundaries". Arrays are unpacked.
+
+===================== ===== ============== ===================================================
+port                  dir   type           meaning
+===================== ===== ============== ===================================================
+*IB (issue source)*
+i_iss_valid           in    logic          oldest IB entry committed and resolved
+i_iss_tag             in    pip_tag_t      its IB tag
+i_iss_ent             in    pip_ibent_t    its dispatch snapshot and decoded fields
+i_iss_vl              in    pip_vl_t       effective vl: evl of whole-register and mask
+                                           accesses, trimmed to the trap element if partial
+i_iss_partial         in    logic          trapped instruction: elements [vstart, vl) only
+o_iss_ready           out   logic          the scheduler takes the entry in this cycle
+i_ib_wait             in    logic          oldest entry present but not committed/resolved
+*Units*
+o_unit_valid[NUNITS]  out   logic          issue valid, one-hot by ``pip_unit_e``
+i_unit_ready[NUNITS]  in    logic          unit accepts an issue in this cycle
+o_iss                 out   pip_iss_t      issue payload, common to all units
+o_alloc               out   pip_alloc_t    allocation broadcast (sb_id, tag, xres)
+*Hazard checks*
+i_hz_req[NHZ]         in    pip_hz_req_t   one micro-op check per port and cycle
+o_hz_ok[NHZ]          out   logic          the micro-op may proceed (same cycle)
+*Progress*
+i_rprog[NRQ]          in    pip_rprog_t    granted VRF reads, one per requester
+i_wprog[NWCH]         in    pip_wprog_t    VRF writes and completion tokens per channel
+*Retirement*
+i_retire_valid        in    logic          the head entry retires (from the writeback)
+i_retire_sb           in    pip_sbid_t     its sb_id (always the head)
+*Status*
+o_sb_head             out   pip_sbid_t     oldest entry (valid when not empty)
+o_sb_empty            out   logic          no entry allocated
+o_stall               out   pip_stall_t    stall events of the previous cycle
+===================== ===== ============== ===================================================
+
+Hazard port numbering is ``HZ_*`` of ``pip_pkg`` (ARITH0, ARITH1, ARITH2, PERM, LSU load
+write, LSU store/index read); the ports are identical, so the numbering only matters for the
+integrator.
+
+Issue
+-----
+
+Structure. The IB handshake feeds a two-entry issue buffer (the common ``pip_skid``: an output
+register and a skid register) whose output register drives ``o_iss`` and, decoded by
+``o_iss.dec.unit``, ``o_unit_valid``. In the same cycle the operand ranges of the entry are
+computed from ``i_iss_ent`` and ``i_iss_vl`` and registered with the allocation.
+
+Conditions. The IB entry is taken (``o_iss_ready`` high) when a scoreboard entry is free and
+the skid register of the issue buffer is empty::
+
+  o_iss_ready = !sb_full && !skid_valid
+
+Both terms are registers: ``o_iss_ready`` depends neither on ``i_unit_ready`` nor on
+``i_iss_valid`` or the IB payload. ``sb_full`` means eight entries allocated at the end of the
+previous cycle; an entry freed by a retirement in cycle t can be allocated from cycle t+1. An
+instruction waiting in the issue buffer already holds its scoreboard entry (at most two do).
+The unit handshake is ``o_unit_valid[u] && i_unit_ready[u]``; ``o_unit_valid`` and ``o_iss``
+stay constant until it happens.
+
+Cycle timing of one instruction A taken from the IB in cycle t:
+
+===== ======================================================================================
+cycle event
+===== ======================================================================================
+t     ``i_iss_valid && o_iss_ready``: the IB frees its entry. A gets entry ``sb_id = tail``;
+      at the end of t the entry is allocated (``o_sb_empty`` low from t+1, the tail
+      advances), A enters the issue buffer and its ranges are registered.
+t+1   ``o_alloc.valid`` is high in this cycle only, with A's sb_id, tag, xres and partial.
+      A's ranges and pointers are loaded into its entry at the end of t+1.
+t+1   If the buffer's output register was empty or taken in cycle t, ``o_unit_valid[u]`` is
+      high for A's unit ``u = dec.unit`` and ``o_iss`` holds A from t+1; otherwise A follows
+      the older instruction, one cycle after that one's unit handshake.
+t+2   A's entry is visible to the hazard checks and accepts progress. This is the earliest
+      cycle in which A's unit can present a (registered) hazard request.
+===== ======================================================================================
+
+Issue latency is one cycle (IB handshake to ``o_unit_valid``). While units are ready,
+instructions issue back to back, one per cycle. When the output stalls, one more instruction
+is taken into the skid register and ``o_iss_ready`` is low from the next cycle until the
+output moves on; the unit side still sees one instruction per cycle once it is ready again.
+
+The payload ``o_iss``: ``sb_id`` (allocated entry), ``tag = i_iss_tag``, ``pc``, ``dec``,
+``opa``, ``opb``, ``vstart``, ``vxrm``, ``frm`` from the entry, ``vl = i_iss_vl``,
+``vsew``/``vlmul``/``vma`` from the entry's vtype, ``vta = vtype.vta && !i_iss_partial``,
+``partial = i_iss_partial``. ``o_alloc`` = (valid, ``sb_id``, ``tag``, ``dec.xres``,
+``partial = i_iss_partial``).
+
+The range computation is on the path from the IB's outputs to the scheduler's registers (one
+VL_W-bit decrement, a shift, a clamp compare and a VRF_WORD_W-bit add per bound); the IB
+should present its head entry from registers.
+
+Scoreboard entry
+----------------
+
+Each entry holds (registered): allocated, done, a write range (valid, ``wr_lo``, ``wr_hi``,
+``wr_ptr``), for each role r of ``ROLE_VS2``, ``ROLE_VS1``, ``ROLE_VS3`` a read range (valid,
+in-order flag, ``rd_lo[r]``, ``rd_hi[r]``, ``rd_ptr[r]``), and the flags reads-v0 and
+writes-v0. Word addresses are absolute VRF words (``register * EGS + eg``); pointers are
+``W+1`` bits wide and give the next word not yet written/read (``hi + 1`` once the last word
+is done).
+
+Operand fields. Each range is taken from the decoded fields of ``pip_dec_t`` only (the
+scheduler does not look at opcodes):
+
+=========== ====================== ======== ======== ========= ======== =============
+range       valid if               register EEW      mask      EMUL     order
+=========== ====================== ======== ======== ========= ======== =============
+write       ``vd_wr``              vd       eew_vd   vd_mask   emul_vd  in order
+ROLE_VS2    ``vs2_rd``             vs2      eew_vs2  vs2_mask  emul_vs2 ``!nonseq_vs2``
+ROLE_VS1    ``src1 == SRC1_VREG``  vs1      eew_vs1  vs1_mask  emul_vs1 ``!nonseq_vs1``
+ROLE_VS3    ``vd_rd``              vd       eew_vd   vd_mask   emul_vd  in order
+=========== ====================== ======== ======== ========= ======== =============
+
+The index operand of an indexed access is read in role ``ROLE_VS1`` and must therefore be
+described by the vs1 fields (register, EEW, EMUL, ``src1 = SRC1_VREG``).
+
+Range of an in-order operand (write range, and read ranges whose order is in order). With
+``x << e`` a left shift, ``G`` the operand's group size in words minus one
+(``EGS - 1`` for a mask-layout operand or a fractional EMUL, else ``(EGS << EMUL) - 1``),
+``off(i) = min((i << eew) >> S, G)`` for element layouts and ``off(i) = min(i >> log2(DLEN),
+G)`` for mask layouts (one bit per element)::
+
+  lo = reg * EGS + off(vstart)
+  hi = reg * EGS + off(vl - 1)
+  valid = operand valid && vl != 0 && vstart < vl
+
+The clamp to the group only matters for operands whose elements do not follow vl (for example
+the scalar destination of a reduction with ``emul_vd = 0``); for every other operand the
+unclamped value is already inside the group. Whole-register and mask memory accesses carry
+their evl in ``i_iss_vl`` and their EMUL (number of registers) in the emul field.
+
+Range of an out-of-order read operand (``nonseq_vs2`` or ``nonseq_vs1``): the whole register
+group, ``lo = reg * EGS``, ``hi = reg * EGS + G``, valid whenever the operand is read,
+**also when the body is empty** (vl = 0 or vstart >= vl). An operand that is read outside the
+body order, or outside ``[vstart, vl)`` (gathers, slide-down, reductions' vector operand,
+vslideup's vs2 when vstart > 0, and vmv.x.s / vfmv.f.s, which read element 0 whatever vl is),
+must be marked out of order by the decoder; otherwise a younger writer may overwrite the
+words it has not yet read.
+
+Flags: writes-v0 = write range valid and ``wr_lo < EGS`` (the range touches v0);
+reads-v0 = ``dec.v0_rd`` and the body is not empty.
+
+Empty body (vl = 0 or vstart >= vl): no in-order range is valid and reads-v0 is clear, so the
+instruction creates no hazard for younger instructions and waits for nothing except through
+out-of-order ranges; it still holds its entry until its completion token (a write progress
+with ``last``) and its retirement.
+
+Loading: at the end of cycle t+1 (the ``o_alloc`` cycle, see Issue) the entry takes its
+ranges and flags,
+``wr_ptr = wr_lo``, ``rd_ptr[r] = rd_lo[r]``, done = 0.
+
+Age. Entries are allocated at the tail and freed at the head of a circular buffer. Entry E is
+*older* than entry I when both are allocated and E was allocated first; equivalently
+``(E - head) mod SB_DEPTH < (I - head) mod SB_DEPTH``. The scheduler keeps this as a
+registered matrix: when I is allocated, its row is the set of allocated entries not retiring
+in that cycle; a retiring entry's column is cleared.
+
+Progress
+--------
+
+All progress of cycle t is registered at the end of t and visible to hazard checks from
+cycle t+1.
+
+- Read progress ``i_rprog[q]`` (one per VRF requester, a granted read): for entry
+  ``sb_id`` and role ``role``, when that role's range is valid, in order, and
+  ``rd_lo <= word <= rd_hi``: ``rd_ptr = word + 1``. Otherwise (role not read, out-of-order
+  role, word outside the range) the grant changes nothing. Reads of different roles of the
+  same entry, and reads of different entries, are applied in the same cycle independently.
+  The read pointer of an out-of-order role stays at ``rd_lo``.
+- Write progress ``i_wprog[c]`` (one per write channel): with ``we`` and
+  ``wr_lo <= word <= wr_hi``: ``wr_ptr = word + 1``. With ``last``: the entry is done (also
+  without ``we``: a completion token).
+- Retirement ``i_retire_valid``: the head entry (``i_retire_sb`` must equal ``o_sb_head``)
+  is freed at the end of the cycle; ``o_sb_head`` advances and the entry is no longer
+  allocated from the next cycle. The entry must be done, or receive its ``last`` write
+  progress in the same cycle.
+
+Requirements on the progress sources (checked by assertions): at most one write progress per
+entry and cycle; at most one read progress per entry, role and cycle; progress only for
+allocated, loaded, not yet done entries; in-order streams never go back
+(``word + 1 >= ptr``); every written word lies in the write range.
+
+Hazard check
+------------
+
+A request ``i_hz_req[p]`` in cycle t is answered by ``o_hz_ok[p]`` in cycle t, combinationally
+from the request and the scoreboard state registered at the end of t-1 (so it includes every
+progress of cycle t-1 and earlier, and excludes progress of cycle t). With ``valid`` low,
+``o_hz_ok`` is high. The request names its instruction I (``sb_id``), up to three read words
+``rd_word[r]`` (``rd_valid[r]``, indexed by role) and one write word (``wr_valid``,
+``wr_word``). ``o_hz_ok`` is high unless, for some entry E older than I, one of the following
+holds (E "live" means allocated and not done):
+
+=========== ========================================================================= ========
+rule        E blocks the micro-op when                                                event
+=========== ========================================================================= ========
+RAW         some ``rd_valid[r]``, E's write range valid, E live,                      raw
+            ``E.wr_ptr <= rd_word[r] <= E.wr_hi``
+WAW         ``wr_valid``, E's write range valid, E live,                              war_waw
+            ``E.wr_ptr <= wr_word <= E.wr_hi``
+WAR         ``wr_valid``, for some role s E's range s valid, E live,                  war_waw
+            ``E.rd_ptr[s] <= wr_word <= E.rd_hi[s]`` (``rd_ptr = rd_lo`` for an
+            out-of-order role: any word of its range blocks until E is done)
+v0 read     I reads v0 (its reads-v0 flag), E writes v0, E live                       raw
+v0 write    ``wr_valid``, ``wr_word < EGS`` (a word of v0), E reads v0, E live        war_waw
+=========== ========================================================================= ========
+
+Notes for a reference model:
+
+- Only older entries are checked; I itself and younger entries never block I.
+- Because ``wr_ptr >= wr_lo``, "``wr_ptr <= a <= wr_hi``" is the same as "a in E's write
+  range and not yet written". E's writes are in increasing word order, so a consumer reading
+  word j proceeds in the cycle after the producer's write of j was reported (write at t,
+  ``o_hz_ok`` at t+1, RAM read at t+2 at the earliest).
+- The v0 read rule applies to every request of an instruction with reads-v0, whatever its
+  ``rd_valid``/``wr_valid``.
+- A request from an entry that is not allocated is a design error (assertion).
+
+The check is a comparison of each request word with two registered pointers of each older
+entry (8 entries x (3 reads x 1 range + 1 write x 4 ranges)), an AND with the registered age
+row of I, and an OR over the entries: about one W-bit compare plus a 32-input AND-OR tree.
+
+Status and stall events
+-----------------------
+
+``o_sb_head`` and ``o_sb_empty`` are registered. ``o_stall`` is registered: in cycle t+1 it
+reports the events of cycle t. Issue-side events are exclusive; in a cycle without an IB
+handshake exactly one is set, by priority:
+
+1. ``unit_busy``: the issue buffer is full (its oldest instruction waits for its unit);
+2. ``sb_full``: else, no scoreboard entry is free;
+3. ``not_committed``: else, ``i_ib_wait`` (oldest IB entry present, not committed or resolved);
+4. ``ib_empty``: else (``i_iss_valid`` and ``i_ib_wait`` low).
+
+``raw_wait`` is set when some hazard port has a valid request refused with at least one RAW or
+v0-read blocker; ``war_waw_wait`` when some port has a valid request refused with at least one
+WAW, WAR or v0-write blocker. Both can be set in the same cycle.
+
+Reset, flush, corner cases
+--------------------------
+
+- Reset empties the scoreboard (head = tail = 0), the issue buffer and the stall register.
+  Nothing relies on initial values.
+- No flush input: killed instructions never leave the IB.
+- vl = 0 or vstart >= vl: see "Empty body"; the instruction is issued and takes an entry.
+- Fractional LMUL: an operand of fractional EMUL lies in EG ``0 .. off(vl-1)`` of its
+  register; its group size is one register.
+- Mask-layout operands (compare destinations, mask sources, vlm/vsm with EEW 8 use element
+  layout with evl): bit index ``>> log2(DLEN)``.
+- Eight instructions allocated: the IB waits (``sb_full``); the issue buffer may still hold
+  up to two allocated instructions waiting for their units.
+
+Assertions
+----------
+
+Concurrent assertions (compiled unless ``SYNTHESIS``): ``o_unit_valid`` one-hot or zero;
+issue payload stable while not accepted; legal unit number; no allocation when full or into
+an allocated entry; retirement only of the allocated, done head; progress and hazard requests
+only for allocated entries; one-hot progress selection per entry (and role); ranges ordered
+and pointers within ``[lo, hi + 1]``; age matrix irreflexive, antisymmetric and only over
+allocated entries; and the rules themselves at the VRF: a granted read of word a never has a
+live older writer with ``wr_ptr <= a <= wr_hi``, a write of word w never has a live older
+writer or in-order reader that has not passed w, nor a live older out-of-order reader of w,
+and the v0 rules hold at every progress event.
+
+Timing estimate
+---------------
+
+Run: Yosys (``synth -flatten``, ABC mapping to the ASAP7 RVT slow-corner libraries) and
+OpenSTA at 2 ns, Edge-DSP configuration, unplaced netlist without buffer trees, inputs 150 ps
+after the clock. Hazard port (request to ``o_hz_ok``): 0.59 ns of logic; progress inputs to
+the pointer registers: 0.68 ns; ``o_iss_ready``: a flop output. The longest register paths
+(unit ready to the issue buffer's load enable of about 300 flops) are eleven gates deep and
+meet 2 ns with 86 ps of slack although their high-fanout nets are unbuffered; most of their
+delay is that fanout, which the flow's buffer trees shorten. About 14,000 cells.
+Not run: placement, routing, the Sensor-Hub configuration.
+
+Not built
+---------
+
+Everything above is built. The ranges are only as precise as the decoder's operand fields;
+the contract items on the decoder are: EMUL of whole-register accesses = number of registers,
+the index operand in the vs1 fields, and the out-of-order flag on every source read outside
+the body order.
