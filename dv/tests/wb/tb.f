@@ -1,0 +1,6 @@
+--top-module tb_wb
+dv/tests/vrf/secded_model.sv
+dv/tests/wb/wb_if.sv
+dv/tests/wb/wb_model.sv
+dv/tests/wb/wb_test.sv
+dv/tests/wb/tb_wb.sv
