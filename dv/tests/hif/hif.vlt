@@ -1,0 +1,11 @@
+// Waivers of Verilator warnings for the IB bench (with lint/verilator-test.vlt).
+`verilator_config
+// The bench uses only the decode part of the reference model's DPI package; its other
+// constants are unused here.
+lint_off -rule UNUSEDPARAM -file "*dv/model/pip_model_dpi_pkg.sv" -match "*PIP_MODEL_PROBE*"
+// The linter does not count class members read or written through object handles, and reports
+// the unused high bits of int variables that index arrays; the classes of this bench and the
+// scheduler bench's generator it shares are checked by their self-checks instead.
+lint_off -rule UNUSEDSIGNAL -file "*dv/tests/hif/hif_*.sv"
+lint_off -rule UNDRIVEN -file "*dv/tests/hif/hif_lsu.sv" -match "*now*"
+lint_off -rule UNUSEDSIGNAL -file "*dv/tests/sched/sched_*.sv"

@@ -1,0 +1,32 @@
+// Signals of the pip_sched instance of tb_sched, driven and sampled by the sched_* classes.
+interface sched_if (
+    input logic clk
+);
+  import pip_pkg::*;
+  logic        rst_n;
+  // IB side
+  logic        iss_valid;
+  pip_tag_t    iss_tag;
+  pip_ibent_t  iss_ent;
+  pip_vl_t     iss_vl;
+  logic        iss_partial;
+  logic        iss_ready;
+  logic        ib_wait;
+  // Units
+  logic        unit_valid   [NUNITS];
+  logic        unit_ready   [NUNITS];
+  pip_iss_t    iss;
+  pip_alloc_t  alloc;
+  // Hazard checks
+  pip_hz_req_t hz_req       [   NHZ];
+  logic        hz_ok        [   NHZ];
+  // Progress and retirement
+  pip_rprog_t  rprog        [   NRQ];
+  pip_wprog_t  wprog        [  NWCH];
+  logic        retire_valid;
+  pip_sbid_t   retire_sb;
+  // Status
+  pip_sbid_t   sb_head;
+  logic        sb_empty;
+  pip_stall_t  stall;
+endinterface

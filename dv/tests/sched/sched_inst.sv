@@ -1,0 +1,163 @@
+// One issued instruction as the scheduler bench's unit emulation executes it.
+//
+// Micro-op plan: n = the longest of its valid word ranges. Micro-op k reads, for an in-order
+// role, word lo + k*len/n (once per word, increasing), for an out-of-order role a word of its
+// group in a random order (each word once), and writes word lo + k*len/n of the write range
+// on the last micro-op that maps to that word, so that every word is written once, in
+// increasing order. A micro-op that the hazard check lets proceed queues its reads (granted
+// later, one per requester and cycle) and its write (after a random pipeline latency, and
+// only after the reads of every micro-op up to it were granted). The last write carries
+// last; an instruction without a write range ends with a completion token once all its reads
+// are granted.
+class sched_inst;
+
+  typedef sched_ref::rng_t rng_t;
+
+  int sb;
+  int unit;
+  int port;
+  int rq[3];  // VRF requester of each role
+  rng_t wr;
+  rng_t rd[3];
+  int n;
+  int k;  // next micro-op to request
+  int perm[3][$];
+  // queued reads per role: word, micro-op, earliest grant cycle
+  int rdq_word[3][$];
+  int rdq_uop[3][$];
+  longint rdq_time[3][$];
+  // queued writes: word, micro-op, earliest cycle, last, we
+  int wq_word[$];
+  int wq_uop[$];
+  longint wq_time[$];
+  bit wq_last[$];
+  bit wq_we[$];
+  bit finished;  // last write progress sent
+
+  function new(int sb_i, int unit_i, int port_i, rng_t wr_i, rng_t rd_i[3]);
+    int len;
+    sb   = sb_i;
+    unit = unit_i;
+    port = port_i;
+    wr   = wr_i;
+    rd   = rd_i;
+    n    = wr.v ? (wr.hi - wr.lo + 1) : 0;
+    for (int r = 0; r < 3; r++) begin
+      if (!rd[r].v) continue;
+      len = rd[r].hi - rd[r].lo + 1;
+      if (len > n) n = len;
+      if (!rd[r].inord) begin
+        for (int j = 0; j < len; j++) perm[r].push_back(j);
+        perm[r].shuffle();
+      end
+    end
+    k = 0;
+    finished = 1'b0;
+  endfunction
+
+  function int len_of(rng_t g);
+    return g.hi - g.lo + 1;
+  endfunction
+
+  // word index j of micro-op u in a range of length len
+  function int map(int u, int len);
+    return (u * len) / n;
+  endfunction
+
+  function bit rd_at(int r, int u, output int word);
+    int len;
+    word = 0;
+    if (!rd[r].v || u >= n) return 1'b0;
+    len = len_of(rd[r]);
+    if (!rd[r].inord) begin
+      if (u >= len) return 1'b0;
+      word = rd[r].lo + perm[r][u];
+      return 1'b1;
+    end
+    word = rd[r].lo + map(u, len);
+    return (u == 0) || (map(u - 1, len) != map(u, len));
+  endfunction
+
+  function bit wr_at(int u, output int word);
+    int len;
+    word = 0;
+    if (!wr.v || u >= n) return 1'b0;
+    len  = len_of(wr);
+    word = wr.lo + map(u, len);
+    return (u == n - 1) || (map(u + 1, len) != map(u, len));
+  endfunction
+
+  function bit requests_done();
+    return k >= n;
+  endfunction
+
+  // The hazard request of micro-op k.
+  function pip_pkg::pip_hz_req_t request();
+    pip_pkg::pip_hz_req_t q;
+    int w;
+    q = '0;
+    q.valid = 1'b1;
+    q.sb_id = pip_pkg::pip_sbid_t'(sb);
+    for (int r = 0; r < 3; r++) begin
+      if (rd_at(r, k, w)) begin
+        q.rd_valid[r] = 1'b1;
+        q.rd_word[r]  = pip_pkg::VRF_WORD_W'(w);
+      end else begin
+        q.rd_word[r] = pip_pkg::VRF_WORD_W'($urandom());  // don't-care word
+      end
+    end
+    if (wr_at(k, w)) begin
+      q.wr_valid = 1'b1;
+      q.wr_word  = pip_pkg::pip_word_t'(w);
+    end else begin
+      q.wr_word = pip_pkg::pip_word_t'($urandom());
+    end
+    return q;
+  endfunction
+
+  // Micro-op k proceeded in cycle now.
+  function void proceed(longint now, int lat);
+    int w;
+    for (int r = 0; r < 3; r++) begin
+      if (rd_at(r, k, w)) begin
+        rdq_word[r].push_back(w);
+        rdq_uop[r].push_back(k);
+        rdq_time[r].push_back(now + 1 + longint'($urandom_range(2)));
+      end
+    end
+    if (wr_at(k, w)) begin
+      wq_word.push_back(w);
+      wq_uop.push_back(k);
+      wq_time.push_back(now + longint'(lat));
+      wq_last.push_back(k == n - 1);
+      wq_we.push_back(1'b1);
+    end
+    k++;
+  endfunction
+
+  // Completion token of an instruction without a write range, after its last micro-op.
+  function void add_token(longint now, int lat);
+    wq_word.push_back(0);
+    wq_uop.push_back(n);
+    wq_time.push_back(now + longint'(lat));
+    wq_last.push_back(1'b1);
+    wq_we.push_back(1'b0);
+  endfunction
+
+  function bit reads_pending_upto(int u);
+    for (int r = 0; r < 3; r++) begin
+      if (rdq_uop[r].size() > 0 && rdq_uop[r][0] <= u) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function bit write_eligible(longint now);
+    if (wq_word.size() == 0) return 1'b0;
+    if (wq_time[0] > now) return 1'b0;
+    return !reads_pending_upto(wq_uop[0]);
+  endfunction
+
+  function bit read_eligible(int r, longint now);
+    return rdq_word[r].size() > 0 && rdq_time[r][0] <= now;
+  endfunction
+endclass

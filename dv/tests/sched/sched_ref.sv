@@ -1,0 +1,257 @@
+// Reference scoreboard and hazard model of the scheduler bench, written from
+// doc/units/sched.rst ("Scoreboard entry", "Progress", "Hazard check") and doc/architecture.rst
+// ("Scoreboard and chaining").
+//
+// It keeps, per scoreboard entry, the allocation order, the write range and pointer, the three
+// read ranges (in-order flag) and pointers, and the v0 flags, all computed from the decoded
+// fields, vl and vstart only. ok() answers a hazard request from the state of the end of the
+// previous cycle and names every blocker (rule and older entry); the vrf_* functions check the
+// rules once more at the progress events themselves (a granted read, a VRF write), so that a
+// micro-op that proceeded in violation is caught where it touches the register file.
+class sched_ref;
+
+  localparam int EGS = int'(pip_pkg::EGS_PER_REG);
+  localparam int S = $clog2(pip_pkg::DLEN_BYTES);
+  localparam int DLEN_LG = $clog2(pip_pkg::DLEN);
+  localparam int SBN = int'(pip_cfg_pkg::SB_DEPTH);
+
+  typedef struct {
+    bit v;
+    bit inord;
+    int lo;
+    int hi;
+    int ptr;
+  } rng_t;
+
+  bit          alloc   [SBN];
+  bit          loaded  [SBN];
+  bit          done    [SBN];
+  longint      age     [SBN];  // allocation number: smaller is older
+  rng_t        wr      [SBN];
+  rng_t        rd      [SBN]                                         [3];
+  bit          rv0     [SBN];
+  bit          wv0     [SBN];
+  int          head;
+  int          tail;
+  int          count;
+  longint      n_alloc;
+  int unsigned errors;
+
+  function void fail(string what);
+    errors++;
+    if (errors <= 20) $display("%0t sched_ref: %s", $time, what);
+  endfunction
+
+  function void reset();
+    for (int e = 0; e < SBN; e++) begin
+      alloc[e]  = 1'b0;
+      loaded[e] = 1'b0;
+      done[e]   = 1'b0;
+    end
+    head  = 0;
+    tail  = 0;
+    count = 0;
+  endfunction
+
+  // Word range of one operand (sched.rst, "Range of an in-order operand" and "of an
+  // out-of-order read operand").
+  function rng_t range(int rg, int eew, bit mask, int emul, bit inord, bit used, int vl,
+                       int vstart);
+    rng_t r;
+    int   gsz;
+    r.v = 1'b0;
+    r.inord = inord;
+    r.lo = 0;
+    r.hi = 0;
+    r.ptr = 0;
+    if (!used) return r;
+    gsz = (mask || emul <= 0) ? EGS - 1 : (EGS << emul) - 1;
+    if (!inord) begin
+      r.v   = 1'b1;
+      r.lo  = rg * EGS;
+      r.hi  = rg * EGS + gsz;
+      r.ptr = r.lo;
+      return r;
+    end
+    if (vl == 0 || vstart >= vl) return r;
+    r.v   = 1'b1;
+    r.lo  = rg * EGS + off(vstart, eew, mask, gsz);
+    r.hi  = rg * EGS + off(vl - 1, eew, mask, gsz);
+    r.ptr = r.lo;
+    return r;
+  endfunction
+
+  function int off(int i, int eew, bit mask, int gsz);
+    int o;
+    o = mask ? (i >> DLEN_LG) : ((i << eew) >> S);
+    return (o < gsz) ? o : gsz;
+  endfunction
+
+  function int alloc_entry();
+    int e;
+    e = tail;
+    if (count >= SBN) fail("allocation with the scoreboard full");
+    alloc[e]  = 1'b1;
+    loaded[e] = 1'b0;
+    done[e]   = 1'b0;
+    age[e]    = n_alloc++;
+    tail      = (tail + 1) % SBN;
+    count++;
+    return e;
+  endfunction
+
+  /* verilator lint_off UNUSEDSIGNAL */  // the scheduler uses the decoded fields only
+  function void load(int e, pip_pkg::pip_ibent_t ent, int vl);
+    /* verilator lint_on UNUSEDSIGNAL */
+    pip_pkg::pip_dec_t d;
+    int vs;
+    d = ent.dec;
+    vs = int'(ent.disp.vstart);
+    wr[e] = range(int'(d.vd), int'(d.eew_vd), d.vd_mask, int'(d.emul_vd), 1'b1, d.vd_wr, vl, vs);
+    rd[e][pip_pkg::ROLE_VS2] = range(int'(d.vs2), int'(d.eew_vs2), d.vs2_mask, int'(d.emul_vs2),
+                                     !d.nonseq_vs2, d.vs2_rd, vl, vs);
+    rd[e][pip_pkg::ROLE_VS1] = range(
+        int'(d.vs1),
+        int'(d.eew_vs1),
+        d.vs1_mask,
+        int'(d.emul_vs1),
+        !d.nonseq_vs1,
+        d.src1 == pip_pkg::SRC1_VREG,
+        vl,
+        vs
+    );
+    rd[e][pip_pkg::ROLE_VS3] =
+        range(int'(d.vd), int'(d.eew_vd), d.vd_mask, int'(d.emul_vd), 1'b1, d.vd_rd, vl, vs);
+    wv0[e] = wr[e].v && (wr[e].lo < EGS);
+    rv0[e] = d.v0_rd && (vl != 0) && (vs < vl);
+    loaded[e] = 1'b1;
+  endfunction
+
+  function bit older(int e, int i);
+    return alloc[e] && alloc[i] && (age[e] < age[i]);
+  endfunction
+
+  function bit live(int e);
+    return alloc[e] && !done[e];
+  endfunction
+
+  // Hazard check of one request. raw: some RAW or v0-read blocker; waw: some WAW, WAR or
+  // v0-write blocker; why names the first blocker.
+  function bit ok(pip_pkg::pip_hz_req_t q, output bit raw, output bit waw, output string why);
+    int i;
+    raw = 1'b0;
+    waw = 1'b0;
+    why = "";
+    if (!q.valid) return 1'b1;
+    i = int'(q.sb_id);
+    if (!alloc[i] || !loaded[i]) begin
+      fail($sformatf("hazard request from entry %0d that is not allocated and loaded", i));
+      return 1'b1;
+    end
+    for (int e = 0; e < SBN; e++) begin
+      if (!older(e, i) || !live(e)) continue;
+      for (int r = 0; r < 3; r++) begin
+        int a;
+        a = int'(q.rd_word[r]);
+        if (q.rd_valid[r] && wr[e].v && wr[e].ptr <= a && a <= wr[e].hi) begin
+          raw = 1'b1;
+          if (why == "") why = $sformatf("RAW on word %0d (role %0d) behind entry %0d", a, r, e);
+        end
+      end
+      if (rv0[i] && wv0[e]) begin
+        raw = 1'b1;
+        if (why == "") why = $sformatf("v0 read behind writer entry %0d", e);
+      end
+      if (q.wr_valid) begin
+        int w;
+        w = int'(q.wr_word);
+        if (wr[e].v && wr[e].ptr <= w && w <= wr[e].hi) begin
+          waw = 1'b1;
+          if (why == "") why = $sformatf("WAW on word %0d behind entry %0d", w, e);
+        end
+        for (int s = 0; s < 3; s++) begin
+          if (rd[e][s].v && rd[e][s].ptr <= w && w <= rd[e][s].hi) begin
+            waw = 1'b1;
+            if (why == "") why = $sformatf("WAR on word %0d (role %0d) behind entry %0d", w, s, e);
+          end
+        end
+        if (w < EGS && rv0[e]) begin
+          waw = 1'b1;
+          if (why == "") why = $sformatf("v0 write behind reader entry %0d", e);
+        end
+      end
+    end
+    return !(raw || waw);
+  endfunction
+
+  // The rules at the VRF: a granted read of word a by entry i.
+  function void vrf_read(int i, int a);
+    for (int e = 0; e < SBN; e++) begin
+      if (!older(e, i) || !live(e)) continue;
+      if (wr[e].v && wr[e].ptr <= a && a <= wr[e].hi) begin
+        fail($sformatf("entry %0d read word %0d before older entry %0d wrote it", i, a, e));
+      end
+      if (rv0[i] && wv0[e]) fail($sformatf("entry %0d read v0 while entry %0d writes it", i, e));
+    end
+  endfunction
+
+  // A VRF write of word w by entry i.
+  function void vrf_write(int i, int w);
+    for (int e = 0; e < SBN; e++) begin
+      if (!older(e, i) || !live(e)) continue;
+      if (wr[e].v && wr[e].ptr <= w && w <= wr[e].hi) begin
+        fail($sformatf("entry %0d wrote word %0d before older entry %0d wrote it", i, w, e));
+      end
+      for (int s = 0; s < 3; s++) begin
+        if (rd[e][s].v && rd[e][s].ptr <= w && w <= rd[e][s].hi) begin
+          fail($sformatf("entry %0d wrote word %0d before older entry %0d read it", i, w, e));
+        end
+      end
+      if (w < EGS && rv0[e]) fail($sformatf("entry %0d wrote v0 while entry %0d reads it", i, e));
+      if (rv0[i] && wv0[e]) fail($sformatf("entry %0d used v0 while entry %0d writes it", i, e));
+    end
+  endfunction
+
+  // Progress of one cycle (applied at its end).
+  function void rprog(pip_pkg::pip_rprog_t p);
+    int e;
+    int r;
+    int a;
+    if (!p.valid) return;
+    e = int'(p.sb_id);
+    r = int'(p.role);
+    a = int'(p.word);
+    if (!alloc[e] || !loaded[e] || done[e]) begin
+      fail($sformatf("read progress for entry %0d that is not live", e));
+      return;
+    end
+    vrf_read(e, a);
+    if (rd[e][r].v && rd[e][r].inord && rd[e][r].lo <= a && a <= rd[e][r].hi) rd[e][r].ptr = a + 1;
+  endfunction
+
+  function void wprog(pip_pkg::pip_wprog_t p);
+    int e;
+    int w;
+    if (!p.valid) return;
+    e = int'(p.sb_id);
+    w = int'(p.word);
+    if (!alloc[e] || !loaded[e] || done[e]) begin
+      fail($sformatf("write progress for entry %0d that is not live", e));
+      return;
+    end
+    if (p.we) begin
+      vrf_write(e, w);
+      if (wr[e].v && wr[e].lo <= w && w <= wr[e].hi) wr[e].ptr = w + 1;
+    end
+    if (p.last) done[e] = 1'b1;
+  endfunction
+
+  function void retire(int e);
+    if (e != head || !alloc[e] || !done[e]) begin
+      fail($sformatf("retirement of entry %0d (head %0d, done %0d)", e, head, done[e]));
+    end
+    alloc[e] = 1'b0;
+    head = (head + 1) % SBN;
+    count--;
+  endfunction
+endclass

@@ -1,0 +1,561 @@
+// Test of pip_sched: random instruction shapes and random progress against sched_ref.
+//
+// The bench plays the IB (valid/ready offers of committed entries, i_ib_wait), the five units
+// (random i_unit_ready; a micro-op engine per hazard port stepping sched_inst plans), the VRF
+// (read grants: one per requester and cycle, random delay), the writeback (up to NWCH write
+// progress events per cycle, one per entry, random pipeline latency, completion tokens) and
+// retirement (in order, random delay, sometimes in the cycle of the last write). Every cycle it
+// checks, from doc/units/sched.rst: o_iss_ready, one-hot o_unit_valid and the o_iss payload
+// through the two-entry issue buffer, o_alloc (one cycle, allocation order),
+// o_sb_head/o_sb_empty, o_hz_ok of every port against the reference rules (a refused request
+// needs a named blocker: "held without a hazard" is an error, as is a micro-op let through
+// past a blocker), and o_stall one cycle later.
+// Inputs change 1 time unit after the rising edge; outputs are checked at the falling edge.
+// Plusargs: +n=<instructions> (default 3000), +pool=small|wide, +ready=<pct>, +offer=<pct>,
+// +grant=<pct>, +reset=<0|1> (a reset under traffic in the middle).
+class sched_test;
+
+  localparam int SBN = int'(pip_cfg_pkg::SB_DEPTH);
+  localparam int NU = int'(pip_pkg::NUNITS);
+  localparam int NP = int'(pip_pkg::NHZ);
+  localparam int NQ = int'(pip_pkg::NRQ);
+  localparam int NC = int'(pip_pkg::NWCH);
+
+  virtual sched_if vif;
+  sched_ref sbm;
+  sched_gen gen;
+  int h;
+  longint now;
+  int unsigned errors;
+
+  // knobs
+  int unsigned n_insn;
+  int unsigned ready_pct;
+  int unsigned offer_pct;
+  int unsigned grant_pct;
+  bit do_reset;
+  bit rst_req;  // reset applied in the next cycle
+  bit phases;  // rates change every 500 cycles (no +ready given)
+
+  // IB offer
+  bit offer_valid;
+  pip_pkg::pip_ibent_t offer_ent;
+  pip_pkg::pip_vl_t offer_vl;
+  logic offer_partial;
+  pip_pkg::pip_tag_t tag_cnt;
+  int unsigned n_offered;
+
+  // model of the two-entry issue buffer (output register, skid register) and the allocation
+  // broadcast
+  pip_pkg::pip_iss_t ibuf[$];
+  bit alloc_valid_r;
+  pip_pkg::pip_alloc_t alloc_exp;
+  bit load_pend;
+  int load_sb;
+  pip_pkg::pip_ibent_t load_ent;
+  int load_vl;
+  pip_pkg::pip_stall_t stall_exp;
+
+  // DUT outputs sampled at the falling edge, used at the next rising edge
+  bit dut_iss_ready;
+  bit dut_unit_valid[NU];
+  bit dut_hz_ok[NP];
+
+  // units and progress
+  sched_inst eng[NP][$];  // per hazard port: instructions still requesting micro-ops
+  sched_inst fl[$];  // every issued instruction not yet retired, oldest first
+  pip_pkg::pip_hz_req_t req[NP];
+  bit presented[NP];
+
+  // statistics
+  int unsigned n_issued;
+  int unsigned n_retired;
+  int unsigned n_uops;
+  int unsigned n_refused_raw;
+  int unsigned n_refused_waw;
+  int unsigned n_held;
+  int unsigned n_violation;
+  int unsigned n_sb_full;
+  int unsigned n_unit_busy;
+  int unsigned n_unit_issue[NU];
+  int unsigned n_partial;
+  int unsigned n_empty_body;
+  int unsigned n_resets;
+
+  function new(virtual sched_if vif_i);
+    string pool;
+    vif = vif_i;
+    h   = pip_model_dpi_pkg::pip_model_new_cfg();
+    if (h < 0) $fatal(1, "TEST FAILED: reference model rejects the configuration");
+    if (!$value$plusargs("n=%d", n_insn)) n_insn = 3000;
+    phases = !$value$plusargs("ready=%d", ready_pct);
+    if (phases) ready_pct = 70;
+    if (!$value$plusargs("offer=%d", offer_pct)) offer_pct = 80;
+    if (!$value$plusargs("grant=%d", grant_pct)) grant_pct = 80;
+    if (!$value$plusargs("reset=%d", do_reset)) do_reset = 1'b0;
+    if (!$value$plusargs("pool=%s", pool)) pool = "small";
+    sbm = new();
+    gen = new(h, pool == "small");
+  endfunction
+
+  function void fail(string what);
+    errors++;
+    if (errors <= 20) $display("%0t sched_test: %s", $time, what);
+  endfunction
+
+  function bit chance(int unsigned pct);
+    return $urandom_range(99) < pct;
+  endfunction
+
+  function int port_of(pip_pkg::pip_dec_t d);
+    case (d.unit)
+      pip_pkg::UNIT_ARITH0: return pip_pkg::HZ_ARITH0;
+      pip_pkg::UNIT_ARITH1: return pip_pkg::HZ_ARITH1;
+      pip_pkg::UNIT_ARITH2: return pip_pkg::HZ_ARITH2;
+      pip_pkg::UNIT_PERM: return pip_pkg::HZ_PERM;
+      default: return d.mem_store ? pip_pkg::HZ_LSU_ST : pip_pkg::HZ_LSU_LD;
+    endcase
+  endfunction
+
+  // VRF requester of a role by unit (pip_pkg RQ_*)
+  function int rq_of(int unit, int role);
+    case (unit)
+      0:
+      return (role == 0) ? pip_pkg::RQ_A0_VS2 : (role == 1) ? pip_pkg::RQ_A0_VS1 :
+          pip_pkg::RQ_A0_VD;
+      1:
+      return (role == 0) ? pip_pkg::RQ_A1_VS2 : (role == 1) ? pip_pkg::RQ_A1_VS1 :
+          pip_pkg::RQ_A1_VD;
+      2:
+      return (role == 0) ? pip_pkg::RQ_A2_VS2 : (role == 1) ? pip_pkg::RQ_A2_VS1 :
+          pip_pkg::RQ_A2_VD;
+      3: return pip_pkg::RQ_PERM;
+      default: return (role == 2) ? pip_pkg::RQ_LSU_ST : pip_pkg::RQ_LSU_IX;
+    endcase
+  endfunction
+
+  function pip_pkg::pip_iss_t iss_of(int sb, pip_pkg::pip_tag_t tag, pip_pkg::pip_ibent_t e,
+                                     pip_pkg::pip_vl_t vl, logic partial);
+    pip_pkg::pip_iss_t s;
+    s.sb_id   = pip_pkg::pip_sbid_t'(sb);
+    s.tag     = tag;
+    s.pc      = e.disp.pc;
+    s.dec     = e.dec;
+    s.opa     = e.disp.opa;
+    s.opb     = e.disp.opb;
+    s.vl      = vl;
+    s.vstart  = e.disp.vstart;
+    s.vsew    = e.disp.vtype.vsew;
+    s.vlmul   = e.disp.vtype.vlmul;
+    s.vta     = e.disp.vtype.vta && !partial;
+    s.vma     = e.disp.vtype.vma;
+    s.vxrm    = e.disp.vxrm;
+    s.frm     = e.disp.frm;
+    s.partial = partial;
+    return s;
+  endfunction
+
+  function void clear_state();
+    sbm.reset();
+    ibuf.delete();
+    alloc_valid_r = 1'b0;
+    load_pend     = 1'b0;
+    stall_exp     = '0;
+    fl.delete();
+    for (int p = 0; p < NP; p++) begin
+      eng[p].delete();
+      presented[p] = 1'b0;
+    end
+    tag_cnt = '0;
+  endfunction
+
+  // Model and bench state at a rising edge, from the inputs of the cycle before it.
+  function void edge_update();
+    bit ib_hs;
+    bit iss_fire;
+    if (!vif.rst_n) begin
+      clear_state();
+      return;
+    end
+    ib_hs    = vif.iss_valid && dut_iss_ready;
+    iss_fire = ibuf.size() > 0 && vif.unit_ready[int'(ibuf[0].dec.unit)];
+    // allocation at the IB handshake (end of t); loading at the end of t+1
+    if (load_pend) begin
+      sbm.load(load_sb, load_ent, load_vl);
+      load_pend = 1'b0;
+    end
+    // unit handshakes (the entry is loaded by now: handshake in t+1 at the earliest)
+    for (int u = 0; u < NU; u++) begin
+      if (dut_unit_valid[u] && vif.unit_ready[u] && iss_fire && u == int'(ibuf[0].dec.unit)) begin
+        sched_inst si;
+        int sb;
+        int p;
+        sb = int'(ibuf[0].sb_id);
+        p  = port_of(ibuf[0].dec);
+        si = new(sb, u, p, sbm.wr[sb], sbm.rd[sb]);
+        for (int r = 0; r < 3; r++) si.rq[r] = rq_of(u, r);
+        fl.push_back(si);
+        n_issued++;
+        n_unit_issue[u]++;
+        if (si.n == 0) begin
+          si.add_token(now, 1 + $urandom_range(3));
+          n_empty_body++;
+        end else begin
+          eng[p].push_back(si);
+        end
+      end
+    end
+    if (iss_fire) void'(ibuf.pop_front());
+    if (ib_hs) begin
+      int sb;
+      if (sbm.count >= SBN) fail("IB handshake with the scoreboard full");
+      sb = sbm.alloc_entry();
+      load_pend = 1'b1;
+      load_sb = sb;
+      load_ent = vif.iss_ent;
+      load_vl = int'(vif.iss_vl);
+      if (ibuf.size() >= 2) fail("IB handshake with the issue buffer full");
+      ibuf.push_back(iss_of(sb, vif.iss_tag, vif.iss_ent, vif.iss_vl, vif.iss_partial));
+      alloc_exp.valid = 1'b1;
+      alloc_exp.sb_id = pip_pkg::pip_sbid_t'(sb);
+      alloc_exp.tag = vif.iss_tag;
+      alloc_exp.xres = vif.iss_ent.dec.xres;
+      offer_valid = 1'b0;
+      tag_cnt++;
+      if (vif.iss_partial) n_partial++;
+    end
+    alloc_valid_r = ib_hs;
+    // progress and retirement of the cycle
+    for (int q = 0; q < NQ; q++) sbm.rprog(vif.rprog[q]);
+    for (int c = 0; c < NC; c++) sbm.wprog(vif.wprog[c]);
+    if (vif.retire_valid) begin
+      int e;
+      e = int'(vif.retire_sb);
+      sbm.retire(e);
+      n_retired++;
+      foreach (fl[i]) begin
+        if (fl[i].sb == e) begin
+          if (!fl[i].finished) fail($sformatf("entry %0d retired before its last result", e));
+          fl.delete(i);
+          break;
+        end
+      end
+    end
+    // micro-ops that the scheduler let through in this cycle proceed
+    for (int p = 0; p < NP; p++) begin
+      if (presented[p] && dut_hz_ok[p]) begin
+        sched_inst si;
+        si = eng[p][0];
+        si.proceed(now, 2 + $urandom_range(6));
+        n_uops++;
+        presented[p] = 1'b0;
+        if (si.requests_done()) begin
+          if (!si.wr.v) si.add_token(now, 1 + $urandom_range(3));
+          void'(eng[p].pop_front());
+        end
+      end
+    end
+  endfunction
+
+  // Inputs of the next cycle.
+  function void drive(bit gen_on);
+    bit last_head;
+    // IB: an offer is held until taken
+    if (!offer_valid && gen_on && n_offered < n_insn && chance(offer_pct)) begin
+      gen.make(offer_ent, offer_vl, offer_partial);
+      offer_valid = 1'b1;
+      n_offered++;
+    end
+    vif.iss_valid = offer_valid;
+    vif.iss_tag   = tag_cnt;
+    if (offer_valid) begin
+      vif.iss_ent     = offer_ent;
+      vif.iss_vl      = offer_vl;
+      vif.iss_partial = offer_partial;
+    end else begin
+      vif.iss_ent     = pip_pkg::pip_ibent_t'({24{$urandom()}});
+      vif.iss_vl      = pip_pkg::pip_vl_t'($urandom());
+      vif.iss_partial = 1'($urandom());
+    end
+    vif.ib_wait = !offer_valid && chance(50);
+    // units accept while their engine holds fewer than two instructions
+    for (int u = 0; u < NU; u++) begin
+      int busy;
+      busy = 0;
+      for (int p = 0; p < NP; p++) begin
+        foreach (eng[p][i]) if (eng[p][i].unit == u) busy++;
+      end
+      vif.unit_ready[u] = (busy < 2) && chance(ready_pct);
+    end
+    // hazard requests: a refused request is held unchanged
+    for (int p = 0; p < NP; p++) begin
+      if (!presented[p] && eng[p].size() > 0 && sbm.loaded[eng[p][0].sb] && chance(90)) begin
+        req[p] = eng[p][0].request();
+        presented[p] = 1'b1;
+      end
+      if (presented[p]) begin
+        vif.hz_req[p] = req[p];
+      end else begin
+        vif.hz_req[p] = pip_pkg::pip_hz_req_t'({4{$urandom()}});
+        vif.hz_req[p].valid = 1'b0;
+      end
+    end
+    // read grants: one per requester, oldest instruction first
+    for (int q = 0; q < NQ; q++) begin
+      vif.rprog[q] = pip_pkg::pip_rprog_t'($urandom());
+      vif.rprog[q].valid = 1'b0;
+      if (!chance(grant_pct)) continue;
+      foreach (fl[i]) begin
+        int roles[$];
+        for (int r = 0; r < 3; r++) begin
+          if (fl[i].rq[r] == q && fl[i].read_eligible(r, now)) roles.push_back(r);
+        end
+        if (roles.size() > 0) begin
+          int r;
+          roles.shuffle();
+          r = roles[0];
+          vif.rprog[q].valid = 1'b1;
+          vif.rprog[q].sb_id = pip_pkg::pip_sbid_t'(fl[i].sb);
+          vif.rprog[q].role = pip_pkg::pip_role_e'(r);
+          vif.rprog[q].word = pip_pkg::pip_word_t'(fl[i].rdq_word[r].pop_front());
+          void'(fl[i].rdq_uop[r].pop_front());
+          void'(fl[i].rdq_time[r].pop_front());
+          break;
+        end
+      end
+    end
+    // write progress: up to NWCH entries, one event each
+    begin
+      int cand[$];
+      int c;
+      foreach (fl[i]) if (fl[i].write_eligible(now)) cand.push_back(i);
+      cand.shuffle();
+      c = 0;
+      last_head = 1'b0;
+      for (int ch = 0; ch < NC; ch++) begin
+        vif.wprog[ch] = pip_pkg::pip_wprog_t'($urandom());
+        vif.wprog[ch].valid = 1'b0;
+      end
+      foreach (cand[j]) begin
+        sched_inst si;
+        if (c >= NC) break;
+        if (!chance(grant_pct + 10)) continue;
+        si = fl[cand[j]];
+        vif.wprog[c].valid = 1'b1;
+        vif.wprog[c].sb_id = pip_pkg::pip_sbid_t'(si.sb);
+        vif.wprog[c].we = si.wq_we[0];
+        vif.wprog[c].word = pip_pkg::pip_word_t'(si.wq_word[0]);
+        vif.wprog[c].last = si.wq_last[0];
+        if (si.wq_last[0]) begin
+          si.finished = 1'b1;
+          if (si.sb == sbm.head) last_head = 1'b1;
+        end
+        void'(si.wq_word.pop_front());
+        void'(si.wq_uop.pop_front());
+        void'(si.wq_time.pop_front());
+        void'(si.wq_last.pop_front());
+        void'(si.wq_we.pop_front());
+        c++;
+      end
+      // channel use is not in order: move the events to random channels
+      for (int ch = NC - 1; ch > 0; ch--) begin
+        int o;
+        pip_pkg::pip_wprog_t t;
+        o = $urandom_range(ch);
+        t = vif.wprog[ch];
+        vif.wprog[ch] = vif.wprog[o];
+        vif.wprog[o] = t;
+      end
+    end
+    // retirement of the head: done, or its last result in this cycle
+    vif.retire_valid = sbm.count > 0 && (sbm.done[sbm.head] || last_head) && chance(60);
+    vif.retire_sb = vif.retire_valid ? pip_pkg::pip_sbid_t'(sbm.head) :
+        pip_pkg::pip_sbid_t'($urandom());
+  endfunction
+
+  // Outputs of the cycle against the model.
+  function void check_outputs();
+    bit exp_ready;
+    bit raw_any;
+    bit waw_any;
+    bit ib_hs;
+    pip_pkg::pip_iss_t iss_exp;
+    pip_pkg::pip_stall_t ev;
+    dut_iss_ready = vif.iss_ready;
+    for (int u = 0; u < NU; u++) dut_unit_valid[u] = vif.unit_valid[u];
+    for (int p = 0; p < NP; p++) dut_hz_ok[p] = vif.hz_ok[p];
+    if (!vif.rst_n) begin
+      stall_exp = '0;
+      return;
+    end
+    // issue
+    exp_ready = (sbm.count < SBN) && (ibuf.size() < 2);
+    if (vif.iss_ready !== exp_ready) begin
+      fail($sformatf(
+           "o_iss_ready %0b, expected %0b (%0d entries, %0d in the issue buffer)",
+           vif.iss_ready,
+           exp_ready,
+           sbm.count,
+           ibuf.size()
+           ));
+    end
+    for (int u = 0; u < NU; u++) begin
+      bit exp_v;
+      exp_v = ibuf.size() > 0 && int'(ibuf[0].dec.unit) == u;
+      if (vif.unit_valid[u] !== exp_v) begin
+        fail($sformatf("o_unit_valid[%0d] %0b, expected %0b", u, vif.unit_valid[u], exp_v));
+      end
+    end
+    if (ibuf.size() > 0) iss_exp = ibuf[0];
+    if (ibuf.size() > 0 && vif.iss !== iss_exp) begin
+      fail($sformatf(
+           "o_iss: sb %0d tag %0d vl %0d vta %0b partial %0b, expected %0d %0d %0d %0b %0b%s",
+           vif.iss.sb_id,
+           vif.iss.tag,
+           vif.iss.vl,
+           vif.iss.vta,
+           vif.iss.partial,
+           iss_exp.sb_id,
+           iss_exp.tag,
+           iss_exp.vl,
+           iss_exp.vta,
+           iss_exp.partial,
+           (vif.iss.dec !== iss_exp.dec) ? " (decoded record differs)" : ""
+           ));
+    end
+    if (vif.alloc.valid !== alloc_valid_r) begin
+      fail($sformatf("o_alloc.valid %0b, expected %0b", vif.alloc.valid, alloc_valid_r));
+    end else if (alloc_valid_r && (vif.alloc.sb_id !== alloc_exp.sb_id ||
+                                   vif.alloc.tag !== alloc_exp.tag ||
+                                   vif.alloc.xres !== alloc_exp.xres)) begin
+      fail($sformatf(
+           "o_alloc sb %0d tag %0d xres %0b, expected %0d %0d %0b",
+           vif.alloc.sb_id,
+           vif.alloc.tag,
+           vif.alloc.xres,
+           alloc_exp.sb_id,
+           alloc_exp.tag,
+           alloc_exp.xres
+           ));
+    end
+    if (vif.sb_empty !== (sbm.count == 0)) begin
+      fail($sformatf("o_sb_empty %0b with %0d entries", vif.sb_empty, sbm.count));
+    end
+    if (sbm.count > 0 && int'(vif.sb_head) != sbm.head) begin
+      fail($sformatf("o_sb_head %0d, expected %0d", vif.sb_head, sbm.head));
+    end
+    // hazard checks
+    raw_any = 1'b0;
+    waw_any = 1'b0;
+    for (int p = 0; p < NP; p++) begin
+      bit exp_ok;
+      bit raw;
+      bit waw;
+      string why;
+      exp_ok = sbm.ok(vif.hz_req[p], raw, waw, why);
+      if (!exp_ok) begin
+        raw_any |= raw;
+        waw_any |= waw;
+        if (raw) n_refused_raw++;
+        if (waw) n_refused_waw++;
+      end
+      if (vif.hz_ok[p] === 1'b1 && !exp_ok) begin
+        n_violation++;
+        fail($sformatf(
+             "port %0d: micro-op of entry %0d let through: %s", p, vif.hz_req[p].sb_id, why));
+      end else if (vif.hz_ok[p] !== 1'b1 && exp_ok) begin
+        n_held++;
+        fail($sformatf(
+             "port %0d: micro-op of entry %0d held without a hazard (rd %03b wr %0b)",
+             p,
+             vif.hz_req[p].sb_id,
+             vif.hz_req[p].rd_valid,
+             vif.hz_req[p].wr_valid
+             ));
+      end
+    end
+    // stall events: this cycle's are reported in the next
+    if (vif.stall !== stall_exp) begin
+      fail($sformatf("o_stall %06b, expected %06b", vif.stall, stall_exp));
+    end
+    ib_hs = vif.iss_valid && exp_ready;
+    ev = '0;
+    if (!ib_hs) begin
+      if (ibuf.size() >= 2) ev.unit_busy = 1'b1;
+      else if (sbm.count >= SBN) ev.sb_full = 1'b1;
+      else if (vif.ib_wait) ev.not_committed = 1'b1;
+      else ev.ib_empty = 1'b1;
+    end
+    ev.raw_wait = raw_any;
+    ev.war_waw_wait = waw_any;
+    if (ev.sb_full) n_sb_full++;
+    if (ev.unit_busy) n_unit_busy++;
+    stall_exp = ev;
+  endfunction
+
+  task cycle(bit gen_on);
+    @(posedge vif.clk);
+    now++;
+    edge_update();
+    #1;
+    vif.rst_n = !rst_req;
+    drive(gen_on);
+    @(negedge vif.clk);
+    check_outputs();
+  endtask
+
+  task run();
+    int unsigned idle;
+    vif.rst_n = 1'b0;
+    rst_req   = 1'b1;
+    for (int p = 0; p < NP; p++) vif.hz_req[p] = '0;
+    for (int q = 0; q < NQ; q++) vif.rprog[q] = '0;
+    for (int c = 0; c < NC; c++) vif.wprog[c] = '0;
+    for (int u = 0; u < NU; u++) vif.unit_ready[u] = 1'b0;
+    vif.iss_valid = 1'b0;
+    vif.retire_valid = 1'b0;
+    vif.ib_wait = 1'b0;
+    repeat (3) cycle(1'b0);
+    rst_req = 1'b0;
+    while (n_offered < n_insn && now < 200 * longint'(n_insn)) begin
+      // traffic phases: bursts of independent rates
+      if (phases && now % 500 == 0) begin
+        ready_pct = chance(30) ? 100 : $urandom_range(100, 20);
+        grant_pct = chance(30) ? 100 : $urandom_range(100, 40);
+      end
+      if (do_reset && n_resets == 0 && n_offered >= n_insn / 2) begin
+        n_resets++;
+        rst_req = 1'b1;
+        cycle(1'b0);
+        cycle(1'b0);
+        rst_req = 1'b0;
+      end
+      cycle(1'b1);
+    end
+    // drain: everything issued retires
+    idle = 0;
+    while ((offer_valid || sbm.count > 0) && idle < 20000) begin
+      cycle(1'b0);
+      idle++;
+    end
+    if (n_offered < n_insn || offer_valid || sbm.count > 0) begin
+      fail($sformatf("no progress: %0d entries left after %0d cycles", sbm.count, idle));
+    end
+    errors += sbm.errors;
+    $display(
+        "sched_test: %0d offered (%0d generator tries), %0d issued, %0d retired, %0d micro-ops",
+        n_offered, gen.n_tries, n_issued, n_retired, n_uops);
+    $display("sched_test: issued per unit %0d %0d %0d %0d %0d; %0d partial, %0d empty body",
+             n_unit_issue[0], n_unit_issue[1], n_unit_issue[2], n_unit_issue[3], n_unit_issue[4],
+             n_partial, n_empty_body);
+    $display("sched_test: refusals %0d RAW/v0-read, %0d WAR/WAW/v0-write; %0d violations,",
+             n_refused_raw, n_refused_waw, n_violation);
+    $display(
+        "sched_test: %0d held without a hazard; %0d sb_full and %0d unit_busy cycles, %0d resets",
+        n_held, n_sb_full, n_unit_busy, n_resets);
+    if (n_retired < n_insn / 2 || n_uops < n_insn || n_refused_raw == 0 ||
+        n_refused_waw == 0 || n_sb_full == 0 || (do_reset && n_resets == 0)) begin
+      fail("stimulus too thin");
+    end
+  endtask
+endclass
