@@ -50,8 +50,8 @@ module pip_dec
   // ---------------------------------------------------------------------------------------
   // Stage 1: recognition
   // ---------------------------------------------------------------------------------------
-  logic        [NDEC-1:0] u_hit;
-  pip_dec_t               u_dec         [NDEC];
+  logic        [NDEC-1:0] sub_hit;
+  pip_dec_t               sub_dec       [NDEC];
   logic signed [     3:0] valu_dw_vd;
   logic signed [     3:0] valu_dw_vs2;
   logic                   valu_one_vd;
@@ -91,8 +91,8 @@ module pip_dec
 
   pip_dec_valu u_valu (
       .i_insn   (i_disp.insn),
-      .o_hit    (u_hit[D_VALU]),
-      .o_dec    (u_dec[D_VALU]),
+      .o_hit    (sub_hit[D_VALU]),
+      .o_dec    (sub_dec[D_VALU]),
       .o_dw_vd  (valu_dw_vd),
       .o_dw_vs2 (valu_dw_vs2),
       .o_one_vd (valu_one_vd),
@@ -103,16 +103,16 @@ module pip_dec
 
   pip_dec_mul u_mul (
       .i_insn  (i_disp.insn),
-      .o_hit   (u_hit[D_MUL]),
-      .o_dec   (u_dec[D_MUL]),
+      .o_hit   (sub_hit[D_MUL]),
+      .o_dec   (sub_dec[D_MUL]),
       .o_dw_vd (mul_dw_vd),
       .o_sew_ok(mul_sew_ok)
   );
 
   pip_dec_fp u_fp (
       .i_insn  (i_disp.insn),
-      .o_hit   (u_hit[D_FP]),
-      .o_dec   (u_dec[D_FP]),
+      .o_hit   (sub_hit[D_FP]),
+      .o_dec   (sub_dec[D_FP]),
       .o_dw_vd (fp_dw_vd),
       .o_dw_vs2(fp_dw_vs2),
       .o_one_vd(fp_one_vd),
@@ -122,8 +122,8 @@ module pip_dec
   pip_dec_perm u_perm (
       .i_insn    (i_disp.insn),
       .i_vsew    (vsew_shape),
-      .o_hit     (u_hit[D_PERM]),
-      .o_dec     (u_dec[D_PERM]),
+      .o_hit     (sub_hit[D_PERM]),
+      .o_dec     (sub_dec[D_PERM]),
       .o_dw_vd   (perm_dw_vd),
       .o_dw_vs1  (perm_dw_vs1),
       .o_one_vd  (perm_one_vd),
@@ -140,8 +140,8 @@ module pip_dec
   pip_dec_mem u_mem (
       .i_insn    (i_disp.insn),
       .i_vsew    (vsew_shape),
-      .o_hit     (u_hit[D_MEM]),
-      .o_dec     (u_dec[D_MEM]),
+      .o_hit     (sub_hit[D_MEM]),
+      .o_dec     (sub_dec[D_MEM]),
       .o_dw_vd   (mem_dw_vd),
       .o_dw_vs2  (mem_dw_vs2),
       .o_one_vd  (mem_one_vd),
@@ -172,34 +172,35 @@ module pip_dec
   logic              s1_v0_mask;
   logic        [3:0] s1_sew_ok;
 
-  assign s1_hit = |u_hit;
+  assign s1_hit = |sub_hit;
   always_comb begin
     s1_dec = '0;
     for (int unsigned d = 0; d < NDEC; d++) begin
-      if (u_hit[d]) s1_dec = s1_dec | u_dec[d];
+      if (sub_hit[d]) s1_dec = s1_dec | sub_dec[d];
     end
   end
-  assign s1_dw_vd = (u_hit[D_VALU] ? valu_dw_vd : 4'sd0) | (u_hit[D_MUL] ? mul_dw_vd : 4'sd0) |
-      (u_hit[D_FP] ? fp_dw_vd : 4'sd0) | (u_hit[D_PERM] ? perm_dw_vd : 4'sd0) |
-      (u_hit[D_MEM] ? mem_dw_vd : 4'sd0);
-  assign s1_dw_vs1 = u_hit[D_PERM] ? perm_dw_vs1 : 4'sd0;
-  assign s1_dw_vs2 = (u_hit[D_VALU] ? valu_dw_vs2 : 4'sd0) | (u_hit[D_FP] ? fp_dw_vs2 : 4'sd0) |
-      (u_hit[D_MEM] ? mem_dw_vs2 : 4'sd0);
-  assign s1_one_vd = (u_hit[D_VALU] && valu_one_vd) || (u_hit[D_FP] && fp_one_vd) ||
-      (u_hit[D_PERM] && perm_one_vd) || (u_hit[D_MEM] && mem_one_vd);
-  assign s1_one_vs1 = u_hit[D_PERM] && perm_one_vs1;
-  assign s1_one_vs2 = u_hit[D_PERM] && perm_one_vs2;
-  assign s1_whole = (u_hit[D_VALU] && valu_whole) || (u_hit[D_MEM] && mem_whole);
-  assign s1_nreg_lg = (u_hit[D_VALU] ? valu_nreg_lg : 2'd0) | (u_hit[D_MEM] ? mem_nreg_lg : 2'd0);
-  assign s1_evl_mask = u_hit[D_MEM] && mem_evl_mask;
-  assign s1_novtype = (u_hit[D_VALU] && valu_novtype) || (u_hit[D_MEM] && mem_novtype);
-  assign s1_vstart0 = u_hit[D_PERM] && perm_vstart0;
-  assign s1_ovl_free = u_hit[D_PERM] && perm_ovl_free;
-  assign s1_nov_vs1 = u_hit[D_PERM] && perm_nov_vs1;
-  assign s1_nov_vs2 = (u_hit[D_PERM] && perm_nov_vs2) || (u_hit[D_MEM] && mem_nov_vs2);
-  assign s1_v0_mask = u_hit[D_PERM] && perm_v0_mask;
-  assign s1_sew_ok = u_hit[D_MUL] ? mul_sew_ok : (u_hit[D_FP] ? fp_sew_ok :
-      (u_hit[D_PERM] ? perm_sew_ok : 4'b1111));
+  assign s1_dw_vd = (sub_hit[D_VALU] ? valu_dw_vd : 4'sd0) | (sub_hit[D_MUL] ? mul_dw_vd : 4'sd0) |
+      (sub_hit[D_FP] ? fp_dw_vd : 4'sd0) | (sub_hit[D_PERM] ? perm_dw_vd : 4'sd0) |
+      (sub_hit[D_MEM] ? mem_dw_vd : 4'sd0);
+  assign s1_dw_vs1 = sub_hit[D_PERM] ? perm_dw_vs1 : 4'sd0;
+  assign s1_dw_vs2 = (sub_hit[D_VALU] ? valu_dw_vs2 : 4'sd0) | (sub_hit[D_FP] ? fp_dw_vs2 : 4'sd0) |
+      (sub_hit[D_MEM] ? mem_dw_vs2 : 4'sd0);
+  assign s1_one_vd = (sub_hit[D_VALU] && valu_one_vd) || (sub_hit[D_FP] && fp_one_vd) ||
+      (sub_hit[D_PERM] && perm_one_vd) || (sub_hit[D_MEM] && mem_one_vd);
+  assign s1_one_vs1 = sub_hit[D_PERM] && perm_one_vs1;
+  assign s1_one_vs2 = sub_hit[D_PERM] && perm_one_vs2;
+  assign s1_whole = (sub_hit[D_VALU] && valu_whole) || (sub_hit[D_MEM] && mem_whole);
+  assign s1_nreg_lg = (sub_hit[D_VALU] ? valu_nreg_lg : 2'd0) |
+      (sub_hit[D_MEM] ? mem_nreg_lg : 2'd0);
+  assign s1_evl_mask = sub_hit[D_MEM] && mem_evl_mask;
+  assign s1_novtype = (sub_hit[D_VALU] && valu_novtype) || (sub_hit[D_MEM] && mem_novtype);
+  assign s1_vstart0 = sub_hit[D_PERM] && perm_vstart0;
+  assign s1_ovl_free = sub_hit[D_PERM] && perm_ovl_free;
+  assign s1_nov_vs1 = sub_hit[D_PERM] && perm_nov_vs1;
+  assign s1_nov_vs2 = (sub_hit[D_PERM] && perm_nov_vs2) || (sub_hit[D_MEM] && mem_nov_vs2);
+  assign s1_v0_mask = sub_hit[D_PERM] && perm_v0_mask;
+  assign s1_sew_ok = sub_hit[D_MUL] ? mul_sew_ok : (sub_hit[D_FP] ? fp_sew_ok :
+      (sub_hit[D_PERM] ? perm_sew_ok : 4'b1111));
 
   // ---------------------------------------------------------------------------------------
   // Stage-1 register (control reset, payload enabled by the valid)
@@ -336,7 +337,7 @@ module pip_dec
 
 `ifndef SYNTHESIS
   a_one_hot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> $onehot0(u_hit))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> $onehot0(sub_hit))
   else $error("pip_dec: more than one unit decoder recognizes the instruction");
   a_ctrl_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(

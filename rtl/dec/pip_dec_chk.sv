@@ -80,12 +80,13 @@ module pip_dec_chk
   logic signed [4:0] lmul_s;  // log2 LMUL, -4 for the reserved encoding
   logic              vtype_ok;
 
-  assign vm       = i_vm;
+  assign vm = i_vm;
   // A reserved vsew gives EEW 8 for the instructions that do not depend on vtype.
-  assign sew_s    = i_vsew[2] ? 5'sd0 : $signed({2'b00, i_vsew});
-  assign lmul_s   = $signed({{2{i_vlmul[2]}}, i_vlmul});
+  assign sew_s = i_vsew[2] ? 5'sd0 : $signed({2'b00, i_vsew});
+  assign lmul_s = $signed({{2{i_vlmul[2]}}, i_vlmul});
   // Includes the rule that vsetvl applies for fractional LMUL: SEW <= LMUL * ELEN (ELEN = 64).
-  assign vtype_ok = !i_vill && !i_vsew[2] && (i_vlmul != 3'b100) && (sew_s <= lmul_s + 5'sd3);
+  assign vtype_ok = !i_vill && !i_vsew[2] && (i_vlmul != pip_isa_pkg::LMUL_RSVD) &&
+      (sew_s <= lmul_s + 5'sd3);
 
   // ---------------------------------------------------------------------------------------
   // Operand shapes
@@ -248,12 +249,12 @@ module pip_dec_chk
       default: begin
         if (i_dec.mem_nf != 3'd0 && !i_whole) begin
           cls = CLS_SEGMENT;
-        end else if (i_dec.mem_mop == 2'b00) begin
+        end else if (i_dec.mem_mop == pip_isa_pkg::MOP_UNIT) begin
           if (i_whole) cls = i_dec.mem_store ? CLS_ST_WHOLE : CLS_LD_WHOLE;
           else if (i_evl_mask) cls = i_dec.mem_store ? CLS_ST_MASK : CLS_LD_MASK;
           else if (!i_dec.mem_store && i_dec.mem_umop[4]) cls = CLS_LD_FOF;
           else cls = i_dec.mem_store ? CLS_ST_UNIT : CLS_LD_UNIT;
-        end else if (i_dec.mem_mop == 2'b10) begin
+        end else if (i_dec.mem_mop == pip_isa_pkg::MOP_STRIDED) begin
           cls = i_dec.mem_store ? CLS_ST_STRIDED : CLS_LD_STRIDED;
         end else begin
           cls = i_dec.mem_store ? CLS_ST_INDEXED : CLS_LD_INDEXED;

@@ -133,20 +133,20 @@ module pip_hif
   // ---------------------------------------------------------------------------------------
   // Entry state
   // ---------------------------------------------------------------------------------------
-  logic            [N-1:0] ent_valid_r;
-  logic            [N-1:0] ent_wrap_r;
-  logic            [N-1:0] ent_mem_r;  // LOAD-FP / STORE-FP major opcode
-  logic            [N-1:0] ent_decoded_r;
-  logic            [N-1:0] ent_ill_r;  // decoded as illegal
-  logic            [N-1:0] ent_at_lsu_r;  // taken by the LSU front end
-  logic            [N-1:0] ent_resolved_r;
-  pip_disp_t               ent_disp_r                                    [N];
-  pip_dec_t                ent_dec_r                                     [N];
-  pip_resol_kind_e         ent_kind_r                                    [N];
-  logic            [  4:0] ent_cause_r                                   [N];
-  logic            [ 63:0] ent_tval_r                                    [N];
-  pip_vl_t                 ent_elem_r                                    [N];
-  logic            [N-1:0] ent_kill;
+  logic            [      N-1:0] ent_valid_r;
+  logic            [      N-1:0] ent_wrap_r;
+  logic            [      N-1:0] ent_mem_r;  // LOAD-FP / STORE-FP major opcode
+  logic            [      N-1:0] ent_decoded_r;
+  logic            [      N-1:0] ent_ill_r;  // decoded as illegal
+  logic            [      N-1:0] ent_at_lsu_r;  // taken by the LSU front end
+  logic            [      N-1:0] ent_resolved_r;
+  pip_disp_t                     ent_disp_r                                    [N];
+  pip_dec_t                      ent_dec_r                                     [N];
+  pip_resol_kind_e               ent_kind_r                                    [N];
+  logic            [CAUSE_W-1:0] ent_cause_r                                   [N];
+  logic            [   XLEN-1:0] ent_tval_r                                    [N];
+  pip_vl_t                       ent_elem_r                                    [N];
+  logic            [      N-1:0] ent_kill;
 
   for (genvar g = 0; g < N; g++) begin : gen_kill
     assign ent_kill[g] = ent_valid_r[g] && killed({ent_wrap_r[g], IDX_W'(g)});
@@ -188,13 +188,13 @@ module pip_hif
   assign decd_final = decd_take && !(i_decd.legal && i_decd.unit == UNIT_LSU);
 
   // Resolution given by the decoder.
-  pip_resol_kind_e        decd_kind;
-  logic            [ 4:0] decd_cause;
-  logic            [63:0] decd_tval;
-  pip_vl_t                decd_elem;
+  pip_resol_kind_e               decd_kind;
+  logic            [CAUSE_W-1:0] decd_cause;
+  logic            [   XLEN-1:0] decd_tval;
+  pip_vl_t                       decd_elem;
   assign decd_kind  = i_decd.legal ? RESOL_OK : RESOL_TRAP;
-  assign decd_cause = i_decd.legal ? 5'd0 : CAUSE_ILLEGAL_INSN;
-  assign decd_tval  = i_decd.legal ? 64'd0 : {32'd0, decd_insn};
+  assign decd_cause = i_decd.legal ? '0 : CAUSE_ILLEGAL_INSN;
+  assign decd_tval  = i_decd.legal ? '0 : XLEN'(decd_insn);
   assign decd_elem  = i_decd.legal ? '0 : decd_vstart;
 
   // ---------------------------------------------------------------------------------------

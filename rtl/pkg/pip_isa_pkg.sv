@@ -232,6 +232,12 @@ package pip_isa_pkg;
   localparam logic [2:0] LMUL_F4 = 3'b110;
   localparam logic [2:0] LMUL_F2 = 3'b111;
 
+  // vxrm fixed-point rounding modes (RISC-V "V" Vector Extension 1.0, section 3.8)
+  localparam logic [1:0] VXRM_RNU = 2'd0;  // round to nearest, ties up
+  localparam logic [1:0] VXRM_RNE = 2'd1;  // round to nearest, ties to even
+  localparam logic [1:0] VXRM_RDN = 2'd2;  // round down (truncate)
+  localparam logic [1:0] VXRM_ROD = 2'd3;  // round to odd
+
   // ---------------------------------------------------------------------------------------
   // Exception causes reported on the resolution port (RISC-V privileged architecture,
   // section "Machine Cause Register")

@@ -1,9 +1,10 @@
 // pip_valu_pkg: functional-unit buses between an arithmetic sequencer and its lanes, the
 // sequencer's internal descriptors, and element helpers of the lane datapaths.
 //
-// Specified in doc/units/seq.rst ("Functional-unit buses") and doc/units/valu.rst. Element e of
-// a 64-bit lane word at element width 8 << s is bits [e*(8<<s) +: 8<<s]; per-element flag
-// vectors have 8 slots, slot e belonging to element e (slots >= 8 >> s are zero).
+// Specified in the sequencer specification (section "Functional-unit buses") and the VALU lane
+// specification. Element e of a 64-bit lane word at element width 8 << s is bits
+// [e*(8<<s) +: 8<<s]; per-element flag vectors have 8 slots, slot e belonging to element e
+// (slots >= 8 >> s are zero).
 package pip_valu_pkg;
 
   import pip_cfg_pkg::*;
@@ -51,7 +52,7 @@ package pip_valu_pkg;
   } pip_fu_rsp_t;
 
   // ---------------------------------------------------------------------------------------
-  // Sequencer internal descriptors (doc/units/seq.rst)
+  // Sequencer internal descriptors (the sequencer specification)
   // ---------------------------------------------------------------------------------------
   typedef enum logic [1:0] {
     SEQ_NORM   = 2'd0,  // one micro-op per destination EG

@@ -11,7 +11,7 @@
 // Hazard checks: NHZ ports, each answered in the cycle of its request (o_hz_ok) from the
 // registered state: RAW, WAR, WAW against older entries at word granularity, and the v0 rules.
 // o_sb_head and o_sb_empty are flop outputs; o_stall reports the events of the previous cycle.
-// Specification: doc/units/sched.rst.
+// Specification: the scheduler specification, "Scheduler (pip_sched)".
 module pip_sched
   import pip_cfg_pkg::*, pip_pkg::*;
 (

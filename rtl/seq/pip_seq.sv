@@ -1,4 +1,4 @@
-// pip_seq: arithmetic sequencer of channel CH (doc/units/seq.rst).
+// pip_seq: arithmetic sequencer of channel CH (the sequencer specification).
 // Function: takes issued instructions in order, steps one EG micro-op per cycle over the body,
 //   checks each with the scoreboard, runs the vs2, vs1 and vd operand streams ahead into their
 //   queues, aligns operands across lanes, drives the lane functional units, packs and merges
@@ -221,6 +221,8 @@ module pip_seq
   );
 
   assign o_idle = ctrl_idle && (&opq_empty) && md_empty && !align_busy && !res_busy;
+  // res_count is read by the assertions only; the metadata queue is sized for the FU latency
+  // and its push is guarded by md_ready, so its count and full flag are not needed.
   assign unused_status = ^{res_count, md_count, md_full};
 
 `ifndef SYNTHESIS

@@ -1,5 +1,5 @@
-// pip_seq_align: alignment stage of the arithmetic sequencer (doc/units/seq.rst, "Alignment
-// stage").
+// pip_seq_align: alignment stage of the arithmetic sequencer (the sequencer specification,
+// section "Alignment stage").
 // Fire: the micro-op at the head of the micro-op queue fires when every operand it uses is at
 //   its stream's head (data may arrive in this cycle), a result credit is available if it
 //   emits a token, the functional unit is ready and the metadata queue has space. Firing pops

@@ -1,5 +1,5 @@
 // pip_seq_ctrl: instruction queue, micro-op stepping, hazard stage and launch of the arithmetic
-// sequencer (doc/units/seq.rst, "Pipeline and timing", "Hazard stage").
+// sequencer (the sequencer specification, sections "Pipeline and timing" and "Hazard stage").
 // Issue: i_iss_valid/o_iss_ready (registered: a free entry in the 2-entry instruction queue);
 //   the descriptor (pip_seq_desc) is visible at the queue head in the next cycle.
 // Stepping: one micro-op per cycle from the head into the hazard-stage register; the last
@@ -303,6 +303,7 @@ module pip_seq_ctrl
   );
 
   assign o_idle        = insq_empty && !s_valid_r && uopq_empty;
+  // Queue status the handshakes already cover; ins_push is read by the assertions only.
   assign unused_status = ^{insq_count, insq_full, uopq_count, uopq_full, ins_push};
 
   // Descriptor and step fields that only the stepping logic needs (it reads them from the

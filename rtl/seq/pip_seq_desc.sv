@@ -1,5 +1,5 @@
 // pip_seq_desc: instruction descriptor of the arithmetic sequencer, computed from an issued
-// instruction when it is accepted (doc/units/seq.rst, "Instruction classes").
+// instruction when it is accepted (the sequencer specification, section "Instruction classes").
 // Function: class (NORM, NARROW, MASKD, MLOGIC), micro-op element width, operand ratios,
 //   micro-op range [k_lo, k_hi] over the body, old-destination needs, word bases, the scalar or
 //   immediate operand replicated at SEW, element-activity and v0-bit rules.
@@ -153,9 +153,9 @@ module pip_seq_desc
       SRC1_XREG: src1_val = i_iss.opa;
       SRC1_IMM: begin
         if (uimm) begin
-          src1_val = {59'd0, dec.vs1};
+          src1_val = LANE_W'(dec.vs1);
         end else begin
-          src1_val = {{59{dec.vs1[4]}}, dec.vs1};
+          src1_val = LANE_W'($signed(dec.vs1));
         end
       end
       default:   src1_val = '0;

@@ -1,5 +1,5 @@
-// pip_seq_elem: element status of one sequencer micro-op (doc/units/seq.rst, "Result stage and
-// byte enables").
+// pip_seq_elem: element status of one sequencer micro-op (the sequencer specification, section
+// "Result stage and byte enables").
 // Function: for the micro-op elements e < DLEN_BYTES >> eew (index k*EPE + e): body when
 //   lo_c <= e < hi_c, tail when e >= hi_c, prestart below lo_c; active when masking is off or
 //   its v0 bit is set. Outputs per element: new (active body), ones (inactive body with vma,

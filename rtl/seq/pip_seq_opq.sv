@@ -1,5 +1,5 @@
-// pip_seq_opq: one operand stream of the arithmetic sequencer (doc/units/seq.rst, "Operand
-// streams"): credit counter, request queue and data queue of DEPTH entries each.
+// pip_seq_opq: one operand stream of the arithmetic sequencer (the sequencer specification,
+// section "Operand streams"): credit counter, request queue and data queue of DEPTH entries each.
 // Launch: i_push takes a credit (legal only with o_avail) and queues the read of i_word.
 // VRF: o_rreq shows the oldest queued read until i_rgnt; data arrives on i_rrsp VRF_RD_LAT
 //   cycles after each grant and enters the data queue.

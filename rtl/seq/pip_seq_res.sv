@@ -1,5 +1,5 @@
-// pip_seq_res: result stage of the arithmetic sequencer (doc/units/seq.rst, "Result stage and
-// byte enables").
+// pip_seq_res: result stage of the arithmetic sequencer (the sequencer specification, section
+// "Result stage and byte enables").
 // Function: on each functional-unit response (all lanes valid together, in request order) it
 //   pops the micro-op's metadata and forms its part of the destination word: NORM lane words
 //   with byte enables; NARROW 32-bit lane results placed in half (k mod 2) of the word; MASKD
@@ -37,7 +37,7 @@ module pip_seq_res
   logic     [           3:0][DLEN_BYTES-1:0] cmp_s;
   logic     [DLEN_BYTES-1:0]                 cmp_bits;  // MASKD result bits of the micro-op
   logic                                      cur_vx;
-  logic     [           4:0]                 cur_ff;
+  logic     [  FFLAGS_W-1:0]                 cur_ff;
   logic                                      half;
   // NORM byte enables
   logic     [DLEN_BYTES-1:0]                 nb_new;
@@ -74,7 +74,7 @@ module pip_seq_res
   logic     [DLEN_BYTES-1:0]                 acc_nn_r;
   logic     [DLEN_BYTES-1:0]                 acc_no_r;
   logic                                      vx_pend_r;
-  logic     [           4:0]                 ff_pend_r;
+  logic     [  FFLAGS_W-1:0]                 ff_pend_r;
   // Token
   pip_res_t                                  tok;
   logic                                      tok_v;

@@ -1,5 +1,5 @@
-// pip_valu_ext: element extension of the VALU lane (doc/units/valu.rst, "Operands and element
-// conventions").
+// pip_valu_ext: element extension of the VALU lane (the VALU lane specification, section
+// "Operands and element conventions").
 // Function: i_r = 0 (or i_r > i_sew): o_d = i_d. Otherwise element e of width W = 8 << i_sew is
 //   element e of width W >> i_r taken from i_d[(64 >> i_r) - 1 : 0], sign-extended when i_sgn,
 //   else zero-extended (widening operands, vzext/vsext, narrowing shift amounts).

@@ -1,4 +1,5 @@
-// pip_valu_fix: narrowing of the VALU lane (doc/units/valu.rst, "Fixed point"): clip and pack.
+// pip_valu_fix: narrowing of the VALU lane (the VALU lane specification, section "Fixed point"):
+// clip and pack.
 // Function: element e of width W = 8 << i_sew (the 2*SEW source width, i_sew >= 1) of i_v is
 //   reduced to H = W/2 bits and packed at o_pack[e*H +: H]. Without i_clip: truncated (vnsrl,
 //   vnsra). With i_clip: saturated to [0, 2^H - 1] (unsigned) or [-2^(H-1), 2^(H-1) - 1]

@@ -1,5 +1,5 @@
-// pip_valu_lane: VALU datapath of one 64-bit lane behind the ARITH0 sequencer
-// (doc/units/valu.rst).
+// pip_valu_lane: VALU datapath of one 64-bit lane behind the ARITH0 sequencer (the VALU lane
+// specification).
 // Function: every pip_valu_op_e operation on a lane word at SEW 8/16/32/64: partitioned add,
 //   subtract, carry/borrow, logic, shifts, compares (one bit per element), min/max, merge and
 //   moves, widening/narrowing, extension, element index, saturating, averaging, scaling-shift
@@ -22,6 +22,11 @@ module pip_valu_lane
     // Result to the sequencer
     output pip_fu_rsp_t o_rsp
 );
+
+  // The datapath below is written for 64-bit lane words with eight byte-element slots.
+  if (LANE_W != 64 || EL_SLOTS != 8) begin : gen_width_check
+    $error("pip_valu_lane: the lane datapath needs LANE_W = 64 and EL_SLOTS = 8");
+  end
 
   typedef enum logic [2:0] {
     R1_SUM   = 3'd0,  // adder sum
@@ -363,7 +368,6 @@ module pip_valu_lane
   logic [ 7:0] rinc;
   logic [63:0] rounded;
   logic [ 7:0] rnd_cout;
-  logic        narrow_op;
   logic        clip_op;
   logic [31:0] nar_pack;
   logic [ 7:0] nar_sat;
@@ -389,10 +393,10 @@ module pip_valu_lane
   // Rounding increment (RISC-V "V" Vector Extension 1.0, section 3.8).
   always_comb begin
     case (s1_vxrm_r)
-      2'd0: rinc = rg;
-      2'd1: rinc = rg & (rs | rl);
-      2'd2: rinc = '0;
-      default: rinc = ~rl & (rg | rs);
+      pip_isa_pkg::VXRM_RNU: rinc = rg;
+      pip_isa_pkg::VXRM_RNE: rinc = rg & (rs | rl);
+      pip_isa_pkg::VXRM_RDN: rinc = '0;
+      default: rinc = ~rl & (rg | rs);  // VXRM_ROD
     endcase
   end
 
@@ -405,8 +409,6 @@ module pip_valu_lane
       .o_cout (rnd_cout)
   );
 
-  assign narrow_op = (s1_op_r == VALU_NSRL) || (s1_op_r == VALU_NSRA) ||
-                     (s1_op_r == VALU_NCLIPU) || (s1_op_r == VALU_NCLIP);
   assign clip_op = (s1_op_r == VALU_NCLIPU) || (s1_op_r == VALU_NCLIP);
 
   pip_valu_fix u_fix (
@@ -467,7 +469,7 @@ module pip_valu_lane
   // Request fields for other functional units, and carry-outs of the rounding incrementer
   // (never set: a shifted or averaged value plus one fits in its element).
   logic unused_req;
-  assign unused_req = ^{i_req.c, i_req.frm, rnd_cout, narrow_op, rsp_r.valid};
+  assign unused_req = ^{i_req.c, i_req.frm, rnd_cout, rsp_r.valid};
 
   // Element width of the response, for the assertion below.
   logic [1:0] s1_sew_r_d;

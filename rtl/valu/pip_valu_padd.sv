@@ -1,5 +1,5 @@
-// pip_valu_padd: partitioned 64-bit adder of the VALU lane (doc/units/valu.rst, "Implementation
-// notes").
+// pip_valu_padd: partitioned 64-bit adder of the VALU lane (the VALU lane specification, section
+// "Implementation notes").
 // Function: o_sum = i_x + i_y per element, elements given by the bytes that start them
 //   (i_start, bit 0 always set), each with its own carry-in (i_cin at the element's first byte).
 //   One 73-bit addition over eight 9-bit slices: the gap bit below byte i is (1, 0) inside an

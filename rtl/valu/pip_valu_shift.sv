@@ -1,5 +1,5 @@
-// pip_valu_shift: partitioned shifter of the VALU lane (doc/units/valu.rst, "Implementation
-// notes").
+// pip_valu_shift: partitioned shifter of the VALU lane (the VALU lane specification, section
+// "Implementation notes").
 // Function: element e of width W = 8 << i_sew of i_a shifted left (i_left) or right (logical, or
 //   arithmetic with i_arith) by the low log2(W) bits of element e of i_sh. For right shifts by
 //   sh > 0: o_guard[e] = a[sh-1], o_sticky[e] = (a[sh-2:0] != 0) (fixed-point rounding).

@@ -20,59 +20,59 @@ module pip_vrf_ctrl
     localparam int unsigned RQ_CNT_W  = $clog2(NRQ + 1)
 ) (
     // Clock and reset
-    input  logic                                           i_clk,
-    input  logic                                           i_rst_n,
+    input  logic                                             i_clk,
+    input  logic                                             i_rst_n,
     // Read requests, grants and responses
-    input  pip_vrf_rreq_t                                  i_rreq             [   NRQ],
-    output logic                                           o_rgnt             [   NRQ],
-    output pip_vrf_rrsp_t                                  o_rrsp             [   NRQ],
+    input  pip_vrf_rreq_t                                    i_rreq             [   NRQ],
+    output logic                                             o_rgnt             [   NRQ],
+    output pip_vrf_rrsp_t                                    o_rrsp             [   NRQ],
     // Scoreboard: age reference and read progress
-    input  pip_sbid_t                                      i_sb_head,
-    output pip_rprog_t                                     o_rprog            [   NRQ],
+    input  pip_sbid_t                                        i_sb_head,
+    output pip_rprog_t                                       o_rprog            [   NRQ],
     // Write channels from the writeback
-    input  pip_vrf_wr_t                                    i_wr               [  NWCH],
+    input  pip_vrf_wr_t                                      i_wr               [  NWCH],
     // Status
-    output logic                                           o_init_done,
-    output logic          [      VLEN-1:0]                 o_v0,
+    output logic                                             o_init_done,
+    output logic          [        VLEN-1:0]                 o_v0,
     // Events to the control block
-    output pip_ecc_evt_t                                   o_ecc_evt,
-    output logic          [ ECC_CNT_W-1:0]                 o_ecc_single_cnt,
-    output logic          [ ECC_CNT_W-1:0]                 o_ecc_double_cnt,
-    output logic          [  RQ_CNT_W-1:0]                 o_bank_conflict_cnt,
+    output pip_ecc_evt_t                                     o_ecc_evt,
+    output logic          [   ECC_CNT_W-1:0]                 o_ecc_single_cnt,
+    output logic          [   ECC_CNT_W-1:0]                 o_ecc_double_cnt,
+    output logic          [    RQ_CNT_W-1:0]                 o_bank_conflict_cnt,
     // ECC error injection from the control block
-    input  logic                                           i_einj_valid,
-    input  logic          [  NLANES_W-1:0]                 i_einj_lane,
-    input  logic          [    BANK_W-1:0]                 i_einj_bank,
-    input  logic          [     ECC_W-1:0]                 i_einj_flip,
-    output logic                                           o_einj_done,
+    input  logic                                             i_einj_valid,
+    input  logic          [    NLANES_W-1:0]                 i_einj_lane,
+    input  logic          [      BANK_W-1:0]                 i_einj_bank,
+    input  logic          [       ECC_W-1:0]                 i_einj_flip,
+    output logic                                             o_einj_done,
     // MBIST port
-    input  logic                                           i_mbist_en,
-    input  logic          [           7:0]                 i_mbist_sel,
-    input  logic                                           i_mbist_we,
-    input  logic          [           7:0]                 i_mbist_addr,
-    input  logic          [     ECC_W-1:0]                 i_mbist_wdata,
-    output logic          [     ECC_W-1:0]                 o_mbist_rdata,
+    input  logic                                             i_mbist_en,
+    input  logic          [ MBIST_SEL_W-1:0]                 i_mbist_sel,
+    input  logic                                             i_mbist_we,
+    input  logic          [MBIST_ADDR_W-1:0]                 i_mbist_addr,
+    input  logic          [       ECC_W-1:0]                 i_mbist_wdata,
+    output logic          [       ECC_W-1:0]                 o_mbist_rdata,
     // Slices, element [L] to the slice of lane L: bank reads (cycle t)
-    output logic          [    NBANKS-1:0]                 o_slc_re           [NLANES],
-    output logic          [    NBANKS-1:0][BANK_ROW_W-1:0] o_slc_raddr        [NLANES],
+    output logic          [      NBANKS-1:0]                 o_slc_re           [NLANES],
+    output logic          [      NBANKS-1:0][BANK_ROW_W-1:0] o_slc_raddr        [NLANES],
     // Slices: requester data select and data (cycle t+2)
-    output logic          [       NRQ-1:0][    BANK_W-1:0] o_slc_rq_bank      [NLANES],
-    input  logic          [       NRQ-1:0][    LANE_W-1:0] i_slc_rq_data      [NLANES],
+    output logic          [         NRQ-1:0][    BANK_W-1:0] o_slc_rq_bank      [NLANES],
+    input  logic          [         NRQ-1:0][    LANE_W-1:0] i_slc_rq_data      [NLANES],
     // Slices: ECC flags per bank read (cycle t+2)
-    input  logic          [    NBANKS-1:0]                 i_slc_ecc_single   [NLANES],
-    input  logic          [    NBANKS-1:0]                 i_slc_ecc_double   [NLANES],
-    input  logic          [    NBANKS-1:0][           7:0] i_slc_ecc_syndrome [NLANES],
+    input  logic          [      NBANKS-1:0]                 i_slc_ecc_single   [NLANES],
+    input  logic          [      NBANKS-1:0]                 i_slc_ecc_double   [NLANES],
+    input  logic          [      NBANKS-1:0][ ECC_SYN_W-1:0] i_slc_ecc_syndrome [NLANES],
     // Slices: bank writes
-    output logic          [    NBANKS-1:0]                 o_slc_we           [NLANES],
-    output logic          [    NBANKS-1:0][BANK_ROW_W-1:0] o_slc_waddr        [NLANES],
-    output logic          [    NBANKS-1:0][     ECC_W-1:0] o_slc_wdata        [NLANES],
+    output logic          [      NBANKS-1:0]                 o_slc_we           [NLANES],
+    output logic          [      NBANKS-1:0][BANK_ROW_W-1:0] o_slc_waddr        [NLANES],
+    output logic          [      NBANKS-1:0][     ECC_W-1:0] o_slc_wdata        [NLANES],
     // Slices: MBIST
-    output logic          [    NBANKS-1:0]                 o_slc_mbist_en     [NLANES],
-    output logic                                           o_slc_mbist_we     [NLANES],
-    output logic          [BANK_ROW_W-1:0]                 o_slc_mbist_addr   [NLANES],
-    output logic          [     ECC_W-1:0]                 o_slc_mbist_wdata  [NLANES],
-    output logic          [    BANK_W-1:0]                 o_slc_mbist_rsel   [NLANES],
-    input  logic          [     ECC_W-1:0]                 i_slc_mbist_rdata  [NLANES]
+    output logic          [      NBANKS-1:0]                 o_slc_mbist_en     [NLANES],
+    output logic                                             o_slc_mbist_we     [NLANES],
+    output logic          [  BANK_ROW_W-1:0]                 o_slc_mbist_addr   [NLANES],
+    output logic          [       ECC_W-1:0]                 o_slc_mbist_wdata  [NLANES],
+    output logic          [      BANK_W-1:0]                 o_slc_mbist_rsel   [NLANES],
+    input  logic          [       ECC_W-1:0]                 i_slc_mbist_rdata  [NLANES]
 );
 
   localparam int unsigned NRAMS = NLANES * NBANKS;
@@ -82,8 +82,8 @@ module pip_vrf_ctrl
   if (BANK_ROWS != (1 << BANK_ROW_W)) begin : gen_rows_check
     $error("pip_vrf_ctrl: BANK_ROWS must be a power of two");
   end
-  if ((BANK_ROW_W > 8) || (NRAMS > 256)) begin : gen_mbist_check
-    $error("pip_vrf_ctrl: the VRF RAMs must fit the 8-bit MBIST select and address");
+  if ((BANK_ROW_W > MBIST_ADDR_W) || (NRAMS > (1 << MBIST_SEL_W))) begin : gen_mbist_check
+    $error("pip_vrf_ctrl: the VRF RAMs must fit the MBIST select and address");
   end
   if (NBANKS != 4) begin : gen_banks_check
     $error("pip_vrf_ctrl: the MBIST select and the word layout assume four banks");
@@ -347,7 +347,7 @@ module pip_vrf_ctrl
   logic                      ecc_evt_dbl_r;
   logic      [ NLANES_W-1:0] ecc_evt_lane_r;
   pip_word_t                 ecc_evt_word_r;
-  logic      [          7:0] ecc_evt_syndrome_r;
+  logic      [ECC_SYN_W-1:0] ecc_evt_syndrome_r;
   logic      [ECC_CNT_W-1:0] ecc_single_cnt_r;
   logic      [ECC_CNT_W-1:0] ecc_double_cnt_r;
 
@@ -438,11 +438,12 @@ module pip_vrf_ctrl
   logic [NLANES_W-1:0]             mbist_lane_r;
   logic [  BANK_W-1:0]             mbist_bank_r;
 
-  assign mbist_addr_ok = (i_mbist_addr < 8'(BANK_ROWS));
+  assign mbist_addr_ok = (i_mbist_addr < MBIST_ADDR_W'(BANK_ROWS));
 
   for (genvar l = 0; l < NLANES; l++) begin : gen_mbist_lane
     for (genvar b = 0; b < NBANKS; b++) begin : gen_bank
-      assign mbist_hit[l][b] = i_mbist_en && mbist_addr_ok && (i_mbist_sel == 8'(l * NBANKS + b));
+      assign mbist_hit[l][b] = i_mbist_en && mbist_addr_ok &&
+          (i_mbist_sel == MBIST_SEL_W'(l * NBANKS + b));
     end
     assign o_slc_mbist_en[l]    = mbist_hit[l];
     assign o_slc_mbist_we[l]    = i_mbist_we;

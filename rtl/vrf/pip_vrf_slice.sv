@@ -26,7 +26,7 @@ module pip_vrf_slice
     // ECC report per bank read (cycle t+2)
     output logic [    NBANKS-1:0]                 o_ecc_single,
     output logic [    NBANKS-1:0]                 o_ecc_double,
-    output logic [    NBANKS-1:0][           7:0] o_ecc_syndrome,
+    output logic [    NBANKS-1:0][ ECC_SYN_W-1:0] o_ecc_syndrome,
     // Bank writes
     input  logic [    NBANKS-1:0]                 i_we,
     input  logic [    NBANKS-1:0][BANK_ROW_W-1:0] i_waddr,
@@ -44,17 +44,17 @@ module pip_vrf_slice
     $error("pip_vrf_slice: the banks hold SECDED (72,64) lane words");
   end
 
-  logic [NBANKS-1:0][ ECC_W-1:0] ram_rdata;
-  logic [NBANKS-1:0][ ECC_W-1:0] ram_mbist_rdata;
-  logic [NBANKS-1:0][LANE_W-1:0] dec_data;
-  logic [NBANKS-1:0][       7:0] dec_syndrome;
-  logic [NBANKS-1:0]             dec_single;
-  logic [NBANKS-1:0]             dec_double;
-  logic [NBANKS-1:0]             rd_chk_r;
-  logic [NBANKS-1:0][LANE_W-1:0] data_r;
-  logic [NBANKS-1:0][       7:0] syndrome_r;
-  logic [NBANKS-1:0]             single_r;
-  logic [NBANKS-1:0]             double_r;
+  logic [NBANKS-1:0][    ECC_W-1:0] ram_rdata;
+  logic [NBANKS-1:0][    ECC_W-1:0] ram_mbist_rdata;
+  logic [NBANKS-1:0][   LANE_W-1:0] dec_data;
+  logic [NBANKS-1:0][ECC_SYN_W-1:0] dec_syndrome;
+  logic [NBANKS-1:0]                dec_single;
+  logic [NBANKS-1:0]                dec_double;
+  logic [NBANKS-1:0]                rd_chk_r;
+  logic [NBANKS-1:0][   LANE_W-1:0] data_r;
+  logic [NBANKS-1:0][ECC_SYN_W-1:0] syndrome_r;
+  logic [NBANKS-1:0]                single_r;
+  logic [NBANKS-1:0]                double_r;
 
   for (genvar b = 0; b < NBANKS; b++) begin : gen_bank
     pip_ram_1r1w #(

@@ -115,16 +115,16 @@ module pip_wb
   end
 
   // Channel registers: control (valid, write) reset, payload loaded with the grant.
-  logic        [  NWCH-1:0] wst_valid_r;
-  logic        [  NWCH-1:0] wst_we_r;
-  pip_sbid_t                wst_sb_r     [NWCH];
-  pip_word_t                wst_word_r   [NWCH];
-  logic        [NLANES-1:0] wst_lane_we_r[NWCH];
-  pip_eg_ecc_t              wst_code_r   [NWCH];
-  logic        [  NWCH-1:0] wst_last_r;
-  logic        [       4:0] wst_fflags_r [NWCH];
-  logic        [  NWCH-1:0] wst_vxsat_r;
-  logic        [  XLEN-1:0] wst_xres_r   [NWCH];
+  logic        [    NWCH-1:0] wst_valid_r;
+  logic        [    NWCH-1:0] wst_we_r;
+  pip_sbid_t                  wst_sb_r     [NWCH];
+  pip_word_t                  wst_word_r   [NWCH];
+  logic        [  NLANES-1:0] wst_lane_we_r[NWCH];
+  pip_eg_ecc_t                wst_code_r   [NWCH];
+  logic        [    NWCH-1:0] wst_last_r;
+  logic        [FFLAGS_W-1:0] wst_fflags_r [NWCH];
+  logic        [    NWCH-1:0] wst_vxsat_r;
+  logic        [    XLEN-1:0] wst_xres_r   [NWCH];
 
   for (genvar c = 0; c < NWCH; c++) begin : gen_ch
     logic        [SRC_IDX_W-1:0] unused_idx;
@@ -133,7 +133,7 @@ module pip_wb
     logic        [   NLANES-1:0] sel_lane_we;
     pip_eg_t                     sel_data;
     logic                        sel_last;
-    logic        [          4:0] sel_fflags;
+    logic        [ FFLAGS_W-1:0] sel_fflags;
     logic                        sel_vxsat;
     logic        [     XLEN-1:0] sel_xres;
     pip_eg_ecc_t                 sel_code;
@@ -270,6 +270,14 @@ module pip_wb
     a_head_stored :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) head_valid[s] |-> head[s].valid)
     else $error("pip_wb: queue %0d head without its valid bit", s);
+    // A queue head is taken by at most one write channel (the one of its bank).
+    logic [NWCH-1:0] src_gnt;
+    for (genvar c = 0; c < NWCH; c++) begin : gen_src_gnt
+      assign src_gnt[c] = ch_gnt[c][s];
+    end
+    a_one_channel_per_source :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(src_gnt))
+    else $error("pip_wb: queue %0d head granted to more than one write channel", s);
   end
 
   for (genvar c = 0; c < NWCH; c++) begin : gen_ch_check

@@ -13,23 +13,23 @@ module pip_wb_retire
   import pip_pkg::*;
 (
     // Clock and reset
-    input  logic                  i_clk,
-    input  logic                  i_rst_n,
+    input  logic                      i_clk,
+    input  logic                      i_rst_n,
     // Allocation broadcast of the scheduler
-    input  pip_alloc_t            i_alloc,
+    input  pip_alloc_t                i_alloc,
     // Scoreboard head (checked against the retire pointer)
-    input  pip_sbid_t             i_sb_head,
+    input  pip_sbid_t                 i_sb_head,
     // Written tokens of the write stage
-    input  pip_wprog_t            i_wprog       [NWCH],
-    input  logic       [     4:0] i_fflags      [NWCH],
-    input  logic       [NWCH-1:0] i_vxsat,
-    input  logic       [XLEN-1:0] i_xres        [NWCH],
+    input  pip_wprog_t                i_wprog       [NWCH],
+    input  logic       [FFLAGS_W-1:0] i_fflags      [NWCH],
+    input  logic       [    NWCH-1:0] i_vxsat,
+    input  logic       [    XLEN-1:0] i_xres        [NWCH],
     // Retirement to the scheduler
-    output logic                  o_retire_valid,
-    output pip_sbid_t             o_retire_sb,
+    output logic                      o_retire_valid,
+    output pip_sbid_t                 o_retire_sb,
     // Completion to the host
-    output logic                  o_cpl_valid,
-    output pip_cpl_t              o_cpl
+    output logic                      o_cpl_valid,
+    output pip_cpl_t                  o_cpl
 );
 
   if (SB_DEPTH != (1 << SB_IDX_W)) begin : gen_sb_depth_check
@@ -42,7 +42,7 @@ module pip_wb_retire
   pip_tag_t                           ent_tag_r     [SB_DEPTH];
   logic      [SB_DEPTH-1:0]           ent_partial_r;
   logic      [SB_DEPTH-1:0]           ent_xres_en_r;
-  logic      [         4:0]           ent_fflags_r  [SB_DEPTH];
+  logic      [FFLAGS_W-1:0]           ent_fflags_r  [SB_DEPTH];
   logic      [SB_DEPTH-1:0]           ent_vxsat_r;
   logic      [    XLEN-1:0]           ent_xres_r    [SB_DEPTH];
 
@@ -54,13 +54,13 @@ module pip_wb_retire
   assign retire = ent_valid_r[ptr_r] && ent_done_r[ptr_r];
 
   for (genvar e = 0; e < SB_DEPTH; e++) begin : gen_ent
-    logic            alloc_hit;
-    logic            retire_hit;
-    logic            upd;
-    logic            upd_last;
-    logic [     4:0] upd_fflags;
-    logic            upd_vxsat;
-    logic [XLEN-1:0] upd_xres;
+    logic                alloc_hit;
+    logic                retire_hit;
+    logic                upd;
+    logic                upd_last;
+    logic [FFLAGS_W-1:0] upd_fflags;
+    logic                upd_vxsat;
+    logic [    XLEN-1:0] upd_xres;
 
     assign alloc_hit  = i_alloc.valid && (i_alloc.sb_id == SB_IDX_W'(e));
     assign retire_hit = retire && (ptr_r == SB_IDX_W'(e));
