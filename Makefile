@@ -77,3 +77,56 @@ format:
 	$(VERIBLE) --inplace $(SV_FILES)
 
 include dv/spike/programs.mk
+
+# ---------------------------------------------------------------------------------------------
+# Synthesis and layout: the OpenROAD flow ($FLOW_HOME, ASAP7) with the settings in syn/
+# (doc/units/syn.rst). Output in $(BUILD)/syn/<config>/; nothing of the kit is copied.
+#   make synth [CONFIG=<config>] [SYN_TOP=<module> SYN_F=<file lists>]
+#        synthesis and post-synthesis timing at the slow and fast corners (default edge_dsp,
+#        pip_top; SYN_F adds the file lists of a unit top not yet in rtl/core.f); prints the
+#        cell count, worst setup slack and worst paths per corner
+#   make pnr   Sensor-Hub through detailed route, then routed timing at both corners and the
+#        router's DRC count (not in CI: about an hour)
+SYN_CONFIG := $(if $(filter command line environment,$(origin CONFIG)),$(CONFIG),edge_dsp)
+SYN_TOP ?= pip_top
+SYN_F ?=
+SYN_ORFS = tmp=$$(mktemp -d /tmp/pip.XXXXXX) && trap 'rm -rf "$$tmp"' EXIT && \
+  TMPDIR=$$tmp TERM=xterm $(MAKE) --no-print-directory -C "$(FLOW_HOME)" \
+  DESIGN_CONFIG=$(CURDIR)/syn/$*/config.mk WORK_HOME=$(abspath $(BUILD))/syn/$* \
+  PIP_TOP=$(SYN_TOP) PIP_FLISTS='$(SYN_F)'
+SYN_LOG = $(BUILD)/syn/$*/$(SYN_TOP)
+
+.PHONY: synth pnr syn-tools $(SYN_CONFIG:%=synth-%) pnr-sensor_hub
+
+syn-tools:
+	@test -f "$(FLOW_HOME)/Makefile" || { echo "syn: FLOW_HOME is not an OpenROAD flow"; exit 1; }
+	@for t in yosys openroad; do command -v $$t >/dev/null || { echo "syn: no $$t"; exit 1; }; done
+
+synth: $(SYN_CONFIG:%=synth-%)
+
+$(SYN_CONFIG:%=synth-%): synth-%: syn-tools
+	@mkdir -p $(BUILD)/syn/$*
+	@echo "synth $*: $(SYN_TOP), log $(SYN_LOG).synth.log"
+	@$(SYN_ORFS) synth > $(SYN_LOG).synth.log 2>&1 || \
+	  { grep -iE 'error' $(SYN_LOG).synth.log | head -20; exit 1; }
+	@$(SYN_ORFS) run RUN_SCRIPT=$(CURDIR)/syn/synth_timing.tcl \
+	  RUN_LOG_NAME_STEM=1_3_synth_timing > $(SYN_LOG).timing.log 2>&1 || \
+	  { grep -iE 'error' $(SYN_LOG).timing.log | head -20; exit 1; }
+	@grep '^synth: ' $(SYN_LOG).timing.log | sed 's/^synth: //' | tee $(SYN_LOG).summary
+	@for c in WC BC; do grep -q "^$(SYN_TOP) $$c worst setup slack -\?[0-9]" $(SYN_LOG).summary || \
+	  { echo "synth $*: no $$c timing in $(SYN_LOG).timing.log"; exit 1; }; done
+	@grep -q "^$(SYN_TOP) cells [0-9]" $(SYN_LOG).summary || \
+	  { echo "synth $*: no cell count in $(SYN_LOG).timing.log"; exit 1; }
+
+pnr: pnr-sensor_hub
+
+pnr-sensor_hub: pnr-%: syn-tools
+	@mkdir -p $(BUILD)/syn/$*
+	@echo "pnr $*: $(SYN_TOP), log $(SYN_LOG).pnr.log"
+	@$(SYN_ORFS) route > $(SYN_LOG).pnr.log 2>&1 || \
+	  { grep -iE 'error' $(SYN_LOG).pnr.log | head -20; exit 1; }
+	@$(SYN_ORFS) run RUN_SCRIPT=$(CURDIR)/syn/pnr_check.tcl \
+	  RUN_LOG_NAME_STEM=5_4_pnr_check > $(SYN_LOG).pnr_check.log 2>&1 || \
+	  { grep -iE 'error' $(SYN_LOG).pnr_check.log | head -20; exit 1; }
+	@grep '^pnr: ' $(SYN_LOG).pnr_check.log | sed 's/^pnr: //' | tee $(SYN_LOG).pnr.summary
+	@grep -qx "$(SYN_TOP) routed, no DRC violation, no negative slack" $(SYN_LOG).pnr.summary

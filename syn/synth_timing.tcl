@@ -1,0 +1,49 @@
+# Post-synthesis timing of the flow's netlist at the slow (WC) and fast (BC) corners, run by the
+# flow's "run" target (make synth). Prints the cell count and, per corner, the worst setup and
+# hold slack, the total negative setup slack and the worst setup paths (start, end, slack) as
+# lines starting with "synth:"; writes the full paths to $REPORTS_DIR/synth_timing_<corner>.rpt.
+# Nothing is placed yet: delays are cell delays into pin loads, without wire parasitics.
+source $::env(SCRIPTS_DIR)/load.tcl
+load_design 1_synth.odb 1_synth.sdc
+
+set npaths 10
+set cells [get_cells *]
+set nmacros [llength [get_cells -quiet -filter "ref_name =~ fake*"]]
+puts [format "synth: %s cells %d (macros %d)" $::env(DESIGN_NAME) [llength $cells] $nmacros]
+report_design_area
+
+# Path classes: port paths carry the SDC's 40% external budget at each port, so a unit
+# synthesized as its own top sees them tighter than inside pip_top.
+set regs [all_registers]
+group_path -name in2out -from [all_inputs -no_clocks] -to [all_outputs]
+group_path -name in2reg -from [all_inputs -no_clocks] -to $regs
+group_path -name reg2out -from $regs -to [all_outputs]
+proc class_slack { scene group } {
+  set pe [lindex [find_timing_paths -path_delay max -scenes $scene -path_group $group] 0]
+  if { $pe == "" } { return "none" }
+  return [format "%.0f" [sta::time_sta_ui [$pe slack]]]
+}
+
+foreach scene $::env(CORNERS) {
+  set wns [sta::worst_slack -max -scene $scene]
+  set whs [sta::worst_slack -min -scene $scene]
+  set tns [sta::time_sta_ui [sta::total_negative_slack_scene_cmd [sta::find_scene $scene] max]]
+  puts [format "synth: %s %s worst setup slack %.0f ps, TNS %.0f ps, worst hold slack %.0f ps" \
+    $::env(DESIGN_NAME) $scene $wns $tns $whs]
+  puts [format "synth: %s %s by class: reg-reg %s, in-reg %s, reg-out %s, in-out %s" \
+    $::env(DESIGN_NAME) $scene [class_slack $scene clk] [class_slack $scene in2reg] \
+    [class_slack $scene reg2out] [class_slack $scene in2out]]
+  set ends [find_timing_paths -path_delay max -scenes $scene -sort_by_slack \
+    -group_path_count $npaths -endpoint_path_count 1 -unique_paths_to_endpoint]
+  foreach pe [lrange $ends 0 [expr { $npaths - 1 }]] {
+    set path [$pe path]
+    set start [get_full_name [lindex [$path pins] end]]
+    set end [get_full_name [$pe pin]]
+    puts [format "synth: %s %s path slack %.0f ps: %s -> %s" $::env(DESIGN_NAME) $scene \
+      [sta::time_sta_ui [$pe slack]] $start $end]
+  }
+  set rpt $::env(REPORTS_DIR)/synth_timing_$scene.rpt
+  report_checks -path_delay max -scenes $scene -group_path_count $npaths \
+    -endpoint_path_count 1 -unique_paths_to_endpoint -fields {fanout} -format full \
+    > $rpt
+}
