@@ -1,0 +1,14 @@
+rtl/pkg/pip_lsu_pkg.sv
+rtl/lsu/pip_lsu_liq.sv
+rtl/lsu/pip_lsu_fe.sv
+rtl/lsu/pip_lsu_xlate.sv
+rtl/lsu/pip_lsu_ar.sv
+rtl/lsu/pip_lsu_rt.sv
+rtl/lsu/pip_lsu_rdb.sv
+rtl/lsu/pip_lsu_lda.sv
+rtl/lsu/pip_lsu_ld.sv
+rtl/lsu/pip_lsu_st.sv
+rtl/lsu/pip_lsu_wr.sv
+rtl/lsu/pip_lsu_ord.sv
+rtl/lsu/pip_lsu_res.sv
+rtl/lsu/pip_lsu.sv

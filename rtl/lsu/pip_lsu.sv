@@ -1,0 +1,661 @@
+// pip_lsu: vector load-store unit (unit-stride, mask and whole-register accesses).
+// Front end before commit (pip_lsu_fe, pip_lsu_xlate): accept from the IB, span, translation,
+//   in-order resolution (o_mres, registered). Run-ahead reads (pip_lsu_ar, pip_lsu_rt,
+//   pip_lsu_rdb): AR bursts for translated idempotent pages of loads before commit, read table
+//   (one ARID per entry), read data buffer with a slot reserved per beat (RREADY = 1).
+// Back end after commit (i_iss_*): loads (pip_lsu_lda, pip_lsu_ld) drain the buffer in order
+//   through the aligner into o_res, one EG per cycle, checked on o_hz_req[0]; stores
+//   (pip_lsu_st, pip_lsu_wr) read the VRF one EG per cycle (o_hz_req[1], o_rreq[0]), align,
+//   write through AW/W and complete after their last B. Loads and stores run concurrently.
+// State of every instruction is in the LSU instruction queue (pip_lsu_liq), with the ordering
+//   matrix among vector accesses; pip_lsu_ord answers the scalar ordering handshake.
+// o_res is registered (one token per cycle, a store completion before a load token), with
+//   RESQ_DEPTH credits; o_buserr and o_idle are registered. Specification: doc/units/lsu.rst.
+module pip_lsu
+  import pip_cfg_pkg::*;
+  import pip_pkg::*;
+  import pip_lsu_pkg::*;
+(
+    // Clock and reset
+    input  logic                           i_clk,
+    input  logic                           i_rst_n,
+    // Front end: IB memory entries and resolution
+    input  logic                           i_mfe_valid,
+    input  pip_tag_t                       i_mfe_tag,
+    input  pip_ibent_t                     i_mfe_ent,
+    output logic                           o_mfe_ready,
+    output logic                           o_mres_valid,
+    output pip_resol_t                     o_mres,
+    // Commit and kill broadcasts, dispatch notification, IB and scoreboard state
+    input  logic                           i_commit_valid,
+    input  pip_tag_t                       i_commit_tag,
+    input  logic                           i_kill_valid,
+    input  pip_tag_t                       i_kill_tag,
+    input  logic                           i_dmem_valid,
+    input  pip_tag_t                       i_dmem_tag,
+    input  logic                           i_dmem_store,
+    input  pip_tag_t                       i_disp_tag,
+    input  logic                           i_ib_wait,
+    input  logic                           i_sb_empty,
+    // Issue
+    input  logic                           i_iss_valid,
+    output logic                           o_iss_ready,
+    input  pip_iss_t                       i_iss,
+    // Hazard checks: [0] load EG write, [1] store data read
+    output pip_hz_req_t                    o_hz_req           [2],
+    input  logic                           i_hz_ok            [2],
+    // VRF reads: [0] store data, [1] old destination, [2] index
+    output pip_vrf_rreq_t                  o_rreq             [3],
+    input  logic                           i_rgnt             [3],
+    input  pip_vrf_rrsp_t                  i_rrsp             [3],
+    input  logic          [      VLEN-1:0] i_v0,
+    // Results to the writeback
+    output pip_res_t                       o_res,
+    input  logic                           i_res_credit,
+    input  pip_sbid_t                      i_sb_head,
+    // Translation port
+    output logic                           o_xreq_valid,
+    input  logic                           i_xreq_ready,
+    output logic          [     VPN_W-1:0] o_xreq_vpn,
+    output logic                           o_xreq_store,
+    output logic          [           1:0] o_xreq_priv,
+    input  logic                           i_xrsp_valid,
+    input  logic          [     PPN_W-1:0] i_xrsp_ppn,
+    input  logic                           i_xrsp_page_fault,
+    input  logic                           i_xrsp_access_fault,
+    input  logic                           i_xrsp_idempotent,
+    input  logic                           i_xrsp_cacheable,
+    // Scalar ordering handshake
+    input  logic                           i_ord_valid,
+    input  logic                           i_ord_store,
+    input  pip_tag_t                       i_ord_tag,
+    output logic                           o_ord_ready,
+    // AXI4 master: write address
+    output logic                           o_axi_awvalid,
+    input  logic                           i_axi_awready,
+    output logic          [  AXI_ID_W-1:0] o_axi_awid,
+    output logic          [AXI_ADDR_W-1:0] o_axi_awaddr,
+    output logic          [           7:0] o_axi_awlen,
+    output logic          [           2:0] o_axi_awsize,
+    output logic          [           1:0] o_axi_awburst,
+    output logic                           o_axi_awlock,
+    output logic          [           3:0] o_axi_awcache,
+    output logic          [           2:0] o_axi_awprot,
+    output logic          [           3:0] o_axi_awqos,
+    // AXI4 master: write data
+    output logic                           o_axi_wvalid,
+    input  logic                           i_axi_wready,
+    output logic          [AXI_DATA_W-1:0] o_axi_wdata,
+    output logic          [AXI_STRB_W-1:0] o_axi_wstrb,
+    output logic                           o_axi_wlast,
+    // AXI4 master: write response
+    input  logic                           i_axi_bvalid,
+    output logic                           o_axi_bready,
+    input  logic          [  AXI_ID_W-1:0] i_axi_bid,
+    input  logic          [           1:0] i_axi_bresp,
+    // AXI4 master: read address
+    output logic                           o_axi_arvalid,
+    input  logic                           i_axi_arready,
+    output logic          [  AXI_ID_W-1:0] o_axi_arid,
+    output logic          [AXI_ADDR_W-1:0] o_axi_araddr,
+    output logic          [           7:0] o_axi_arlen,
+    output logic          [           2:0] o_axi_arsize,
+    output logic          [           1:0] o_axi_arburst,
+    output logic                           o_axi_arlock,
+    output logic          [           3:0] o_axi_arcache,
+    output logic          [           2:0] o_axi_arprot,
+    output logic          [           3:0] o_axi_arqos,
+    // AXI4 master: read data
+    input  logic                           i_axi_rvalid,
+    output logic                           o_axi_rready,
+    input  logic          [  AXI_ID_W-1:0] i_axi_rid,
+    input  logic          [AXI_DATA_W-1:0] i_axi_rdata,
+    input  logic          [           1:0] i_axi_rresp,
+    input  logic                           i_axi_rlast,
+    // Status
+    output pip_buserr_t                    o_buserr,
+    output logic                           o_idle,
+    // DFT: read data buffer RAM
+    input  logic                           i_scan_en,
+    input  logic                           i_mbist_en,
+    input  logic                           i_mbist_we,
+    /* verilator lint_off UNUSEDSIGNAL */  // rows above the buffer depth are not decoded
+    input  logic          [           7:0] i_mbist_addr,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic          [AXI_DATA_W-1:0] i_mbist_wdata,
+    output logic          [AXI_DATA_W-1:0] o_mbist_rdata
+);
+
+  if (AXI_DATA_W != DLEN) begin : gen_width_check
+    $error("pip_lsu: one AXI beat must be one element group (AXI_DATA_W == DLEN)");
+  end
+  if (RDB_W > 8) begin : gen_mbist_check
+    $error("pip_lsu: read data buffer deeper than the MBIST address");
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // LSU instruction queue
+  // ---------------------------------------------------------------------------------------
+  lsu_snap_t                 snap        [LIQ_DEPTH];
+  lsu_span_t                 span        [LIQ_DEPTH];
+  lsu_page_t                 page        [LIQ_DEPTH] [2];
+  logic      [LIQ_DEPTH-1:0] q_valid;
+  logic      [LIQ_DEPTH-1:0] q_spanned;
+  logic      [LIQ_DEPTH-1:0] q_xlated;
+  logic      [LIQ_DEPTH-1:0] q_ordered;
+  logic      [LIQ_DEPTH-1:0] q_committed;
+  logic      [LIQ_DEPTH-1:0] q_mem_done;
+  logic      [LIQ_DEPTH-1:0] q_dep_clear;
+  logic      [LIQ_DEPTH-1:0] kill_vec;
+  liq_ptr_t                  head;
+  liq_ptr_t                  tail;
+  liq_ptr_t                  new_tail;
+  logic                      q_full;
+  logic                      q_empty;
+  logic                      kill;
+  pip_tag_t                  cn;
+  liq_idx_t                  iss_idx;
+
+  logic                      alloc_valid;
+  lsu_snap_t                 alloc_snap;
+  logic                      span_valid;
+  liq_idx_t                  span_idx;
+  lsu_span_t                 span_wr;
+  logic                      pg_valid;
+  liq_idx_t                  pg_idx;
+  logic                      pg_sel;
+  lsu_page_t                 pg_wr;
+  logic                      chk_valid;
+  liq_idx_t                  chk_idx;
+  logic                      iss_fire;
+  logic                      walk_valid  [        2];
+  liq_idx_t                  walk_idx    [        2];
+  logic                      inc_valid   [        2];
+  liq_idx_t                  inc_idx     [        2];
+  logic                      dec_valid   [        2];
+  liq_idx_t                  dec_idx     [        2];
+  logic                      done_valid  [        2];
+  liq_idx_t                  done_idx    [        2];
+
+  pip_lsu_liq u_liq (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_commit_valid(i_commit_valid),
+      .i_commit_tag  (i_commit_tag),
+      .i_kill_valid  (i_kill_valid),
+      .i_kill_tag    (i_kill_tag),
+      .i_alloc_valid (alloc_valid),
+      .i_alloc_snap  (alloc_snap),
+      .i_span_valid  (span_valid),
+      .i_span_idx    (span_idx),
+      .i_span        (span_wr),
+      .i_pg_valid    (pg_valid),
+      .i_pg_idx      (pg_idx),
+      .i_pg_sel      (pg_sel),
+      .i_pg          (pg_wr),
+      .i_chk_valid   (chk_valid),
+      .i_chk_idx     (chk_idx),
+      .i_iss_fire    (iss_fire),
+      .i_iss_tag     (i_iss.tag),
+      .o_iss_idx     (iss_idx),
+      .i_walk_valid  (walk_valid),
+      .i_walk_idx    (walk_idx),
+      .i_inc_valid   (inc_valid),
+      .i_inc_idx     (inc_idx),
+      .i_dec_valid   (dec_valid),
+      .i_dec_idx     (dec_idx),
+      .i_done_valid  (done_valid),
+      .i_done_idx    (done_idx),
+      .o_snap        (snap),
+      .o_span        (span),
+      .o_page        (page),
+      .o_valid       (q_valid),
+      .o_spanned     (q_spanned),
+      .o_xlated      (q_xlated),
+      .o_ordered     (q_ordered),
+      .o_committed   (q_committed),
+      .o_mem_done    (q_mem_done),
+      .o_dep_clear   (q_dep_clear),
+      .o_head        (head),
+      .o_tail        (tail),
+      .o_full        (q_full),
+      .o_empty       (q_empty),
+      .o_kill        (kill),
+      .o_kill_vec    (kill_vec),
+      .o_new_tail    (new_tail),
+      .o_cn          (cn)
+  );
+
+  // ---------------------------------------------------------------------------------------
+  // Front end and translation
+  // ---------------------------------------------------------------------------------------
+  pip_lsu_fe u_fe (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_mfe_valid   (i_mfe_valid),
+      .i_mfe_tag     (i_mfe_tag),
+      .i_mfe_ent     (i_mfe_ent),
+      .o_mfe_ready   (o_mfe_ready),
+      .o_mres_valid  (o_mres_valid),
+      .o_mres        (o_mres),
+      .i_commit_valid(i_commit_valid),
+      .i_commit_tag  (i_commit_tag),
+      .i_kill_valid  (i_kill_valid),
+      .i_kill_tag    (i_kill_tag),
+      .i_ib_wait     (i_ib_wait),
+      .i_sb_empty    (i_sb_empty),
+      .i_v0          (i_v0),
+      .o_alloc_valid (alloc_valid),
+      .o_alloc_snap  (alloc_snap),
+      .o_span_valid  (span_valid),
+      .o_span_idx    (span_idx),
+      .o_span        (span_wr),
+      .o_chk_valid   (chk_valid),
+      .o_chk_idx     (chk_idx),
+      .i_snap        (snap),
+      .i_span        (span),
+      .i_page        (page),
+      .i_valid       (q_valid),
+      .i_spanned     (q_spanned),
+      .i_xlated      (q_xlated),
+      .i_head        (head),
+      .i_tail        (tail),
+      .i_full        (q_full),
+      .i_kill        (kill),
+      .i_kill_vec    (kill_vec),
+      .i_new_tail    (new_tail),
+      .i_cn          (cn)
+  );
+
+  logic xl_busy;
+
+  pip_lsu_xlate u_xlate (
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .o_xreq_valid       (o_xreq_valid),
+      .i_xreq_ready       (i_xreq_ready),
+      .o_xreq_vpn         (o_xreq_vpn),
+      .o_xreq_store       (o_xreq_store),
+      .o_xreq_priv        (o_xreq_priv),
+      .i_xrsp_valid       (i_xrsp_valid),
+      .i_xrsp_ppn         (i_xrsp_ppn),
+      .i_xrsp_page_fault  (i_xrsp_page_fault),
+      .i_xrsp_access_fault(i_xrsp_access_fault),
+      .i_xrsp_idempotent  (i_xrsp_idempotent),
+      .i_xrsp_cacheable   (i_xrsp_cacheable),
+      .o_pg_valid         (pg_valid),
+      .o_pg_idx           (pg_idx),
+      .o_pg_sel           (pg_sel),
+      .o_pg               (pg_wr),
+      .i_snap             (snap),
+      .i_span             (span),
+      .i_valid            (q_valid),
+      .i_spanned          (q_spanned),
+      .i_head             (head),
+      .i_tail             (tail),
+      .i_kill             (kill),
+      .i_kill_vec         (kill_vec),
+      .i_new_tail         (new_tail),
+      .o_busy             (xl_busy)
+  );
+
+  // ---------------------------------------------------------------------------------------
+  // Run-ahead reads: AR generator, read table, read data buffer
+  // ---------------------------------------------------------------------------------------
+  logic                      rt_free_any;
+  logic     [      RT_W-1:0] rt_free_id;
+  logic                      rt_alloc;
+  logic     [      RT_W-1:0] rt_alloc_id;
+  liq_idx_t                  rt_alloc_idx;
+  rdb_ptr_t                  rt_alloc_first;
+  logic     [           3:0] rt_alloc_len;
+  rdb_ptr_t                  rdb_head;
+  rdb_ptr_t                  rdb_tail;
+  logic                      rdb_wr_valid;
+  logic     [     RDB_W-1:0] rdb_wr_slot;
+  logic     [AXI_DATA_W-1:0] rdb_wr_data;
+  logic     [           1:0] rdb_wr_resp;
+  logic                      rdb_head_valid;
+  logic                      rdb_pop;
+  logic     [AXI_DATA_W-1:0] rdb_rdata;
+  logic     [           1:0] rdb_rresp;
+  logic                      ar_busy;
+  logic                      rt_busy;
+
+  pip_lsu_ar u_ar (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .o_axi_arvalid   (o_axi_arvalid),
+      .i_axi_arready   (i_axi_arready),
+      .o_axi_arid      (o_axi_arid),
+      .o_axi_araddr    (o_axi_araddr),
+      .o_axi_arlen     (o_axi_arlen),
+      .o_axi_arsize    (o_axi_arsize),
+      .o_axi_arburst   (o_axi_arburst),
+      .o_axi_arlock    (o_axi_arlock),
+      .o_axi_arcache   (o_axi_arcache),
+      .o_axi_arprot    (o_axi_arprot),
+      .o_axi_arqos     (o_axi_arqos),
+      .i_rt_free_any   (rt_free_any),
+      .i_rt_free_id    (rt_free_id),
+      .o_rt_alloc      (rt_alloc),
+      .o_rt_alloc_id   (rt_alloc_id),
+      .o_rt_alloc_idx  (rt_alloc_idx),
+      .o_rt_alloc_first(rt_alloc_first),
+      .o_rt_alloc_len  (rt_alloc_len),
+      .i_rdb_head      (rdb_head),
+      .o_rdb_tail      (rdb_tail),
+      .o_inc_valid     (inc_valid[0]),
+      .o_inc_idx       (inc_idx[0]),
+      .o_walk_valid    (walk_valid[0]),
+      .o_walk_idx      (walk_idx[0]),
+      .i_snap          (snap),
+      .i_span          (span),
+      .i_page          (page),
+      .i_valid         (q_valid),
+      .i_ordered       (q_ordered),
+      .i_committed     (q_committed),
+      .i_dep_clear     (q_dep_clear),
+      .i_head          (head),
+      .i_tail          (tail),
+      .i_kill          (kill),
+      .i_kill_vec      (kill_vec),
+      .i_new_tail      (new_tail),
+      .o_busy          (ar_busy)
+  );
+
+  pip_lsu_rt u_rt (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_alloc      (rt_alloc),
+      .i_alloc_id   (rt_alloc_id),
+      .i_alloc_idx  (rt_alloc_idx),
+      .i_alloc_first(rt_alloc_first),
+      .i_alloc_len  (rt_alloc_len),
+      .o_free_any   (rt_free_any),
+      .o_free_id    (rt_free_id),
+      .i_axi_rvalid (i_axi_rvalid),
+      .o_axi_rready (o_axi_rready),
+      .i_axi_rid    (i_axi_rid),
+      .i_axi_rdata  (i_axi_rdata),
+      .i_axi_rresp  (i_axi_rresp),
+      .i_axi_rlast  (i_axi_rlast),
+      .o_wr_valid   (rdb_wr_valid),
+      .o_wr_slot    (rdb_wr_slot),
+      .o_wr_data    (rdb_wr_data),
+      .o_wr_resp    (rdb_wr_resp),
+      .o_dec_valid  (dec_valid[0]),
+      .o_dec_idx    (dec_idx[0]),
+      .i_kill_vec   (kill_vec),
+      .o_busy       (rt_busy)
+  );
+
+  pip_lsu_rdb u_rdb (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_tail       (rdb_tail),
+      .i_rsv_valid  (rt_alloc),
+      .i_rsv_first  (rt_alloc_first),
+      .i_rsv_len    (rt_alloc_len),
+      .i_wr_valid   (rdb_wr_valid),
+      .i_wr_slot    (rdb_wr_slot),
+      .i_wr_data    (rdb_wr_data),
+      .i_wr_resp    (rdb_wr_resp),
+      .o_head       (rdb_head),
+      .o_head_valid (rdb_head_valid),
+      .i_pop        (rdb_pop),
+      .o_rdata      (rdb_rdata),
+      .o_rresp      (rdb_rresp),
+      .i_scan_en    (i_scan_en),
+      .i_mbist_en   (i_mbist_en),
+      .i_mbist_we   (i_mbist_we),
+      .i_mbist_addr (RDB_W'(i_mbist_addr)),
+      .i_mbist_wdata(i_mbist_wdata),
+      .o_mbist_rdata(o_mbist_rdata)
+  );
+
+  // ---------------------------------------------------------------------------------------
+  // Issue: loads to the beat stream and the stepper, stores to the data path and the bursts
+  // ---------------------------------------------------------------------------------------
+  logic iss_store;
+  logic lda_full;
+  logic ld_full;
+  logic st_full;
+  logic wr_full;
+
+  assign o_iss_ready = !(lda_full || ld_full || st_full || wr_full);
+  assign iss_fire    = i_iss_valid && o_iss_ready;
+  assign iss_store   = i_iss.dec.mem_store;
+
+  // ---------------------------------------------------------------------------------------
+  // Load back end
+  // ---------------------------------------------------------------------------------------
+  logic        eg_valid;
+  logic        eg_pop;
+  pip_eg_t     eg_data;
+  logic        lerr_valid;
+  pip_buserr_t lerr;
+  logic        ld_credit_ok;
+  pip_res_t    ld_tok;
+
+  pip_lsu_lda u_lda (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_push      (iss_fire && !iss_store),
+      .i_push_idx  (iss_idx),
+      .i_push_pc   (i_iss.pc),
+      .o_full      (lda_full),
+      .i_snap      (snap),
+      .i_span      (span),
+      .i_page      (page),
+      .i_head_valid(rdb_head_valid),
+      .o_pop       (rdb_pop),
+      .i_rdata     (rdb_rdata),
+      .i_rresp     (rdb_rresp),
+      .o_eg_valid  (eg_valid),
+      .i_eg_pop    (eg_pop),
+      .o_eg_data   (eg_data),
+      .o_err_valid (lerr_valid),
+      .o_err       (lerr)
+  );
+
+  pip_lsu_ld u_ld (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_push      (iss_fire && !iss_store),
+      .i_push_idx  (iss_idx),
+      .i_push_iss  (i_iss),
+      .o_full      (ld_full),
+      .i_snap      (snap),
+      .i_span      (span),
+      .o_hz_req    (o_hz_req[0]),
+      .i_hz_ok     (i_hz_ok[0]),
+      .o_rreq      (o_rreq[1]),
+      .i_rgnt      (i_rgnt[1]),
+      .i_rrsp      (i_rrsp[1]),
+      .i_v0        (i_v0),
+      .i_eg_valid  (eg_valid),
+      .o_eg_pop    (eg_pop),
+      .i_eg_data   (eg_data),
+      .i_credit_ok (ld_credit_ok),
+      .o_tok       (ld_tok),
+      .o_done_valid(done_valid[0]),
+      .o_done_idx  (done_idx[0])
+  );
+
+  // ---------------------------------------------------------------------------------------
+  // Store back end
+  // ---------------------------------------------------------------------------------------
+  logic                         w_valid;
+  logic                         w_pop;
+  logic        [AXI_DATA_W-1:0] w_data;
+  logic        [AXI_STRB_W-1:0] w_strb;
+  logic                         cpl_valid;
+  pip_sbid_t                    cpl_sb;
+  liq_idx_t                     cpl_idx;
+  logic                         cpl_take;
+  logic                         werr_valid;
+  pip_buserr_t                  werr;
+  logic                         wr_busy;
+
+  pip_lsu_st u_st (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_push    (iss_fire && iss_store),
+      .i_push_idx(iss_idx),
+      .i_push_iss(i_iss),
+      .o_full    (st_full),
+      .i_snap    (snap),
+      .i_span    (span),
+      .o_hz_req  (o_hz_req[1]),
+      .i_hz_ok   (i_hz_ok[1]),
+      .o_rreq    (o_rreq[0]),
+      .i_rgnt    (i_rgnt[0]),
+      .i_rrsp    (i_rrsp[0]),
+      .i_v0      (i_v0),
+      .o_w_valid (w_valid),
+      .i_w_pop   (w_pop),
+      .o_w_data  (w_data),
+      .o_w_strb  (w_strb)
+  );
+
+  pip_lsu_wr u_wr (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_push       (iss_fire && iss_store),
+      .i_push_idx   (iss_idx),
+      .i_push_iss   (i_iss),
+      .o_full       (wr_full),
+      .i_snap       (snap),
+      .i_span       (span),
+      .i_page       (page),
+      .i_dep_clear  (q_dep_clear),
+      .i_mem_done   (q_mem_done),
+      .o_inc_valid  (inc_valid[1]),
+      .o_inc_idx    (inc_idx[1]),
+      .o_dec_valid  (dec_valid[1]),
+      .o_dec_idx    (dec_idx[1]),
+      .o_walk_valid (walk_valid[1]),
+      .o_walk_idx   (walk_idx[1]),
+      .i_w_valid    (w_valid),
+      .o_w_pop      (w_pop),
+      .i_w_data     (w_data),
+      .i_w_strb     (w_strb),
+      .o_axi_awvalid(o_axi_awvalid),
+      .i_axi_awready(i_axi_awready),
+      .o_axi_awid   (o_axi_awid),
+      .o_axi_awaddr (o_axi_awaddr),
+      .o_axi_awlen  (o_axi_awlen),
+      .o_axi_awsize (o_axi_awsize),
+      .o_axi_awburst(o_axi_awburst),
+      .o_axi_awlock (o_axi_awlock),
+      .o_axi_awcache(o_axi_awcache),
+      .o_axi_awprot (o_axi_awprot),
+      .o_axi_awqos  (o_axi_awqos),
+      .o_axi_wvalid (o_axi_wvalid),
+      .i_axi_wready (i_axi_wready),
+      .o_axi_wdata  (o_axi_wdata),
+      .o_axi_wstrb  (o_axi_wstrb),
+      .o_axi_wlast  (o_axi_wlast),
+      .i_axi_bvalid (i_axi_bvalid),
+      .o_axi_bready (o_axi_bready),
+      .i_axi_bid    (i_axi_bid),
+      .i_axi_bresp  (i_axi_bresp),
+      .o_cpl_valid  (cpl_valid),
+      .o_cpl_sb     (cpl_sb),
+      .o_cpl_idx    (cpl_idx),
+      .i_cpl_take   (cpl_take),
+      .o_err_valid  (werr_valid),
+      .o_err        (werr),
+      .o_busy       (wr_busy)
+  );
+
+  // The index read port is not used by the accesses of this release step.
+  assign o_rreq[2] = '0;
+
+  // ---------------------------------------------------------------------------------------
+  // Result port and bus-error event
+  // ---------------------------------------------------------------------------------------
+  pip_lsu_res u_res (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_ld_tok    (ld_tok),
+      .o_ld_ok     (ld_credit_ok),
+      .i_cpl_valid (cpl_valid),
+      .i_cpl_sb    (cpl_sb),
+      .o_cpl_take  (cpl_take),
+      .o_res       (o_res),
+      .i_res_credit(i_res_credit),
+      .i_lerr_valid(lerr_valid),
+      .i_lerr      (lerr),
+      .i_werr_valid(werr_valid),
+      .i_werr      (werr),
+      .o_buserr    (o_buserr)
+  );
+
+  assign done_valid[1] = cpl_take;
+  assign done_idx[1]   = cpl_idx;
+
+  // ---------------------------------------------------------------------------------------
+  // Ordering handshake
+  // ---------------------------------------------------------------------------------------
+  logic any_pend;
+
+  pip_lsu_ord u_ord (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_dmem_valid  (i_dmem_valid),
+      .i_dmem_tag    (i_dmem_tag),
+      .i_dmem_store  (i_dmem_store),
+      .i_commit_valid(i_commit_valid),
+      .i_commit_tag  (i_commit_tag),
+      .i_kill_valid  (i_kill_valid),
+      .i_kill_tag    (i_kill_tag),
+      .i_cn          (cn),
+      .i_disp_tag    (i_disp_tag),
+      .i_snap        (snap),
+      .i_valid       (q_valid),
+      .i_mem_done    (q_mem_done),
+      .i_ord_valid   (i_ord_valid),
+      .i_ord_store   (i_ord_store),
+      .i_ord_tag     (i_ord_tag),
+      .o_ord_ready   (o_ord_ready),
+      .o_any_pend    (any_pend)
+  );
+
+  // ---------------------------------------------------------------------------------------
+  // Idle
+  // ---------------------------------------------------------------------------------------
+  logic idle_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      idle_r <= 1'b1;
+    end else begin
+      idle_r <= !any_pend && q_empty && !rt_busy && !wr_busy && !xl_busy && !ar_busy &&
+                !alloc_valid;
+    end
+  end
+
+  assign o_idle = idle_r;
+
+  pip_sbid_t unused_sb_head;
+  assign unused_sb_head = i_sb_head;
+
+  // ---------------------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  a_iss_unit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_iss_valid |-> i_iss.dec.unit == UNIT_LSU)
+  else $error("pip_lsu: issue of an instruction of another unit");
+
+  a_ctrl_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
+      {i_iss_valid, i_mfe_valid, i_res_credit, i_axi_rvalid, i_axi_bvalid}
+  ))
+  else $error("pip_lsu: control input unknown");
+`endif
+
+endmodule

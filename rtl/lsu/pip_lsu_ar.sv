@@ -1,0 +1,273 @@
+// pip_lsu_ar: run-ahead read burst generator. Walks the LIQ in program order and, for each
+// load, the beats of its fetched span in bursts that end at the span's last beat or at the end
+// of the aligned 16-beat block, so no burst crosses 4 KiB; beats of pages that are not ok are
+// skipped. A burst is loaded into the AR register when the load is ordered and no older
+// overlapping store is outstanding, its page is idempotent or the load is committed, a
+// read-table entry is free and the read data buffer has a slot for every beat. Loading
+// reserves the read-table entry and the slots (the buffer tail is owned here) and counts the
+// burst in the LIQ. o_axi_ar* come from the AR register, held until i_axi_arready; one burst
+// per cycle. On a kill that reaches the walk, the buffer tail returns to the tail recorded when
+// the walk reached the oldest killed entry, which frees every slot of killed loads at once.
+module pip_lsu_ar
+  import pip_cfg_pkg::*;
+  import pip_pkg::*;
+  import pip_lsu_pkg::*;
+(
+    // Clock and reset
+    input  logic                       i_clk,
+    input  logic                       i_rst_n,
+    // AXI4 read address channel
+    output logic                       o_axi_arvalid,
+    input  logic                       i_axi_arready,
+    output logic      [  AXI_ID_W-1:0] o_axi_arid,
+    output logic      [AXI_ADDR_W-1:0] o_axi_araddr,
+    output logic      [           7:0] o_axi_arlen,
+    output logic      [           2:0] o_axi_arsize,
+    output logic      [           1:0] o_axi_arburst,
+    output logic                       o_axi_arlock,
+    output logic      [           3:0] o_axi_arcache,
+    output logic      [           2:0] o_axi_arprot,
+    output logic      [           3:0] o_axi_arqos,
+    // Read table allocation
+    input  logic                       i_rt_free_any,
+    input  logic      [      RT_W-1:0] i_rt_free_id,
+    output logic                       o_rt_alloc,
+    output logic      [      RT_W-1:0] o_rt_alloc_id,
+    output liq_idx_t                   o_rt_alloc_idx,
+    output rdb_ptr_t                   o_rt_alloc_first,
+    output logic      [           3:0] o_rt_alloc_len,
+    // Read data buffer
+    input  rdb_ptr_t                   i_rdb_head,
+    output rdb_ptr_t                   o_rdb_tail,
+    // LIQ events
+    output logic                       o_inc_valid,
+    output liq_idx_t                   o_inc_idx,
+    output logic                       o_walk_valid,
+    output liq_idx_t                   o_walk_idx,
+    // LIQ state
+    input  lsu_snap_t                  i_snap          [LIQ_DEPTH],
+    input  lsu_span_t                  i_span          [LIQ_DEPTH],
+    input  lsu_page_t                  i_page          [LIQ_DEPTH][2],
+    input  logic      [ LIQ_DEPTH-1:0] i_valid,
+    input  logic      [ LIQ_DEPTH-1:0] i_ordered,
+    input  logic      [ LIQ_DEPTH-1:0] i_committed,
+    input  logic      [ LIQ_DEPTH-1:0] i_dep_clear,
+    input  liq_ptr_t                   i_head,
+    input  liq_ptr_t                   i_tail,
+    input  logic                       i_kill,
+    input  logic      [ LIQ_DEPTH-1:0] i_kill_vec,
+    input  liq_ptr_t                   i_new_tail,
+    // Status
+    output logic                       o_busy
+);
+
+  if (RDB_BEATS != (1 << RDB_W)) begin : gen_rdb_check
+    $error("pip_lsu_ar: RDB_BEATS must be a power of two");
+  end
+  if (RDB_BEATS < BLK_BEATS) begin : gen_rdb_size_check
+    $error("pip_lsu_ar: RDB_BEATS must hold one 16-beat burst");
+  end
+
+  localparam logic [BEAT_W-1:0] PAGE1_BEAT = BEAT_W'(1) << (BEAT_W - 1);
+
+  // ---------------------------------------------------------------------------------------
+  // Walk
+  // ---------------------------------------------------------------------------------------
+  liq_ptr_t               ar_ptr_r;
+  logic                   fresh_r;
+  logic      [BEAT_W-1:0] cur_r;
+  rdb_ptr_t               tail_r;
+  rdb_ptr_t               start_r    [LIQ_DEPTH];
+
+  liq_idx_t               idx;
+  /* verilator lint_off UNUSEDSIGNAL */  // struct view: only some fields are used here
+  lsu_snap_t              sn;
+  /* verilator lint_on UNUSEDSIGNAL */
+  /* verilator lint_off UNUSEDSIGNAL */  // struct view: only some fields are used here
+  lsu_span_t              sp;
+  /* verilator lint_on UNUSEDSIGNAL */
+  /* verilator lint_off UNUSEDSIGNAL */  // struct view: only some fields are used here
+  lsu_page_t              pg;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                   here;
+  logic      [BEAT_W-1:0] cur;
+  logic      [BEAT_W-1:0] last;
+  logic      [BEAT_W-1:0] blk_end;
+  logic      [BEAT_W-1:0] bend;
+  logic      [       3:0] blen;
+  logic                   psel;
+  logic                   pok;
+  logic      [   RDB_W:0] rdb_used;
+  logic      [   RDB_W:0] rdb_free;
+  logic                   ar_valid_r;
+  logic                   ar_fire;
+  logic                   go_burst;
+  logic                   skip_page;
+  logic                   advance;
+  logic                   rewind;
+  liq_ptr_t               ptr_nxt;
+  rdb_ptr_t               tail_nxt;
+
+  assign idx = ar_ptr_r[LIQ_W-1:0];
+  assign sn = i_snap[idx];
+  assign sp = i_span[idx];
+  assign here = (ar_ptr_r != i_tail) && i_valid[idx] && i_ordered[idx] && !i_kill_vec[idx];
+  assign cur = fresh_r ? BEAT_W'(sp.s_lo >> LG_DB) : cur_r;
+  assign last = BEAT_W'(sp.e_rel >> LG_DB);
+  assign psel = cur[BEAT_W-1];
+  assign pg = i_page[idx][psel];
+  assign pok = !sn.empty && !sp.misal && pg.ok && (!psel || sp.two_pages);
+
+  assign blk_end = cur | BEAT_W'(BLK_BEATS - 1);
+  assign bend = (blk_end < last) ? blk_end : last;
+  assign blen = 4'(bend - cur);
+
+  assign rdb_used = tail_r - i_rdb_head;
+  assign rdb_free = (RDB_W + 1)'(RDB_BEATS) - rdb_used;
+  assign ar_fire = ar_valid_r && i_axi_arready;
+
+  assign go_burst  = here && !sn.store && pok && i_dep_clear[idx] &&
+                     (pg.idem || i_committed[idx]) && i_rt_free_any &&
+                     (rdb_free >= (RDB_W + 1)'(blen) + 1'b1) && (!ar_valid_r || ar_fire);
+  assign skip_page = here && !sn.store && !pok;
+
+  // The walk of an entry ends with its last burst, or when the remaining span is not accessed.
+  always_comb begin
+    advance = 1'b0;
+    if (here && (sn.store || sn.empty)) begin
+      advance = 1'b1;
+    end else if (go_burst && (bend == last)) begin
+      advance = 1'b1;
+    end else if (skip_page && !(!psel && sp.two_pages)) begin
+      advance = 1'b1;
+    end
+  end
+
+  assign o_walk_valid = here && !sn.store && advance;
+  assign o_walk_idx   = idx;
+  assign o_inc_valid  = go_burst;
+  assign o_inc_idx    = idx;
+
+  assign rewind  = i_kill && (liq_dist(ar_ptr_r, i_head) >= liq_dist(i_new_tail, i_head));
+  assign ptr_nxt = rewind ? i_new_tail : (advance ? ar_ptr_r + 1'b1 : ar_ptr_r);
+
+  always_comb begin
+    if (rewind) tail_nxt = start_r[i_new_tail[LIQ_W-1:0]];
+    else if (go_burst) tail_nxt = tail_r + rdb_ptr_t'(blen) + 1'b1;
+    else tail_nxt = tail_r;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ar_ptr_r <= '0;
+      fresh_r  <= 1'b1;
+      tail_r   <= '0;
+      for (int unsigned i = 0; i < LIQ_DEPTH; i++) start_r[i] <= '0;
+    end else begin
+      ar_ptr_r <= ptr_nxt;
+      tail_r   <= tail_nxt;
+      if (ptr_nxt != ar_ptr_r) start_r[ptr_nxt[LIQ_W-1:0]] <= tail_nxt;
+      if (rewind || advance) begin
+        fresh_r <= 1'b1;
+      end else if (go_burst) begin
+        fresh_r <= 1'b0;
+      end else if (skip_page) begin
+        fresh_r <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (go_burst) cur_r <= bend + 1'b1;
+    else if (skip_page) cur_r <= PAGE1_BEAT;
+  end
+
+  assign o_rdb_tail       = tail_r;
+
+  // ---------------------------------------------------------------------------------------
+  // Read table allocation and AR register
+  // ---------------------------------------------------------------------------------------
+  assign o_rt_alloc       = go_burst;
+  assign o_rt_alloc_id    = i_rt_free_id;
+  assign o_rt_alloc_idx   = idx;
+  assign o_rt_alloc_first = tail_r;
+  assign o_rt_alloc_len   = blen;
+
+  logic [      RT_W-1:0] ar_id_r;
+  logic [AXI_ADDR_W-1:0] ar_addr_r;
+  logic [           3:0] ar_len_r;
+  logic [           3:0] ar_cache_r;
+  logic                  ar_priv_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ar_valid_r <= 1'b0;
+    end else if (go_burst) begin
+      ar_valid_r <= 1'b1;
+    end else if (ar_fire) begin
+      ar_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (go_burst) begin
+      ar_id_r    <= i_rt_free_id;
+      ar_addr_r  <= {pg.ppn, cur[BEAT_W-2:0], LG_DB'(0)};
+      ar_len_r   <= blen;
+      ar_cache_r <= axcache(pg.idem, pg.cache);
+      ar_priv_r  <= sn.priv != 2'd0;
+    end
+  end
+
+  assign o_axi_arvalid = ar_valid_r;
+  assign o_axi_arid    = AXI_ID_W'(ar_id_r);
+  assign o_axi_araddr  = ar_addr_r;
+  assign o_axi_arlen   = 8'(ar_len_r);
+  assign o_axi_arsize  = 3'(LG_DB);
+  assign o_axi_arburst = 2'b01;
+  assign o_axi_arlock  = 1'b0;
+  assign o_axi_arcache = ar_cache_r;
+  assign o_axi_arprot  = {1'b0, 1'b1, ar_priv_r};
+  assign o_axi_arqos   = 4'b0000;
+  assign o_busy        = ar_valid_r;
+
+  // ---------------------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  a_ar_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_axi_arvalid && !i_axi_arready) |=> o_axi_arvalid && $stable(
+      {o_axi_arid, o_axi_araddr, o_axi_arlen, o_axi_arcache, o_axi_arprot}
+  ))
+  else $error("pip_lsu_ar: AR payload changed while not accepted");
+
+  a_ar_4k :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_axi_arvalid |-> ((13)'(o_axi_araddr[PAGE_OFS_W-1:0]) +
+                       (13'({5'd0, o_axi_arlen} + 13'd1) << LG_DB)) <= 13'(1 << PAGE_OFS_W))
+  else $error("pip_lsu_ar: read burst crosses a 4 KiB boundary");
+
+  a_ar_len :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_axi_arvalid |-> o_axi_arlen < 8'(BLK_BEATS))
+  else $error("pip_lsu_ar: read burst longer than 16 beats");
+
+  a_rdb_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rdb_used <= (RDB_W + 1)'(RDB_BEATS))
+  else $error("pip_lsu_ar: read data buffer over-reserved");
+
+  a_ptr_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) liq_dist(
+      ar_ptr_r, i_head
+  ) <= liq_dist(
+      i_tail, i_head
+  ))
+  else $error("pip_lsu_ar: walk pointer outside the LIQ");
+
+  a_burst_in_span :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) go_burst |-> (cur <= last))
+  else $error("pip_lsu_ar: burst beyond the span");
+`endif
+
+endmodule

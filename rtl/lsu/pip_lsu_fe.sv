@@ -1,0 +1,428 @@
+// pip_lsu_fe: LSU front end before commit. Accept, span and resolution of memory instructions.
+// Accept: i_mfe_valid/o_mfe_ready (o_mfe_ready = LIQ not full, registered); an entry killed in
+//   its own cycle is dropped. The LIQ entry is written at the end of the accept cycle.
+// Span (one instruction per cycle, from the cycle after accept): start and last byte of the
+//   span (two 64-bit adds), pages, misalignment, load beat-stream parameters.
+// Resolution (in order, one per cycle): when the entry is translated, its ordering row is
+//   written (o_chk) and its fault range computed. Unmasked: trap at the range's first element.
+//   Masked with a fault range: waits until every older instruction has retired (next commit
+//   tag = its tag, i_ib_wait, i_sb_empty), then scans i_v0 (range mask, then trailing-zero
+//   count: two cycles) for the first active element.
+// o_mres is registered: shown two cycles after the resolution step (R1 register, tval add).
+// A killed entry's resolution is never shown after its kill cycle.
+module pip_lsu_fe
+  import pip_cfg_pkg::*;
+  import pip_pkg::*;
+  import pip_isa_pkg::*;
+  import pip_lsu_pkg::*;
+(
+    // Clock and reset
+    input  logic                       i_clk,
+    input  logic                       i_rst_n,
+    // IB memory entries
+    input  logic                       i_mfe_valid,
+    input  pip_tag_t                   i_mfe_tag,
+    input  pip_ibent_t                 i_mfe_ent,
+    output logic                       o_mfe_ready,
+    // Resolution to the IB
+    output logic                       o_mres_valid,
+    output pip_resol_t                 o_mres,
+    // Commit and kill
+    input  logic                       i_commit_valid,
+    input  pip_tag_t                   i_commit_tag,
+    input  logic                       i_kill_valid,
+    input  pip_tag_t                   i_kill_tag,
+    // Retirement state for the mask scan
+    input  logic                       i_ib_wait,
+    input  logic                       i_sb_empty,
+    input  logic       [     VLEN-1:0] i_v0,
+    // LIQ: allocation and front-end results
+    output logic                       o_alloc_valid,
+    output lsu_snap_t                  o_alloc_snap,
+    output logic                       o_span_valid,
+    output liq_idx_t                   o_span_idx,
+    output lsu_span_t                  o_span,
+    output logic                       o_chk_valid,
+    output liq_idx_t                   o_chk_idx,
+    // LIQ state
+    input  lsu_snap_t                  i_snap        [LIQ_DEPTH],
+    input  lsu_span_t                  i_span        [LIQ_DEPTH],
+    input  lsu_page_t                  i_page        [LIQ_DEPTH][2],
+    input  logic       [LIQ_DEPTH-1:0] i_valid,
+    input  logic       [LIQ_DEPTH-1:0] i_spanned,
+    input  logic       [LIQ_DEPTH-1:0] i_xlated,
+    input  liq_ptr_t                   i_head,
+    input  liq_ptr_t                   i_tail,
+    input  logic                       i_full,
+    input  logic                       i_kill,
+    input  logic       [LIQ_DEPTH-1:0] i_kill_vec,
+    input  liq_ptr_t                   i_new_tail,
+    input  pip_tag_t                   i_cn
+);
+
+  localparam int unsigned IB_W = IMG_W + 1;  // element index of the page boundary
+  localparam int unsigned K_W = $clog2(VLEN);
+
+  typedef enum logic [1:0] {
+    RS_IDLE,
+    RS_WAIT,
+    RS_SCAN1,
+    RS_SCAN2
+  } rs_state_e;
+
+  typedef enum logic [1:0] {
+    FK_MIS,
+    FK_PF,
+    FK_AF
+  } fault_kind_e;
+
+  // ---------------------------------------------------------------------------------------
+  // Accept
+  // ---------------------------------------------------------------------------------------
+  pip_tag_t  cn_eff;
+  logic      mfe_killed;
+  /* verilator lint_off UNUSEDSIGNAL */  // struct view: only some fields are used here
+  pip_dec_t  mdec;
+  /* verilator lint_on UNUSEDSIGNAL */
+  /* verilator lint_off UNUSEDSIGNAL */  // struct view: only some fields are used here
+  pip_disp_t mdisp;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign cn_eff        = i_commit_valid ? pip_tag_t'(i_commit_tag + 1'b1) : i_cn;
+  assign mfe_killed    = i_kill_valid && tag_killed(i_mfe_tag, i_kill_tag, cn_eff);
+  assign o_mfe_ready   = !i_full;
+  assign mdec          = i_mfe_ent.dec;
+  assign mdisp         = i_mfe_ent.disp;
+
+  assign o_alloc_valid = i_mfe_valid && o_mfe_ready && !mfe_killed;
+
+  always_comb begin
+    o_alloc_snap.tag      = i_mfe_tag;
+    o_alloc_snap.store    = mdec.mem_store;
+    o_alloc_snap.vm       = mdec.vm;
+    o_alloc_snap.mask_acc = (mdec.mem_mop == MOP_UNIT) && (mdec.mem_umop == UMOP_MASK);
+    o_alloc_snap.eew      = mdec.eew_vd;
+    o_alloc_snap.priv     = mdisp.priv;
+    o_alloc_snap.base     = mdisp.opa;
+    o_alloc_snap.vstart   = mdisp.vstart;
+    o_alloc_snap.evl      = mdec.evl;
+    o_alloc_snap.ofs_s    = IMG_W'(mdisp.vstart) << mdec.eew_vd;
+    o_alloc_snap.ofs_e    = (IMG_W'(mdec.evl) << mdec.eew_vd) - 1'b1;
+    o_alloc_snap.empty    = mdisp.vstart >= mdec.evl;
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Span step
+  // ---------------------------------------------------------------------------------------
+  liq_ptr_t             sp_ptr_r;
+  liq_idx_t             sp_idx;
+  /* verilator lint_off UNUSEDSIGNAL */  // struct view: only some fields are used here
+  lsu_snap_t            sp_snap;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic      [XLEN-1:0] sp_s;
+  logic      [XLEN-1:0] sp_e;
+  logic      [ LG_DB:0] sp_lead_sum;
+  logic      [EG_W-1:0] sp_j0;
+  logic      [EG_W-1:0] sp_j1;
+
+  assign sp_idx = sp_ptr_r[LIQ_W-1:0];
+  assign sp_snap = i_snap[sp_idx];
+  assign o_span_valid = (sp_ptr_r != i_tail) && i_valid[sp_idx] && !i_spanned[sp_idx] &&
+                        !i_kill_vec[sp_idx];
+  assign o_span_idx = sp_idx;
+
+  assign sp_s = sp_snap.base + XLEN'(sp_snap.ofs_s);
+  assign sp_e = sp_snap.base + XLEN'(sp_snap.ofs_e);
+  assign sp_lead_sum = (LG_DB + 1)'(sp_snap.base[LG_DB-1:0]) +
+                       (LG_DB + 1)'(sp_snap.ofs_s[LG_DB-1:0]);
+  assign sp_j0 = EG_W'(sp_snap.ofs_s >> LG_DB);
+  assign sp_j1 = EG_W'(sp_snap.ofs_e >> LG_DB);
+
+  always_comb begin
+    o_span.two_pages = sp_s[PAGE_OFS_W] ^ sp_e[PAGE_OFS_W];
+    o_span.vpn0      = sp_s[XLEN-1:PAGE_OFS_W];
+    o_span.s_lo      = sp_s[PAGE_OFS_W-1:0];
+    o_span.e_rel     = {o_span.two_pages, sp_e[PAGE_OFS_W-1:0]};
+    o_span.lead      = sp_lead_sum[LG_DB];
+    o_span.n_eg      = sp_snap.empty ? '0 : EG_W'(sp_j1 - sp_j0 + 1'b1);
+    case (sp_snap.eew)
+      2'd0:    o_span.misal = 1'b0;
+      2'd1:    o_span.misal = sp_snap.base[0];
+      2'd2:    o_span.misal = |sp_snap.base[1:0];
+      default: o_span.misal = |sp_snap.base[2:0];
+    endcase
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sp_ptr_r <= '0;
+    end else if (i_kill && (liq_dist(sp_ptr_r, i_head) > liq_dist(i_new_tail, i_head))) begin
+      sp_ptr_r <= i_new_tail;
+    end else if (o_span_valid) begin
+      sp_ptr_r <= sp_ptr_r + 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Resolution step
+  // ---------------------------------------------------------------------------------------
+  rs_state_e            rs_r;
+  liq_ptr_t             rs_ptr_r;
+  liq_idx_t             rs_idx;
+  /* verilator lint_off UNUSEDSIGNAL */  // struct view: only some fields are used here
+  lsu_snap_t            rs_snap;
+  /* verilator lint_on UNUSEDSIGNAL */
+  /* verilator lint_off UNUSEDSIGNAL */  // struct view: only some fields are used here
+  lsu_span_t            rs_span;
+  /* verilator lint_on UNUSEDSIGNAL */
+  /* verilator lint_off UNUSEDSIGNAL */  // struct view: only some fields are used here
+  lsu_page_t            rs_pg0;
+  /* verilator lint_on UNUSEDSIGNAL */
+  /* verilator lint_off UNUSEDSIGNAL */  // struct view: only some fields are used here
+  lsu_page_t            rs_pg1;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                 rs_ready;
+  logic      [IB_W-1:0] rs_ib;
+  logic                 rs_has;
+  logic      [IB_W-1:0] rs_flo;
+  logic      [IB_W-1:0] rs_fhi;
+  logic                 rs_simple;
+  logic                 rs_fire;
+
+  assign rs_idx = rs_ptr_r[LIQ_W-1:0];
+  assign rs_snap = i_snap[rs_idx];
+  assign rs_span = i_span[rs_idx];
+  assign rs_pg0 = i_page[rs_idx][0];
+  assign rs_pg1 = i_page[rs_idx][1];
+  assign rs_ready = (rs_ptr_r != i_tail) && i_valid[rs_idx] && i_xlated[rs_idx] &&
+                    !i_kill_vec[rs_idx];
+
+  // First element on page 1: vstart + (bytes left in page 0 >> eew).
+  assign rs_ib = IB_W'(rs_snap.vstart) +
+                 IB_W'(((IB_W)'(1 << PAGE_OFS_W) - IB_W'(rs_span.s_lo)) >> rs_snap.eew);
+
+  always_comb begin
+    rs_has = 1'b0;
+    rs_flo = IB_W'(rs_snap.vstart);
+    rs_fhi = IB_W'(rs_snap.evl);
+    if (rs_snap.empty) begin
+      rs_has = 1'b0;
+    end else if (rs_span.misal) begin
+      rs_has = 1'b1;
+    end else if (!rs_pg0.ok) begin
+      rs_has = 1'b1;
+      if (rs_span.two_pages && rs_pg1.ok) rs_fhi = rs_ib;
+    end else if (rs_span.two_pages && !rs_pg1.ok) begin
+      rs_has = 1'b1;
+      rs_flo = rs_ib;
+    end
+  end
+
+  assign rs_simple = rs_snap.vm || !rs_has;
+  assign rs_fire = (rs_r == RS_IDLE) && rs_ready;
+  assign o_chk_valid = rs_fire;
+  assign o_chk_idx = rs_idx;
+
+  // Masked scan state
+  logic [IB_W-1:0] mk_flo_r;
+  logic [IB_W-1:0] mk_fhi_r;
+  logic [VLEN-1:0] mk_vec_r;
+  logic [ K_W-1:0] mk_cnt;
+  logic            mk_zero;
+  logic            mk_go;
+  logic            rs_killed;
+
+  // Every older instruction has retired when all older ones are committed, the oldest IB entry
+  // waits (it is this one) and the scoreboard is empty; the condition must hold in two
+  // consecutive cycles, which covers the cycle in which an older entry moves from the IB to
+  // the scoreboard.
+  logic            mk_cond;
+  logic            mk_cond_r;
+
+  assign rs_killed = i_kill_vec[rs_idx];
+  assign mk_cond   = (rs_r == RS_WAIT) && (i_cn == rs_snap.tag) && i_ib_wait && i_sb_empty &&
+                     !rs_killed;
+  assign mk_go = mk_cond && mk_cond_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) mk_cond_r <= 1'b0;
+    else mk_cond_r <= mk_cond;
+  end
+
+  pip_lzc #(
+      .WIDTH   (VLEN),
+      .TRAILING(1'b1)
+  ) u_mk_lzc (
+      .i_data (mk_vec_r),
+      .o_count(mk_cnt),
+      .o_zero (mk_zero)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if ((rs_r == RS_IDLE) && rs_fire && !rs_simple) begin
+      mk_flo_r <= rs_flo;
+      mk_fhi_r <= rs_fhi;
+    end
+    if (mk_go) begin
+      for (int unsigned i = 0; i < VLEN; i++) begin
+        mk_vec_r[i] <= i_v0[i] && (IB_W'(i) >= mk_flo_r) && (IB_W'(i) < mk_fhi_r);
+      end
+    end
+  end
+
+  // R1 register: resolution of one instruction, before the tval add
+  logic                r1_valid_r;
+  liq_idx_t            r1_idx_r;
+  pip_tag_t            r1_tag_r;
+  logic                r1_trap_r;
+  logic     [     4:0] r1_cause_r;
+  logic     [IB_W-1:0] r1_k_r;
+  logic     [XLEN-1:0] r1_base_r;
+  logic     [     1:0] r1_eew_r;
+  logic                r1_load;
+  logic                r1_trap;
+  logic     [IB_W-1:0] r1_k;
+  logic     [     4:0] r1_cause;
+
+  function automatic logic [4:0] fault_cause(logic st, fault_kind_e kind);
+    case (kind)
+      FK_MIS:  return st ? CAUSE_STORE_MISALIGNED : CAUSE_LOAD_MISALIGNED;
+      FK_PF:   return st ? CAUSE_STORE_PAGE_FAULT : CAUSE_LOAD_PAGE_FAULT;
+      default: return st ? CAUSE_STORE_ACCESS : CAUSE_LOAD_ACCESS;
+    endcase
+  endfunction
+
+  function automatic fault_kind_e page_kind(logic pf);
+    return pf ? FK_PF : FK_AF;
+  endfunction
+
+  always_comb begin
+    fault_kind_e kind;
+    logic        on_p1;
+    r1_load = 1'b0;
+    r1_trap = 1'b0;
+    r1_k    = rs_flo;
+    if (rs_fire && rs_simple) begin
+      r1_load = 1'b1;
+      r1_trap = rs_has;
+      r1_k    = rs_flo;
+    end else if (rs_r == RS_SCAN2) begin
+      r1_load = !rs_killed;
+      r1_trap = !mk_zero;
+      r1_k    = IB_W'(mk_cnt);
+    end
+    on_p1 = rs_span.two_pages && (r1_k >= rs_ib);
+    if (rs_span.misal) kind = FK_MIS;
+    else if (on_p1) kind = page_kind(rs_pg1.pf);
+    else kind = page_kind(rs_pg0.pf);
+    r1_cause = fault_cause(rs_snap.store, kind);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rs_r     <= RS_IDLE;
+      rs_ptr_r <= '0;
+    end else begin
+      case (rs_r)
+        RS_IDLE:  if (rs_fire && !rs_simple) rs_r <= RS_WAIT;
+        RS_WAIT:  if (rs_killed) rs_r <= RS_IDLE;
+ else if (mk_go) rs_r <= RS_SCAN1;
+        RS_SCAN1: rs_r <= rs_killed ? RS_IDLE : RS_SCAN2;
+        default:  rs_r <= RS_IDLE;
+      endcase
+      if (i_kill && (liq_dist(rs_ptr_r, i_head) > liq_dist(i_new_tail, i_head))) begin
+        rs_ptr_r <= i_new_tail;
+      end else if (r1_load) begin
+        rs_ptr_r <= rs_ptr_r + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      r1_valid_r <= 1'b0;
+    end else begin
+      r1_valid_r <= r1_load;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (r1_load) begin
+      r1_idx_r   <= rs_idx;
+      r1_tag_r   <= rs_snap.tag;
+      r1_trap_r  <= r1_trap;
+      r1_cause_r <= r1_cause;
+      r1_k_r     <= r1_k;
+      r1_base_r  <= rs_snap.base;
+      r1_eew_r   <= rs_snap.eew;
+    end
+  end
+
+  // Resolution output register (tval = base + (k << eew))
+  logic       mres_valid_r;
+  pip_resol_t mres_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      mres_valid_r <= 1'b0;
+    end else begin
+      mres_valid_r <= r1_valid_r && !i_kill_vec[r1_idx_r];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (r1_valid_r) begin
+      mres_r.tag   <= r1_tag_r;
+      mres_r.kind  <= r1_trap_r ? RESOL_TRAP : RESOL_OK;
+      mres_r.cause <= r1_trap_r ? r1_cause_r : '0;
+      mres_r.tval  <= r1_trap_r ? (r1_base_r + (XLEN'(r1_k_r) << r1_eew_r)) : '0;
+      mres_r.elem  <= r1_trap_r ? pip_vl_t'(r1_k_r) : '0;
+    end
+  end
+
+  assign o_mres_valid = mres_valid_r;
+  assign o_mres       = mres_r;
+
+  // ---------------------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  a_mfe_legal :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_mfe_valid |-> mdec.legal && (mdec.unit == UNIT_LSU) && (mdec.mem_mop == MOP_UNIT) &&
+                    ((mdec.mem_umop == UMOP_UNIT) || (mdec.mem_umop == UMOP_WHOLE) ||
+                     (mdec.mem_umop == UMOP_MASK)))
+  else $error("pip_lsu_fe: offered entry is not a unit-stride, mask or whole-register access");
+
+  a_mfe_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_mfe_valid && !o_mfe_ready) |=> (i_mfe_valid && $stable(
+      i_mfe_tag
+  )) || i_kill_valid)
+  else $error("pip_lsu_fe: offered entry withdrawn or changed without a handshake");
+
+  a_ptr_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (liq_dist(
+      rs_ptr_r, i_head
+  ) <= liq_dist(
+      sp_ptr_r, i_head
+  )) && (liq_dist(
+      sp_ptr_r, i_head
+  ) <= liq_dist(
+      i_tail, i_head
+  )))
+  else $error("pip_lsu_fe: resolution pointer ahead of the span pointer or the tail");
+
+  a_span_fits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_span_valid && !sp_snap.empty) |-> (sp_e - sp_s) < XLEN'(1 << PAGE_OFS_W))
+  else $error("pip_lsu_fe: span longer than one page");
+
+  a_state_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
+      {rs_r, i_mfe_valid, i_kill_valid, i_commit_valid}
+  ))
+  else $error("pip_lsu_fe: control state unknown");
+`endif
+
+endmodule

@@ -1,0 +1,292 @@
+// pip_lsu_lda: load beat stream and load aligner. Takes issued loads in order (i_push, a
+// 4-entry queue) and walks the beats of each load's fetched span, one per cycle: a beat of an
+// ok page releases the read-data-buffer head (waiting until it is written), a beat of a page
+// that is not ok, or the trailing beat a misaligned span may need, is a zero beat. In the next
+// cycle (buffer read data) the aligner forms EGs: with o = base mod DB, EG j is bytes [o, DB)
+// of one beat followed by bytes [0, o) of the next (a byte rotation of two beats); with o = 0
+// each beat is one EG. Errored beats (SLVERR/DECERR) are zero and report a bus error (first
+// error of the load only). Aligned EGs enter a 4-entry queue (o_eg_*); a beat is released only
+// when that queue has room for its EG. Throughput: one beat per cycle, no bubble between loads.
+module pip_lsu_lda
+  import pip_cfg_pkg::*;
+  import pip_pkg::*;
+  import pip_lsu_pkg::*;
+(
+    // Clock and reset
+    input  logic                         i_clk,
+    input  logic                         i_rst_n,
+    // Issued loads
+    input  logic                         i_push,
+    input  liq_idx_t                     i_push_idx,
+    input  logic        [      XLEN-1:0] i_push_pc,
+    output logic                         o_full,
+    // LIQ state
+    input  lsu_snap_t                    i_snap      [LIQ_DEPTH],
+    input  lsu_span_t                    i_span      [LIQ_DEPTH],
+    input  lsu_page_t                    i_page      [LIQ_DEPTH][2],
+    // Read data buffer
+    input  logic                         i_head_valid,
+    output logic                         o_pop,
+    input  logic        [AXI_DATA_W-1:0] i_rdata,
+    input  logic        [           1:0] i_rresp,
+    // Aligned EGs
+    output logic                         o_eg_valid,
+    input  logic                         i_eg_pop,
+    output pip_eg_t                      o_eg_data,
+    // Bus-error event
+    output logic                         o_err_valid,
+    output pip_buserr_t                  o_err
+);
+
+  localparam int unsigned QD = 4;
+  localparam int unsigned AFD = 4;
+  localparam int unsigned AF_CNT_W = $clog2(AFD + 1);
+  localparam int unsigned QC_W = $clog2(QD + 1);
+
+  typedef struct packed {
+    liq_idx_t        idx;
+    logic [XLEN-1:0] pc;
+  } ldq_t;
+
+  // ---------------------------------------------------------------------------------------
+  // Load queue
+  // ---------------------------------------------------------------------------------------
+  ldq_t            q_in;
+  ldq_t            q_head;
+  logic            q_valid;
+  logic            q_pop;
+  logic [QC_W-1:0] unused_q_cnt;
+  logic            unused_q_empty;
+  logic            unused_q_ready;
+
+  assign q_in.idx = i_push_idx;
+  assign q_in.pc  = i_push_pc;
+
+  pip_fifo #(
+      .DEPTH     (QD),
+      .T         (ldq_t),
+      .CHECK_PUSH(1'b1)
+  ) u_q (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_flush     (1'b0),
+      .i_push_valid(i_push),
+      .o_push_ready(unused_q_ready),
+      .i_push_data (q_in),
+      .o_pop_valid (q_valid),
+      .i_pop_ready (q_pop),
+      .o_pop_data  (q_head),
+      .o_count     (unused_q_cnt),
+      .o_full      (o_full),
+      .o_empty     (unused_q_empty)
+  );
+
+  // Parameters of the load at the queue head
+  /* verilator lint_off UNUSEDSIGNAL */  // struct view: only some fields are used here
+  lsu_snap_t              h_sn;
+  /* verilator lint_on UNUSEDSIGNAL */
+  /* verilator lint_off UNUSEDSIGNAL */  // struct view: only some fields are used here
+  lsu_span_t              h_sp;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic      [ LG_DB-1:0] h_o;
+  logic      [BEAT_W-1:0] h_r0;
+  logic      [BEAT_W-1:0] h_r1;
+  logic      [    EG_W:0] h_nreal;
+  logic      [    EG_W:0] h_ntotal;
+  logic      [       1:0] h_ok;
+
+  assign h_sn = i_snap[q_head.idx];
+  assign h_sp = i_span[q_head.idx];
+  assign h_o  = h_sn.base[LG_DB-1:0];
+  assign h_r0 = BEAT_W'(h_sp.s_lo >> LG_DB);
+  assign h_r1 = BEAT_W'(h_sp.e_rel >> LG_DB);
+
+  always_comb begin
+    h_nreal = h_sn.empty ? '0 : (EG_W + 1)'(h_r1 - h_r0 + 1'b1);
+    if (h_sn.empty) h_ntotal = '0;
+    else if (h_o == '0) h_ntotal = (EG_W + 1)'(h_sp.n_eg);
+    else h_ntotal = (EG_W + 1)'(h_sp.n_eg) + (EG_W + 1)'(!h_sp.lead);
+    for (int unsigned p = 0; p < 2; p++) begin
+      h_ok[p] = !h_sn.empty && !h_sp.misal && i_page[q_head.idx][p].ok &&
+                ((p == 0) || h_sp.two_pages);
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Beat stream (B0)
+  // ---------------------------------------------------------------------------------------
+  logic                act_r;
+  logic [      EG_W:0] k_r;
+  logic [      EG_W:0] ntotal_r;
+  logic [      EG_W:0] nreal_r;
+  logic [  BEAT_W-1:0] r_r;
+  logic [         1:0] ok_r;
+  logic [   LG_DB-1:0] o_r;
+  logic                lead_r;
+  logic [   PPN_W-1:0] ppn_r      [2];
+  logic [    XLEN-1:0] pc_r;
+
+  logic                b0_real;
+  logic                b0_psel;
+  logic                b0_rdb;
+  logic                b0_space;
+  logic                b0_fire;
+  logic                b0_last;
+  logic                load;
+
+  logic [AF_CNT_W-1:0] af_cnt;
+  logic                b1_valid_r;
+
+  assign b0_real  = k_r < nreal_r;
+  assign b0_psel  = r_r[BEAT_W-1];
+  assign b0_rdb   = b0_real && ok_r[b0_psel];
+  assign b0_space = ((AF_CNT_W + 1)'(af_cnt) + (AF_CNT_W + 1)'(b1_valid_r)) <
+                    (AF_CNT_W + 1)'(AFD);
+  assign b0_fire  = act_r && b0_space && (!b0_rdb || i_head_valid);
+  assign b0_last  = (k_r + 1'b1) == ntotal_r;
+  assign o_pop    = b0_fire && b0_rdb;
+
+  // A new load is taken when idle or in the cycle of the current load's last beat; a load
+  // without beats is taken and finished in one cycle.
+  assign load  = q_valid && (!act_r || (b0_fire && b0_last));
+  assign q_pop = load;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      act_r <= 1'b0;
+    end else if (load) begin
+      act_r <= h_ntotal != '0;
+    end else if (b0_fire && b0_last) begin
+      act_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (load) begin
+      k_r      <= '0;
+      ntotal_r <= h_ntotal;
+      nreal_r  <= h_nreal;
+      r_r      <= h_r0;
+      ok_r     <= h_ok;
+      o_r      <= h_o;
+      lead_r   <= h_sp.lead;
+      ppn_r[0] <= i_page[q_head.idx][0].ppn;
+      ppn_r[1] <= i_page[q_head.idx][1].ppn;
+      pc_r     <= q_head.pc;
+    end else if (b0_fire) begin
+      k_r <= k_r + 1'b1;
+      r_r <= r_r + 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Aligner (B1)
+  // ---------------------------------------------------------------------------------------
+  logic                  b1_virtual_r;
+  logic                  b1_emit_r;
+  logic                  b1_first_r;
+  logic [     LG_DB-1:0] b1_o_r;
+  logic [AXI_ADDR_W-1:0] b1_addr_r;
+  logic [      XLEN-1:0] b1_pc_r;
+  logic [      DLEN-1:0] prev_r;
+  logic                  rep_r;
+  logic [      DLEN-1:0] beat;
+  logic [      DLEN-1:0] prev_eff;
+  logic [    2*DLEN-1:0] pair;
+  logic [      DLEN-1:0] eg;
+  logic                  b1_err;
+  logic                  af_push;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      b1_valid_r <= 1'b0;
+    end else begin
+      b1_valid_r <= b0_fire;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (b0_fire) begin
+      b1_virtual_r <= !b0_rdb;
+      b1_emit_r    <= (o_r == '0) || (k_r != '0) || lead_r;
+      b1_first_r   <= k_r == '0;
+      b1_o_r       <= o_r;
+      b1_addr_r    <= {ppn_r[b0_psel], r_r[BEAT_W-2:0], LG_DB'(0)};
+      b1_pc_r      <= pc_r;
+    end
+  end
+
+  assign b1_err   = !b1_virtual_r && i_rresp[1];
+  assign beat     = (b1_virtual_r || b1_err) ? '0 : i_rdata;
+  assign prev_eff = b1_first_r ? '0 : prev_r;
+  assign pair     = {beat, prev_eff};
+  assign eg       = (b1_o_r == '0) ? beat : DLEN'(pair >> {b1_o_r, 3'b000});
+  assign af_push  = b1_valid_r && b1_emit_r;
+
+  always_ff @(posedge i_clk) begin
+    if (b1_valid_r) prev_r <= beat;
+  end
+
+  // One bus-error report per load: the first errored beat.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rep_r <= 1'b0;
+    end else if (b1_valid_r) begin
+      rep_r <= b1_err || (!b1_first_r && rep_r);
+    end
+  end
+
+  assign o_err_valid = b1_valid_r && b1_err && (b1_first_r || !rep_r);
+  always_comb begin
+    o_err.valid = o_err_valid;
+    o_err.addr  = b1_addr_r;
+    o_err.resp  = i_rresp;
+    o_err.write = 1'b0;
+    o_err.pc    = b1_pc_r;
+  end
+
+  logic unused_af_ready;
+  logic unused_af_full;
+  logic unused_af_empty;
+
+  pip_fifo #(
+      .DEPTH     (AFD),
+      .T         (pip_eg_t),
+      .CHECK_PUSH(1'b1),
+      .CHECK_POP (1'b1)
+  ) u_af (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_flush     (1'b0),
+      .i_push_valid(af_push),
+      .o_push_ready(unused_af_ready),
+      .i_push_data (pip_eg_t'(eg)),
+      .o_pop_valid (o_eg_valid),
+      .i_pop_ready (i_eg_pop),
+      .o_pop_data  (o_eg_data),
+      .o_count     (af_cnt),
+      .o_full      (unused_af_full),
+      .o_empty     (unused_af_empty)
+  );
+
+  // ---------------------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  a_real_le_total :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    act_r |-> (nreal_r <= ntotal_r) && (ntotal_r <= nreal_r + 1'b1))
+  else $error("pip_lsu_lda: beat counts of the load inconsistent");
+
+  a_push_q :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_push |-> !o_full)
+  else $error("pip_lsu_lda: load queue overflow");
+
+  a_ctrl_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
+      {act_r, b1_valid_r, i_head_valid}
+  ))
+  else $error("pip_lsu_lda: control state unknown");
+`endif
+
+endmodule

@@ -1,0 +1,127 @@
+// pip_lsu_ord: scalar memory ordering handshake. A table of the 2*IB_DEPTH tags keeps, for
+// every vector memory instruction from its dispatch (i_dmem_*, in the dispatch handshake
+// cycle) until its LIQ entry is memory done or it is killed, a pending-store or pending-load bit
+// and a committed bit. A kill (i_kill_*, shown one cycle after the host flush) applies to the
+// table as registered, not to a notification of its own cycle (that dispatch followed the
+// flush). o_ord_ready = i_ord_valid, no pending store at or older than i_ord_tag and, for a
+// scalar store, no pending load at or older than it; it is combinational from i_ord_* and
+// i_disp_tag over the registered table (one age compare per tag and an OR), so a table change
+// of cycle t is seen in cycle t+1. The condition never falls while a request is held.
+module pip_lsu_ord
+  import pip_cfg_pkg::*;
+  import pip_pkg::*;
+  import pip_lsu_pkg::*;
+(
+    // Clock and reset
+    input  logic                      i_clk,
+    input  logic                      i_rst_n,
+    // Dispatch notification, commit, kill, next dispatch tag
+    input  logic                      i_dmem_valid,
+    input  pip_tag_t                  i_dmem_tag,
+    input  logic                      i_dmem_store,
+    input  logic                      i_commit_valid,
+    input  pip_tag_t                  i_commit_tag,
+    input  logic                      i_kill_valid,
+    input  pip_tag_t                  i_kill_tag,
+    input  pip_tag_t                  i_cn,
+    input  pip_tag_t                  i_disp_tag,
+    // LIQ state
+    input  lsu_snap_t                 i_snap        [LIQ_DEPTH],
+    input  logic      [LIQ_DEPTH-1:0] i_valid,
+    input  logic      [LIQ_DEPTH-1:0] i_mem_done,
+    // Ordering handshake
+    input  logic                      i_ord_valid,
+    input  logic                      i_ord_store,
+    input  pip_tag_t                  i_ord_tag,
+    output logic                      o_ord_ready,
+    // Status
+    output logic                      o_any_pend
+);
+
+  localparam int unsigned N = NTAGS;
+
+  logic     [N-1:0] st_r;
+  logic     [N-1:0] ld_r;
+  logic     [N-1:0] cm_r;
+  logic     [N-1:0] done_vec;
+  logic     [N-1:0] kill_vec;
+  logic     [N-1:0] cm_eff;
+  pip_tag_t         cn_eff;
+
+  assign cn_eff = i_commit_valid ? pip_tag_t'(i_commit_tag + 1'b1) : i_cn;
+
+  // Tags whose LIQ entry is memory done
+  always_comb begin
+    done_vec = '0;
+    for (int unsigned e = 0; e < LIQ_DEPTH; e++) begin
+      if (i_valid[e] && i_mem_done[e]) done_vec[i_snap[e].tag] = 1'b1;
+    end
+  end
+
+  always_comb begin
+    for (int unsigned x = 0; x < N; x++) begin
+      cm_eff[x]   = cm_r[x] || (i_commit_valid && (i_commit_tag == pip_tag_t'(x)));
+      kill_vec[x] = i_kill_valid && !cm_eff[x] && tag_killed(pip_tag_t'(x), i_kill_tag, cn_eff);
+    end
+  end
+
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      st_r <= '0;
+      ld_r <= '0;
+      cm_r <= '0;
+    end else begin
+      st_r <= st_r & ~done_vec & ~kill_vec;
+      ld_r <= ld_r & ~done_vec & ~kill_vec;
+      cm_r <= cm_eff;
+      if (i_dmem_valid) begin
+        st_r[i_dmem_tag] <= i_dmem_store;
+        ld_r[i_dmem_tag] <= !i_dmem_store;
+        cm_r[i_dmem_tag] <= 1'b0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Handshake: x is at or older than T when (D-1-x) >= (D-1-T), D = next dispatch tag. Every
+  // tracked tag and T lie within the last IB_DEPTH + SB_DEPTH tags before D.
+  // ---------------------------------------------------------------------------------------
+  pip_tag_t         back_t;
+  logic     [N-1:0] older_eq;
+  logic             wait_st;
+  logic             wait_ld;
+
+  assign back_t = i_disp_tag - 1'b1 - i_ord_tag;
+
+  always_comb begin
+    for (int unsigned x = 0; x < N; x++) begin
+      pip_tag_t back_x;
+      back_x      = i_disp_tag - 1'b1 - pip_tag_t'(x);
+      older_eq[x] = back_x >= back_t;
+    end
+  end
+
+  assign wait_st     = |(st_r & older_eq);
+  assign wait_ld     = |(ld_r & older_eq);
+  assign o_ord_ready = i_ord_valid && !wait_st && !(i_ord_store && wait_ld);
+  assign o_any_pend  = (|st_r) || (|ld_r);
+
+  // ---------------------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  a_dmem_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_dmem_valid |-> !(st_r[i_dmem_tag] || ld_r[i_dmem_tag]) || kill_vec[i_dmem_tag] ||
+                     done_vec[i_dmem_tag])
+  else $error("pip_lsu_ord: dispatch of a tag that is still pending");
+
+  a_ctrl_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
+      {i_dmem_valid, i_ord_valid, i_kill_valid, i_commit_valid}
+  ))
+  else $error("pip_lsu_ord: control input unknown");
+`endif
+
+endmodule

@@ -1,0 +1,121 @@
+// pip_lsu_rdb: read data buffer. RDB_BEATS slots of one beat in a pip_ram_1r1w, with a valid
+// bit and the 2-bit response per slot in flops. Slots are reserved in AR order by the AR
+// generator (which owns the tail; i_rsv_* clears the valid bits of the reserved slots),
+// written in any order by the read table, and released in order at the head (o_head_valid =
+// the head slot is reserved and written). A release (i_pop) in cycle t reads the RAM; data and
+// response are on o_rdata/o_rresp in t+1.
+module pip_lsu_rdb
+  import pip_cfg_pkg::*;
+  import pip_pkg::*;
+  import pip_lsu_pkg::*;
+(
+    // Clock and reset
+    input  logic                      i_clk,
+    input  logic                      i_rst_n,
+    // Reservation (AR generator)
+    input  rdb_ptr_t                  i_tail,
+    input  logic                      i_rsv_valid,
+    /* verilator lint_off UNUSEDSIGNAL */  // the wrap bit is not needed to clear slots
+    input  rdb_ptr_t                  i_rsv_first,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic     [           3:0] i_rsv_len,
+    // Write (read table)
+    input  logic                      i_wr_valid,
+    input  logic     [     RDB_W-1:0] i_wr_slot,
+    input  logic     [AXI_DATA_W-1:0] i_wr_data,
+    input  logic     [           1:0] i_wr_resp,
+    // Release (load back end)
+    output rdb_ptr_t                  o_head,
+    output logic                      o_head_valid,
+    input  logic                      i_pop,
+    output logic     [AXI_DATA_W-1:0] o_rdata,
+    output logic     [           1:0] o_rresp,
+    // DFT
+    input  logic                      i_scan_en,
+    input  logic                      i_mbist_en,
+    input  logic                      i_mbist_we,
+    input  logic     [     RDB_W-1:0] i_mbist_addr,
+    input  logic     [AXI_DATA_W-1:0] i_mbist_wdata,
+    output logic     [AXI_DATA_W-1:0] o_mbist_rdata
+);
+
+  localparam int unsigned N = RDB_BEATS;
+
+  rdb_ptr_t             head_r;
+  logic     [    N-1:0] valid_r;
+  logic     [      1:0] resp_r   [N];
+  logic     [      1:0] rresp_r;
+  logic     [RDB_W-1:0] head_idx;
+
+  assign head_idx     = head_r[RDB_W-1:0];
+  assign o_head       = head_r;
+  assign o_head_valid = (head_r != i_tail) && valid_r[head_idx];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      head_r  <= '0;
+      valid_r <= '0;
+    end else begin
+      for (int unsigned i = 0; i < N; i++) begin
+        logic [RDB_W-1:0] rel;
+        rel = RDB_W'(i) - i_rsv_first[RDB_W-1:0];
+        if (i_rsv_valid && (rel <= RDB_W'(i_rsv_len))) valid_r[i] <= 1'b0;
+      end
+      if (i_wr_valid) valid_r[i_wr_slot] <= 1'b1;
+      if (i_pop) begin
+        valid_r[head_idx] <= 1'b0;
+        head_r <= head_r + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_wr_valid) resp_r[i_wr_slot] <= i_wr_resp;
+    if (i_pop) rresp_r <= resp_r[head_idx];
+  end
+
+  assign o_rresp = rresp_r;
+
+  pip_ram_1r1w #(
+      .WORDS(N),
+      .WIDTH(AXI_DATA_W)
+  ) u_ram (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_re         (i_pop),
+      .i_raddr      (head_idx),
+      .o_rdata      (o_rdata),
+      .i_we         (i_wr_valid),
+      .i_waddr      (i_wr_slot),
+      .i_wdata      (i_wr_data),
+      .i_scan_en    (i_scan_en),
+      .i_mbist_en   (i_mbist_en),
+      .i_mbist_we   (i_mbist_we),
+      .i_mbist_addr (i_mbist_addr),
+      .i_mbist_wdata(i_mbist_wdata),
+      .o_mbist_rdata(o_mbist_rdata)
+  );
+
+  // ---------------------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  a_pop_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pop |-> o_head_valid)
+  else $error("pip_lsu_rdb: release of a slot that is not written");
+
+  a_wr_reserved :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_wr_valid |-> ((RDB_W + 1)'(RDB_W'(i_wr_slot - head_idx)) < (i_tail - head_r)))
+  else $error("pip_lsu_rdb: write to a slot that is not reserved");
+
+  a_wr_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wr_valid |-> !valid_r[i_wr_slot])
+  else $error("pip_lsu_rdb: slot written twice");
+
+  a_no_overrun :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_tail - head_r) <= (RDB_W + 1)'(N))
+  else $error("pip_lsu_rdb: tail overran the head");
+`endif
+
+endmodule

@@ -1,0 +1,132 @@
+// pip_lsu_res: LSU result port and bus-error event. Holds the RESQ_DEPTH result credits
+// (pip_credit_cnt). A store completion (i_cpl_valid) takes a credit when one is available and
+// has priority over a load token; a load token is offered only when o_ld_ok is high (credit
+// available, no store completion). The chosen token is registered into o_res (one per cycle,
+// the cycle after its credit is taken). o_buserr is registered: a read error of this cycle
+// first; a write error of the same cycle is held one cycle (one held at most).
+module pip_lsu_res
+  import pip_cfg_pkg::*;
+  import pip_pkg::*;
+(
+    // Clock and reset
+    input  logic        i_clk,
+    input  logic        i_rst_n,
+    // Load tokens and store completions
+    input  pip_res_t    i_ld_tok,
+    output logic        o_ld_ok,
+    input  logic        i_cpl_valid,
+    input  pip_sbid_t   i_cpl_sb,
+    output logic        o_cpl_take,
+    // Writeback result port
+    output pip_res_t    o_res,
+    input  logic        i_res_credit,
+    // Bus-error events
+    input  logic        i_lerr_valid,
+    input  pip_buserr_t i_lerr,
+    input  logic        i_werr_valid,
+    input  pip_buserr_t i_werr,
+    output pip_buserr_t o_buserr
+);
+
+  localparam int unsigned CR_W = $clog2(RESQ_DEPTH + 1);
+
+  logic                cr_avail;
+  logic                cr_take;
+  logic     [CR_W-1:0] unused_cr_cnt;
+  pip_res_t            res_nxt;
+  pip_res_t            res_r;
+
+  assign o_cpl_take = i_cpl_valid && cr_avail;
+  assign o_ld_ok    = cr_avail && !i_cpl_valid;
+  assign cr_take    = o_cpl_take || i_ld_tok.valid;
+
+  pip_credit_cnt #(
+      .CREDITS(RESQ_DEPTH)
+  ) u_credit (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_take (cr_take),
+      .i_give (i_res_credit),
+      .o_avail(cr_avail),
+      .o_count(unused_cr_cnt)
+  );
+
+  always_comb begin
+    if (o_cpl_take) begin
+      res_nxt       = '0;
+      res_nxt.valid = 1'b1;
+      res_nxt.sb_id = i_cpl_sb;
+      res_nxt.last  = 1'b1;
+    end else begin
+      res_nxt = i_ld_tok;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      res_r.valid <= 1'b0;
+    end else begin
+      res_r.valid <= res_nxt.valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (res_nxt.valid) begin
+      res_r.sb_id   <= res_nxt.sb_id;
+      res_r.word    <= res_nxt.word;
+      res_r.lane_we <= res_nxt.lane_we;
+      res_r.data    <= res_nxt.data;
+      res_r.old     <= res_nxt.old;
+      res_r.be_new  <= res_nxt.be_new;
+      res_r.be_one  <= res_nxt.be_one;
+      res_r.last    <= res_nxt.last;
+      res_r.fflags  <= res_nxt.fflags;
+      res_r.vxsat   <= res_nxt.vxsat;
+      res_r.xres    <= res_nxt.xres;
+    end
+  end
+
+  assign o_res = res_r;
+
+  // Bus-error event register and one held write event
+  pip_buserr_t berr_r;
+  pip_buserr_t wpend_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      berr_r  <= '0;
+      wpend_r <= '0;
+    end else begin
+      if (i_lerr_valid) begin
+        berr_r <= i_lerr;
+        if (i_werr_valid && !wpend_r.valid) wpend_r <= i_werr;
+      end else if (wpend_r.valid) begin
+        berr_r  <= wpend_r;
+        wpend_r <= i_werr_valid ? i_werr : '0;
+      end else begin
+        berr_r <= i_werr_valid ? i_werr : '0;
+      end
+    end
+  end
+
+  assign o_buserr = berr_r;
+
+  // ---------------------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  a_res_one :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_cpl_take && i_ld_tok.valid))
+  else $error("pip_lsu_res: two result tokens in one cycle");
+
+  a_ld_ok :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_ld_tok.valid |-> o_ld_ok)
+  else $error("pip_lsu_res: load token without a credit");
+
+  a_err_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_lerr_valid == i_lerr.valid) && (i_werr_valid == i_werr.valid))
+  else $error("pip_lsu_res: bus-error event valid inconsistent");
+`endif
+
+endmodule

@@ -1,0 +1,141 @@
+// pip_lsu_rt: read table. One entry per ARID (RT_ENTRIES): valid, killed, LIQ index, first
+// read-data-buffer slot, burst length and beats received. An entry is allocated when its burst
+// is loaded into the AR register (o_free_id: lowest free entry, combinational from registers).
+// R beats (o_axi_rready = 1, never back-pressured) are written into slot first + count in the
+// cycle they arrive; RLAST frees the entry and counts the burst as completed in the LIQ
+// (o_dec). Entries of killed loads (i_kill_vec) are marked killed: their beats are not written,
+// no completion is counted, and the entry is freed by its RLAST.
+module pip_lsu_rt
+  import pip_cfg_pkg::*;
+  import pip_pkg::*;
+  import pip_lsu_pkg::*;
+(
+    // Clock and reset
+    input  logic                      i_clk,
+    input  logic                      i_rst_n,
+    // Allocation by the AR generator
+    input  logic                      i_alloc,
+    input  logic     [      RT_W-1:0] i_alloc_id,
+    input  liq_idx_t                  i_alloc_idx,
+    input  rdb_ptr_t                  i_alloc_first,
+    input  logic     [           3:0] i_alloc_len,
+    output logic                      o_free_any,
+    output logic     [      RT_W-1:0] o_free_id,
+    // AXI4 read data channel
+    input  logic                      i_axi_rvalid,
+    output logic                      o_axi_rready,
+    input  logic     [  AXI_ID_W-1:0] i_axi_rid,
+    input  logic     [AXI_DATA_W-1:0] i_axi_rdata,
+    input  logic     [           1:0] i_axi_rresp,
+    input  logic                      i_axi_rlast,
+    // Read data buffer write
+    output logic                      o_wr_valid,
+    output logic     [     RDB_W-1:0] o_wr_slot,
+    output logic     [AXI_DATA_W-1:0] o_wr_data,
+    output logic     [           1:0] o_wr_resp,
+    // LIQ: completed bursts, kill
+    output logic                      o_dec_valid,
+    output liq_idx_t                  o_dec_idx,
+    input  logic     [ LIQ_DEPTH-1:0] i_kill_vec,
+    // Status
+    output logic                      o_busy
+);
+
+  localparam int unsigned N = RT_ENTRIES;
+
+  if ((1 << AXI_ID_W) < N) begin : gen_id_check
+    $error("pip_lsu_rt: AXI_ID_W too narrow for RT_ENTRIES");
+  end
+
+  logic     [   N-1:0] valid_r;
+  logic     [   N-1:0] killed_r;
+  liq_idx_t            idx_r            [N];
+  rdb_ptr_t            first_r          [N];
+  logic     [     3:0] len_r            [N];
+  logic     [     3:0] cnt_r            [N];
+
+  logic     [RT_W-1:0] rid;
+  logic                r_live;
+  logic                r_dead;
+  logic                unused_none_free;
+
+  assign rid          = RT_W'(i_axi_rid);
+  assign o_axi_rready = 1'b1;
+  assign r_dead       = killed_r[rid] || i_kill_vec[idx_r[rid]];
+  assign r_live       = i_axi_rvalid && !r_dead;
+
+  pip_lzc #(
+      .WIDTH   (N),
+      .TRAILING(1'b1)
+  ) u_free (
+      .i_data (~valid_r),
+      .o_count(o_free_id),
+      .o_zero (unused_none_free)
+  );
+  assign o_free_any  = !unused_none_free;
+
+  // RDB write in the arrival cycle
+  assign o_wr_valid  = r_live;
+  assign o_wr_slot   = RDB_W'(first_r[rid] + rdb_ptr_t'(cnt_r[rid]));
+  assign o_wr_data   = i_axi_rdata;
+  assign o_wr_resp   = i_axi_rresp;
+
+  assign o_dec_valid = r_live && i_axi_rlast;
+  assign o_dec_idx   = idx_r[rid];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      valid_r  <= '0;
+      killed_r <= '0;
+      for (int unsigned i = 0; i < N; i++) cnt_r[i] <= '0;
+    end else begin
+      for (int unsigned i = 0; i < N; i++) begin
+        if (valid_r[i] && i_kill_vec[idx_r[i]]) killed_r[i] <= 1'b1;
+      end
+      if (i_axi_rvalid) begin
+        cnt_r[rid] <= cnt_r[rid] + 1'b1;
+        if (i_axi_rlast) valid_r[rid] <= 1'b0;
+      end
+      if (i_alloc) begin
+        valid_r[i_alloc_id]  <= 1'b1;
+        killed_r[i_alloc_id] <= 1'b0;
+        cnt_r[i_alloc_id]    <= '0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_alloc) begin
+      idx_r[i_alloc_id]   <= i_alloc_idx;
+      first_r[i_alloc_id] <= i_alloc_first;
+      len_r[i_alloc_id]   <= i_alloc_len;
+    end
+  end
+
+  assign o_busy = |valid_r;
+
+  // ---------------------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  a_rid_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_axi_rvalid |-> ({1'b0, i_axi_rid} < (AXI_ID_W + 1)'(N)) && valid_r[rid])
+  else $error("pip_lsu_rt: R beat with an ID that has no outstanding burst");
+
+  a_rlast_right :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_axi_rvalid |-> (i_axi_rlast == (cnt_r[rid] == len_r[rid])))
+  else $error("pip_lsu_rt: RLAST not on the last beat of the burst");
+
+  a_alloc_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_alloc |-> o_free_any && !valid_r[i_alloc_id])
+  else $error("pip_lsu_rt: allocation of a busy read-table entry");
+
+  a_ctrl_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown({i_axi_rvalid, i_alloc}))
+  else $error("pip_lsu_rt: control input unknown");
+`endif
+
+endmodule

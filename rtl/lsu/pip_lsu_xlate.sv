@@ -1,0 +1,239 @@
+// pip_lsu_xlate: translation requests of the LSU front end and in-order response tracking.
+// Walks the LIQ in order from the span step: an entry that is neither empty nor misaligned
+// requests page 0 and, if its span crosses a page, page 1. The request register drives
+// o_xreq_* and is held until i_xreq_ready. A request is loaded only while fewer than
+// XLATE_OUTSTANDING requests are loaded or accepted without response, so at most that many are
+// outstanding. The tracker (XLATE_OUTSTANDING entries: LIQ index, page, killed) pairs each
+// response (in request order, never back-pressured) with its entry; the translation is written
+// into the LIQ in the response cycle (o_pg_*), except for killed entries, whose responses are
+// dropped. Latency: a spanned entry loads the request register in the next cycle.
+module pip_lsu_xlate
+  import pip_cfg_pkg::*;
+  import pip_pkg::*;
+  import pip_lsu_pkg::*;
+(
+    // Clock and reset
+    input  logic                      i_clk,
+    input  logic                      i_rst_n,
+    // Translation port
+    output logic                      o_xreq_valid,
+    input  logic                      i_xreq_ready,
+    output logic      [    VPN_W-1:0] o_xreq_vpn,
+    output logic                      o_xreq_store,
+    output logic      [          1:0] o_xreq_priv,
+    input  logic                      i_xrsp_valid,
+    input  logic      [    PPN_W-1:0] i_xrsp_ppn,
+    input  logic                      i_xrsp_page_fault,
+    input  logic                      i_xrsp_access_fault,
+    input  logic                      i_xrsp_idempotent,
+    input  logic                      i_xrsp_cacheable,
+    // LIQ: translation results
+    output logic                      o_pg_valid,
+    output liq_idx_t                  o_pg_idx,
+    output logic                      o_pg_sel,
+    output lsu_page_t                 o_pg,
+    // LIQ state
+    input  lsu_snap_t                 i_snap             [LIQ_DEPTH],
+    input  lsu_span_t                 i_span             [LIQ_DEPTH],
+    input  logic      [LIQ_DEPTH-1:0] i_valid,
+    input  logic      [LIQ_DEPTH-1:0] i_spanned,
+    input  liq_ptr_t                  i_head,
+    input  liq_ptr_t                  i_tail,
+    input  logic                      i_kill,
+    input  logic      [LIQ_DEPTH-1:0] i_kill_vec,
+    input  liq_ptr_t                  i_new_tail,
+    // Status
+    output logic                      o_busy
+);
+
+  localparam int unsigned XO = XLATE_OUTSTANDING;
+  localparam int unsigned XO_W = (XO > 1) ? $clog2(XO) : 1;
+  localparam int unsigned XC_W = $clog2(XO + 1);
+
+  if (XO < 1) begin : gen_xo_check
+    $error("pip_lsu_xlate: XLATE_OUTSTANDING must be at least 1");
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Request walk
+  // ---------------------------------------------------------------------------------------
+  liq_ptr_t              xq_ptr_r;
+  logic                  xq_page_r;
+  liq_idx_t              xq_idx;
+  /* verilator lint_off UNUSEDSIGNAL */  // struct view: only some fields are used here
+  lsu_snap_t             xq_snap;
+  /* verilator lint_on UNUSEDSIGNAL */
+  /* verilator lint_off UNUSEDSIGNAL */  // struct view: only some fields are used here
+  lsu_span_t             xq_span;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                  xq_here;
+  logic                  xq_noreq;
+  logic                  xq_last;
+  logic                  xq_load;
+  logic                  xq_skip;
+
+  // Request register
+  logic                  rq_valid_r;
+  logic      [VPN_W-1:0] rq_vpn_r;
+  logic                  rq_store_r;
+  logic      [      1:0] rq_priv_r;
+  liq_idx_t              rq_idx_r;
+  logic                  rq_page_r;
+  logic                  rq_killed_r;
+  logic                  rq_fire;
+
+  // Tracker
+  liq_idx_t              tk_idx_r    [XO];
+  logic      [   XO-1:0] tk_page_r;
+  logic      [   XO-1:0] tk_killed_r;
+  logic      [ XO_W-1:0] tk_wr_r;
+  logic      [ XO_W-1:0] tk_rd_r;
+  logic      [ XC_W-1:0] tk_cnt_r;
+  logic      [   XC_W:0] reserved;
+
+  assign xq_idx = xq_ptr_r[LIQ_W-1:0];
+  assign xq_snap = i_snap[xq_idx];
+  assign xq_span = i_span[xq_idx];
+  assign xq_here  = (xq_ptr_r != i_tail) && i_valid[xq_idx] && i_spanned[xq_idx] &&
+                    !i_kill_vec[xq_idx];
+  assign xq_noreq = xq_snap.empty || xq_span.misal;
+  assign xq_last = xq_page_r || !xq_span.two_pages;
+  assign rq_fire = rq_valid_r && i_xreq_ready;
+  assign reserved = (XC_W + 1)'(tk_cnt_r) + (XC_W + 1)'(rq_valid_r);
+  assign xq_skip = xq_here && xq_noreq;
+  // Invariant: accepted-without-response plus the request register never exceed XO, so the
+  // register always finds a tracker entry when the MMU accepts it.
+  assign xq_load = xq_here && !xq_noreq && (!rq_valid_r || rq_fire) && (reserved < (XC_W + 1)'(XO));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      xq_ptr_r  <= '0;
+      xq_page_r <= 1'b0;
+    end else if (i_kill && (liq_dist(xq_ptr_r, i_head) >= liq_dist(i_new_tail, i_head))) begin
+      xq_ptr_r  <= i_new_tail;
+      xq_page_r <= 1'b0;
+    end else if (xq_skip || (xq_load && xq_last)) begin
+      xq_ptr_r  <= xq_ptr_r + 1'b1;
+      xq_page_r <= 1'b0;
+    end else if (xq_load) begin
+      xq_page_r <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rq_valid_r <= 1'b0;
+    end else if (xq_load) begin
+      rq_valid_r <= 1'b1;
+    end else if (rq_fire) begin
+      rq_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (xq_load) begin
+      rq_vpn_r   <= xq_page_r ? (xq_span.vpn0 + 1'b1) : xq_span.vpn0;
+      rq_store_r <= xq_snap.store;
+      rq_priv_r  <= xq_snap.priv;
+      rq_idx_r   <= xq_idx;
+      rq_page_r  <= xq_page_r;
+    end
+  end
+
+  // The killed mark of the request register is control state.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rq_killed_r <= 1'b0;
+    end else if (xq_load) begin
+      rq_killed_r <= 1'b0;
+    end else if (rq_valid_r && i_kill_vec[rq_idx_r]) begin
+      rq_killed_r <= 1'b1;
+    end
+  end
+
+  assign o_xreq_valid = rq_valid_r;
+  assign o_xreq_vpn   = rq_vpn_r;
+  assign o_xreq_store = rq_store_r;
+  assign o_xreq_priv  = rq_priv_r;
+
+  // ---------------------------------------------------------------------------------------
+  // Tracker of accepted requests
+  // ---------------------------------------------------------------------------------------
+  logic tk_pop;
+
+  assign tk_pop = i_xrsp_valid && (tk_cnt_r != '0);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tk_wr_r     <= '0;
+      tk_rd_r     <= '0;
+      tk_cnt_r    <= '0;
+      tk_killed_r <= '0;
+    end else begin
+      for (int unsigned i = 0; i < XO; i++) begin
+        if (i_kill_vec[tk_idx_r[i]]) tk_killed_r[i] <= 1'b1;
+      end
+      if (rq_fire) begin
+        tk_killed_r[tk_wr_r] <= rq_killed_r || i_kill_vec[rq_idx_r];
+        tk_wr_r <= (tk_wr_r == XO_W'(XO - 1)) ? '0 : tk_wr_r + 1'b1;
+      end
+      if (tk_pop) tk_rd_r <= (tk_rd_r == XO_W'(XO - 1)) ? '0 : tk_rd_r + 1'b1;
+      tk_cnt_r <= tk_cnt_r + XC_W'(rq_fire) - XC_W'(tk_pop);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (rq_fire) begin
+      tk_idx_r[tk_wr_r]  <= rq_idx_r;
+      tk_page_r[tk_wr_r] <= rq_page_r;
+    end
+  end
+
+  assign o_pg_valid = tk_pop && !tk_killed_r[tk_rd_r] && !i_kill_vec[tk_idx_r[tk_rd_r]];
+  assign o_pg_idx   = tk_idx_r[tk_rd_r];
+  assign o_pg_sel   = tk_page_r[tk_rd_r];
+
+  always_comb begin
+    o_pg.ppn   = i_xrsp_ppn;
+    o_pg.pf    = i_xrsp_page_fault;
+    o_pg.af    = i_xrsp_access_fault && !i_xrsp_page_fault;
+    o_pg.ok    = !i_xrsp_page_fault && !i_xrsp_access_fault;
+    o_pg.idem  = i_xrsp_idempotent;
+    o_pg.cache = i_xrsp_cacheable;
+  end
+
+  assign o_busy = rq_valid_r || (tk_cnt_r != '0);
+
+  // ---------------------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  a_req_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_xreq_valid && !i_xreq_ready) |=>
+      o_xreq_valid && $stable(
+      {o_xreq_vpn, o_xreq_store, o_xreq_priv}
+  ))
+  else $error("pip_lsu_xlate: request changed while not accepted");
+
+  a_outstanding :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) tk_cnt_r <= XC_W'(XO))
+  else $error("pip_lsu_xlate: more than XLATE_OUTSTANDING requests outstanding");
+
+  a_no_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    rq_fire |-> (tk_cnt_r < XC_W'(XO)) || tk_pop)
+  else $error("pip_lsu_xlate: tracker overflow");
+
+  a_rsp_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_xrsp_valid |-> (tk_cnt_r != '0))
+  else $error("pip_lsu_xlate: translation response with none outstanding");
+
+  a_ctrl_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
+      {i_xreq_ready, i_xrsp_valid}
+  ))
+  else $error("pip_lsu_xlate: translation port control unknown");
+`endif
+
+endmodule

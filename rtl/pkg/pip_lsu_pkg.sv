@@ -1,0 +1,97 @@
+// pip_lsu_pkg: constants and types internal to the vector load-store unit (pip_lsu).
+//
+// The LSU instruction queue (LIQ) holds every memory instruction from its acceptance by the
+// front end until its back end has finished it. Offsets inside an instruction's two-page window
+// are counted in bytes from the start of its first page (WIN_W bits) or in beats of DLEN bits
+// (BEAT_W bits). Specification: doc/units/lsu.rst.
+package pip_lsu_pkg;
+
+  import pip_cfg_pkg::*;
+  import pip_pkg::*;
+
+  localparam int unsigned LIQ_DEPTH = IB_DEPTH;
+  localparam int unsigned LIQ_W = $clog2(LIQ_DEPTH);
+  localparam int unsigned LG_DB = $clog2(DLEN_BYTES);  // log2 of bytes per beat / EG
+  localparam int unsigned WIN_W = PAGE_OFS_W + 1;  // byte offset in the two-page window
+  localparam int unsigned BEAT_W = WIN_W - LG_DB;  // beat index in the two-page window
+  localparam int unsigned BLK_BEATS = 16;  // beats of an aligned burst block
+  localparam int unsigned IMG_W = VL_W + 3;  // byte offset in an instruction's image
+  localparam int unsigned EG_W = $clog2(8 * EGS_PER_REG) + 1;  // EG index/count in a group
+  localparam int unsigned RDB_W = $clog2(RDB_BEATS);
+  localparam int unsigned RT_W = $clog2(RT_ENTRIES);
+  localparam int unsigned WT_W = $clog2(WR_BURSTS);
+  localparam int unsigned OUT_W = VL_W + 1;  // outstanding bursts of one instruction
+  localparam int unsigned NTAGS = 2 * IB_DEPTH;
+
+  typedef logic [LIQ_W-1:0] liq_idx_t;
+  typedef logic [LIQ_W:0] liq_ptr_t;  // index plus wrap bit
+  typedef logic [RDB_W:0] rdb_ptr_t;  // slot plus wrap bit
+
+  // Snapshot fields, written when the front end accepts the instruction.
+  typedef struct packed {
+    pip_tag_t         tag;
+    logic             store;
+    logic             vm;        // 1: unmasked
+    logic             mask_acc;  // vlm.v / vsm.v (tail always agnostic)
+    logic [1:0]       eew;       // log2 element bytes
+    logic [1:0]       priv;
+    logic [XLEN-1:0]  base;
+    pip_vl_t          vstart;
+    pip_vl_t          evl;
+    logic [IMG_W-1:0] ofs_s;     // vstart << eew
+    logic [IMG_W-1:0] ofs_e;     // (evl << eew) - 1
+    logic             empty;     // vstart >= evl: nothing accessed
+  } lsu_snap_t;
+
+  // Span fields, written by the span step.
+  typedef struct packed {
+    logic                  misal;      // base not aligned to the element size
+    logic                  two_pages;  // the span touches a second page
+    logic [VPN_W-1:0]      vpn0;       // first page of the span
+    logic [PAGE_OFS_W-1:0] s_lo;       // first byte, offset in page 0
+    logic [WIN_W-1:0]      e_rel;      // last byte, offset from the start of page 0
+    logic                  lead;       // (base mod DB) + (ofs_s mod DB) >= DB
+    logic [EG_W-1:0]       n_eg;       // EGs of the fetched span
+  } lsu_span_t;
+
+  // Translation of one page.
+  typedef struct packed {
+    logic [PPN_W-1:0] ppn;
+    logic             ok;     // translated without fault
+    logic             pf;     // page fault
+    logic             af;     // access fault
+    logic             idem;   // idempotent
+    logic             cache;  // cacheable
+  } lsu_page_t;
+
+  // Store burst descriptor for the W path.
+  typedef struct packed {
+    liq_idx_t   idx;
+    logic [3:0] len;       // beats - 1
+    logic       skip;      // page not accessed: drop the beats
+    logic       nobeat;    // instruction without beats (carries only last_ins)
+    logic       last_ins;  // last descriptor of the instruction
+  } lsu_wdesc_t;
+
+  // Age distance of pointer a from pointer b in the LIQ (0 .. LIQ_DEPTH).
+  function automatic liq_ptr_t liq_dist(liq_ptr_t a, liq_ptr_t b);
+    return a - b;
+  endfunction
+
+  // A kill of tag k, with next commit tag cn, kills the uncommitted tag x.
+  function automatic logic tag_killed(pip_tag_t x, pip_tag_t k, pip_tag_t cn);
+    pip_tag_t dx;
+    pip_tag_t dk;
+    dx = x - cn;
+    dk = k - cn;
+    return dx >= dk;
+  endfunction
+
+  // AxCACHE from the page attributes (doc/integration.rst, "AXI4 attributes").
+  function automatic logic [3:0] axcache(logic idem, logic cache);
+    if (!idem) return 4'b0000;
+    else if (cache) return 4'b1111;
+    else return 4'b0011;
+  endfunction
+
+endpackage : pip_lsu_pkg
