@@ -2,8 +2,8 @@
 //
 // Every width is derived from pip_cfg_pkg, so the same source serves every configuration.
 // The structs below are the contracts between units; their meaning is specified in
-// doc/architecture.rst (data flow), doc/host-interface.rst (host-facing structs) and the unit
-// documents in doc/units/. Word addresses of the VRF are absolute element-group (EG) indices:
+// "Pipit-VPU architecture" (data flow), "Host interface" (host-facing structs) and the unit
+// specifications. Word addresses of the VRF are absolute element-group (EG) indices:
 // word = register * EGS_PER_REG + eg.
 package pip_pkg;
 
@@ -16,6 +16,7 @@ package pip_pkg;
   localparam int unsigned LANE_W = 64;  // bits per lane word
   localparam int unsigned LANE_BYTES = LANE_W / 8;
   localparam int unsigned ECC_W = 72;  // SECDED (72,64) lane word
+  localparam int unsigned ECC_SYN_W = ECC_W - LANE_W;  // SECDED check bits and syndrome
   localparam int unsigned DLEN = NLANES * LANE_W;  // bits per element group
   localparam int unsigned DLEN_BYTES = DLEN / 8;
   localparam int unsigned EGS_PER_REG = VLEN / DLEN;
@@ -37,14 +38,31 @@ package pip_pkg;
   localparam int unsigned SB_IDX_W = $clog2(SB_DEPTH);
 
   localparam int unsigned AXI_STRB_W = AXI_DATA_W / 8;
-  localparam int unsigned AXI_ID_W = ($clog2(RT_ENTRIES) > $clog2(WR_BURSTS)) ?
-      $clog2(RT_ENTRIES) : $clog2(WR_BURSTS);
+  localparam int unsigned AXI_ID_W = ($clog2(
+      RT_ENTRIES
+  ) > $clog2(
+      WR_BURSTS
+  )) ? $clog2(
+      RT_ENTRIES
+  ) : $clog2(
+      WR_BURSTS
+  );
   localparam int unsigned AXI_ADDR_W = PADDR_W;
   localparam int unsigned PAGE_OFS_W = 12;  // 4 KiB pages
   localparam int unsigned VPN_W = XLEN - PAGE_OFS_W;
   localparam int unsigned PPN_W = PADDR_W - PAGE_OFS_W;
 
   localparam int unsigned SCALAR_ID_W = 4;  // tag width of the scalar arithmetic port
+
+  // MBIST port: one port for every RAM; RAM select values 0 .. NLANES*NBANKS-1 are the VRF
+  // banks (lane * NBANKS + bank), NLANES*NBANKS is the LSU read data buffer.
+  localparam int unsigned MBIST_W = (AXI_DATA_W > 72) ? AXI_DATA_W : 72;
+  localparam int unsigned MBIST_SEL_RDB = NLANES * NBANKS;
+  localparam int unsigned CAUSE_W = 5;  // exception cause code of a resolution
+  localparam int unsigned FFLAGS_W = 5;  // accrued FP exception flags (NV, DZ, OF, UF, NX)
+  // Top-level MBIST port: RAM select and row address
+  localparam int unsigned MBIST_SEL_W = 8;
+  localparam int unsigned MBIST_ADDR_W = 8;
 
   // ---------------------------------------------------------------------------------------
   // Units, result sources, hazard-check ports, VRF read requesters
@@ -126,19 +144,19 @@ package pip_pkg;
   } pip_vtype_t;
 
   // ---------------------------------------------------------------------------------------
-  // Host interface (doc/host-interface.rst)
+  // Host interface (the host interface specification)
   // ---------------------------------------------------------------------------------------
   typedef struct packed {
     logic [31:0]     insn;
     logic [XLEN-1:0] pc;
-    logic [XLEN-1:0] opa;  // rs1 or fs1 value (base address of memory accesses)
-    logic [XLEN-1:0] opb;  // rs2 value (stride of strided accesses)
+    logic [XLEN-1:0] opa;     // rs1 or fs1 value (base address of memory accesses)
+    logic [XLEN-1:0] opb;     // rs2 value (stride of strided accesses)
     pip_vtype_t      vtype;
     pip_vl_t         vl;
     pip_vl_t         vstart;
     logic [2:0]      frm;
     logic [1:0]      vxrm;
-    logic [1:0]      priv;  // effective privilege of memory accesses (0 U, 1 S, 3 M)
+    logic [1:0]      priv;    // effective privilege of memory accesses (0 U, 1 S, 3 M)
   } pip_disp_t;
 
   typedef enum logic [1:0] {
@@ -148,20 +166,20 @@ package pip_pkg;
   } pip_resol_kind_e;
 
   typedef struct packed {
-    pip_tag_t        tag;
-    pip_resol_kind_e kind;
-    logic [4:0]      cause;
-    logic [XLEN-1:0] tval;
-    pip_vl_t         elem;  // trap element index, or the trimmed vl
+    pip_tag_t           tag;
+    pip_resol_kind_e    kind;
+    logic [CAUSE_W-1:0] cause;
+    logic [XLEN-1:0]    tval;
+    pip_vl_t            elem;   // trap element index, or the trimmed vl
   } pip_resol_t;
 
   typedef struct packed {
-    pip_tag_t        tag;
-    logic            partial;  // trapped instruction: elements [vstart, elem) executed
-    logic [4:0]      fflags;
-    logic            vxsat;
-    logic            xres_valid;
-    logic [XLEN-1:0] xres;  // vmv.x.s, vfmv.f.s, vcpop.m, vfirst.m
+    pip_tag_t            tag;
+    logic                partial;     // trapped instruction: elements [vstart, elem) executed
+    logic [FFLAGS_W-1:0] fflags;
+    logic                vxsat;
+    logic                xres_valid;
+    logic [XLEN-1:0]     xres;        // vmv.x.s, vfmv.f.s, vcpop.m, vfirst.m
   } pip_cpl_t;
 
   // Translation port
@@ -175,8 +193,8 @@ package pip_pkg;
     logic [PPN_W-1:0] ppn;
     logic             page_fault;
     logic             access_fault;
-    logic             idempotent;  // 0: device page, accessed after commit in element order
-    logic             cacheable;   // AxCACHE attribute
+    logic             idempotent;    // 0: device page, accessed after commit in element order
+    logic             cacheable;     // AxCACHE attribute
   } pip_xrsp_t;
 
   // Scalar arithmetic port: every F, D and M computational instruction of the host.
@@ -227,7 +245,7 @@ package pip_pkg;
   typedef struct packed {
     logic [SCALAR_ID_W-1:0] id;
     logic [XLEN-1:0]        result;
-    logic [4:0]             fflags;
+    logic [FFLAGS_W-1:0]    fflags;
   } pip_srsp_t;
 
   // ---------------------------------------------------------------------------------------
@@ -303,38 +321,38 @@ package pip_pkg;
   } pip_src1_e;
 
   typedef struct packed {
-    logic             legal;
-    pip_unit_e        unit;
-    logic [6:0]       op;        // unit operation (pip_valu_op_e for ARITH0)
-    logic             vm;        // 1: unmasked
-    logic [4:0]       vd;        // destination, or store data register (vs3)
-    logic [4:0]       vs1;       // also the immediate / vs1 sub-code field
-    logic [4:0]       vs2;
-    pip_src1_e        src1;
-    logic             vs2_rd;    // vs2 is read
-    logic             vd_rd;     // vd is read as a true source (accumulator, store data)
-    logic             vd_wr;     // vd is written
-    logic             vd_mask;   // vd has mask layout (one bit per element)
-    logic             vs1_mask;  // vs1 has mask layout
-    logic             vs2_mask;  // vs2 has mask layout
-    logic             v0_rd;     // v0 is read as mask or carry-in
-    logic [1:0]       eew_vd;    // log2 of the element width in bytes
-    logic [1:0]       eew_vs1;
-    logic [1:0]       eew_vs2;
-    logic signed [3:0] emul_vd;  // log2 EMUL, -3 .. 3 (1/8 .. 8)
+    logic              legal;
+    pip_unit_e         unit;
+    logic [6:0]        op;          // unit operation (pip_valu_op_e for ARITH0)
+    logic              vm;          // 1: unmasked
+    logic [4:0]        vd;          // destination, or store data register (vs3)
+    logic [4:0]        vs1;         // also the immediate / vs1 sub-code field
+    logic [4:0]        vs2;
+    pip_src1_e         src1;
+    logic              vs2_rd;      // vs2 is read
+    logic              vd_rd;       // vd is read as a true source (accumulator, store data)
+    logic              vd_wr;       // vd is written
+    logic              vd_mask;     // vd has mask layout (one bit per element)
+    logic              vs1_mask;    // vs1 has mask layout
+    logic              vs2_mask;    // vs2 has mask layout
+    logic              v0_rd;       // v0 is read as mask or carry-in
+    logic [1:0]        eew_vd;      // log2 of the element width in bytes
+    logic [1:0]        eew_vs1;
+    logic [1:0]        eew_vs2;
+    logic signed [3:0] emul_vd;     // log2 EMUL, -3 .. 3 (1/8 .. 8)
     logic signed [3:0] emul_vs1;
     logic signed [3:0] emul_vs2;
-    logic             nonseq_vs1;  // vs1 read out of element order
-    logic             nonseq_vs2;  // vs2 read out of element order
-    pip_vl_t          evl;         // effective vl: vl, or evl of whole-register / mask access
-    logic             vxsat_wr;    // may set vxsat
-    logic             fp;          // uses frm and may set fflags
-    logic             xres;        // produces a scalar result on completion
+    logic              nonseq_vs1;  // vs1 read out of element order
+    logic              nonseq_vs2;  // vs2 read out of element order
+    pip_vl_t           evl;         // effective vl: vl, or evl of whole-register / mask access
+    logic              vxsat_wr;    // may set vxsat
+    logic              fp;          // uses frm and may set fflags
+    logic              xres;        // produces a scalar result on completion
     // Memory accesses (unit = UNIT_LSU)
-    logic             mem_store;
-    logic [1:0]       mem_mop;
-    logic [4:0]       mem_umop;
-    logic [2:0]       mem_nf;
+    logic              mem_store;
+    logic [1:0]        mem_mop;
+    logic [4:0]        mem_umop;
+    logic [2:0]        mem_nf;
   } pip_dec_t;
 
   // An IB entry as the scheduler and the LSU front end see it.
@@ -353,11 +371,11 @@ package pip_pkg;
     pip_dec_t        dec;
     logic [XLEN-1:0] opa;
     logic [XLEN-1:0] opb;
-    pip_vl_t         vl;      // effective vl: evl, trimmed to the trap element if partial
+    pip_vl_t         vl;       // effective vl: evl, trimmed to the trap element if partial
     pip_vl_t         vstart;
     logic [2:0]      vsew;
     logic [2:0]      vlmul;
-    logic            vta;     // forced to 0 (undisturbed) when partial
+    logic            vta;      // forced to 0 (undisturbed) when partial
     logic            vma;
     logic [1:0]      vxrm;
     logic [2:0]      frm;
@@ -368,12 +386,12 @@ package pip_pkg;
   // Scoreboard hazard check (one request per micro-op requester and cycle)
   // ---------------------------------------------------------------------------------------
   typedef struct packed {
-    logic                         valid;
-    pip_sbid_t                    sb_id;    // requesting instruction
-    logic [NROLES-1:0]            rd_valid; // per role: this micro-op reads rd_word[role]
+    logic                              valid;
+    pip_sbid_t                         sb_id;     // requesting instruction
+    logic [NROLES-1:0]                 rd_valid;  // per role: this micro-op reads rd_word[role]
     logic [NROLES-1:0][VRF_WORD_W-1:0] rd_word;
-    logic                         wr_valid;
-    pip_word_t                    wr_word;
+    logic                              wr_valid;
+    pip_word_t                         wr_word;
   } pip_hz_req_t;
 
   // ---------------------------------------------------------------------------------------
@@ -398,7 +416,7 @@ package pip_pkg;
     logic              valid;
     pip_word_t         word;
     logic [NLANES-1:0] lane_we;
-    pip_eg_ecc_t       data;  // ECC-encoded lane words
+    pip_eg_ecc_t       data;     // ECC-encoded lane words
   } pip_vrf_wr_t;
 
   // ---------------------------------------------------------------------------------------
@@ -407,18 +425,18 @@ package pip_pkg;
   // Merge rule per byte: be_new ? data : (be_one ? 8'hFF : old). lane_we clear in every lane
   // means no VRF write (a completion token). last marks the instruction's final result.
   typedef struct packed {
-    logic              valid;
-    pip_sbid_t         sb_id;
-    pip_word_t         word;
-    logic [NLANES-1:0] lane_we;
-    pip_eg_t           data;
-    pip_eg_t           old;
-    pip_eg_be_t        be_new;
-    pip_eg_be_t        be_one;
-    logic              last;
-    logic [4:0]        fflags;
-    logic              vxsat;
-    logic [XLEN-1:0]   xres;
+    logic                valid;
+    pip_sbid_t           sb_id;
+    pip_word_t           word;
+    logic [NLANES-1:0]   lane_we;
+    pip_eg_t             data;
+    pip_eg_t             old;
+    pip_eg_be_t          be_new;
+    pip_eg_be_t          be_one;
+    logic                last;
+    logic [FFLAGS_W-1:0] fflags;
+    logic                vxsat;
+    logic [XLEN-1:0]     xres;
   } pip_res_t;
   // Result queue entries per source: a credit returns FU latency + 5 cycles after it is taken
   // (VALU: 7), so one micro-op per cycle needs eight.
@@ -428,9 +446,9 @@ package pip_pkg;
   typedef struct packed {
     logic      valid;
     pip_sbid_t sb_id;
-    logic      we;    // a VRF word was written
+    logic      we;     // a VRF word was written
     pip_word_t word;
-    logic      last;  // the instruction's final result: it is done
+    logic      last;   // the instruction's final result: it is done
   } pip_wprog_t;
 
   // Allocation broadcast (scheduler to writeback and units), one per issue.
@@ -446,11 +464,11 @@ package pip_pkg;
   // Events for the control block
   // ---------------------------------------------------------------------------------------
   typedef struct packed {
-    logic                valid;
-    logic                dbl;       // uncorrectable
-    logic [NLANES_W-1:0] lane;
-    pip_word_t           word;
-    logic [7:0]          syndrome;
+    logic                 valid;
+    logic                 dbl;       // uncorrectable
+    logic [NLANES_W-1:0]  lane;
+    pip_word_t            word;
+    logic [ECC_SYN_W-1:0] syndrome;
   } pip_ecc_evt_t;
 
   typedef struct packed {
