@@ -1,0 +1,271 @@
+// host_driver: the host core's side of the host interface (doc/host-interface.rst). It
+// dispatches the program in order, commits each instruction after its resolution with a
+// random delay, and acts as the host's trap handling does:
+// - illegal-instruction trap: the entry and every younger one are flushed; the younger ones
+//   are dispatched again, the illegal one is dropped;
+// - memory trap at element k: committed as partial, the younger entries are flushed; a page
+//   or access fault is repaired (hooks.fix_fault) and the instruction restarts with
+//   vstart = k, followed by the flushed ones; a misaligned access is dropped.
+// It also flushes random speculative entries and re-dispatches them, raises quiesce
+// requests, and performs scalar memory accesses through the ordering handshake. step() is
+// called once per cycle right after the rising edge: it first accounts for what happened in
+// the cycle that ended, then drives the next cycle.
+// The linter's usage analysis does not follow class members that are read or written through
+// object handles, nor arguments of pure virtual methods: its unused/undriven warnings are
+// waived for this class.
+/* verilator lint_off UNUSEDSIGNAL */
+/* verilator lint_off UNDRIVEN */
+class host_driver;
+  typedef struct {
+    host_item            it;
+    pip_pkg::pip_tag_t   tag;
+    bit                  resolved;
+    pip_pkg::pip_resol_t res;
+    longint unsigned     commit_at;
+  } ent_t;
+
+  virtual tb_host_if vif;
+  virtual tb_clk_if cvif;
+  env_cfg cfg;
+  host_hooks hooks;
+
+  host_item prog[$];  // not yet dispatched (front = next in program order)
+  ent_t infl[$];  // dispatched, neither committed nor killed
+  pip_pkg::pip_tag_t cplq[$];  // committed, not completed
+
+  // What is driven in the current cycle
+  bit d_disp;
+  bit d_commit;
+  bit d_flush;
+  pip_pkg::pip_tag_t d_flush_tag;
+  bit d_ord;
+  bit d_quiesce;
+  host_item restart;  // instruction restarting after a repaired fault
+  bit restart_fix;
+  longint unsigned fix_va;
+  bit fix_store;
+  pip_pkg::pip_tag_t last_tag;  // youngest dispatched, not killed
+  pip_pkg::pip_tag_t last_cmt_tag;
+  bit any_cmt;
+  longint unsigned quiesce_until;
+  bit stop_dispatch;  // set by tests (for example before a reset)
+  bit drop_head;  // the flushed head is an illegal instruction: not offered again
+
+  // Counters
+  int unsigned n_disp;
+  int unsigned n_commit;
+  int unsigned n_cpl;
+  int unsigned n_illegal;
+  int unsigned n_memtrap;
+  int unsigned n_rflush;
+  int unsigned n_killed;
+  int unsigned n_ord;
+  int unsigned n_quiesce;
+
+  function new(virtual tb_host_if v, virtual tb_clk_if c, env_cfg cf, host_hooks h);
+    vif   = v;
+    cvif  = c;
+    cfg   = cf;
+    hooks = h;
+  endfunction
+
+  function void load(host_seq s);
+    foreach (s.items[i]) prog.push_back(s.items[i]);
+  endfunction
+
+  function bit idle();
+    return prog.size() == 0 && infl.size() == 0 && cplq.size() == 0 && !d_ord;
+  endfunction
+
+  function int unsigned inflight();
+    return infl.size() + cplq.size();
+  endfunction
+
+  function void drive_idle();
+    vif.disp_valid <= 1'b0;
+    vif.commit_valid <= 1'b0;
+    vif.flush_valid <= 1'b0;
+    vif.flush_tag <= '0;
+    vif.ord_valid <= 1'b0;
+    vif.ord_store <= 1'b0;
+    vif.ord_tag <= '0;
+    vif.quiesce_req <= 1'b0;
+    vif.sreq_valid <= 1'b0;
+    vif.sreq <= '0;
+    vif.disp <= '0;
+  endfunction
+
+  // Reset: the host forgets every dispatched instruction (doc/host-interface.rst, "Reset").
+  function void reset();
+    infl.delete();
+    cplq.delete();
+    d_disp = 0;
+    d_commit = 0;
+    d_flush = 0;
+    d_ord = 0;
+    d_quiesce = 0;
+    restart = null;
+    restart_fix = 0;
+    any_cmt = 0;
+    drive_idle();
+  endfunction
+
+  local function int find(pip_pkg::pip_tag_t t);
+    foreach (infl[i]) if (infl[i].tag == t) return i;
+    return -1;
+  endfunction
+
+  local function pip_pkg::pip_tag_t youngest();
+    if (infl.size() != 0) return infl[$].tag;
+    if (cplq.size() != 0) return cplq[$];
+    return last_cmt_tag;
+  endfunction
+
+  function void step(longint unsigned cyc);
+    bit hs;
+    pip_pkg::pip_tag_t next_tag;
+    if (!cvif.rst_n) begin
+      reset();
+      return;
+    end
+    hs = d_disp && vif.disp_ready;
+    next_tag = vif.disp_tag;
+
+    // ---- what happened in the cycle that ended
+    if (vif.resol_valid) begin
+      int i = find(vif.resol.tag);
+      if (i >= 0 && !infl[i].resolved) begin
+        infl[i].resolved = 1;
+        infl[i].res = vif.resol;
+        infl[i].commit_at = cyc + longint'(host_rand_seq::urange(cfg.cdly_min, cfg.cdly_max));
+      end
+    end
+    if (hs && !d_flush) begin
+      ent_t e;
+      e.it = prog.pop_front();
+      e.tag = vif.disp_tag;
+      e.resolved = 0;
+      infl.push_back(e);
+      last_tag = e.tag;
+      n_disp++;
+      next_tag = vif.disp_tag + 1'b1;
+    end else if (hs) begin
+      n_killed++;  // dispatched in the flush cycle: killed, offered again
+    end
+    if (d_commit) begin
+      ent_t e = infl.pop_front();
+      cplq.push_back(e.tag);
+      last_cmt_tag = e.tag;
+      any_cmt = 1;
+      n_commit++;
+      if (restart_fix) hooks.fix_fault(fix_va, fix_store);
+      restart_fix = 0;
+    end
+    if (d_flush) begin
+      int i = find(d_flush_tag);
+      if (i >= 0) begin
+        for (int j = infl.size() - 1; j >= i; j--) begin
+          if (j != i || !drop_head) prog.push_front(infl[j].it);
+          n_killed++;
+        end
+        while (infl.size() > i) void'(infl.pop_back());
+      end
+      next_tag = d_flush_tag;
+      last_tag = youngest();
+      if (d_ord) d_ord = 0;  // withdraw: its tag may be gone; asked again
+    end
+    drop_head = 0;
+    if (restart != null) begin
+      prog.push_front(restart);
+      restart = null;
+    end
+    if (vif.cpl_valid && cplq.size() != 0) begin
+      void'(cplq.pop_front());
+      n_cpl++;
+    end
+    if (d_ord && vif.ord_ready) begin
+      host_item s = prog.pop_front();
+      if (s.kind == host_item::SCALAR_STORE && s.st_size != 0) begin
+        hooks.scalar_store(s.st_addr, s.st_size, s.st_data);
+      end
+      d_ord = 0;
+      n_ord++;
+    end
+
+    // ---- the next cycle
+    d_disp   = 0;
+    d_commit = 0;
+    d_flush  = 0;
+    if (infl.size() != 0 && infl[0].resolved && cyc + 1 >= infl[0].commit_at) begin
+      pip_pkg::pip_resol_t r = infl[0].res;
+      if (r.kind == pip_pkg::RESOL_TRAP && r.cause == pip_isa_pkg::CAUSE_ILLEGAL_INSN) begin
+        d_flush = 1;
+        d_flush_tag = infl[0].tag;
+        drop_head = 1;
+        n_illegal++;
+      end else if (r.kind == pip_pkg::RESOL_TRAP) begin
+        d_commit = 1;
+        n_memtrap++;
+        if (infl.size() > 1) begin
+          d_flush = 1;
+          d_flush_tag = infl[1].tag;
+        end
+        if (r.cause != pip_isa_pkg::CAUSE_LOAD_MISALIGNED &&
+            r.cause != pip_isa_pkg::CAUSE_STORE_MISALIGNED) begin
+          restart = infl[0].it.copy();
+          restart.disp.vstart = r.elem;
+          restart_fix = 1;
+          fix_va = r.tval;
+          fix_store = (r.cause == pip_isa_pkg::CAUSE_STORE_ACCESS ||
+                       r.cause == pip_isa_pkg::CAUSE_STORE_PAGE_FAULT);
+        end
+      end else begin
+        d_commit = 1;
+      end
+    end
+    // Random flush of speculative entries (never while an ordering request is pending).
+    if (!d_flush && !d_ord && cfg.flush_pm != 0 && ($urandom % 1000) < cfg.flush_pm) begin
+      int lo = d_commit ? 1 : 0;
+      int i = int'(host_rand_seq::urange(lo, infl.size()));
+      d_flush = 1;
+      d_flush_tag = (i < infl.size()) ? infl[i].tag : next_tag;
+      n_rflush++;
+    end
+    // Quiesce requests
+    if (d_quiesce && cyc >= quiesce_until) d_quiesce = 0;
+    else if (!d_quiesce && cfg.quiesce_pm != 0 && ($urandom % 1000) < cfg.quiesce_pm) begin
+      d_quiesce = 1;
+      quiesce_until = cyc + longint'(host_rand_seq::urange(10, 150));
+      n_quiesce++;
+    end
+    // Dispatch or a scalar access at the head of the program
+    if (prog.size() != 0 && prog[0].kind != host_item::VECTOR) begin
+      // A traced store changes memory: every older instruction must have executed in the
+      // model (committed) first. An access without data asks at once.
+      if (!d_ord && !d_flush && restart == null && (prog[0].st_size == 0 || infl.size() == 0)) begin
+        if (!any_cmt && infl.size() == 0 && cplq.size() == 0) begin
+          host_item s = prog.pop_front();
+          if (s.st_size != 0) hooks.scalar_store(s.st_addr, s.st_size, s.st_data);
+        end else begin
+          d_ord = 1;
+          vif.ord_store <= (prog[0].kind == host_item::SCALAR_STORE);
+          vif.ord_tag   <= youngest();
+        end
+      end
+    end else if (prog.size() != 0 && !stop_dispatch && restart == null &&
+                 !(d_commit && d_flush) && !(d_commit && restart_fix) &&
+                 inflight() < cfg.max_inflight && ($urandom % 100) >= cfg.disp_gap_pct) begin
+      d_disp = !d_flush || (cfg.flush_disp_pm != 0 && ($urandom % 1000) < cfg.flush_disp_pm);
+    end
+    vif.disp_valid <= d_disp;
+    if (d_disp) vif.disp <= prog[0].disp;
+    vif.commit_valid <= d_commit;
+    vif.flush_valid <= d_flush;
+    vif.flush_tag <= d_flush ? d_flush_tag : '0;
+    vif.ord_valid <= d_ord;
+    vif.quiesce_req <= d_quiesce;
+  endfunction
+
+endclass : host_driver
+/* verilator lint_on UNDRIVEN */
+/* verilator lint_on UNUSEDSIGNAL */

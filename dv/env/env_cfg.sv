@@ -1,0 +1,116 @@
+// env_cfg: knobs of the top-level environment. A test sets its defaults, then
+// apply_plusargs() lets the command line override any of them (+<name>=<value>).
+// The linter's usage analysis does not follow class members that are read or written through
+// object handles, nor arguments of pure virtual methods: its unused/undriven warnings are
+// waived for this class.
+/* verilator lint_off UNUSEDSIGNAL */
+/* verilator lint_off UNDRIVEN */
+class env_cfg;
+  // Run control
+  int unsigned     seed          = 1;
+  longint unsigned max_cycles    = 400000;  // watchdog
+  int unsigned     reset_cycles  = 4;
+
+  // Host agent
+  int unsigned     disp_gap_pct  = 10;  // cycles in which the host offers nothing
+  int unsigned     cdly_min      = 0;  // commit delay after the resolution, cycles
+  int unsigned     cdly_max      = 6;
+  int unsigned     flush_pm      = 0;  // random flush of speculative entries, per mille per cycle
+  int unsigned     flush_disp_pm = 0;  // flush of the dispatch tag with a dispatch, per mille
+  int unsigned     quiesce_pm    = 0;  // quiesce request start, per mille per cycle
+  int unsigned     max_inflight  = 64;  // dispatched, not completed
+
+  // AXI slave agent
+  int unsigned     lat_min       = 40;  // first beat / write response, cycles after acceptance
+  int unsigned     lat_max       = 200;
+  int unsigned     ar_ready_pct  = 100;
+  int unsigned     aw_ready_pct  = 100;
+  int unsigned     w_ready_pct   = 100;
+  bit              reorder       = 1;  // return bursts of different IDs in random order
+  bit              interleave    = 0;  // interleave read beats of different IDs
+  int unsigned     err_ranges    = 0;  // random SLVERR/DECERR ranges (whole beats)
+
+  // Translation agent
+  int unsigned     x_ready_pct   = 100;
+  int unsigned     x_dly_min     = 1;
+  int unsigned     x_dly_max     = 4;
+  int unsigned     fault_pages   = 0;  // pages of the data region given a fault
+  bit              remap         = 0;  // random VA page -> PA page permutation of the data region
+  int unsigned     device_pages  = 0;  // pages of the data region that are not idempotent
+  bit              cacheable     = 1;
+
+  // Memory layout of the random programs (virtual = physical unless remapped)
+  longint unsigned data_base     = 64'h8000_0000;
+  int unsigned     data_pages    = 16;
+
+  // Random program
+  int unsigned     n_insns       = 300;
+  int unsigned     w_valu        = 60;
+  int unsigned     w_load        = 15;
+  int unsigned     w_store       = 12;
+  int unsigned     w_mask_ldst   = 4;
+  int unsigned     w_whole       = 5;
+  int unsigned     w_illegal     = 4;
+  int unsigned     w_scalar      = 0;  // scalar memory accesses (ordering handshake)
+  int unsigned     p_masked      = 40;  // percent
+  int unsigned     p_vstart      = 10;
+  int unsigned     p_newvtype    = 30;
+  int unsigned     p_dep         = 50;  // a source is a recent destination
+  int unsigned     p_misalign    = 2;
+  int unsigned     p_cross       = 20;  // memory access across a page boundary
+  int unsigned     resets        = 0;  // resets asserted under traffic
+  int unsigned     preamble      = 1;  // register initialization: 0 none, 1 loads, 2 VALU moves
+  bit              postamble     = 1;  // store every register at the end
+
+  // Trace-driven mode
+  string           trace         = "";  // path prefix: <trace>.trace and <trace>.mem
+
+  function void apply_plusargs();
+    void'($value$plusargs("seed=%d", seed));
+    void'($value$plusargs("max_cycles=%d", max_cycles));
+    void'($value$plusargs("disp_gap_pct=%d", disp_gap_pct));
+    void'($value$plusargs("cdly_min=%d", cdly_min));
+    void'($value$plusargs("cdly_max=%d", cdly_max));
+    void'($value$plusargs("flush_pm=%d", flush_pm));
+    void'($value$plusargs("flush_disp_pm=%d", flush_disp_pm));
+    void'($value$plusargs("quiesce_pm=%d", quiesce_pm));
+    void'($value$plusargs("max_inflight=%d", max_inflight));
+    void'($value$plusargs("lat_min=%d", lat_min));
+    void'($value$plusargs("lat_max=%d", lat_max));
+    if ($value$plusargs("lat=%d", lat_min)) lat_max = lat_min;
+    void'($value$plusargs("ar_ready_pct=%d", ar_ready_pct));
+    void'($value$plusargs("aw_ready_pct=%d", aw_ready_pct));
+    void'($value$plusargs("w_ready_pct=%d", w_ready_pct));
+    void'($value$plusargs("reorder=%d", reorder));
+    void'($value$plusargs("interleave=%d", interleave));
+    void'($value$plusargs("err_ranges=%d", err_ranges));
+    void'($value$plusargs("x_ready_pct=%d", x_ready_pct));
+    void'($value$plusargs("x_dly_min=%d", x_dly_min));
+    void'($value$plusargs("x_dly_max=%d", x_dly_max));
+    void'($value$plusargs("fault_pages=%d", fault_pages));
+    void'($value$plusargs("remap=%d", remap));
+    void'($value$plusargs("device_pages=%d", device_pages));
+    void'($value$plusargs("cacheable=%d", cacheable));
+    void'($value$plusargs("n_insns=%d", n_insns));
+    void'($value$plusargs("w_valu=%d", w_valu));
+    void'($value$plusargs("w_load=%d", w_load));
+    void'($value$plusargs("w_store=%d", w_store));
+    void'($value$plusargs("w_mask_ldst=%d", w_mask_ldst));
+    void'($value$plusargs("w_whole=%d", w_whole));
+    void'($value$plusargs("w_illegal=%d", w_illegal));
+    void'($value$plusargs("w_scalar=%d", w_scalar));
+    void'($value$plusargs("p_masked=%d", p_masked));
+    void'($value$plusargs("p_vstart=%d", p_vstart));
+    void'($value$plusargs("p_newvtype=%d", p_newvtype));
+    void'($value$plusargs("p_dep=%d", p_dep));
+    void'($value$plusargs("p_misalign=%d", p_misalign));
+    void'($value$plusargs("p_cross=%d", p_cross));
+    void'($value$plusargs("resets=%d", resets));
+    void'($value$plusargs("preamble=%d", preamble));
+    void'($value$plusargs("postamble=%d", postamble));
+    void'($value$plusargs("trace=%s", trace));
+    if ($test$plusargs("verbose")) tb_log::verbose = 1;
+  endfunction
+endclass : env_cfg
+/* verilator lint_on UNDRIVEN */
+/* verilator lint_on UNUSEDSIGNAL */

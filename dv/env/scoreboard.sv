@@ -1,0 +1,597 @@
+// scoreboard: checks pip_top against the C++ reference model over DPI. The model executes
+// each instruction, with the snapshot it was dispatched with, when the host commits it, so
+// it runs in program order over exactly the instructions that execute. Checked:
+// - every resolution (kind, cause, tval, elem) of an instruction that is committed or flushed
+//   as the oldest entry, against the model's result with the same state;
+// - every VRF write (writeback channels, decoded data bits [63:0] of each written lane word
+//   and a valid SECDED codeword) against the model's value of that word after that
+//   instruction; lanes not written must already hold it; only words the model writes, once;
+// - completions in order with partial, fflags, vxsat and the scalar result, after every
+//   word the model wrote;
+// - dispatch tags, resolution order, memory idle, quiesce and the ordering handshake;
+// - at the end, the whole VRF and the final memory image against the model.
+// The linter's usage analysis does not follow class members that are read or written through
+// object handles, nor arguments of pure virtual methods: its unused/undriven warnings are
+// waived for this class.
+/* verilator lint_off UNUSEDSIGNAL */
+/* verilator lint_off UNDRIVEN */
+class scoreboard extends host_listener;
+  int h;  // model
+  env_cfg cfg;
+  axi_slave axi;
+  xlate_agent xl;
+  coverage cov;
+  env_hooks hooks;
+
+  sb_ent ib[$];  // dispatched, not committed, not killed
+  sb_ent ex[$];  // committed, not completed
+  sb_ent by_sb[int];  // RTL scoreboard entry -> instruction
+  longint unsigned shadow[int];  // RTL VRF as written: word * NLANES + lane
+  longint unsigned cyc;
+  bit [7:0] ecc_col[64];
+
+  bit keep_done;  // keep completed records (benchmarks)
+  sb_ent done[$];
+
+  // Ordering handshake state
+  bit ord_pend;
+  int unsigned ord_ok_cycles;
+  bit prev_qreq;
+  bit fence_wr;
+  bit fence_rd;
+  longint unsigned fence_wr_n;
+  longint unsigned fence_rd_n;
+
+  // Counters
+  int unsigned n_resol_chk;
+  int unsigned n_commit;
+  int unsigned n_cpl;
+  int unsigned n_wr;
+  int unsigned n_partial;
+  int unsigned n_illegal;
+  int unsigned n_buserr;
+  int unsigned n_ord;
+  int unsigned n_quiesce_ack;
+  int unsigned n_reset;
+
+  function new(int model, env_cfg c, coverage cv);
+    int unsigned n = 0;
+    h   = model;
+    cfg = c;
+    cov = cv;
+    // SECDED (72,64) columns as documented in pip_secded_pkg's header: weight-3 bytes in
+    // increasing order for data bits 0..55, then 8'h1F rotated left by i - 56.
+    for (int v = 0; v < 256; v++) begin
+      if ($countones(8'(v)) == 3 && n < 56) begin
+        ecc_col[n] = 8'(v);
+        n++;
+      end
+    end
+    for (int k = 0; k < 8; k++) ecc_col[56+k] = 8'((16'h1F << k) | (16'h1F >> (8 - k)));
+  endfunction
+
+  function bit [7:0] syndrome(logic [71:0] cw);
+    bit [7:0] s = cw[71:64];
+    for (int i = 0; i < 64; i++) if (cw[i]) s ^= ecc_col[i];
+    return s;
+  endfunction
+
+  // ---- reset
+  virtual function void on_reset();
+    ib.delete();
+    ex.delete();
+    by_sb.delete();
+    shadow.delete();
+    ord_pend = 0;
+    fence_wr = 0;
+    fence_rd = 0;
+    n_reset++;
+    pip_model_dpi_pkg::pip_model_reset(h);
+    hooks.sync_model();
+  endfunction
+
+  // ---- resolution
+  local function int first_unresolved();
+    foreach (ib[i]) if (!ib[i].resolved) return i;
+    return -1;
+  endfunction
+
+  virtual function void on_resol(pip_pkg::pip_resol_t r);
+    int i = first_unresolved();
+    if (i < 0 || ib[i].tag != r.tag) begin
+      tb_log::error($sformatf(
+                    "resolution of tag %0d out of order (expected tag %0d)",
+                    r.tag,
+                    (i < 0) ? -1 : int'(ib[i].tag)
+                    ));
+      return;
+    end
+    ib[i].resolved = 1;
+    ib[i].res = r;
+  endfunction
+
+  // Compares a resolution with the model's result (seq, or the probe).
+  local function void check_resol(sb_ent e, longint unsigned seq);
+    bit trap = pip_model_dpi_pkg::pip_model_res(h, seq, pip_model_dpi_pkg::RES_TRAP) != 0;
+    longint unsigned cause = pip_model_dpi_pkg::pip_model_res(h, seq, pip_model_dpi_pkg::RES_CAUSE);
+    longint unsigned tval = pip_model_dpi_pkg::pip_model_res(h, seq, pip_model_dpi_pkg::RES_TVAL);
+    longint unsigned elem = pip_model_dpi_pkg::pip_model_res(h, seq, pip_model_dpi_pkg::RES_ELEM);
+    bit trim = pip_model_dpi_pkg::pip_model_res(h, seq, pip_model_dpi_pkg::RES_VL_TRIMMED) != 0;
+    longint unsigned nvl = pip_model_dpi_pkg::pip_model_res(h, seq, pip_model_dpi_pkg::RES_NEW_VL);
+    pip_pkg::pip_resol_t x = e.res;
+    n_resol_chk++;
+    if (trap) begin
+      if (x.kind != pip_pkg::RESOL_TRAP || longint'(x.cause) != cause || x.tval != tval ||
+          longint'(x.elem) != elem) begin
+        tb_log::error($sformatf(
+                      {
+                        "resolution of %s: kind %0d cause %0d tval %h elem %0d, model: TRAP ",
+                        "cause %0d tval %h elem %0d"
+                      },
+                      e.sprint(),
+                      x.kind,
+                      x.cause,
+                      x.tval,
+                      x.elem,
+                      cause,
+                      tval,
+                      elem
+                      ));
+      end
+    end else if (trim) begin
+      if (x.kind != pip_pkg::RESOL_TRIM || longint'(x.elem) != nvl) begin
+        tb_log::error($sformatf(
+                      "resolution of %s: kind %0d elem %0d, model: TRIM vl %0d",
+                      e.sprint(),
+                      x.kind,
+                      x.elem,
+                      nvl
+                      ));
+      end
+    end else if (x.kind != pip_pkg::RESOL_OK || x.cause != 0 || x.tval != 0 || x.elem != 0) begin
+      tb_log::error($sformatf(
+                    "resolution of %s: kind %0d cause %0d tval %h elem %0d, model: OK",
+                    e.sprint(),
+                    x.kind,
+                    x.cause,
+                    x.tval,
+                    x.elem
+                    ));
+    end
+  endfunction
+
+  // ---- commit: the model executes the instruction
+  virtual function void on_commit();
+    sb_ent e;
+    longint unsigned seq;
+    int unsigned nw;
+    if (ib.size() == 0) begin
+      tb_log::error("commit with no uncommitted instruction");
+      return;
+    end
+    e = ib.pop_front();
+    if (!e.resolved) tb_log::error($sformatf("commit of %s before its resolution", e.sprint()));
+    seq = pip_model_dpi_pkg::pip_model_execute_disp(h, e.disp, 1);
+    e.seq = seq;
+    e.commit_cyc = cyc;
+    check_resol(e, seq);
+    if (pip_model_dpi_pkg::pip_model_res(
+            h, seq, pip_model_dpi_pkg::RES_CAUSE
+        ) == longint'(pip_isa_pkg::CAUSE_ILLEGAL_INSN)) begin
+      tb_log::error($sformatf("commit of an illegal instruction: %s", e.sprint()));
+    end
+    if (pip_model_dpi_pkg::pip_model_res(
+            h, seq, pip_model_dpi_pkg::RES_PARTIAL
+        ) != 0 || pip_model_dpi_pkg::pip_model_res(
+            h, seq, pip_model_dpi_pkg::RES_TRAP
+        ) != 0) begin
+      n_partial++;
+    end
+    if (pip_model_dpi_pkg::pip_model_res(h, seq, pip_model_dpi_pkg::RES_BUS_ERROR) != 0) n_buserr++;
+    nw = int'(pip_model_dpi_pkg::pip_model_res(h, seq, pip_model_dpi_pkg::RES_NUM_WRITES));
+    for (int i = 0; i < nw; i++) begin
+      int w = pip_model_dpi_pkg::pip_model_res_write_reg(
+          h, seq, i
+      ) * pip_pkg::EGS_PER_REG + pip_model_dpi_pkg::pip_model_res_write_eg(
+          h, seq, i
+      );
+      e.exp_word[w] = 1;
+    end
+    ex.push_back(e);
+    n_commit++;
+    tb_log::debug($sformatf("commit %s", e.sprint()));
+    if (cov != null) cov.sample(h, e.disp);
+  endfunction
+
+  // ---- flush
+  virtual function void on_flush(pip_pkg::pip_tag_t f);
+    int i = -1;
+    foreach (ib[j]) begin
+      if (ib[j].tag == f) begin
+        i = j;
+        break;
+      end
+    end
+    if (i < 0) return;  // the dispatch tag: kills only a dispatch of this cycle
+    if (i == 0 && ib[0].resolved) begin
+      // The oldest entry: every older instruction has executed in the model, so its
+      // resolution can be checked with a non-committing execute.
+      void'(pip_model_dpi_pkg::pip_model_execute_disp(h, ib[0].disp, 0));
+      check_resol(ib[0], pip_model_dpi_pkg::PIP_MODEL_PROBE);
+      if (ib[0].res.kind == pip_pkg::RESOL_TRAP && ib[0].res.cause == 2) n_illegal++;
+    end
+    while (ib.size() > i) void'(ib.pop_back());
+  endfunction
+
+  // ---- dispatch
+  virtual function void on_disp(pip_pkg::pip_tag_t tag, pip_pkg::pip_disp_t d, bit killed);
+    sb_ent e;
+    if (killed) return;
+    e = new();
+    e.tag = tag;
+    e.disp = d;
+    e.disp_cyc = cyc;
+    e.is_mem = d.insn[6:0] == pip_isa_pkg::OPC_LOAD_FP || d.insn[6:0] == pip_isa_pkg::OPC_STORE_FP;
+    e.is_store = d.insn[6:0] == pip_isa_pkg::OPC_STORE_FP;
+    if (e.is_mem && e.is_store) fence_wr = 0;
+    if (e.is_mem && !e.is_store) fence_rd = 0;
+    ib.push_back(e);
+  endfunction
+
+  // ---- completion
+  virtual function void on_cpl(pip_pkg::pip_cpl_t c);
+    sb_ent e;
+    longint unsigned s;
+    int w;
+    if (ex.size() == 0 || ex[0].tag != c.tag) begin
+      tb_log::error($sformatf(
+                    "completion of tag %0d, expected %0s",
+                    c.tag,
+                    ex.size() == 0 ? "none" : $sformatf(
+                        "tag %0d", ex[0].tag
+                    )
+                    ));
+      return;
+    end
+    e = ex.pop_front();
+    s = e.seq;
+    if (c.partial != (pip_model_dpi_pkg::pip_model_res(
+            h, s, pip_model_dpi_pkg::RES_TRAP
+        ) != 0) || longint'(c.fflags) != pip_model_dpi_pkg::pip_model_res(
+            h, s, pip_model_dpi_pkg::RES_FFLAGS
+        ) || c.vxsat != (pip_model_dpi_pkg::pip_model_res(
+            h, s, pip_model_dpi_pkg::RES_VXSAT
+        ) != 0) || c.xres_valid != (pip_model_dpi_pkg::pip_model_res(
+            h, s, pip_model_dpi_pkg::RES_XRES_VALID
+        ) != 0) || (c.xres_valid && c.xres != pip_model_dpi_pkg::pip_model_res(
+            h, s, pip_model_dpi_pkg::RES_XRES
+        ))) begin
+      tb_log::error($sformatf(
+                    {
+                      "completion of %s: partial %0d fflags %h vxsat %0d xres %0d/%h, model: %0d ",
+                      "%h %0d %0d/%h"
+                    },
+                    e.sprint(),
+                    c.partial,
+                    c.fflags,
+                    c.vxsat,
+                    c.xres_valid,
+                    c.xres,
+                    pip_model_dpi_pkg::pip_model_res(
+                        h, s, pip_model_dpi_pkg::RES_TRAP
+                    ),
+                    pip_model_dpi_pkg::pip_model_res(
+                        h, s, pip_model_dpi_pkg::RES_FFLAGS
+                    ),
+                    pip_model_dpi_pkg::pip_model_res(
+                        h, s, pip_model_dpi_pkg::RES_VXSAT
+                    ),
+                    pip_model_dpi_pkg::pip_model_res(
+                        h, s, pip_model_dpi_pkg::RES_XRES_VALID
+                    ),
+                    pip_model_dpi_pkg::pip_model_res(
+                        h, s, pip_model_dpi_pkg::RES_XRES
+                    )
+                    ));
+    end
+    if (e.exp_word.first(w) != 0) begin
+      do begin
+        if (!e.got_word.exists(w)) begin
+          tb_log::error($sformatf(
+                        "completion of %s before its write of v%0d EG %0d",
+                        e.sprint(),
+                        w / pip_pkg::EGS_PER_REG,
+                        w % pip_pkg::EGS_PER_REG
+                        ));
+        end
+      end while (e.exp_word.next(
+          w
+      ) != 0);
+    end
+    if (e.sb_id >= 0 && by_sb.exists(e.sb_id) && by_sb[e.sb_id] == e) by_sb.delete(e.sb_id);
+    if (e.sb_id < 0) tb_log::error($sformatf("completion of %s that was never issued", e.sprint()));
+    n_cpl++;
+    e.cpl_cyc = cyc;
+    if (keep_done) done.push_back(e);
+    if (ex.size() != 0) pip_model_dpi_pkg::pip_model_release_before(h, ex[0].seq);
+    else pip_model_dpi_pkg::pip_model_release_before(h, s);
+  endfunction
+
+  // ---- allocation (issue) and VRF writes, from the writeback probe
+  function void on_alloc(pip_pkg::pip_alloc_t a);
+    int i = -1;
+    foreach (ex[j]) begin
+      if (ex[j].sb_id < 0) begin
+        i = j;
+        break;
+      end
+    end
+    if (i < 0 || ex[i].tag != a.tag) begin
+      tb_log::error(
+          $sformatf(
+          "issue of tag %0d, expected %0s", a.tag, i < 0 ? "none" : $sformatf("tag %0d", ex[i].tag)
+          ));
+      return;
+    end
+    if (by_sb.exists(int'(a.sb_id))) begin
+      tb_log::error($sformatf(
+                    "issue of tag %0d to scoreboard entry %0d held by tag %0d",
+                    a.tag,
+                    a.sb_id,
+                    by_sb[int'(a.sb_id)].tag
+                    ));
+    end
+    ex[i].sb_id = int'(a.sb_id);
+    ex[i].alloc_cyc = cyc;
+    by_sb[int'(a.sb_id)] = ex[i];
+  endfunction
+
+  function void on_write(pip_pkg::pip_vrf_wr_t wr, pip_pkg::pip_wprog_t wp);
+    sb_ent e;
+    int w = int'(wr.word);
+    int r = w / pip_pkg::EGS_PER_REG;
+    int g = w % pip_pkg::EGS_PER_REG;
+    n_wr++;
+    if (!wp.valid || !wp.we || wp.word != wr.word) begin
+      tb_log::error($sformatf("VRF write of word %0d without matching write progress", w));
+      return;
+    end
+    if (!by_sb.exists(int'(wp.sb_id))) begin
+      tb_log::error($sformatf(
+                    "VRF write of v%0d EG %0d by scoreboard entry %0d, not issued", r, g, wp.sb_id
+                    ));
+      return;
+    end
+    e = by_sb[int'(wp.sb_id)];
+    e.wr_cyc[w] = cyc;
+    tb_log::debug($sformatf("VRF write v%0d EG %0d lanes %b by %s", r, g, wr.lane_we, e.sprint()));
+    if (!e.any_wr) begin
+      e.any_wr = 1;
+      e.first_wr_cyc = cyc;
+    end
+    if (!e.exp_word.exists(w)) begin
+      tb_log::error(
+          $sformatf(
+          "VRF write of v%0d EG %0d by %s, which the model does not write", r, g, e.sprint()));
+    end
+    if (e.got_word.exists(w)) begin
+      tb_log::error($sformatf("VRF write of v%0d EG %0d by %s repeated", r, g, e.sprint()));
+      e.got_word[w]++;
+    end else begin
+      e.got_word[w] = 1;
+    end
+    for (int l = 0; l < pip_pkg::NLANES; l++) begin
+      longint unsigned exp = pip_model_dpi_pkg::pip_model_expected(h, e.seq, r, g, l);
+      int k = w * pip_pkg::NLANES + l;
+      longint unsigned cur = shadow.exists(k) ? shadow[k] : 64'd0;
+      if (wr.lane_we[l]) begin
+        logic [71:0] cw = wr.data[l];
+        if (syndrome(cw) != 0) begin
+          tb_log::error($sformatf(
+                        "VRF write of v%0d EG %0d lane %0d: codeword %h has syndrome %h",
+                        r,
+                        g,
+                        l,
+                        cw,
+                        syndrome(
+                            cw
+                        )
+                        ));
+        end
+        if (cw[63:0] != exp) begin
+          tb_log::error($sformatf(
+                        "VRF write of v%0d EG %0d lane %0d by %s: %h, model %h",
+                        r,
+                        g,
+                        l,
+                        e.sprint(),
+                        cw[63:0],
+                        exp
+                        ));
+        end
+        shadow[k] = cw[63:0];
+      end else if (cur != exp) begin
+        tb_log::error($sformatf(
+                      "VRF write of v%0d EG %0d by %s skips lane %0d holding %h, model %h",
+                      r,
+                      g,
+                      e.sprint(),
+                      l,
+                      cur,
+                      exp
+                      ));
+      end
+    end
+  endfunction
+
+  // An ARITH0 operand read request (benchmark latency probes).
+  function void on_rreq(pip_pkg::pip_vrf_rreq_t q);
+    sb_ent e;
+    if (!q.valid || !by_sb.exists(int'(q.sb_id))) return;
+    e = by_sb[int'(q.sb_id)];
+    if (!e.first_rd.exists(int'(q.word))) e.first_rd[int'(q.word)] = cyc;
+  endfunction
+
+  // ---- ordering handshake: safety when granted, and a bounded wait once it may proceed
+  virtual function void on_ord(bit store, pip_pkg::pip_tag_t tag, bit ready);
+    bit stores_done = 1;
+    bit may = 0;
+    foreach (ib[i]) if (ib[i].is_store) stores_done = 0;
+    if (ready) begin
+      n_ord++;
+      if (!stores_done || axi.wr_outstanding() != 0) begin
+        tb_log::error($sformatf(
+                      {
+                        "ordering: scalar %s after tag %0d proceeds before older vector stores ",
+                        "are acknowledged"
+                      },
+                      store ? "store" : "load",
+                      tag
+                      ));
+      end
+      if (store && axi.rd_outstanding() != 0) begin
+        tb_log::error($sformatf(
+                      {
+                        "ordering: scalar store after tag %0d proceeds before older vector loads ",
+                        "have their data"
+                      },
+                      tag
+                      ));
+      end
+      ord_ok_cycles = 0;
+      // Every older vector access is done: no AW (and for a store no AR) may follow until the
+      // host dispatches a younger vector store (load).
+      fence_wr = 1;
+      fence_wr_n = axi.n_wr;
+      if (store) begin
+        fence_rd   = 1;
+        fence_rd_n = axi.n_rd;
+      end
+      return;
+    end
+    may = ib.size() == 0 && ex.size() == 0 && axi.wr_outstanding() == 0 &&
+          (!store || axi.rd_outstanding() == 0);
+    ord_ok_cycles = may ? ord_ok_cycles + 1 : 0;
+    if (ord_ok_cycles > 2) begin
+      tb_log::error($sformatf(
+                    {
+                      "ordering: scalar %s after tag %0d not released %0d cycles after it may ",
+                      "proceed"
+                    },
+                    store ? "store" : "load",
+                    tag,
+                    ord_ok_cycles
+                    ));
+      ord_ok_cycles = 0;
+    end
+  endfunction
+
+  // ---- memory idle and quiesce
+  virtual function void on_status(bit mem_idle, bit quiesce_req, bit quiesce_ack, bit disp_ready);
+    if (fence_wr && axi.n_wr != fence_wr_n) begin
+      tb_log::error("ordering: an older vector store wrote after a scalar access was released");
+      fence_wr = 0;
+    end
+    if (fence_rd && axi.n_rd != fence_rd_n) begin
+      tb_log::error("ordering: an older vector load read after a scalar store was released");
+      fence_rd = 0;
+    end
+    if (mem_idle) begin
+      int unsigned n_ib = 0;
+      int unsigned n_ex = 0;
+      foreach (ib[i]) if (ib[i].is_mem && ib[i].disp_cyc < cyc) n_ib++;
+      foreach (ex[i]) if (ex[i].is_mem && ex[i].sb_id < 0) n_ex++;
+      if (n_ib != 0 || n_ex != 0 || axi.rd_outstanding() != 0 || axi.wr_outstanding() != 0 ||
+          xl.outstanding() != 0) begin
+        tb_log::error($sformatf(
+                      {
+                        "o_mem_idle high with %0d uncommitted and %0d unissued memory ",
+                        "instructions, %0d AXI reads, %0d AXI writes, %0d translations outstanding"
+                      },
+                      n_ib,
+                      n_ex,
+                      axi.rd_outstanding(),
+                      axi.wr_outstanding(),
+                      xl.outstanding()
+                      ));
+      end
+    end
+    if (quiesce_ack) begin
+      n_quiesce_ack++;
+      if (!prev_qreq) tb_log::error("o_quiesce_ack without a request in the previous cycle");
+      if (ib.size() != 0 || ex.size() != 0 || axi.rd_outstanding() != 0 ||
+          axi.wr_outstanding() != 0) begin
+        tb_log::error(
+            $sformatf(
+            "o_quiesce_ack with %0d instructions in the IB, %0d executing", ib.size(), ex.size()));
+      end
+    end
+    if (prev_qreq && disp_ready) tb_log::error("o_disp_ready high during a quiesce request");
+    prev_qreq = quiesce_req;
+  endfunction
+
+  // ---- end of test
+  function void final_check();
+    longint unsigned pg[$];
+    longint unsigned apg[$];
+    bit seen[longint unsigned];
+    int unsigned nbad = 0;
+    if (ib.size() != 0 || ex.size() != 0) begin
+      tb_log::error(
+          $sformatf(
+          "end of test with %0d uncommitted and %0d uncompleted instructions", ib.size(), ex.size()
+          ));
+    end
+    for (int r = 0; r < 32; r++) begin
+      for (int g = 0; g < pip_pkg::EGS_PER_REG; g++) begin
+        for (int l = 0; l < pip_pkg::NLANES; l++) begin
+          int k = (r * pip_pkg::EGS_PER_REG + g) * pip_pkg::NLANES + l;
+          longint unsigned got = shadow.exists(k) ? shadow[k] : 64'd0;
+          longint unsigned exp = pip_model_dpi_pkg::pip_model_vreg_word(h, r, g, l);
+          if (got != exp && nbad++ < 4) begin
+            tb_log::error($sformatf(
+                          "final VRF v%0d EG %0d lane %0d: %h, model %h", r, g, l, got, exp));
+          end
+        end
+      end
+    end
+    for (int i = 0; i < pip_model_dpi_pkg::pip_model_mem_num_pages(h); i++) begin
+      longint unsigned p = pip_model_dpi_pkg::pip_model_mem_page(h, i);
+      pg.push_back(p);
+      seen[p] = 1;
+    end
+    axi.mem.pages(apg);
+    foreach (apg[i]) if (!seen.exists(apg[i])) pg.push_back(apg[i]);
+    nbad = 0;
+    foreach (pg[i]) begin
+      for (longint unsigned a = pg[i] << 12; a < (pg[i] + 1) << 12; a += 8) begin
+        longint unsigned exp = pip_model_dpi_pkg::pip_model_mem_read64(h, a);
+        longint unsigned got = 0;
+        for (int j = 0; j < 8; j++) got |= longint'(axi.mem.read8(a + longint'(j))) << (8 * j);
+        if (got != exp && nbad++ < 4) begin
+          tb_log::error($sformatf("final memory at %h: %h, model %h", a, got, exp));
+        end
+      end
+    end
+    tb_log::info($sformatf(
+                 {
+                   "scoreboard: %0d commits, %0d completions, %0d VRF writes, %0d resolutions ",
+                   "checked, %0d partial, %0d illegal, %0d bus-error instructions, %0d ordering ",
+                   "grants, %0d quiesce acks, %0d resets, %0d memory pages compared"
+                 },
+                 n_commit,
+                 n_cpl,
+                 n_wr,
+                 n_resol_chk,
+                 n_partial,
+                 n_illegal,
+                 n_buserr,
+                 n_ord,
+                 n_quiesce_ack,
+                 n_reset,
+                 pg.size()
+                 ));
+  endfunction
+endclass : scoreboard
+/* verilator lint_on UNDRIVEN */
+/* verilator lint_on UNUSEDSIGNAL */

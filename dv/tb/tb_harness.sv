@@ -1,0 +1,163 @@
+// tb_harness: the shared harness of the top-level benches. It generates the clock, holds the
+// bench interfaces and one pip_top, connected by name to the ports of doc/integration.rst.
+// Reset is driven by the test through u_clk_if; the DFT inputs are held inactive (scan and
+// MBIST have their own tests). Internal probes are attached by bind (tb_wb_probe,
+// tb_vrf_probe).
+module tb_harness;
+  import pip_pkg::*;
+
+  tb_clk_if u_clk_if ();
+  tb_host_if u_host_if (.clk(u_clk_if.clk));
+  tb_axi_if u_axi_if (.clk(u_clk_if.clk));
+  tb_xlate_if u_xlate_if (.clk(u_clk_if.clk));
+  tb_apb_if u_apb_if (.clk(u_clk_if.clk));
+
+  // MBIST read data: the MBIST port has its own tests; the harness holds it idle.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [MBIST_W-1:0] mbist_rdata;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  initial u_clk_if.clk = 1'b0;
+  always #1 u_clk_if.clk = ~u_clk_if.clk;
+
+  pip_top u_dut (
+      .i_clk              (u_clk_if.clk),
+      .i_rst_n            (u_clk_if.rst_n),
+      // Host dispatch
+      .i_disp_valid       (u_host_if.disp_valid),
+      .o_disp_ready       (u_host_if.disp_ready),
+      .o_disp_tag         (u_host_if.disp_tag),
+      .i_disp_insn        (u_host_if.disp.insn),
+      .i_disp_pc          (u_host_if.disp.pc),
+      .i_disp_opa         (u_host_if.disp.opa),
+      .i_disp_opb         (u_host_if.disp.opb),
+      .i_disp_vill        (u_host_if.disp.vtype.vill),
+      .i_disp_vma         (u_host_if.disp.vtype.vma),
+      .i_disp_vta         (u_host_if.disp.vtype.vta),
+      .i_disp_vsew        (u_host_if.disp.vtype.vsew),
+      .i_disp_vlmul       (u_host_if.disp.vtype.vlmul),
+      .i_disp_vl          (u_host_if.disp.vl),
+      .i_disp_vstart      (u_host_if.disp.vstart),
+      .i_disp_frm         (u_host_if.disp.frm),
+      .i_disp_vxrm        (u_host_if.disp.vxrm),
+      .i_disp_priv        (u_host_if.disp.priv),
+      // Resolution
+      .o_resol_valid      (u_host_if.resol_valid),
+      .o_resol_tag        (u_host_if.resol.tag),
+      .o_resol_kind       (u_host_if.resol.kind),
+      .o_resol_cause      (u_host_if.resol.cause),
+      .o_resol_tval       (u_host_if.resol.tval),
+      .o_resol_elem       (u_host_if.resol.elem),
+      // Commit, flush
+      .i_commit_valid     (u_host_if.commit_valid),
+      .i_flush_valid      (u_host_if.flush_valid),
+      .i_flush_tag        (u_host_if.flush_tag),
+      // Completion
+      .o_cpl_valid        (u_host_if.cpl_valid),
+      .o_cpl_tag          (u_host_if.cpl.tag),
+      .o_cpl_partial      (u_host_if.cpl.partial),
+      .o_cpl_fflags       (u_host_if.cpl.fflags),
+      .o_cpl_vxsat        (u_host_if.cpl.vxsat),
+      .o_cpl_xres_valid   (u_host_if.cpl.xres_valid),
+      .o_cpl_xres         (u_host_if.cpl.xres),
+      // Scalar arithmetic port
+      .i_sreq_valid       (u_host_if.sreq_valid),
+      .o_sreq_ready       (u_host_if.sreq_ready),
+      .i_sreq_id          (u_host_if.sreq.id),
+      .i_sreq_op          (u_host_if.sreq.op),
+      .i_sreq_fmt_d       (u_host_if.sreq.fmt_d),
+      .i_sreq_int_fmt     (u_host_if.sreq.int_fmt),
+      .i_sreq_word        (u_host_if.sreq.word),
+      .i_sreq_rm          (u_host_if.sreq.rm),
+      .i_sreq_a           (u_host_if.sreq.a),
+      .i_sreq_b           (u_host_if.sreq.b),
+      .i_sreq_c           (u_host_if.sreq.c),
+      .o_srsp_valid       (u_host_if.srsp_valid),
+      .o_srsp_id          (u_host_if.srsp.id),
+      .o_srsp_result      (u_host_if.srsp.result),
+      .o_srsp_fflags      (u_host_if.srsp.fflags),
+      // Ordering handshake
+      .i_ord_valid        (u_host_if.ord_valid),
+      .i_ord_store        (u_host_if.ord_store),
+      .i_ord_tag          (u_host_if.ord_tag),
+      .o_ord_ready        (u_host_if.ord_ready),
+      // Translation port
+      .o_xreq_valid       (u_xlate_if.xreq_valid),
+      .i_xreq_ready       (u_xlate_if.xreq_ready),
+      .o_xreq_vpn         (u_xlate_if.xreq.vpn),
+      .o_xreq_store       (u_xlate_if.xreq.store),
+      .o_xreq_priv        (u_xlate_if.xreq.priv),
+      .i_xrsp_valid       (u_xlate_if.xrsp_valid),
+      .i_xrsp_ppn         (u_xlate_if.xrsp.ppn),
+      .i_xrsp_page_fault  (u_xlate_if.xrsp.page_fault),
+      .i_xrsp_access_fault(u_xlate_if.xrsp.access_fault),
+      .i_xrsp_idempotent  (u_xlate_if.xrsp.idempotent),
+      .i_xrsp_cacheable   (u_xlate_if.xrsp.cacheable),
+      .o_mem_idle         (u_host_if.mem_idle),
+      // AXI4 write address
+      .o_axi_awvalid      (u_axi_if.awvalid),
+      .i_axi_awready      (u_axi_if.awready),
+      .o_axi_awid         (u_axi_if.awid),
+      .o_axi_awaddr       (u_axi_if.awaddr),
+      .o_axi_awlen        (u_axi_if.awlen),
+      .o_axi_awsize       (u_axi_if.awsize),
+      .o_axi_awburst      (u_axi_if.awburst),
+      .o_axi_awlock       (u_axi_if.awlock),
+      .o_axi_awcache      (u_axi_if.awcache),
+      .o_axi_awprot       (u_axi_if.awprot),
+      .o_axi_awqos        (u_axi_if.awqos),
+      // AXI4 write data
+      .o_axi_wvalid       (u_axi_if.wvalid),
+      .i_axi_wready       (u_axi_if.wready),
+      .o_axi_wdata        (u_axi_if.wdata),
+      .o_axi_wstrb        (u_axi_if.wstrb),
+      .o_axi_wlast        (u_axi_if.wlast),
+      // AXI4 write response
+      .i_axi_bvalid       (u_axi_if.bvalid),
+      .o_axi_bready       (u_axi_if.bready),
+      .i_axi_bid          (u_axi_if.bid),
+      .i_axi_bresp        (u_axi_if.bresp),
+      // AXI4 read address
+      .o_axi_arvalid      (u_axi_if.arvalid),
+      .i_axi_arready      (u_axi_if.arready),
+      .o_axi_arid         (u_axi_if.arid),
+      .o_axi_araddr       (u_axi_if.araddr),
+      .o_axi_arlen        (u_axi_if.arlen),
+      .o_axi_arsize       (u_axi_if.arsize),
+      .o_axi_arburst      (u_axi_if.arburst),
+      .o_axi_arlock       (u_axi_if.arlock),
+      .o_axi_arcache      (u_axi_if.arcache),
+      .o_axi_arprot       (u_axi_if.arprot),
+      .o_axi_arqos        (u_axi_if.arqos),
+      // AXI4 read data
+      .i_axi_rvalid       (u_axi_if.rvalid),
+      .o_axi_rready       (u_axi_if.rready),
+      .i_axi_rid          (u_axi_if.rid),
+      .i_axi_rdata        (u_axi_if.rdata),
+      .i_axi_rresp        (u_axi_if.rresp),
+      .i_axi_rlast        (u_axi_if.rlast),
+      // APB4 control block
+      .i_apb_psel         (u_apb_if.psel),
+      .i_apb_penable      (u_apb_if.penable),
+      .i_apb_pwrite       (u_apb_if.pwrite),
+      .i_apb_paddr        (u_apb_if.paddr),
+      .i_apb_pwdata       (u_apb_if.pwdata),
+      .i_apb_pstrb        (u_apb_if.pstrb),
+      .i_apb_pprot        (u_apb_if.pprot),
+      .o_apb_pready       (u_apb_if.pready),
+      .o_apb_prdata       (u_apb_if.prdata),
+      .o_apb_pslverr      (u_apb_if.pslverr),
+      // Interrupt, quiesce
+      .o_irq              (u_apb_if.irq),
+      .i_quiesce_req      (u_host_if.quiesce_req),
+      .o_quiesce_ack      (u_host_if.quiesce_ack),
+      // DFT
+      .i_scan_en          (1'b0),
+      .i_mbist_en         (1'b0),
+      .i_mbist_sel        (8'd0),
+      .i_mbist_we         (1'b0),
+      .i_mbist_addr       (8'd0),
+      .i_mbist_wdata      ('0),
+      .o_mbist_rdata      (mbist_rdata)
+  );
+endmodule : tb_harness

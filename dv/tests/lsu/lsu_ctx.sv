@@ -1,0 +1,97 @@
+// lsu_ctx: state shared by the responders of the LSU bench: configuration, virtual
+// interfaces, the reference model handle, the translation table and the AXI slave agent, the
+// register-file contents the bench's VRF model holds, and every dispatched instruction that
+// is still of interest (in dispatch order), with lookups by scoreboard id and PC.
+class lsu_ctx;
+  localparam int unsigned EGS = pip_pkg::EGS_PER_REG;
+  localparam int unsigned NL = pip_pkg::NLANES;
+
+  lsu_cfg cfg;
+  virtual lsu_if vif;
+  virtual tb_clk_if cvif;
+  virtual tb_axi_if avif;
+  int mh;  // reference model
+  xlate_table tbl;
+  axi_slave axi;
+  axi_mem mem;
+  longint unsigned cyc;
+
+  // Instructions: alive = dispatched, not killed, not retired (dispatch order)
+  lsu_ent alive[$];
+  // Memory instructions kept for the AXI and ordering checks until their last response
+  lsu_ent mems[$];
+  lsu_ent by_sb[pip_pkg::SB_DEPTH];
+
+  // Bench VRF contents (the register file behind the read ports and the writeback)
+  logic [63:0] vrf[pip_pkg::VRF_WORDS][NL];
+
+  longint unsigned last_kill_cyc;
+
+  // Statistics
+  int unsigned n_disp;
+  int unsigned n_mem_disp;
+  int unsigned n_commit;
+  int unsigned n_trap;
+  int unsigned n_partial_k;  // traps at k > vstart
+  int unsigned n_flush;
+  int unsigned n_killed;
+  int unsigned n_killed_rd;  // killed loads with reads outstanding at the kill
+  int unsigned n_retired;
+  int unsigned n_tokens;
+  int unsigned n_buserr;
+  int unsigned n_ord;
+  int unsigned n_ar;
+  int unsigned n_aw;
+
+  function new(lsu_cfg c, virtual lsu_if v, virtual tb_clk_if cv, virtual tb_axi_if av);
+    cfg  = c;
+    vif  = v;
+    cvif = cv;
+    avif = av;
+  endfunction
+
+  function void clear_vrf();
+    foreach (vrf[w, l]) vrf[w][l] = '0;
+  endfunction
+
+  function logic [pip_pkg::VLEN-1:0] v0();
+    logic [pip_pkg::VLEN-1:0] r;
+    for (int unsigned g = 0; g < EGS; g++) begin
+      for (int unsigned l = 0; l < NL; l++) r[(g*NL+l)*64+:64] = vrf[g][l];
+    end
+    return r;
+  endfunction
+
+  // Older live instructions than x (dispatch order), alive or done but not retired.
+  function bit older(lsu_ent a, lsu_ent b);
+    return a.uid < b.uid;
+  endfunction
+
+  function lsu_ent find_pc(longint unsigned pc);
+    foreach (alive[i]) begin
+      if (!alive[i].filler && alive[i].committed && alive[i].it.disp.pc == pc) return alive[i];
+    end
+    return null;
+  endfunction
+
+  function void drop_mem(lsu_ent x);
+    foreach (mems[i]) begin
+      if (mems[i] == x) begin
+        mems.delete(i);
+        return;
+      end
+    end
+  endfunction
+
+  // Removes memory instructions that can no longer take part in any check.
+  function void prune_mems();
+    for (int i = mems.size() - 1; i >= 0; i--) begin
+      lsu_ent x = mems[i];
+      if ((x.retired || x.killed) && x.n_resp >= x.n_addr &&
+          (x.killed || x.n_resp >= x.bursts.size()) && cyc > x.done_cyc + 8 &&
+          cyc > x.kill_cyc + 8) begin
+        mems.delete(i);
+      end
+    end
+  endfunction
+endclass : lsu_ctx

@@ -1,0 +1,275 @@
+// lsu_ent: one dispatched instruction of the LSU bench, from dispatch to retirement: its
+// program item, tag, decoded record, speculation and execution state, the reference model's
+// result, and what the LSU specification lets the bench expect of it (doc/units/lsu.rst):
+// the span and pages, the AXI4 bursts ("Run-ahead reads", "Store back end"), the VRF word
+// range of its EG micro-ops and the byte enables of its result tokens. Physical pages are
+// taken from the translation table at dispatch (the table only changes when a fault is
+// repaired, and that flushes every younger instruction).
+class lsu_ent;
+  typedef struct {
+    longint unsigned addr;  // physical address of the first beat (beat aligned)
+    int unsigned     len;   // beats - 1
+    bit              page;  // page of the window: 0 or 1
+  } burst_t;
+
+  static int unsigned next_uid = 0;
+  localparam int unsigned DB = pip_pkg::DLEN_BYTES;
+  localparam int unsigned LG_DB = $clog2(DB);
+  localparam int unsigned EGS = pip_pkg::EGS_PER_REG;
+
+  int unsigned               uid;
+  host_item                  it;  // null for a filler (non-memory) instruction
+  int                        prog_idx;
+  pip_pkg::pip_tag_t         tag;
+  bit                        filler;
+  bit                        store;
+  bit                        mask_acc;
+  longint unsigned           disp_cyc;
+
+  // IB and front end
+  bit                        sent_dec;
+  bit                        decoded;
+  pip_pkg::pip_dec_t         dec;
+  bit                        at_lsu;
+  bit                        resolved;
+  pip_pkg::pip_resol_t       res;
+  longint unsigned           res_cyc;
+  bit                        committed;
+  bit                        killed;
+  longint unsigned           kill_cyc;
+  bit                        checked;  // resolution compared with the model
+
+  // Execution
+  bit                        alloc;  // left the IB (scoreboard entry allocated)
+  longint unsigned           alloc_cyc;
+  bit                        issued;  // LSU issue handshake done
+  pip_pkg::pip_sbid_t        sb_id;
+  bit                        done;
+  bit                        retired;
+  longint unsigned           done_at;  // filler: completes at this cycle
+  longint unsigned           done_cyc;
+
+  // Reference model
+  longint unsigned           seq;
+  bit                        m_trap;
+  bit                        m_partial;
+  int unsigned               m_cause;
+  longint unsigned           m_tval;
+  int unsigned               m_elem;
+  bit                        m_buserr;
+  bit                        m_buserr_write;
+  int unsigned               m_buserr_resp;
+  longint unsigned           m_buserr_addr;
+
+  // Snapshot and span
+  int unsigned               e;  // log2 element bytes
+  longint unsigned           base;
+  int unsigned               vs;
+  int unsigned               evl;
+  bit                        vm;
+  bit                        vma;
+  int unsigned               vd;
+  bit                        empty;
+  bit                        misal;
+  longint unsigned           vpn0;
+  bit                        two_pages;
+  int unsigned               s_lo;
+  int unsigned               e_rel;
+  bit                        pg_ok                                                             [2];
+  bit                        pg_idem                                                           [2];
+  longint unsigned           pg_ppn                                                            [2];
+
+  // Issue payload; vl_eff: evl until resolution, then the trap element or evl, then vl
+  int unsigned               vl_eff;
+  int unsigned               vl_iss;
+  bit                        vta_iss;
+  bit                        partial;
+
+  // AXI bursts expected, and progress
+  burst_t                    bursts                                                            [$];
+  int unsigned               n_addr;  // AR or AW handshakes attributed so far
+  int unsigned               n_resp;  // RLAST or B received
+  bit                        no_more;  // killed: no further burst may start (except a held AR)
+  int unsigned               w_beats;
+
+  // VRF word ranges (absolute words) and progress
+  bit                        wr_valid;
+  int unsigned               wr_lo;
+  int unsigned               wr_hi;
+  int unsigned               wr_ptr;
+  bit                        rd_valid;
+  int unsigned               rd_lo;
+  int unsigned               rd_hi;
+  int unsigned               rd_ptr;
+  bit                        hz_pass[int unsigned];  // words whose hazard check passed
+  int unsigned               next_word;  // next token word (loads)
+  bit                        got_last;
+  int unsigned               n_tok;
+
+  // Bus-error event; write bursts answered with an error (address, response)
+  longint unsigned           err_aw                                                            [$];
+  logic                [1:0] err_resp                                                          [$];
+  bit                        buserr_seen;
+  longint unsigned           buserr_addr;
+  int unsigned               buserr_resp;
+  bit                        buserr_write;
+
+  function new();
+    uid = next_uid++;
+  endfunction
+
+  function string name();
+    if (filler) return $sformatf("[%0d tag %0d filler]", uid, tag);
+    return $sformatf("[%0d tag %0d %s pc %h]", uid, tag, it.name, it.disp.pc);
+  endfunction
+
+  // Snapshot fields, span and pages (front end "Accept" and "Span").
+  function void setup();
+    store = it.disp.insn[6:0] == pip_isa_pkg::OPC_STORE_FP;
+    mask_acc = it.disp.insn[24:20] == pip_isa_pkg::UMOP_MASK;
+    base = it.disp.opa;
+    vs = int'(it.disp.vstart);
+    vm = it.disp.insn[25];
+    vma = it.disp.vtype.vma;
+    vd = int'(it.disp.insn[11:7]);
+  endfunction
+
+  // Called when the decoded record is known: EEW, evl and the span.
+  function void set_dec(pip_pkg::pip_dec_t d, xlate_table tbl);
+    longint unsigned s;
+    longint unsigned el;
+    dec = d;
+    decoded = 1;
+    e = int'(d.eew_vd);
+    evl = int'(d.evl);
+    empty = vs >= evl;
+    misal = (base & ((64'd1 << e) - 1)) != 0;
+    s = base + (longint'(vs) << e);
+    el = base + (longint'(evl) << e) - 1;
+    vpn0 = s >> 12;
+    s_lo = int'(s & 64'hFFF);
+    two_pages = !empty && ((el >> 12) != vpn0);
+    e_rel = empty ? s_lo : int'(el - (vpn0 << 12));
+    for (int p = 0; p < 2; p++) begin
+      pip_pkg::pip_xrsp_t r = tbl.lookup(vpn0 + longint'(p), store);
+      pg_ok[p]   = !empty && !misal && (p == 0 || two_pages) && !r.page_fault && !r.access_fault;
+      pg_idem[p] = r.idempotent;
+      pg_ppn[p]  = longint'(r.ppn);
+    end
+    vl_eff = evl;
+    if (!store) make_bursts(s_lo, e_rel, !empty && !misal);
+    else make_bursts(s_lo, e_rel, !empty && !misal);
+  endfunction
+
+  // Bursts over the window bytes [lo, hi]: from the current beat to the end of the span or
+  // of the aligned 16-beat block; beats of pages that are not ok get no burst.
+  function void make_bursts(int unsigned lo, int unsigned hi, bit any);
+    int unsigned cur;
+    int unsigned last;
+    int unsigned ofs;
+    bursts.delete();
+    if (!any) return;
+    cur  = lo >> LG_DB;
+    last = hi >> LG_DB;
+    while (cur <= last) begin
+      int unsigned blk_end = cur | 15;
+      int unsigned fin = (last < blk_end) ? last : blk_end;
+      int unsigned page = (cur * DB) >> 12;
+      if (pg_ok[page]) begin
+        burst_t b;
+        ofs = (cur * DB) & 32'hFFF;
+        b.addr = (pg_ppn[page] << 12) | longint'(ofs);
+        b.len = fin - cur;
+        b.page = page[0];
+        bursts.push_back(b);
+      end
+      cur = fin + 1;
+    end
+  endfunction
+
+  // Issue payload known: store bursts and the VRF word ranges.
+  function void set_issue(pip_pkg::pip_iss_t iss);
+    int unsigned lo;
+    int unsigned hi;
+    vl_iss  = int'(iss.vl);
+    vl_eff  = vl_iss;
+    vta_iss = iss.vta;
+    partial = iss.partial;
+    if (vs < vl_iss) begin
+      lo = vd * EGS + (((vs << e)) >> LG_DB);
+      hi = vd * EGS + ((((vl_iss - 1) << e)) >> LG_DB);
+    end
+    if (store) begin
+      rd_valid = vs < vl_iss;
+      rd_lo = lo;
+      rd_hi = hi;
+      rd_ptr = lo;
+      if (vs < vl_iss) make_bursts(s_lo, s_lo + ((vl_iss - vs) << e) - 1, !misal);
+      else bursts.delete();
+    end else begin
+      wr_valid = vs < vl_iss;
+      wr_lo = lo;
+      wr_hi = hi;
+      wr_ptr = lo;
+      next_word = lo;
+    end
+  endfunction
+
+  function bit reads_v0();
+    return !filler && !vm;
+  endfunction
+
+  function bit writes_v0();
+    return !filler && !store && wr_valid && wr_lo < EGS;
+  endfunction
+
+  // The page of the window that holds physical address pa, or -1.
+  function int page_of_pa(longint unsigned pa);
+    for (int p = 0; p < 2; p++) if (pg_ok[p] && (pa >> 12) == pg_ppn[p]) return p;
+    return -1;
+  endfunction
+
+  // Physical byte range [lo, hi] of the accessed span on page p (for ordering checks).
+  function bit pa_range(int p, output longint unsigned lo, output longint unsigned hi);
+    int unsigned whi;
+    int unsigned plo = 4096 * p;
+    int unsigned a;
+    int unsigned b;
+    if (!pg_ok[p]) return 0;
+    if (store) begin
+      if (vs >= vl_eff) return 0;
+      whi = s_lo + ((vl_eff - vs) << e) - 1;
+    end else begin
+      whi = e_rel;
+    end
+    a = (s_lo > plo) ? s_lo : plo;
+    b = (whi < plo + 4095) ? whi : plo + 4095;
+    if (a > b) return 0;
+    a -= plo;
+    b -= plo;
+    lo = (pg_ppn[p] << 12) | longint'(a);
+    hi = (pg_ppn[p] << 12) | longint'(b);
+    return 1;
+  endfunction
+
+  // Byte enables of the load EG token of group EG j (architecture "Writeback" and
+  // "Write policy" of the reference model; a partial instruction changes nothing at or past
+  // its trap element, tail included).
+  function void exp_enables(int unsigned j, logic [pip_pkg::VLEN-1:0] v0,
+                            output pip_pkg::pip_eg_be_t be_new, output pip_pkg::pip_eg_be_t be_one,
+                            output logic [pip_pkg::NLANES-1:0] lane_we);
+    be_new  = '0;
+    be_one  = '0;
+    lane_we = '0;
+    for (int unsigned b = 0; b < DB; b++) begin
+      int unsigned idx = (j * DB + b) >> e;
+      bit body = idx >= vs && idx < vl_iss;
+      bit tail = idx >= vl_iss;
+      bit act = body && (vm || (idx < pip_pkg::VLEN && v0[idx]));
+      bit one = (body && !act && vma) || (tail && !partial && (vta_iss || mask_acc));
+      be_new[b/8][b%8] = act;
+      be_one[b/8][b%8] = one;
+      if (body || one) lane_we[b/8] = 1'b1;
+    end
+  endfunction
+endclass : lsu_ent

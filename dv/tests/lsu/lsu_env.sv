@@ -1,0 +1,369 @@
+// lsu_env: the environment of the LSU bench. It builds the reused agents (AXI4 slave with
+// its memory and protocol monitor, translation agent and page table), the bench's responders
+// (host and IB, scheduler, hazard ports, VRF read ports, writeback result queue, ordering
+// handshake) and checkers (AXI traffic, bus-error events), initializes memory, page map,
+// device pages, faults and error ranges identically in the agents and the reference model,
+// and runs one cycle loop: right after each rising edge everything samples the cycle that
+// ended, then drives the next; at the falling edge the same-cycle answers (hazard ok, VRF
+// grants) are driven. A reset can be asserted under traffic: every side forgets its state,
+// memory and model are initialized again and a new program runs.
+class lsu_env;
+  localparam int unsigned BUILT_CLASSES = (1 << 0) | (1 << 4) | (1 << 6) | (1 << 7) |
+      (1 << 10) | (1 << 11) | (1 << 12);
+
+  lsu_cfg             cfg;
+  lsu_ctx             ctx;
+  virtual tb_xlate_if xvif;
+  int                 hdec;
+  axi_mem             mem;
+  axi_slave           axi;
+  axi_monitor         axi_mon;
+  xlate_table         tbl;
+  xlate_agent         xl;
+  lsu_ord             ord;
+  lsu_host            host;
+  lsu_sched           sched;
+  lsu_hz              hz;
+  lsu_vrf             vrf;
+  lsu_err             err;
+  lsu_wb              wb;
+  lsu_axi             ax;
+  int unsigned        rst_hold;
+  longint unsigned    reset_at;
+  int unsigned        resets_left;
+  int unsigned        n_programs;
+  longint unsigned    fixed_faults[$];  // virtual pages given a load and store page fault
+  longint unsigned    prog_start;
+
+  function new(lsu_cfg c, virtual lsu_if v, virtual tb_clk_if cv, virtual tb_axi_if av,
+               virtual tb_xlate_if xv);
+    cfg  = c;
+    ctx  = new(c, v, cv, av);
+    xvif = xv;
+  endfunction
+
+  function string build();
+    ctx.mh = pip_model_dpi_pkg::pip_model_new_cfg();
+    hdec   = pip_model_dpi_pkg::pip_model_new_cfg();
+    if (ctx.mh < 0 || hdec < 0) return "reference model rejects the configuration";
+    pip_model_dpi_pkg::pip_model_set_built_classes(ctx.mh, int'(BUILT_CLASSES));
+    pip_model_dpi_pkg::pip_model_set_built_classes(hdec, int'(BUILT_CLASSES));
+    mem = new();
+    tbl = new();
+    axi = new(ctx.avif, ctx.cvif, cfg, mem);
+    axi_mon = new(ctx.avif, ctx.cvif, tbl);
+    xl = new(xvif, ctx.cvif, cfg, tbl);
+    ctx.tbl = tbl;
+    ctx.axi = axi;
+    ctx.mem = mem;
+    ord = new(ctx);
+    host = new(ctx, ord);
+    sched = new(ctx);
+    hz = new(ctx);
+    vrf = new(ctx);
+    err = new(ctx);
+    wb = new(ctx, err);
+    ax = new(ctx);
+    resets_left = cfg.resets;
+    return "";
+  endfunction
+
+  static function longint unsigned rnd(int unsigned n);
+    int unsigned r = $urandom % n;
+    return longint'(r);
+  endfunction
+
+  // ---- memory, page table, faults, error ranges, in the agents and the model
+  function void init_system();
+    int unsigned np = cfg.data_pages;
+    longint unsigned base_vpn = cfg.data_base >> 12;
+    pip_model_dpi_pkg::pip_model_reset(ctx.mh);
+    pip_model_dpi_pkg::pip_model_set_built_classes(ctx.mh, int'(BUILT_CLASSES));
+    mem.clear();
+    axi.errs.delete();
+    tbl.map.delete();
+    tbl.fault_ld.delete();
+    tbl.fault_st.delete();
+    tbl.device.delete();
+    tbl.cacheable = cfg.cacheable;
+    ctx.clear_vrf();
+    for (int unsigned p = 0; p < np; p++) begin
+      for (int unsigned b = 0; b < 4096; b += 8) begin
+        longint unsigned pa = ((base_vpn + longint'(p)) << 12) + longint'(b);
+        longint unsigned d = {$urandom, $urandom};
+        for (int j = 0; j < 8; j++) mem.write8(pa + longint'(j), d[8*j+:8]);
+        pip_model_dpi_pkg::pip_model_mem_write64(ctx.mh, pa, d);
+      end
+    end
+    if (cfg.remap) begin
+      // Virtual page i maps to a random physical page of the same region.
+      longint unsigned perm[$];
+      for (int unsigned i = 0; i < np; i++) perm.push_back(base_vpn + longint'(i));
+      perm.shuffle();
+      for (int unsigned i = 0; i < np; i++) begin
+        tbl.map[base_vpn+longint'(i)] = perm[i];
+        pip_model_dpi_pkg::pip_model_map_page(ctx.mh, (base_vpn + longint'(i)) << 12,
+                                              perm[i] << 12);
+      end
+    end
+    for (int unsigned k = 0; k < cfg.device_pages; k++) begin
+      tbl.device[base_vpn+longint'(rnd(np))] = 1;
+    end
+    for (int unsigned k = 0; k < cfg.fault_pages; k++) begin
+      longint unsigned vpn = base_vpn + longint'(rnd(np));
+      xlate_table::fault_e f = rnd(2) != 0 ? xlate_table::FAULT_PAGE : xlate_table::FAULT_ACCESS;
+      int unsigned dir = int'(rnd(3));
+      if (dir != 1) tbl.fault_ld[vpn] = f;
+      if (dir != 0) tbl.fault_st[vpn] = f;
+      pip_model_dpi_pkg::pip_model_set_page_fault(
+          ctx.mh, vpn << 12, tbl.fault_ld.exists(vpn) ? int'(tbl.fault_ld[vpn]) : 0,
+          tbl.fault_st.exists(vpn) ? int'(tbl.fault_st[vpn]) : 0);
+    end
+    foreach (fixed_faults[i]) begin
+      tbl.fault_ld[fixed_faults[i]] = xlate_table::FAULT_PAGE;
+      tbl.fault_st[fixed_faults[i]] = xlate_table::FAULT_PAGE;
+      pip_model_dpi_pkg::pip_model_set_page_fault(ctx.mh, fixed_faults[i] << 12, 1, 1);
+    end
+    for (int unsigned k = 0; k < cfg.err_ranges; k++) begin
+      // Whole beats, physical, inside the data region, not overlapping each other.
+      longint unsigned bytes = longint'(pip_pkg::AXI_STRB_W);
+      longint unsigned pa = (base_vpn + longint'(rnd(np))) << 12;
+      longint unsigned lo = pa + bytes * rnd(4096 / pip_pkg::AXI_STRB_W);
+      longint unsigned hi = lo + bytes * (1 + rnd(4)) - 1;
+      axi_err_range r;
+      if (axi.err_of(lo - bytes, hi + bytes) != 2'b00) continue;
+      r = new(lo, hi, rnd(2) != 0 ? 2'b10 : 2'b11);
+      axi.errs.push_back(r);
+      pip_model_dpi_pkg::pip_model_add_bus_error(ctx.mh, lo, hi, int'(r.resp));
+    end
+  endfunction
+
+  // A new program for the host (random, or given by the test).
+  function void load_program(host_seq s);
+    host.items  = s.items;
+    host.pc_idx = 0;
+    n_programs++;
+    prog_start = ctx.cyc;
+    if (resets_left != 0) begin
+      reset_at = ctx.cyc + longint'(host_rand_seq::urange(cfg.reset_at_min, cfg.reset_at_max));
+    end
+  endfunction
+
+  function host_seq rand_program();
+    host_rand_seq s = new(cfg, hdec);
+    if (s.randomize() == 0) tb_log::error("bench: program randomization failed");
+    return s;
+  endfunction
+
+  // ---- the cycle loop
+  function void reset_all();
+    host.reset();
+    sched.reset();
+    hz.reset();
+    vrf.reset();
+    wb.reset();
+    err.reset();
+    ord.reset();
+    ax.reset();
+    axi.reset();
+    axi_mon.reset();
+    ctx.alive.delete();
+    ctx.mems.delete();
+  endfunction
+
+  function void sample ();
+    if (xvif.xreq_valid && xvif.xreq_ready) begin
+      tb_log::debug($sformatf("xlate request vpn %h store %0d", xvif.xreq.vpn, xvif.xreq.store));
+    end
+    if (xvif.xrsp_valid) begin
+      tb_log::debug($sformatf(
+                    "xlate response ppn %h pf %0d af %0d",
+                    xvif.xrsp.ppn,
+                    xvif.xrsp.page_fault,
+                    xvif.xrsp.access_fault
+                    ));
+    end
+    axi_mon.sample();
+    ax.sample();
+    host.sample();
+    sched.sample();
+    hz.sample();
+    wb.sample();
+    err.sample();
+    vrf.sample();
+    ord.sample();
+  endfunction
+
+  function void drive();
+    axi.step(ctx.cyc);
+    xl.step(ctx.cyc);
+    wb.drive();
+    host.drive();
+    sched.drive();
+    vrf.drive();
+    ord.drive();
+    ctx.prune_mems();
+  endfunction
+
+  task run(host_seq first);
+    ctx.cvif.rst_n <= 1'b0;
+    reset_all();
+    rst_hold = cfg.reset_cycles;
+    init_system();
+    load_program(first);
+    fork
+      forever begin
+        @(negedge ctx.cvif.clk);
+        hz.answer();
+        vrf.answer();
+      end
+    join_none
+    forever begin
+      @(posedge ctx.cvif.clk);
+      ctx.cyc++;
+      if (rst_hold != 0) begin
+        rst_hold--;
+        ctx.cvif.rst_n <= rst_hold == 0;
+        reset_all();
+        axi.step(ctx.cyc);
+        xl.step(ctx.cyc);
+        continue;
+      end
+      sample ();
+      if (resets_left != 0 && ctx.cyc >= reset_at) begin
+        // Reset under traffic: everything in flight is forgotten; a new program starts.
+        tb_log::info($sformatf(
+                     "reset under traffic at cycle %0d: %0d instructions in flight, %s %0d/%0d",
+                     ctx.cyc,
+                     ctx.alive.size(),
+                     "AXI reads/writes outstanding",
+                     ax.rd_out.size(),
+                     ax.wr_out.size()
+                     ));
+        resets_left--;
+        rst_hold = cfg.reset_cycles;
+        ctx.cvif.rst_n <= 1'b0;
+        reset_all();
+        init_system();
+        load_program(rand_program());
+        continue;
+      end
+      if (host.finished() && sched.sb.size() == 0 && ax.rd_out.size() == 0 &&
+          ax.wr_out.size() == 0 && xl.outstanding() == 0 && ctx.vif.idle) begin
+        break;
+      end
+      if (ctx.cyc > cfg.max_cycles) begin
+        tb_log::error($sformatf(
+                      "watchdog: %0d cycles; program item %0d of %0d, %0d in flight %s",
+                      ctx.cyc,
+                      host.pc_idx,
+                      host.items.size(),
+                      ctx.alive.size(),
+                      in_flight()
+                      ));
+        break;
+      end
+      drive();
+    end
+  endtask
+
+  function string in_flight();
+    string s = "";
+    foreach (ctx.alive[i]) begin
+      lsu_ent x = ctx.alive[i];
+      if (i >= 4) break;
+      s = {
+        s,
+        $sformatf(
+            " %s(dec %0d lsu %0d res %0d cmt %0d iss %0d done %0d bursts %0d/%0d/%0d)",
+            x.name(),
+            x.decoded,
+            x.at_lsu,
+            x.resolved,
+            x.committed,
+            x.issued,
+            x.done,
+            x.n_addr,
+            x.n_resp,
+            x.bursts.size()
+        )
+      };
+    end
+    return s;
+  endfunction
+
+  // End of test: idle, memory image against the model, statistics.
+  function void final_checks();
+    longint unsigned pg[$];
+    int unsigned bad = 0;
+    int unsigned npg = pip_model_dpi_pkg::pip_model_mem_num_pages(ctx.mh);
+    for (int unsigned i = 0; i < npg; i++)
+    pg.push_back(pip_model_dpi_pkg::pip_model_mem_page(ctx.mh, i));
+    begin
+      longint unsigned apg[$];
+      mem.pages(apg);
+      foreach (apg[i]) if (!(apg[i] inside {pg})) pg.push_back(apg[i]);
+    end
+    foreach (pg[i]) begin
+      for (int unsigned b = 0; b < 4096; b++) begin
+        longint unsigned a = (pg[i] << 12) + longint'(b);
+        int unsigned m = pip_model_dpi_pkg::pip_model_mem_read8(ctx.mh, a);
+        if (mem.read8(a) != 8'(m)) begin
+          if (bad < 4) tb_log::error($sformatf("memory %h = %h, model %h", a, mem.read8(a), m));
+          bad++;
+        end
+      end
+    end
+    if (ctx.n_commit == 0) tb_log::error("bench: nothing was committed");
+    tb_log::info($sformatf(
+                 "%0d programs, %0d dispatched (%0d memory), %0d committed, %0d retired",
+                 n_programs,
+                 ctx.n_disp,
+                 ctx.n_mem_disp,
+                 ctx.n_commit,
+                 ctx.n_retired
+                 ));
+    tb_log::info($sformatf(
+                 "traps %0d (partial k > vstart %0d), flushes %0d, killed %0d (%0d %s",
+                 ctx.n_trap,
+                 ctx.n_partial_k,
+                 ctx.n_flush,
+                 ctx.n_killed,
+                 ctx.n_killed_rd,
+                 "loads with reads in flight)"
+                 ));
+    tb_log::info($sformatf(
+                 "AR %0d, AW %0d, R beats %0d, max reads/writes out %0d/%0d, %s %0d",
+                 ctx.n_ar,
+                 ctx.n_aw,
+                 ax.r_beats,
+                 ax.max_rd,
+                 ax.max_wr,
+                 "max read beats out",
+                 ax.max_rd_beats
+                 ));
+    tb_log::info($sformatf(
+                 "tokens %0d, VRF compares %0d, bus errors %0d (slave: %0d read, %0d %s",
+                 ctx.n_tokens,
+                 wb.n_vrf_checks,
+                 ctx.n_buserr,
+                 axi.n_rerr,
+                 axi.n_werr,
+                 "write)"
+                 ));
+    tb_log::info($sformatf(
+                 "hazard blocks %0d, hold-offs %0d, ordering handshakes %0d (%0d %s",
+                 hz.n_block,
+                 hz.n_hold,
+                 ctx.n_ord,
+                 ord.n_wait_cycles,
+                 "cycles waiting)"
+                 ));
+    tb_log::info($sformatf(
+                 "translations %0d (%0d faulting), memory pages compared %0d",
+                 xl.n_req,
+                 xl.n_fault,
+                 pg.size()
+                 ));
+  endfunction
+endclass : lsu_env

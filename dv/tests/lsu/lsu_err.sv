@@ -1,0 +1,146 @@
+// lsu_err: the bus-error event o_buserr (doc/units/lsu.rst, "Errors"). Each event must name
+// a committed memory instruction by its PC, with write = store, and for a store the AWADDR
+// and response of one of its bursts that the slave answered with an error, for a load the
+// physical address of one of its errored beats and that beat's response. At most one event
+// per instruction. A few cycles after the instruction's last token: if the reference model
+// reports a bus error (an active element's byte hit an error range) the event must have come;
+// an unmasked load reports the model's first errored beat; a store or an unmasked load
+// without a model error must not report one (a masked load may, for a beat holding only
+// inactive elements, which the unit-stride access still reads).
+class lsu_err;
+  localparam longint unsigned DB = longint'(pip_pkg::DLEN_BYTES);
+  typedef struct {
+    lsu_ent          x;
+    longint unsigned due;
+  } chk_t;
+
+  lsu_ctx ctx;
+  chk_t   chk [$];
+
+  function new(lsu_ctx c);
+    ctx = c;
+  endfunction
+
+  function void reset();
+    chk.delete();
+  endfunction
+
+  function void at_done(lsu_ent x);
+    chk_t c;
+    c.x   = x;
+    c.due = ctx.cyc + 4;
+    chk.push_back(c);
+  endfunction
+
+  function void sample ();
+    pip_pkg::pip_buserr_t b = ctx.vif.buserr;
+    if (b.valid) event_seen(b);
+    while (chk.size() != 0 && chk[0].due <= ctx.cyc) final_check(chk.pop_front().x);
+  endfunction
+
+  local function void event_seen(pip_pkg::pip_buserr_t b);
+    lsu_ent x = null;
+    longint unsigned a = longint'(b.addr);
+    ctx.n_buserr++;
+    tb_log::debug($sformatf(
+                  "bus error event pc %h addr %h resp %0d write %0d", b.pc, a, b.resp, b.write));
+    // A restarted instruction has the PC of its partial first run: take the instance that
+    // owns the address, else the oldest one without an event.
+    foreach (ctx.mems[i]) begin
+      lsu_ent m = ctx.mems[i];
+      if (m.committed && !m.killed && m.it.disp.pc == b.pc && !m.buserr_seen) begin
+        if (x == null) x = m;
+        if (owns(m, a)) begin
+          x = m;
+          break;
+        end
+      end
+    end
+    if (x == null) begin
+      tb_log::error($sformatf(
+                    "lsu: bus error event (pc %h addr %h) of no committed %s",
+                    b.pc,
+                    a,
+                    "memory instruction without an earlier event"
+                    ));
+      return;
+    end
+    x.buserr_seen  = 1;
+    x.buserr_addr  = a;
+    x.buserr_resp  = int'(b.resp);
+    x.buserr_write = b.write;
+    if (b.write != x.store) begin
+      tb_log::error($sformatf("lsu: bus error event of %s with write = %0d", x.name(), b.write));
+    end
+    if (x.store) begin
+      bit found = 0;
+      foreach (x.err_aw[i]) if (x.err_aw[i] == a && x.err_resp[i] == b.resp) found = 1;
+      if (!found) begin
+        tb_log::error($sformatf(
+                      "lsu: bus error event of %s addr %h resp %0d: no burst of it %s",
+                      x.name(),
+                      a,
+                      b.resp,
+                      "was answered so"
+                      ));
+      end
+    end else begin
+      longint unsigned beat = a & ~(DB - 1);
+      bit in_bursts = 0;
+      in_bursts = owns(x, a);
+      if (!in_bursts || ctx.axi.err_of(beat, beat + DB - 1) != b.resp) begin
+        tb_log::error($sformatf(
+                      "lsu: bus error event of %s addr %h resp %0d: not an errored %s %0d",
+                      x.name(),
+                      a,
+                      b.resp,
+                      "beat of it, slave response",
+                      ctx.axi.err_of(
+                          beat, beat + DB - 1
+                      )
+                      ));
+      end
+    end
+  endfunction
+
+  local function bit owns(lsu_ent m, longint unsigned a);
+    longint unsigned beat = a & ~(DB - 1);
+    if (m.store) begin
+      foreach (m.err_aw[i]) if (m.err_aw[i] == a) return 1;
+      return 0;
+    end
+    foreach (m.bursts[i]) begin
+      longint unsigned lo = m.bursts[i].addr;
+      longint unsigned hi = lo + (longint'(m.bursts[i].len) + 1) * DB;
+      if (beat >= lo && beat < hi) return 1;
+    end
+    return 0;
+  endfunction
+
+  local function void final_check(lsu_ent x);
+    if (x.m_buserr && !x.buserr_seen) begin
+      tb_log::error($sformatf(
+                    "lsu: %s completed without the bus error event (model: addr %h %s",
+                    x.name(),
+                    x.m_buserr_addr,
+                    "resp)"
+                    ));
+    end else if (!x.m_buserr && x.buserr_seen && (x.store || x.vm)) begin
+      tb_log::error(
+          $sformatf(
+          "lsu: %s reported a bus error at %h, the model has none", x.name(), x.buserr_addr));
+    end else if (x.m_buserr && !x.store && x.vm &&
+                 ((x.buserr_addr & ~(DB - 1)) != (x.m_buserr_addr & ~(DB - 1)) ||
+                  x.buserr_resp != x.m_buserr_resp)) begin
+      tb_log::error($sformatf(
+                    "lsu: %s bus error at %h resp %0d, model: first errored byte %h %s %0d",
+                    x.name(),
+                    x.buserr_addr,
+                    x.buserr_resp,
+                    x.m_buserr_addr,
+                    "resp",
+                    x.m_buserr_resp
+                    ));
+    end
+  endfunction
+endclass : lsu_err

@@ -1,0 +1,437 @@
+// lsu_host: the host core and the instruction buffer in front of pip_lsu (doc/units/hif.rst,
+// doc/host-interface.rst). It dispatches the program in order (with non-memory fillers in
+// between), feeds every entry to the real pip_dec and offers decoded memory entries on i_mfe
+// in order, held until taken or killed; it notifies dispatches of memory instructions on
+// i_dmem and shows the next tag on i_disp_tag. It checks each memory resolution (in order)
+// against the reference model when the entry is the oldest uncommitted one, then commits it:
+// OK as is; a trap as partial, flushing every younger entry in the same cycle, repairing a
+// page or access fault and restarting the instruction with vstart = k (a misaligned access
+// is dropped). It also flushes random speculative entries (and a dispatch of the flush
+// cycle) and re-dispatches them. As pip_hif does, commit and kill are broadcast one cycle
+// after the host's commit and flush (a host commit at least one cycle after the LSU's
+// resolution, as the IB shows it then); a dispatch of the flush cycle is discarded by the IB
+// and killed by the broadcast; i_dmem_* is shown in the dispatch cycle.
+class lsu_host;
+  lsu_ctx ctx;
+  lsu_ord ord;
+  host_item items[$];  // the program
+  int pc_idx;  // next item to dispatch
+  pip_pkg::pip_tag_t next_tag;
+  lsu_ent sent[$];  // sent to the decoder, in order
+  lsu_ent mfe_cur;  // on the i_mfe register
+  longint unsigned commit_at;  // earliest commit of the head (random delay)
+  lsu_ent commit_head;
+  bit stop;  // no further dispatch (reset test)
+  // Broadcasts of the host's commit and flush of the previous cycle
+  bit b_commit;
+  pip_pkg::pip_tag_t b_commit_tag;
+  bit b_kill;
+  pip_pkg::pip_tag_t b_kill_tag;
+
+  function new(lsu_ctx c, lsu_ord o);
+    ctx = c;
+    ord = o;
+  endfunction
+
+  function void reset();
+    sent.delete();
+    mfe_cur = null;
+    next_tag = '0;
+    commit_head = null;
+    pc_idx = 0;
+    b_commit = 0;
+    b_kill = 0;
+    drive_idle();
+  endfunction
+
+  function void drive_idle();
+    ctx.vif.dec_in_valid <= 1'b0;
+    ctx.vif.dec_in_tag <= '0;
+    ctx.vif.dec_in_disp <= '0;
+    ctx.vif.mfe_valid <= 1'b0;
+    ctx.vif.mfe_tag <= '0;
+    ctx.vif.mfe_ent <= '0;
+    ctx.vif.commit_valid <= 1'b0;
+    ctx.vif.commit_tag <= '0;
+    ctx.vif.kill_valid <= 1'b0;
+    ctx.vif.kill_tag <= '0;
+    ctx.vif.dmem_valid <= 1'b0;
+    ctx.vif.dmem_tag <= '0;
+    ctx.vif.dmem_store <= 1'b0;
+    ctx.vif.disp_tag <= '0;
+  endfunction
+
+  function bit finished();
+    return pc_idx >= items.size() && ctx.alive.size() == 0 && !ord.pending;
+  endfunction
+
+  function int unsigned ib_count();
+    int unsigned n = 0;
+    foreach (ctx.alive[i]) if (!ctx.alive[i].alloc) n++;
+    return n;
+  endfunction
+
+  // ---------------------------------------------------------------------------------------
+  // Sampling of the cycle that ended (ctx.cyc)
+  // ---------------------------------------------------------------------------------------
+  function void sample ();
+    // Decoder output
+    if (ctx.vif.dec_out_valid) begin
+      lsu_ent x;
+      if (sent.size() == 0) begin
+        tb_log::error("bench: decoder record without a sent entry");
+      end else begin
+        x = sent.pop_front();
+        if (ctx.vif.dec_out_tag != x.tag) begin
+          tb_log::error($sformatf("bench: decoder tag %0d, expected %0d", ctx.vif.dec_out_tag, x.tag
+                        ));
+        end
+        if (!x.killed) take_dec(x, ctx.vif.dec_out);
+      end
+    end
+    // Front-end handshake
+    if (ctx.vif.mfe_valid && ctx.vif.mfe_ready) begin
+      if (mfe_cur == null) tb_log::error("bench: i_mfe handshake with nothing offered");
+      else mfe_cur.at_lsu = 1;
+      mfe_cur = null;
+    end
+    // Resolution
+    if (ctx.vif.mres_valid) take_mres(ctx.vif.mres);
+  endfunction
+
+  local function void take_dec(lsu_ent x, pip_pkg::pip_dec_t d);
+    if (x.filler) begin
+      x.decoded = 1;
+      x.dec = d;
+      x.resolved = 1;
+      x.res = '0;
+      x.res_cyc = ctx.cyc;
+      if (!d.legal || d.unit == pip_pkg::UNIT_LSU) begin
+        tb_log::error($sformatf("bench: filler %s decoded as illegal or memory", x.name()));
+      end
+      return;
+    end
+    if (!d.legal || d.unit != pip_pkg::UNIT_LSU) begin
+      tb_log::error($sformatf(
+                    "bench: pip_dec calls %s illegal or not a memory access (the %s",
+                    x.name(),
+                    "reference model's decoder calls it legal)"
+                    ));
+    end
+    x.set_dec(d, ctx.tbl);
+  endfunction
+
+  local function void take_mres(pip_pkg::pip_resol_t r);
+    lsu_ent x = null;
+    foreach (ctx.alive[i]) begin
+      if (!ctx.alive[i].filler && ctx.alive[i].at_lsu && !ctx.alive[i].resolved) begin
+        x = ctx.alive[i];
+        break;
+      end
+    end
+    if (x != null && x.tag == r.tag) begin
+      x.resolved = 1;
+      x.res = r;
+      x.res_cyc = ctx.cyc;
+      if (x.store) begin
+        int unsigned vl = (r.kind == pip_pkg::RESOL_TRAP) ? int'(r.elem) : x.evl;
+        x.vl_eff = vl;
+        if (x.vs < vl) x.make_bursts(x.s_lo, x.s_lo + ((vl - x.vs) << x.e) - 1, !x.misal);
+        else x.bursts.delete();
+      end
+      return;
+    end
+    // A resolution of an entry killed in this cycle may still be shown (kill cycle = the
+    // cycle the LSU sees the kill).
+    foreach (ctx.mems[i]) begin
+      if (ctx.mems[i].killed && ctx.mems[i].tag == r.tag && ctx.mems[i].kill_cyc >= ctx.cyc) return;
+    end
+    tb_log::error($sformatf(
+                  "lsu: resolution of tag %0d out of order or of no accepted entry %s",
+                  r.tag,
+                  (x == null) ? "(none pending)" : $sformatf(
+                      "(oldest pending is %s)", x.name()
+                  )
+                  ));
+  endfunction
+
+  // ---------------------------------------------------------------------------------------
+  // Driving of the next cycle (ctx.cyc + 1)
+  // ---------------------------------------------------------------------------------------
+  function void drive();
+    longint unsigned now = ctx.cyc + 1;
+    bit do_commit = 0;
+    bit do_kill = 0;
+    pip_pkg::pip_tag_t ktag;
+    lsu_ent head = null;
+    lsu_ent dx = null;
+    pip_pkg::pip_tag_t disp_tag_now = next_tag;
+
+    // ---- commit of the oldest uncommitted entry
+    foreach (ctx.alive[i]) begin
+      if (!ctx.alive[i].committed) begin
+        head = ctx.alive[i];
+        break;
+      end
+    end
+    if (head != null && head.resolved && now >= head.res_cyc + 1) begin
+      if (commit_head != head) begin
+        commit_head = head;
+        commit_at   = now + longint'(host_rand_seq::urange(ctx.cfg.cdly_min, ctx.cfg.cdly_max));
+      end
+      if (now >= commit_at) begin
+        do_commit = 1;
+        commit(head);
+        if (!head.filler && head.res.kind == pip_pkg::RESOL_TRAP) begin
+          do_kill = 1;
+          ktag = head.tag + 1'b1;
+        end
+      end
+    end
+
+    // ---- random flush of speculative entries
+    if (!do_kill && ctx.cfg.flush_pm != 0 && ($urandom % 1000) < ctx.cfg.flush_pm) begin
+      lsu_ent cand[$];
+      foreach (ctx.alive[i]) if (!ctx.alive[i].committed) cand.push_back(ctx.alive[i]);
+      if (cand.size() != 0) begin
+        do_kill = 1;
+        ktag = cand[$urandom%cand.size()].tag;
+      end
+    end
+    if (!do_kill && ctx.cfg.flush_disp_pm != 0 && ($urandom % 1000) < ctx.cfg.flush_disp_pm) begin
+      do_kill = 1;
+      ktag = next_tag;  // kills only the dispatch of this cycle
+    end
+
+    // ---- dispatch
+    dx = dispatch(now, do_kill);
+
+    // ---- kill (after the dispatch of the same cycle, which it kills)
+    if (do_kill) kill(ktag, now);
+
+    // ---- decoder feed: the oldest entry dispatched in an earlier cycle, not yet sent
+    ctx.vif.dec_in_valid <= 1'b0;
+    foreach (ctx.alive[i]) begin
+      lsu_ent x = ctx.alive[i];
+      if (!x.sent_dec && x.disp_cyc < now) begin
+        x.sent_dec = 1;
+        sent.push_back(x);
+        ctx.vif.dec_in_valid <= 1'b1;
+        ctx.vif.dec_in_tag   <= x.tag;
+        ctx.vif.dec_in_disp  <= x.filler ? filler_disp() : x.it.disp;
+        break;
+      end
+    end
+
+    // ---- front-end offer (in order, held until taken; not offered after the flush cycle)
+    if (mfe_cur != null && mfe_cur.killed && mfe_cur.kill_cyc <= now) mfe_cur = null;
+    if (mfe_cur == null && !host_rand_seq::chance(ctx.cfg.ib_gap_pct)) begin
+      foreach (ctx.alive[i]) begin
+        lsu_ent x = ctx.alive[i];
+        if (x.filler || x.at_lsu) continue;
+        if (x.decoded) mfe_cur = x;
+        break;
+      end
+    end
+    ctx.vif.mfe_valid <= mfe_cur != null;
+    if (mfe_cur != null) begin
+      pip_pkg::pip_ibent_t e;
+      e.disp = mfe_cur.it.disp;
+      e.dec  = mfe_cur.dec;
+      ctx.vif.mfe_tag <= mfe_cur.tag;
+      ctx.vif.mfe_ent <= e;
+    end
+
+    ctx.vif.commit_valid <= b_commit;
+    ctx.vif.commit_tag <= b_commit_tag;
+    ctx.vif.kill_valid <= b_kill;
+    ctx.vif.kill_tag <= b_kill_tag;
+    b_commit = do_commit;
+    b_commit_tag = do_commit ? head.tag : '0;
+    b_kill = do_kill;
+    b_kill_tag = do_kill ? ktag : '0;
+    ctx.vif.disp_tag   <= disp_tag_now;
+    ctx.vif.dmem_valid <= dx != null && !dx.filler;
+    ctx.vif.dmem_tag   <= (dx != null) ? dx.tag : '0;
+    ctx.vif.dmem_store <= dx != null && !dx.filler && dx.store;
+  endfunction
+
+  local function pip_pkg::pip_disp_t filler_disp();
+    pip_pkg::pip_disp_t d = '0;
+    d.insn = host_isa::opv(6'b000000, pip_isa_pkg::F3_OPIVV, 1, 8, 16, 24);  // vadd.vv
+    d.vtype.vsew = 3'd2;
+    d.vl = pip_pkg::pip_vl_t'(1);
+    return d;
+  endfunction
+
+  // Dispatch of the next program item (or a filler) in cycle now.
+  local function lsu_ent dispatch(longint unsigned now, bit killing);
+    lsu_ent   x;
+    host_item it;
+    if (stop || ord.pending || ib_count() >= pip_cfg_pkg::IB_DEPTH) return null;
+    if (ctx.alive.size() >= pip_cfg_pkg::IB_DEPTH + pip_cfg_pkg::SB_DEPTH) return null;
+    if (host_rand_seq::chance(ctx.cfg.disp_gap_pct) && !killing) return null;
+    if (pc_idx >= items.size()) return null;
+    it = items[pc_idx];
+    if (it.kind != host_item::VECTOR) begin
+      if (ord.done) begin
+        ord.done = 0;
+        pc_idx++;
+      end else if (!killing) begin
+        // T: the youngest instruction dispatched before; killed ones do not count.
+        bit any = lsu_ent::next_uid != 0;
+        ord.start(it.kind == host_item::SCALAR_STORE, next_tag - 1'b1, lsu_ent::next_uid - 1, any);
+      end
+      return null;
+    end
+    x = new();
+    x.tag = next_tag;
+    x.disp_cyc = now;
+    if (host_rand_seq::chance(ctx.cfg.p_filler)) begin
+      x.filler   = 1;
+      x.prog_idx = -1;
+    end else begin
+      x.it = it;
+      x.prog_idx = pc_idx;
+      x.setup();
+      pc_idx++;
+      ctx.mems.push_back(x);
+      ctx.n_mem_disp++;
+    end
+    next_tag = next_tag + 1'b1;
+    ctx.alive.push_back(x);
+    tb_log::debug($sformatf("dispatch %s %s", x.name(), x.filler ? "" : x.it.sprint()));
+    ctx.n_disp++;
+    return x;
+  endfunction
+
+  // Kill tag k and every younger uncommitted entry (pip_lsu "Tags", host-interface "Flush").
+  local function void kill(pip_pkg::pip_tag_t k, longint unsigned now);
+    int first = -1;
+    int min_prog = -1;
+    foreach (ctx.alive[i]) begin
+      if (ctx.alive[i].tag == k && !ctx.alive[i].committed) begin
+        first = i;
+        break;
+      end
+    end
+    ctx.n_flush++;
+    tb_log::debug($sformatf("flush tag %0d (broadcast in the next cycle)", k));
+    ctx.last_kill_cyc = now + 1;
+    if (first >= 0) begin
+      for (int i = first; i < ctx.alive.size(); i++) begin
+        lsu_ent x = ctx.alive[i];
+        if (x.committed) tb_log::error("bench: kill of a committed entry");
+        x.killed   = 1;
+        x.kill_cyc = now + 1;  // the cycle the LSU sees the kill
+        ctx.n_killed++;
+        if (!x.filler && !x.store && x.n_addr > x.n_resp) ctx.n_killed_rd++;
+        if (!x.filler && (min_prog < 0 || x.prog_idx < min_prog)) min_prog = x.prog_idx;
+      end
+      while (ctx.alive.size() > first) void'(ctx.alive.pop_back());
+    end
+    if (min_prog >= 0 && min_prog < pc_idx) pc_idx = min_prog;
+    if (ord.pending) ord.withdraw();  // the scalar access is younger: squashed with them
+    next_tag = k;
+  endfunction
+
+  // Commit: compare the resolution with the model and execute the instruction in the model.
+  local function void commit(lsu_ent x);
+    x.committed = 1;
+    ctx.n_commit++;
+    tb_log::debug($sformatf(
+                  "commit %s resolution kind %0d elem %0d", x.name(), x.res.kind, x.res.elem));
+    if (x.filler) return;
+    check_resolution(x);
+    x.seq = pip_model_dpi_pkg::pip_model_execute_disp(ctx.mh, x.it.disp, 1);
+    x.m_trap = pip_model_dpi_pkg::pip_model_res(ctx.mh, x.seq, pip_model_dpi_pkg::RES_TRAP) != 0;
+    x.m_buserr =
+        pip_model_dpi_pkg::pip_model_res(ctx.mh, x.seq, pip_model_dpi_pkg::RES_BUS_ERROR) != 0;
+    x.m_buserr_write = pip_model_dpi_pkg::pip_model_res(
+        ctx.mh, x.seq, pip_model_dpi_pkg::RES_BUS_ERROR_WRITE) != 0;
+    x.m_buserr_resp = int
+        '(pip_model_dpi_pkg::pip_model_res(ctx.mh, x.seq, pip_model_dpi_pkg::RES_BUS_ERROR_RESP));
+    x.m_buserr_addr =
+        pip_model_dpi_pkg::pip_model_res(ctx.mh, x.seq, pip_model_dpi_pkg::RES_BUS_ERROR_ADDR);
+    if (x.res.kind == pip_pkg::RESOL_TRAP) begin
+      int unsigned cause = int'(x.res.cause);
+      ctx.n_trap++;
+      if (int'(x.res.elem) > x.vs) ctx.n_partial_k++;
+      if (cause == 4 || cause == 6) begin
+        pc_idx = x.prog_idx + 1;  // misaligned: the host drops the access
+      end else begin
+        longint unsigned vpn = x.res.tval >> 12;
+        host_item redo = x.it.copy();
+        ctx.tbl.fault_ld.delete(vpn);
+        ctx.tbl.fault_st.delete(vpn);
+        pip_model_dpi_pkg::pip_model_set_page_fault(ctx.mh, vpn << 12,
+                                                    pip_model_dpi_pkg::PIP_FAULT_NONE,
+                                                    pip_model_dpi_pkg::PIP_FAULT_NONE);
+        redo.disp.vstart = x.res.elem;
+        items[x.prog_idx] = redo;
+        pc_idx = x.prog_idx;
+        // A new fault elsewhere keeps traps coming. Safe now: every younger instruction is
+        // flushed and every older one has been translated and executed by the model.
+        if (ctx.cfg.fault_pages != 0) refault(vpn);
+      end
+    end
+  endfunction
+
+  local function void refault(longint unsigned fixed_vpn);
+    longint unsigned vpn = (ctx.cfg.data_base >> 12) + longint'(host_rand_seq::urange(
+        0, ctx.cfg.data_pages - 1
+    ));
+    xlate_table::fault_e f = host_rand_seq::chance(
+        50
+    ) ? xlate_table::FAULT_PAGE : xlate_table::FAULT_ACCESS;
+    if (vpn == fixed_vpn) return;
+    if (host_rand_seq::chance(50)) ctx.tbl.fault_ld[vpn] = f;
+    else ctx.tbl.fault_st[vpn] = f;
+    pip_model_dpi_pkg::pip_model_set_page_fault(
+        ctx.mh, vpn << 12, ctx.tbl.fault_ld.exists(vpn) ? int'(ctx.tbl.fault_ld[vpn]) : 0,
+        ctx.tbl.fault_st.exists(vpn) ? int'(ctx.tbl.fault_st[vpn]) : 0);
+  endfunction
+
+  local function void check_resolution(lsu_ent x);
+    longint unsigned p;
+    bit trap;
+    int unsigned cause;
+    longint unsigned tval;
+    int unsigned elem;
+    p = pip_model_dpi_pkg::pip_model_execute_disp(ctx.mh, x.it.disp, 0);
+    if (p != pip_model_dpi_pkg::PIP_MODEL_PROBE) tb_log::error("bench: model probe failed");
+    trap = pip_model_dpi_pkg::pip_model_res(ctx.mh, p, pip_model_dpi_pkg::RES_TRAP) != 0;
+    cause = int'(pip_model_dpi_pkg::pip_model_res(ctx.mh, p, pip_model_dpi_pkg::RES_CAUSE));
+    tval = pip_model_dpi_pkg::pip_model_res(ctx.mh, p, pip_model_dpi_pkg::RES_TVAL);
+    elem = int'(pip_model_dpi_pkg::pip_model_res(ctx.mh, p, pip_model_dpi_pkg::RES_ELEM));
+    x.checked = 1;
+    if (!trap) begin
+      if (x.res.kind != pip_pkg::RESOL_OK || x.res.cause != 0 || x.res.tval != 0 ||
+          x.res.elem != 0) begin
+        tb_log::error($sformatf(
+                      "lsu: %s resolved kind %0d cause %0d elem %0d tval %h; %s",
+                      x.name(),
+                      x.res.kind,
+                      x.res.cause,
+                      x.res.elem,
+                      x.res.tval,
+                      "the model gives OK"
+                      ));
+      end
+    end else if (x.res.kind != pip_pkg::RESOL_TRAP || int'(x.res.cause) != cause ||
+                 x.res.tval != tval || int'(x.res.elem) != elem) begin
+      tb_log::error($sformatf(
+                    "lsu: %s resolved kind %0d cause %0d elem %0d tval %h; %s %0d %0d %h",
+                    x.name(),
+                    x.res.kind,
+                    x.res.cause,
+                    x.res.elem,
+                    x.res.tval,
+                    "the model gives TRAP cause/elem/tval",
+                    cause,
+                    elem,
+                    tval
+                    ));
+    end
+  endfunction
+endclass : lsu_host

@@ -1,0 +1,59 @@
+--top-module tb_top_vpu
+--coverage-user
+-CFLAGS -O2
+dv/model/pip_model_dpi_pkg.sv
+dv/tb/tb_clk_if.sv
+dv/tb/tb_host_if.sv
+dv/tb/tb_axi_if.sv
+dv/tb/tb_xlate_if.sv
+dv/tb/tb_apb_if.sv
+dv/tb/tb_wb_probe_if.sv
+dv/tb/tb_vrf_probe_if.sv
+dv/tb/tb_probe_pkg.sv
+dv/tb/tb_wb_probe.sv
+dv/tb/tb_vrf_probe.sv
+dv/tb/tb_harness.sv
+dv/env/tb_log.sv
+dv/env/env_cfg.sv
+dv/agents/host/host_item.sv
+dv/agents/host/host_isa.sv
+dv/agents/host/host_seq.sv
+dv/agents/host/host_rand_seq.sv
+dv/agents/host/host_trace_seq.sv
+dv/agents/host/host_hooks.sv
+dv/agents/host/host_listener.sv
+dv/agents/host/host_monitor.sv
+dv/agents/host/host_driver.sv
+dv/agents/axi/axi_mem.sv
+dv/agents/axi/axi_err_range.sv
+dv/agents/axi/axi_burst.sv
+dv/agents/axi/axi_slave.sv
+dv/agents/xlate/xlate_table.sv
+dv/agents/xlate/xlate_agent.sv
+dv/agents/axi/axi_monitor.sv
+dv/agents/apb/apb_item.sv
+dv/agents/apb/apb_driver.sv
+dv/env/sb_ent.sv
+dv/env/coverage.sv
+dv/env/env_hooks.sv
+dv/env/scoreboard.sv
+dv/env/probe_monitor.sv
+dv/env/env.sv
+dv/tests/top_vpu/test_base.sv
+dv/tests/top_vpu/test_rand.sv
+dv/tests/top_vpu/test_directed.sv
+dv/tests/top_vpu/test_apb_idle.sv
+dv/tests/top_vpu/test_trace.sv
+dv/tests/top_vpu/test_bench.sv
+dv/tests/top_vpu/test_bench_vadd.sv
+dv/tests/top_vpu/test_bench_vle.sv
+dv/tests/top_vpu/test_bench_chain.sv
+dv/tests/top_vpu/test_factory.sv
+dv/tests/top_vpu/tb_top_vpu.sv
+dv/model/pip_model.cpp
+dv/model/pip_model_decode.cpp
+dv/model/pip_model_exec.cpp
+dv/model/pip_model_mem.cpp
+dv/model/pip_model_fp.cpp
+dv/model/pip_model_dpi.cpp
+dv/env/tb_cov.cpp

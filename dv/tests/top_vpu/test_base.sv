@@ -1,0 +1,77 @@
+// test_base: common flow of the top-level tests. A test sets its knobs (configure), the
+// command line overrides them, the environment is built and its cycle loop started, reset
+// is applied, the test prepares memory and program (prepare) and runs its body; then the
+// scoreboard's final checks run and the single result line is printed.
+// The linter's usage analysis does not follow class members that are read or written through
+// object handles, nor arguments of pure virtual methods: its unused/undriven warnings are
+// waived for this class.
+/* verilator lint_off UNUSEDSIGNAL */
+/* verilator lint_off UNDRIVEN */
+class test_base;
+  env_cfg cfg;
+  env     e;
+  string  name = "base";
+
+  function new();
+    cfg = new();
+  endfunction
+
+  virtual function void configure();
+  endfunction
+
+  // Memory, page table and program; returns why the test cannot run, or "".
+  virtual function string prepare();
+    return "";
+  endfunction
+
+  virtual task body();
+    e.wait_idle();
+  endtask
+
+  // Checks of the test itself after the scoreboard's; returns a failure reason or "".
+  virtual function string check();
+    return "";
+  endfunction
+
+  // Coverage database of this test: build/<config>/top_vpu/<test>_<seed>.cov.dat (the test
+  // runner's output folder), or /tmp when that folder is not there.
+  function void set_coverage_file();
+    string path = $sformatf(
+        "build/%s/top_vpu/%s_%0d.cov.dat", pip_cfg_pkg::CFG_NAME, name, cfg.seed
+    );
+    int fd = $fopen(path, "w");
+    if (fd == 0)
+      path = $sformatf("/tmp/tb_top_vpu_%s_%s_%0d.cov.dat", pip_cfg_pkg::CFG_NAME, name, cfg.seed);
+    else $fclose(fd);
+    tb_coverage_file(path);
+  endfunction
+
+  task run(virtual tb_clk_if cv, virtual tb_host_if hv, virtual tb_axi_if av,
+           virtual tb_xlate_if xv, virtual tb_apb_if pv);
+    string why;
+    configure();
+    cfg.apply_plusargs();
+    void'($urandom(cfg.seed));
+    set_coverage_file();
+    cv.rst_n = 1'b0;
+    e = new(cfg, cv, hv, av, xv, pv);
+    why = e.build();
+    if (why != "") tb_log::finish(why);
+    tb_log::info($sformatf(
+                 "test %s, configuration %s, seed %0d", name, pip_cfg_pkg::CFG_NAME, cfg.seed));
+    e.request_reset(cfg.reset_cycles);
+    fork
+      e.run();
+    join_none
+    why = prepare();
+    if (why != "") tb_log::finish(why);
+    body();
+    e.report();
+    e.sb.final_check();
+    why = check();
+    if (why != "") tb_log::error(why);
+    tb_log::finish();
+  endtask
+endclass : test_base
+/* verilator lint_on UNDRIVEN */
+/* verilator lint_on UNUSEDSIGNAL */

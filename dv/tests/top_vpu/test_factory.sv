@@ -1,0 +1,50 @@
+// test_factory: the test named by +test=<name>.
+// The linter's usage analysis does not follow class members that are read or written through
+// object handles, nor arguments of pure virtual methods: its unused/undriven warnings are
+// waived for this class.
+/* verilator lint_off UNUSEDSIGNAL */
+/* verilator lint_off UNDRIVEN */
+class test_factory;
+  static function test_base create(string name);
+    test_directed    t_dir;
+    test_rand        t_rand;
+    test_apb_idle    t_apb;
+    test_trace       t_trace;
+    test_bench_vadd  t_bvadd;
+    test_bench_vle   t_bvle;
+    test_bench_chain t_bchain;
+    case (name)
+      "directed": begin
+        t_dir = new();
+        return t_dir;
+      end
+      "rand": begin
+        t_rand = new();
+        return t_rand;
+      end
+      "apb_idle": begin
+        t_apb = new();
+        return t_apb;
+      end
+      "trace": begin
+        t_trace = new();
+        return t_trace;
+      end
+      "bench_vadd": begin
+        t_bvadd = new();
+        return t_bvadd;
+      end
+      "bench_vle": begin
+        t_bvle = new();
+        return t_bvle;
+      end
+      "bench_chain": begin
+        t_bchain = new();
+        return t_bchain;
+      end
+      default: return null;
+    endcase
+  endfunction
+endclass : test_factory
+/* verilator lint_on UNDRIVEN */
+/* verilator lint_on UNUSEDSIGNAL */
