@@ -137,9 +137,12 @@ Scoreboard and chaining
 Each of the eight scoreboard entries holds, for an executing instruction: its destination word
 range ``[wr_lo, wr_hi]`` and write pointer (next word to be written), and for each source role
 (``ROLE_VS2``, ``ROLE_VS1``, ``ROLE_VS3``) its word range and read pointer, whether the role is
-read out of order, and whether the instruction reads v0. Ranges cover the body EGs only:
-``wr_lo`` is the EG holding element vstart and ``wr_hi`` the EG holding element vl-1, at the
-operand's EEW (mask-layout operands: one bit per element). Pointers start at ``lo`` at issue.
+read out of order, and whether the instruction reads v0. ``lo`` is the first word of the
+operand's register group and ``hi`` the EG holding element vl-1, at the operand's EEW
+(mask-layout operands: one bit per element); the range is empty when vl = 0 or vstart >= vl.
+``lo`` does not follow vstart, because a single-element operand (vmv.s.x, vfmv.s.f) accesses
+element 0 whatever vstart is; with vstart > 0 the pointer passes the prestart words at the
+first access. Pointers start at ``lo`` at issue.
 
 A micro-op of instruction I requesting to read word a (role r) and/or write word w proceeds when,
 for every older entry E:

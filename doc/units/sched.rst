@@ -122,8 +122,8 @@ The payload ``o_iss``: ``sb_id`` (allocated entry), ``tag = i_iss_tag``, ``pc``,
 ``partial = i_iss_partial``).
 
 The range computation is on the path from the IB's outputs to the scheduler's registers (one
-VL_W-bit decrement, a shift, a clamp compare and a VRF_WORD_W-bit add per bound); the IB
-should present its head entry from registers.
+VL_W-bit decrement, a shift, a clamp compare and a VRF_WORD_W-bit add for ``hi``, a shift for
+``lo``); the IB should present its head entry from registers.
 
 Scoreboard entry
 ----------------
@@ -156,14 +156,21 @@ Range of an in-order operand (write range, and read ranges whose order is in ord
 ``off(i) = min((i << eew) >> S, G)`` for element layouts and ``off(i) = min(i >> log2(DLEN),
 G)`` for mask layouts (one bit per element)::
 
-  lo = reg * EGS + off(vstart)
+  lo = reg * EGS
   hi = reg * EGS + off(vl - 1)
   valid = operand valid && vl != 0 && vstart < vl
 
-The clamp to the group only matters for operands whose elements do not follow vl (for example
-the scalar destination of a reduction with ``emul_vd = 0``); for every other operand the
-unclamped value is already inside the group. Whole-register and mask memory accesses carry
-their evl in ``i_iss_vl`` and their EMUL (number of registers) in the emul field.
+``lo`` is the first word of the group, not the word of element vstart: a single operand (the
+destination of vmv.s.x and vfmv.s.f, the scalar operand and result of a reduction) is element
+0, which the instruction accesses whatever vstart is (RISC-V "V" Vector Extension 1.0, section
+16.1), and the decoder gives it the fields of a one-register operand. For every other operand
+the first access is at or above the word of element vstart and moves the pointer past the
+prestart words, so a younger access to a prestart word waits at most until that first access
+(vstart > 0 is normally seen only when a trapped instruction is resumed). The clamp to the
+group only matters for operands whose elements do not follow vl (single operands,
+``emul = 0``); for every other operand the unclamped value is already inside the group.
+Whole-register and mask memory accesses carry their evl in ``i_iss_vl`` and their EMUL (number
+of registers) in the emul field.
 
 Range of an out-of-order read operand (``nonseq_vs2`` or ``nonseq_vs1``): the whole register
 group, ``lo = reg * EGS``, ``hi = reg * EGS + G``, valid whenever the operand is read,

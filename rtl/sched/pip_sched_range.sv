@@ -1,11 +1,12 @@
 // pip_sched_range: VRF word range of one operand of an issued instruction.
 //
-// In-order operand: lo/hi are the words holding elements vstart and vl-1 at the operand's EEW
-// (mask layout: one bit per element), clamped to the operand's register group; the range is
-// empty (o_valid low) when vl = 0 or vstart >= vl. Out-of-order operand (i_nonseq): the whole
-// register group, valid whenever the operand is used, also with an empty body.
-// Group size: one register for mask layouts and fractional EMUL, else EMUL registers.
-// Shifts, one small compare per bound and one VRF_WORD_W-bit add: no multiply or divide.
+// In-order operand: lo is the first word of the register group, hi the word holding element
+// vl-1 at the operand's EEW (mask layout: one bit per element), clamped to the group; the range
+// is empty (o_valid low) when vl = 0 or vstart >= vl. lo does not follow vstart: a single
+// operand (vmv.s.x, vfmv.s.f) accesses element 0 whatever vstart is. Out-of-order operand
+// (i_nonseq): the whole register group, valid whenever the operand is used, also with an empty
+// body. Group size: one register for mask layouts and fractional EMUL, else EMUL registers.
+// A shift, one small compare and one VRF_WORD_W-bit add: no multiply or divide.
 // Latency: combinational. i_clk, i_rst_n and i_check serve the assertions only.
 module pip_sched_range
   import pip_cfg_pkg::*, pip_pkg::*;
@@ -50,12 +51,9 @@ module pip_sched_range
   logic                   body_empty;
   pip_vl_t                last_elem;
   logic    [   GRP_W-1:0] grp_last;  // offset of the group's last word
-  logic    [   OFS_W-1:0] ofs_first;
   logic    [   OFS_W-1:0] ofs_last;
-  logic    [   GRP_W-1:0] ofs_lo;
   logic    [   GRP_W-1:0] ofs_hi;
   logic    [VRF_WORD_W:0] base;
-  logic    [VRF_WORD_W:0] lo_sum;
   logic    [VRF_WORD_W:0] hi_sum;
 
   // Body [vstart, vl) empty: also covers vl = 0.
@@ -81,34 +79,33 @@ module pip_sched_range
     return OFS_W'(bytes >> DLEN_BYTES_W);
   endfunction
 
-  assign ofs_first = eg_offset(i_vstart, i_eew, i_mask);
-  assign ofs_last  = eg_offset(last_elem, i_eew, i_mask);
+  assign ofs_last = eg_offset(last_elem, i_eew, i_mask);
 
   // Clamp to the group, so that a range never leaves its register group. Out-of-order
   // operands cover the whole group.
   always_comb begin
     if (i_nonseq) begin
-      ofs_lo = '0;
       ofs_hi = grp_last;
     end else begin
-      ofs_lo = (ofs_first > OFS_W'(grp_last)) ? grp_last : ofs_first[GRP_W-1:0];
       ofs_hi = (ofs_last > OFS_W'(grp_last)) ? grp_last : ofs_last[GRP_W-1:0];
     end
   end
 
+  // lo is the group's first word for every operand: the words below the one holding element
+  // vstart are either not accessed (the pointer passes them at the first access) or, for a
+  // single operand, hold element 0, which the instruction accesses whatever vstart is.
   assign base    = (VRF_WORD_W + 1)'(i_reg) << EGS_W;
-  assign lo_sum  = base + (VRF_WORD_W + 1)'(ofs_lo);
   assign hi_sum  = base + (VRF_WORD_W + 1)'(ofs_hi);
 
   assign o_valid = i_used && (i_nonseq || !body_empty);
-  assign o_lo    = lo_sum[VRF_WORD_W-1:0];
+  assign o_lo    = base[VRF_WORD_W-1:0];
   assign o_hi    = hi_sum[VRF_WORD_W-1:0];
 
 `ifndef SYNTHESIS
   // A legal instruction's register group lies inside the VRF.
   a_range_in_vrf :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (i_check && o_valid) |-> !(lo_sum[VRF_WORD_W] || hi_sum[VRF_WORD_W]))
+    (i_check && o_valid) |-> !(base[VRF_WORD_W] || hi_sum[VRF_WORD_W]))
   else $error("pip_sched_range: register group extends past the last VRF word");
   a_range_ordered :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_check && o_valid) |-> (o_lo <= o_hi))

@@ -75,7 +75,9 @@ class sched_ref;
     end
     if (vl == 0 || vstart >= vl) return r;
     r.v   = 1'b1;
-    r.lo  = rg * EGS + off(vstart, eew, mask, gsz);
+    // A range starts at the group's first word whatever vstart is (the scheduler
+    // specification, section on operand ranges: vmv.s.x writes element 0 when vstart > 0).
+    r.lo  = rg * EGS;
     r.hi  = rg * EGS + off(vl - 1, eew, mask, gsz);
     r.ptr = r.lo;
     return r;
