@@ -84,9 +84,11 @@ Interrupt, quiesce
 
 DFT
   ``i_scan_en`` (scan shift: RAM wrappers hold their contents, clock gates open);
-  MBIST: ``i_mbist_en``, ``i_mbist_sel[7:0]`` (RAM select: lane * 4 + bank for the VRF banks),
-  ``i_mbist_we``, ``i_mbist_addr[7:0]``, ``i_mbist_wdata[71:0]``, ``o_mbist_rdata[71:0]``
-  (read data one cycle after the address).
+  MBIST: ``i_mbist_en``, ``i_mbist_sel[7:0]`` (RAM select: lane * 4 + bank for the VRF banks,
+  NLANES * 4 for the LSU read data buffer), ``i_mbist_we``, ``i_mbist_addr[7:0]``,
+  ``i_mbist_wdata[MBIST_W-1:0]``, ``o_mbist_rdata[MBIST_W-1:0]`` (read data one cycle after the
+  address; ``MBIST_W`` = max(72, AXI data width): 256 at Edge-DSP, 128 at Sensor-Hub; the VRF
+  banks use bits [71:0]).
 
 AXI4 attributes
 ---------------
@@ -114,6 +116,14 @@ line in :doc:`known-issues`:
 
 * scalar arithmetic port: ``o_sreq_ready`` = 0, ``o_srsp_valid`` = 0 (the shared cluster is not
   built);
-* APB4: every access completes in its first access cycle (``o_apb_pready`` = 1) with
-  ``o_apb_pslverr`` = 1 and ``o_apb_prdata`` = 0 (the control block is not built);
-* ``o_irq`` = 0.
+* the per-lane clock-gate enables of the control block are stored but drive no clock gate yet:
+  every lane is always clocked.
+
+Control block
+-------------
+
+The APB4 port reaches the control block (register map in :doc:`registers`): zero wait states,
+PSLVERR on unmapped addresses. ``o_irq`` is the OR of the enabled interrupt status bits (ECC
+corrected, ECC uncorrected, bus error, counter overflow). The quiesce request is the OR of the
+``i_quiesce_req`` pin and the control block's request bit; ``o_quiesce_ack`` is shown on the pin
+and in the status register.

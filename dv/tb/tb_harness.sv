@@ -160,4 +160,7 @@ module tb_harness;
       .i_mbist_wdata      ('0),
       .o_mbist_rdata      (mbist_rdata)
   );
+  // The effective quiesce request (pin OR control-block bit) for the monitor's checks.
+  assign u_host_if.quiesce_req_eff = u_dut.quiesce_req;
+
 endmodule : tb_harness

@@ -37,4 +37,7 @@ interface tb_host_if
   logic       mem_idle;
   logic       quiesce_req;
   logic       quiesce_ack;
+  // Quiesce request as the host interface sees it: the pin or the control block's request
+  // bit (driven by the harness from inside pip_top).
+  logic       quiesce_req_eff;
 endinterface : tb_host_if

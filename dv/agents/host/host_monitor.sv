@@ -62,7 +62,7 @@ class host_monitor;
     if (vif.flush_valid) exp_tag = vif.flush_tag;
     else if (hs) exp_tag = vif.disp_tag + 1'b1;
     if (vif.ord_valid) lis.on_ord(vif.ord_store, vif.ord_tag, vif.ord_ready);
-    lis.on_status(vif.mem_idle, vif.quiesce_req, vif.quiesce_ack, vif.disp_ready);
+    lis.on_status(vif.mem_idle, vif.quiesce_req_eff, vif.quiesce_ack, vif.disp_ready);
     if (vif.sreq_ready || vif.srsp_valid) begin
       tb_log::error("host: scalar arithmetic port is not idle (o_sreq_ready/o_srsp_valid)");
     end

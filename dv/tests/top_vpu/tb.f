@@ -42,7 +42,7 @@ dv/env/env.sv
 dv/tests/top_vpu/test_base.sv
 dv/tests/top_vpu/test_rand.sv
 dv/tests/top_vpu/test_directed.sv
-dv/tests/top_vpu/test_apb_idle.sv
+dv/tests/top_vpu/test_ctrl.sv
 dv/tests/top_vpu/test_trace.sv
 dv/tests/top_vpu/test_bench.sv
 dv/tests/top_vpu/test_bench_vadd.sv

@@ -8,7 +8,7 @@ class test_factory;
   static function test_base create(string name);
     test_directed    t_dir;
     test_rand        t_rand;
-    test_apb_idle    t_apb;
+    test_ctrl        t_ctrl;
     test_trace       t_trace;
     test_bench_vadd  t_bvadd;
     test_bench_vle   t_bvle;
@@ -22,9 +22,9 @@ class test_factory;
         t_rand = new();
         return t_rand;
       end
-      "apb_idle": begin
-        t_apb = new();
-        return t_apb;
+      "ctrl": begin
+        t_ctrl = new();
+        return t_ctrl;
       end
       "trace": begin
         t_trace = new();

@@ -1,0 +1,785 @@
+Test plan
+=========
+
+This document lists what is verified, how, and where. It has one section per verification
+level: the top level (``pip_top``), then one section per unit, written by the engineer who
+tests that unit. Tests run under ``make test`` (``dv/run_tests.py``) on both configurations with
+fixed seeds, from random initial state (``+verilator+rand+reset+2``) and with assertions on.
+
+.. contents::
+   :local:
+   :depth: 2
+
+Top level
+---------
+
+Environment
+~~~~~~~~~~~
+
+The top-level environment is class-based SystemVerilog without UVM, one class per file,
+built by Verilator. It follows the verification architecture (architecture, section 13).
+
+========================== ===================================================================
+folder                     content
+========================== ===================================================================
+``dv/tb``                  ``tb_harness`` (clock, interfaces, the ``pip_top`` instance connected
+                           by name to the ports of :doc:`integration`), the interfaces, and the
+                           probes bound into ``pip_wb`` (VRF write channels, write progress,
+                           allocation) and ``pip_vrf_ctrl`` (VRF read requests)
+``dv/agents/host``         host agent: items, RVV encoders, directed / constrained-random /
+                           Spike-trace programs, driver (the host's side of
+                           :doc:`host-interface`), monitor
+``dv/agents/axi``          AXI4 slave agent: sparse memory, responder, protocol monitor
+``dv/agents/xlate``        translation agent: page table, MMU responder
+``dv/agents/apb``          APB4 requester
+``dv/env``                 configuration knobs, scoreboard with the reference model over DPI,
+                           coverage, environment, probe monitor
+``dv/tests/top_vpu``       the bench (``tb_top_vpu``): test classes, ``tests.list``
+========================== ===================================================================
+
+One build of ``pip_top`` per configuration serves every top-level test: ``+test=<name>``
+selects the test class, and every knob of ``env_cfg`` can be set by a plusarg of the same
+name (``+lat_min=``, ``+flush_pm=``, ...). All classes run in one cycle loop: after each rising
+edge the monitors report the cycle that ended, then the agents drive the next cycle, so the
+order of events within a cycle is the order in which the VPU applies them.
+
+Agents
+~~~~~~
+
+Host agent
+  The driver dispatches the program in order, commits each entry after its resolution with a
+  random delay (``cdly_min`` .. ``cdly_max``), and handles traps as a host does: an
+  illegal-instruction trap is flushed with everything younger, which is dispatched again; a
+  memory trap at element k is committed as partial, the younger entries are flushed, a page or
+  access fault is repaired and the instruction restarts with vstart = k; a misaligned access is
+  dropped. It flushes random speculative entries (``flush_pm``, including unresolved ones and
+  the dispatch tag together with a dispatch, ``flush_disp_pm``) and dispatches them again,
+  raises quiesce requests (``quiesce_pm``), and performs scalar loads and stores through the
+  ordering handshake (``w_scalar``), with ``i_ord_tag`` = the youngest dispatched instruction.
+  Programs:
+
+  - ``host_rand_seq``: randomized once (knobs), instructions drawn with ``$urandom`` in
+    ``post_randomize``. Every VALU operation of ``pip_valu_op_e`` in each of its forms (.vv,
+    .vx, .vi, .wv, .wx, .wi, mask-logical, unary), every (SEW, LMUL) pair including fractional
+    LMUL, masked and unmasked, random vl (zero, tails, VLMAX), vstart, vma, vta and vxrm;
+    vle8..64/vse8..64 at every legal EMUL, vlm/vsm, whole-register loads (1, 2, 4, 8 registers,
+    EEW 8..64) and stores; base addresses across page boundaries and occasionally misaligned;
+    registers chosen from recent destinations for dependencies. Legality of every candidate
+    is taken from the reference model's decoder with the RTL's built classes. A share of
+    illegal encodings (reserved funct6, vset*, vill, misaligned register group, an unbuilt
+    class, a segment access, vstart >= VLMAX, a non-vector opcode) must resolve as
+    illegal-instruction traps. A preamble loads every register from random memory
+    (``preamble=1``; ``preamble=2`` fills them with VALU moves instead); a postamble stores every
+    register.
+  - ``host_trace_seq``: the committed vector instructions of a Spike trace
+    (:doc:`units/programs`) with their traced operands and snapshots; ``S`` records become
+    scalar stores applied at their place in program order after the ordering handshake.
+  - directed programs built with ``host_seq.add_vec``.
+
+  The monitor reports dispatch handshakes, resolutions, commits, flushes, completions,
+  ordering requests and status, and checks the dispatch tag sequence and the idle response of
+  the scalar arithmetic port.
+
+AXI4 slave agent
+  Sparse byte memory. Per-burst latency random in ``lat_min`` .. ``lat_max`` (fixed with
+  ``+lat=``) from the address handshake to the first read beat or to the write response;
+  bursts of different IDs returned in random order (``reorder``), read beats of different IDs
+  interleaved (``interleave``); random AR/AW/W ready (``*_ready_pct``); SLVERR/DECERR on address
+  ranges placed at random on whole beats (``err_ranges``): an errored read beat carries random
+  data, an errored write byte is not written. Checks: payload stable and valid held until
+  ready (AR, AW, W), INCR bursts of at most 16 beats within a 4 KiB page and within the bus
+  width, AxLOCK/AxQOS 0, AxPROT data and non-secure, AxCACHE from the page attributes, WSTRB
+  inside the beat's byte lanes, WLAST on the last beat, RREADY and BREADY always high, no ARID
+  reused while a read of that ID is outstanding.
+
+Translation agent
+  Page table: identity by default, a random permutation of the data region's pages
+  (``remap``), device pages (``device_pages``), a cacheable attribute, and page or access faults
+  per page and direction (``fault_pages``). Requests accepted with random ready, answered in
+  order at most once per cycle after a random delay; more than ``XLATE_OUTSTANDING`` accepted
+  requests without a response is an error.
+
+APB4 agent
+  Setup and access phases, response and wait cycles recorded per access.
+
+Scoreboard
+~~~~~~~~~~
+
+The C++ reference model (:doc:`units/model`) runs over DPI with the decoder's built classes of
+this release step. It executes each instruction, with the snapshot it was dispatched with, at
+the cycle the host commits it, so it runs over exactly the instructions that execute, in
+program order; the model's memory and page state are the agents' (after a reset the model is
+re-synchronized from the AXI memory). Checked:
+
+- every resolution of an entry that is committed, or flushed as the oldest entry: kind,
+  cause, tval, element index (resolutions must also come in order);
+- every VRF write of the writeback channels (probe bound into ``pip_wb``; the scoreboard entry
+  of each write comes from the write progress and is mapped to its instruction by the
+  allocation broadcast): the data bits [63:0] of each written lane word equal the model's value
+  of that word after that instruction; the codeword has a zero SECDED syndrome (the code of
+  ``pip_secded_pkg`` implemented independently); a lane that is not written already holds the
+  model's value; only words the model writes are written, and each once;
+- completions in order, with partial, fflags, vxsat and the scalar result, after every word the
+  model wrote; issue in order;
+- ``o_mem_idle`` never high while a vector memory instruction is in flight or an AXI or
+  translation transaction is outstanding; ``o_quiesce_ack`` only after a request, with nothing in
+  the IB, executing or outstanding; ``o_disp_ready`` low during a quiesce request;
+- ordering handshake: a scalar load is released only when every older vector store is
+  committed, completed and acknowledged; a scalar store also only when no vector read is
+  outstanding; and the release comes at most 2 cycles after the access may proceed;
+- at the end: every word of the VRF against the model, and every byte of every memory page
+  that either side holds (the final memory image).
+
+Agnostic elements are written as all ones by the project's documented choice, so every
+comparison is exact.
+
+Coverage
+~~~~~~~~
+
+``coverage`` samples every committed instruction (Verilator ``--coverage-user``, plain crosses;
+each test writes ``build/<config>/top_vpu/<test>_<seed>.cov.dat``, read with
+``verilator_coverage``): operation (the 57 VALU operations and six memory access kinds), SEW,
+LMUL (seven values), vma, vta, masked, vstart != 0, hazard distance (1..8 instructions, or none)
+and its kind (RAW, WAW, WAR); crosses operation x SEW, operation x LMUL, SEW x LMUL,
+vma x vta x masked, operation x masked, operation x vstart, distance x kind.
+
+Tests
+~~~~~
+
+``dv/tests/top_vpu/tests.list``; every test runs on both configurations unless noted.
+
+================ ==================================================================================
+test             stimulus
+================ ==================================================================================
+directed         vle/vadd.vv/vadd.vx/vadd.vi/vse at every SEW for LMUL 1, 4 and 1/2 (tail), and a
+                 masked vadd under a loaded v0; the stored sums are also checked against an
+                 independent computation from the input bytes
+rand_s1, rand_s2 constrained-random programs (300 and 600 instructions), default knobs
+rand_valu        mostly VALU, vstart != 0 in a quarter of the instructions
+rand_mem         mostly loads and stores, 40 % across page boundaries
+axi_latency_bp   latency 40..200, ready backpressure on AR/AW/W, reordering and interleaving
+axi_fixed_bp     fixed 40-cycle latency, heavy backpressure, in-order returns
+axi_errors       12 random SLVERR/DECERR ranges under a load/store-heavy program
+xlate_faults     faults on 5 random pages (precise traps, partial execution, restart), remapped
+                 pages, a slow back-pressured MMU
+xlate_device     device (non-idempotent) pages, non-cacheable attribute
+flush_random     random flushes of speculative entries, dispatch in the flush cycle, long commit
+                 delays
+illegal          a quarter of the program illegal encodings
+reset_traffic    three resets asserted under traffic; the run must then complete cleanly
+ordering         scalar loads and stores through the ordering handshake
+quiesce          random quiesce requests
+ctrl             the control block through the APB4 agent (:doc:`units/ctrl`, :doc:`registers`):
+                 ID, VERSION, CONFIG0/1 against the configuration package and the reset values,
+                 zero wait states; PSLVERR with PRDATA 0 on reads and writes of 24 unmapped
+                 addresses (10 fixed, 14 random), the writes changing nothing; a 120-instruction
+                 random program, then INSN_RETIRED = the scoreboard's completions and EG_WRITES =
+                 its VRF EG writes (again at the end); a single-bit EINJ injection (random lane,
+                 data bit) into a word written by vadd.vi and read by a second one: EINJ.ARM
+                 cleared, ECC_CE_CNT + 1, ECC_CE_LOG lane, word and syndrome (scoreboard's
+                 independent SECDED code), INT_STATUS.ECC_CE, ``o_irq`` and the W1C clear; the
+                 same for a double-bit injection (two data bits, ECC_UE_*): the data is used as
+                 read, so the test writes the corrupted word into the model before the reading
+                 instruction (the scoreboard then expects the corrupted result) and rewrites the
+                 word afterwards; QUIESCE.REQ: ``o_disp_ready`` low and no dispatch for 60 cycles,
+                 QUIESCE reads REQ and ACK, after the clear the held 6 instructions run and ACK
+                 reads 0
+trace_ldst_unit, Spike traces of ldst_unit and int_arith (``make traces`` first); instructions of
+trace_int_arith  classes not built resolve as illegal in the RTL and the model alike and are
+                 dropped by the host
+bench_vadd       Edge-DSP only: back-to-back independent vadd.vv, SEW 32, LMUL 4, operands
+                 resident: EG micro-ops per cycle in steady state, target 1.0
+bench_vle        Edge-DSP only: back-to-back vle32.v at LMUL 8, fixed 40-cycle memory: R busy
+                 cycles / cycles in steady state, target >= 0.85
+bench_chain      Edge-DSP only: chained vle32.v/vadd.vv/vse32.v loop at LMUL 8, 40-cycle memory:
+                 loaded EGs per cycle over the port bound (one EG per cycle and direction), target
+                 >= 0.75; cycles from the load's first EG write to the dependent vadd's first
+                 operand read request of that EG (VRF read-request probe), target <= 3
+================ ==================================================================================
+
+Benchmarks print ``BENCH <name> <figure> target <target>``; a missed target fails the test and
+is listed in :doc:`known-issues`.
+
+Results
+~~~~~~~
+
+Run: ``python3 dv/run_tests.py --bench top_vpu`` (both configurations, traces built before).
+In the last full run, 36 of the 37 tests other than ``ctrl`` passed;
+``edge_dsp/top_vpu/bench_chain`` failed (missed latency target). ``ctrl`` was run on its own
+(``--test '*/top_vpu/ctrl'``) and fails at both configurations in its quiesce step: the
+scoreboard takes the quiesce request only from the ``i_quiesce_req`` pin, so the acknowledge
+of a QUIESCE.REQ request is reported as an acknowledge without a request. Every check before
+it passes (ID and configuration, 24 unmapped addresses, counters 96 retired / 281 EG writes
+at Edge-DSP and 96 / 200 at Sensor-Hub, both injections); with that one scoreboard check
+removed in a private copy, both configurations run to TEST PASSED. Benchmarks at Edge-DSP:
+
+================================================ ========== ==========
+figure                                           measured   target
+================================================ ========== ==========
+vadd.vv LMUL 4, EG micro-ops per cycle           1.000      >= 1.0
+vle32 LMUL 8, 40-cycle memory, R busy fraction   1.000      >= 0.85
+chained loop, fraction of the port bound         0.800      >= 0.75
+chained loop, first EG write to consumer read    10 cycles  <= 3
+================================================ ========== ==========
+
+Coverage over all top-level tests of both configurations: every bin of operation (63), SEW,
+LMUL, vma, vta, masking, vstart and hazard distance and kind; crosses operation x vstart 126
+of 126, policy 8 of 8, SEW x LMUL 22 of 28 (the 6 others are illegal), operation x SEW 242 of
+252, operation x LMUL 431 of 441, operation x masked 110 of 126 (unmasked-only and masked-only
+forms included in the count), distance x kind 25 of 36 (kind "none" has distance 0 only).
+
+Not covered at the top level yet
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+- Units not built in this release step (shared cluster and scalar arithmetic port, PERM,
+  ARITH1/ARITH2, strided/indexed/fault-only-first/segment accesses): their instructions are
+  only checked to resolve as illegal; the scalar port only for its idle response.
+- Control block: the stall, bank-conflict and read-latency counters, CNT_CTRL, counter wrap,
+  the bus-error log, LANE_CG, APB write strobes, and ECC injection under traffic; MBIST and the
+  scan enable.
+- Bus errors are placed on address ranges chosen at random at the start of a test, not drawn
+  per burst, because the model must know them before the instruction executes.
+- Interrupts (``o_irq``) other than ECC_CE and ECC_UE.
+
+Units
+-----
+
+Each unit's engineer adds a section here: the unit's bench in ``dv/tests/<bench>``, what its
+tests drive and check, and the cover points.
+
+VRF (pip_vrf_ctrl, pip_vrf_slice)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Bench ``dv/tests/vrf`` (``tb_vrf``): one ``pip_vrf_ctrl`` and one ``pip_vrf_slice`` per lane,
+connected as in ``pip_top``. Written from :doc:`units/vrf`. ``vrf_model`` is a port-level model:
+the stored codeword of every (lane, word), the v0 copy, the two-stage read arbitration (port
+winner, then bank winner; oldest first by ``(sb_id - i_sb_head) mod SB_DEPTH``, ties to the lower
+requester index), SECDED decoding with ``secded_model`` (an independent implementation of the
+code of :doc:`units/common`), the ECC event choice (doubles first, then lowest
+``lane * NBANKS + bank``) and the error injection. ``vrf_test`` drives the 13 requesters (each
+request held until granted, random role, age, word, with a preference for recently written
+words and v0 words), a moving ``i_sb_head``, and the 4 write channels (at most one per bank,
+random channel-to-bank assignment, random lane enables including none). Checked every cycle:
+``o_rgnt`` (cycle t), ``o_rprog`` (t+1), ``o_rrsp`` valid and corrected data (t+2; a read
+granted in the cycle of a write returns the old word), ``o_bank_conflict_cnt`` (t+2),
+``o_ecc_evt``, ``o_ecc_single_cnt``, ``o_ecc_double_cnt`` (t+3), ``o_einj_done`` (t), ``o_v0``
+(every cycle after init), ``o_init_done`` (low for BANK_ROWS cycles after every reset).
+
+============= ==========================================================================
+test          stimulus and result (Edge-DSP; Sensor-Hub similar)
+============= ==========================================================================
+random_s1/s2  20,000 / 40,000 cycles, request and write rates changed every 500 cycles,
+              3 % of written lane words with one or two flipped code bits, armed
+              injections (one or two bits), a reset under traffic in the middle; all
+              words read after init (zero from random initial RAM state). s2: 115,216
+              grants, 134,416 bank conflicts, 7,254 single and 7,400 double errors read,
+              178 injections, 5,586 v0 writes
+conflict_all  every assignment of the 8 logical ports to the 4 banks (4^8 = 65,536
+              patterns), all requests in one cycle, second requesters on the shared
+              ports 6 and 7 at random, random head: 570,992 grants checked
+ecc_s1        40 % of written lane words flipped, positions walking over all 72 bits,
+              single then double; the test fails unless a single error at each of the
+              72 positions and a double error with each position was read back
+              (48,297 single, 49,065 double errors read)
+mbist         MBIST write and read of every row of every RAM, selects outside the VRF
+              (read data zero), rows at or above BANK_ROWS (not written), requests held
+              during MBIST (never granted), v0 copy unchanged; then every word read
+              functionally (580 MBIST reads)
+============= ==========================================================================
+
+Not covered: scan enable (tied low); a read at a row at or above BANK_ROWS is not checked
+(the unit document does not say what ``o_mbist_rdata`` shows then; the design shows zero).
+
+Writeback (pip_wb)
+~~~~~~~~~~~~~~~~~~
+
+Bench ``dv/tests/wb`` (``tb_wb``), written from :doc:`units/wb`. ``wb_model`` is a cycle model of
+the five result queues (a token pushed in cycle t is a head from t+1), the channel allocation
+(channel c takes the head with ``word[1:0] == c`` of the smallest age, ties to the lower source),
+the write cycle a+1, the retirement table (allocation, flags ORed at the end of the write cycle,
+done with ``last``) and the completion one cycle after retirement. ``wb_test`` plays the scheduler
+(allocation in order, at most SB_DEPTH instructions, ``i_sb_head`` = retire pointer) and the five
+sources (each executes its instructions in order and pushes only with a credit; rates change
+every 400 cycles, so instructions finish out of order across sources). Tokens: runs of
+consecutive EGs, runs in one bank, random words; random data, old data, ``be_new``, ``be_one``,
+lane enables (all, some, none), fflags, vxsat, xres; completion-only instructions; random
+``partial`` and ``xres`` flags. Checked every cycle: ``o_vrf_wr`` (valid, word in bank c, lane
+enables, every enabled lane's codeword = the independent SECDED code of the per-byte merge),
+``o_wprog``, ``o_res_credit``, ``o_retire_valid``/``o_retire_sb``, ``o_cpl`` (tag, partial, OR of
+fflags and vxsat, xres_valid, xres); completions in allocation order and none missing at the
+end. A reset in the middle of traffic restarts everything.
+
+============= ==========================================================================
+test          result (Edge-DSP)
+============= ==========================================================================
+random_s1     20,000 cycles: 2,340 instructions, 17,307 tokens, 15,353 VRF writes,
+              1,493 instructions done before an older one, 2,755 heads that waited for an
+              older head of their bank
+random_s2     60,000 cycles: 7,662 instructions, 55,922 tokens, 49,607 writes, 4,958 done
+              out of order, 10,932 bank waits, 741 source-cycles with no credit left
+============= ==========================================================================
+
+VALU lane (pip_valu_lane)
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Bench ``dv/tests/valu`` (``tb_valu``), written from :doc:`units/valu`. ``valu_ref`` maps each
+micro-op to the RVV instruction whose element semantics it implements and lets the reference
+model execute it over DPI without commit (a probe): lane word ``a`` as lane 0 of vs2, ``b`` of
+vs1, ``ebit`` as v0, vl = the lane's element count, ``vxrm`` from the request; widening as
+``vw*.vv`` (``a_ext`` = 1) or ``vw*.wv`` (``a_ext`` = 0) at half the width, extension as
+``vzext/vsext.vf2/4/8``, narrowing as ``vn*.wv``, mask logicals at vl = 64, vid at LMUL 8 read at
+element ``ebase``; vrsub and vmsgt(u) through the swapped-operand equivalents. Per-element vxsat
+comes from one probe per element. ``valu_test`` sends every ``pip_valu_op_e`` at every legal
+micro-op width and operand shape, 40 (s1) or 80 (s2) items each, shuffled with idle cycles, then
+3,000 / 6,000 random items back to back. Operands are biased to per-element corner values (0,
+1, most negative, most positive, all ones, small shift amounts). Checked: ``o_rsp.valid`` exactly
+in cycle t+2 of each request and never otherwise, data (narrowing: packed in [31:0], [63:32]
+zero; not for compare/carry ops), ebit, vxsat restricted to ``eact``, fflags zero; the test fails
+if an (op, SEW) pair was not checked. Results: 12,440 (s1) and 24,880 (s2) micro-ops checked on
+each configuration.
+
+Sequencer (pip_seq, ARITH0)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Bench ``dv/tests/seq`` (``tb_seq``), written from :doc:`units/seq`: ``pip_seq #(CH = 0)`` with one
+``pip_valu_lane`` per lane. ``seq_gen`` draws encodings of every VALU group (OPIVV/OPIVX/OPIVI,
+OPMVV/OPMVX: integer, carry, compare, merge/move, widening and .w, narrowing, extension, fixed
+point, mask logical, vid, vmv.s.x, vmv<nr>r), a random vtype (SEW 8..64, LMUL 1/8..8, vta,
+vma), vl biased to 0, 1, VLMAX, VLMAX-1 and EG edges, vstart biased to 0, vl, beyond vl and EG
+edges, vxrm, the mask bit and aligned registers; the reference model decodes each one and only
+legal ARITH0 instructions are kept; the issue payload is built from the model's ``pip_dec_t``.
+The model executes each instruction in program order on the same register state as the bench
+VRF (random initial contents). ``seq_test`` plays the scheduler (in-order issue, at most
+SB_DEPTH executing), the scoreboard (hazard responder: a micro-op may proceed only if no older
+executing instruction still has to write a word it reads or writes, plus the v0 rule, plus
+random stalls), the VRF (random grants per role, data two cycles after the grant, writes visible
+from the next cycle, v0 copy) and the writeback (per-byte merge, result credits back after 1 to 4
+cycles). Every token is checked: it belongs to the oldest executing instruction, words in
+increasing order, lane enables all ones, the merged word equals the model's value of that EG
+after the instruction, no word the model does not write and none missing at ``last``, vxsat OR
+equal to the model's, fflags and xres zero; an instruction with no body element sends exactly one
+completion token; ``o_idle`` at the end.
+
+============= ==========================================================================
+test          stimulus and result (Edge-DSP)
+============= ==========================================================================
+random_s1/s2  3,000 / 6,000 instructions, grant, issue and hazard-pass rates changed
+              every 300 cycles. s2: 20,895 words checked; all 57 operations, 217
+              (operation, SEW) pairs, 7 LMUL values, 4 policy pairs, 1,147 empty
+              instructions, 1,035 masked, 1,033 with 0 < vstart < vl
+latency       one instruction at a time into an idle sequencer with no stall: issue to
+              first hazard request 2 cycles, hazard check to first token 7 cycles (5
+              without a vector read) for NORM instructions (282 checked)
+throughput    300 independent vmseq.vv at LMUL 2..8 back to back with no stall: 2,692
+              micro-ops in 2,692 hazard-stage cycles (one per cycle across instruction
+              boundaries)
+============= ==========================================================================
+
+Not covered: the throughput of emitting micro-ops (limited by ``RES_CREDITS`` = 4, see
+:doc:`units/seq`), ARITH1/ARITH2 instances.
+
+Fault planting (VRF, writeback, VALU, sequencer)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each checker above was shown to fail on a planted one-line fault, applied to a copy of the design
+file (never to ``rtl/``) and run on Edge-DSP. All 20 were caught by the bench's own checks.
+
+=================== ========================================================== ============
+unit / test         fault                                                      first report
+=================== ========================================================== ============
+VRF conflict_all    arbiter age reversed (youngest first)                      o_rgnt
+VRF conflict_all    one requester's bank conflict not counted                  conflict cnt
+VRF ecc_s1          ECC event prefers single over double errors                o_ecc_evt
+VRF ecc_s1          syndrome bit 7 inverted in the event                       o_ecc_evt
+VRF random_s1       v0 copy of lane 1 takes a flipped bit                      o_v0
+VRF random_s1       init stops one row early                                   o_init_done
+VRF random_s1       injection only in lane 0                                   o_einj_done
+VRF mbist           MBIST rows at or above BANK_ROWS accessed                  read data
+WB random_s1        merge writes 8'hFE for be_one                              codeword
+WB random_s1        channel allocation youngest first                          o_wprog
+WB random_s1        encoder input bit 15 inverted                              codeword
+WB random_s1        fflags overwritten instead of ORed                         o_cpl
+WB random_s1        partial flag dropped at allocation                         o_cpl
+VALU all_ops_s1     rne rounding without the LSB term                          data
+VALU all_ops_s1     vxsat not restricted to eact                               vxsat
+VALU all_ops_s1     signed clip with the wrong sign fill                       data
+SEQ random_s1       hazard check ignored (i_hz_ok)                             merged word
+SEQ random_s1       old destination never read for the last word               merged word
+SEQ random_s1       inactive elements set to ones under vma = 0                merged word
+SEQ throughput      instruction queue of one entry (bubble per instruction)    micro-ops
+=================== ========================================================== ============
+
+Decoder (``dv/tests/dec``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Bench ``tb_dec``: one ``pip_dec`` driven through ``dec_if`` by ``dec_test``; ``dec_gen`` makes the
+stimulus, ``dec_check`` keeps a two-stage pipeline model and compares every output record with
+the reference model's decode and operand-shape function over DPI (:doc:`units/model`), with
+the model's built-class set equal to the one :doc:`units/dec` lists for this release.
+
+Checks. Every cycle: ``o_valid`` equals the pipeline model (an input of cycle t leaves in
+cycle t+2, one per cycle; a kill of cycle t or t+1 naming its tag or an older one removes it;
+reset clears both stages), ``o_tag``, and for every record ``legal``; the whole record, field
+by field (unit, op, vm, vd, vs1, vs2, src1, the read/write and mask flags, v0_rd, eew and emul
+of each operand, nonseq, evl, vxsat_wr, fp, xres, mem_*), when the model calls the instruction
+RVV-legal (built or not) and when the instruction is not recognized (the documented record:
+raw fields, ``v0_rd = !vm``, everything else 0); no X in a compared record. Concurrent
+assertions: ``o_valid`` never X after reset, a record only two cycles after an input with its
+tag.
+
+Stimulus. Register fields follow ten rotating patterns (disjoint aligned groups, aligned to
+LMUL, odd registers, vd = vs2 / vs1, source in the upper half of a widened destination,
+one-register shifts, v0, groups past v31, vs1 = vd or vs2, random); vl is drawn from 0, VLMAX,
+VLMAX + 1 and random values, vstart from 0, below vl, vl, VLMAX - 1, VLMAX and random values
+(frm 0..4: the host never passes DYN).
+
+=========== ==========================================================================
+test        stimulus
+=========== ==========================================================================
+opv         every OP-V funct3 (OPIVV .. OPMVX and OPCFG) x funct6 x vm, and every vs1
+            sub-code of the eight unary groups x vm, each crossed with all 128 vtypes
+            (vsew 0..7 x vlmul 0..7 x vill); then every encoding again with each of the
+            22 vtypes that have a VLMAX, disjoint aligned registers and vl <= VLMAX
+mem         LOAD-FP/STORE-FP x vector width x mop x lumop/sumop (unit, whole, mask, fof,
+            one reserved) x nf x vm, crossed with all 128 vtypes; every width (scalar
+            widths included) x mop x all 32 lumop/sumop values x nf x mew x vm once;
+            then with legal registers and every vtype that has a VLMAX
+random      300,000 random words (45 % OP-V, 35 % vector memory) and snapshots
+kill        200,000 random words with 30 % idle cycles, kills on 12 % of the cycles (tags
+            rewound as the IB does), two resets under traffic
+=========== ==========================================================================
+
+Results (both configurations, seeds of ``tests.list``): 275,456 (opv), 173,312 (mem), 300,000
+(random) and about 160,000 (kill, plus about 54,000 killed) records compared, no mismatch. At
+Edge-DSP 17,336 (opv), 2,513 (mem) and 8,179 (random) records were legal and 11,710, 1,727 and
+14,772 RVV-legal but of a class not built.
+
+Planted faults (one line each, in a copy of the design under ``build/``, never in ``rtl/``):
+
+=============================================== ==============================================
+fault                                           result
+=============================================== ==============================================
+ARITH1 added to ``CLS_BUILT``                   caught (opv): legal record for an ARITH1
+                                                encoding
+overlap rule: widening source not required to   caught (opv): legal record for an illegal
+be the upper part of the destination            overlap
+kill age off by one (the kill tag survives)     caught (kill): ``o_valid`` in a killed slot
+``eew_vd`` reported for mask destinations       caught (opv): ``eew_vd`` mismatch
+``emul_vd`` reported for mask destinations      not caught: equivalent (the decoder's EMUL of a
+                                                mask operand is already 0)
+=============================================== ==============================================
+
+Not covered: the fields of segment accesses (the model calls them RVV-illegal, so only
+``legal`` is compared), frm values 5 and 6.
+
+Host interface and instruction buffer (``dv/tests/hif``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Bench ``tb_hif``: one ``pip_hif`` with its decoder and LSU front end replaced by responders.
+``hif_test`` runs the cycle loop; ``hif_host`` is the host; ``hif_lsu`` the LSU front end; the
+scheduler (random ``i_iss_ready``, long stalls with ``+fill=1``, ``i_sb_empty`` from its own
+executing count) and the VRF (``i_vrf_init_done`` a random number of cycles up to
+``BANK_ROWS`` after each reset) are modelled in ``hif_test``. The decoder is ``pip_dec`` itself
+(killed by ``o_kill_*``) or, with ``+dec=model``, a two-cycle pipeline of the reference model's
+decode with every class built (memory instructions of every kind, fault-only-first trims),
+which is never killed, so the IB must drop the records of killed entries itself.
+
+Checks. ``hif_ref`` is a cycle model of the IB written from :doc:`units/hif` (entry state,
+the seven pointers, bypasses of decoder records and memory resolutions, commit before flush,
+flush rewinding, issue register, quiesce and memory idle); every cycle it is compared with
+every output: ``o_disp_ready`` (full boundary, initialization, quiesce), ``o_disp_tag``,
+``o_dec_*``, ``o_resol_*``, ``o_mfe_*``, ``o_commit_*``, ``o_kill_*``, ``o_iss_*`` (effective vl
+and partial), ``o_ib_wait``, ``o_quiesce_ack``, ``o_mem_idle``. ``hif_host`` checks the host
+contract of :doc:`host-interface` independently of the cycle model: exactly one resolution
+per live instruction, in program order; for non-memory and illegal memory instructions the
+kind, cause, tval and elem that the reference model's legality gives; for legal memory
+instructions the resolution the LSU responder sent; issue in program order of exactly the
+committed instructions, with vl = evl (OK), k and partial (TRAP) or the trimmed vl (TRIM).
+Concurrent assertions: ``o_mfe_*`` held until taken unless flushed, ``o_iss_*`` held until
+taken, ``o_disp_tag`` stable while dispatch is not ready, the model decoder's two-cycle
+latency; the unit's own assertions on illegal host uses stay armed (the host never commits
+or flushes outside the rules).
+
+Stimulus. The host dispatches legal instructions of the scheduler bench's generator and 12 %
+random OP-V words; commits the oldest resolved instruction after a random delay; flushes
+illegal instructions, flushes or commits as partial memory traps, flushes every younger
+instruction after a committed trap or trim; random flushes of the oldest uncommitted
+instruction (everything), the youngest, one in between, or ``o_disp_tag`` with a dispatch in
+the same cycle, also in the cycle of a commit. The LSU responder accepts with random ready,
+resolves in random order (OK, TRAP at k in [vstart, evl), TRIM for fault-only-first loads) and
+sends a resolution of a killed entry in the kill-broadcast cycle, which the IB must drop.
+
+================ ==========================================================================
+test             stimulus
+================ ==========================================================================
+rtl_s1           6,000 instructions, ``pip_dec`` as decoder
+model_s2         model decoder (every class built)
+fill_quiesce_s3  long scheduler stalls (IB full for thousands of cycles), quiesce requests
+reset_s4         two resets under traffic, model decoder
+flush_s5         flushes on 12 % of the cycles
+model_fill_s6    model decoder, IB full, quiesce, flushes on 6 % of the cycles
+================ ==========================================================================
+
+Results (both configurations): all pass. Edge-DSP rtl_s1: 6,000 dispatched, 3,602
+resolutions, 2,500 commits and issues, 115 partial; 806 flushes (72 of the oldest uncommitted
+instruction, 64 of the youngest, 60 in between, 91 of ``o_disp_tag``, 519 of a trap or of the
+instructions younger than a committed trap, 182 in the cycle of a commit); 985 memory
+resolutions, and 48 resolutions of killed entries sent in the kill-broadcast cycle and
+dropped. fill_quiesce_s3: 8,755 cycles full, 13,804 cycles with dispatch held by quiesce,
+5,809 quiesce-acknowledge cycles. model_s2 and reset_s4: 8 and 9 trims.
+
+Planted faults:
+
+=============================================== ==============================================
+fault                                           result
+=============================================== ==============================================
+``o_disp_ready`` ignores ``i_quiesce_req``      caught (fill_quiesce_s3): ready during a
+                                                quiesce request
+``o_disp_ready`` low one entry early            caught (Sensor-Hub fill_quiesce_s3)
+illegal-instruction resolution with elem 0      caught (rtl_s1) by the host contract check
+instead of vstart
+TRIM issued as partial                          caught (Sensor-Hub model_s2): ``o_iss_partial``
+                                                mismatch
+``o_mfe_*`` not cleared by a flush              caught (flush_s5): ``o_mfe_valid`` after the
+                                                flush
+=============================================== ==============================================
+
+Not covered: dispatch of scalar-width LOAD-FP/STORE-FP words (the memory-idle flag of such an
+entry); resolutions of killed entries later than the kill-broadcast cycle.
+
+Scheduler (``dv/tests/sched``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Bench ``tb_sched``: one ``pip_sched``. ``sched_test`` plays the IB (offers held until taken,
+``i_ib_wait``), the five units (random ``i_unit_ready``; one micro-op engine per hazard port,
+stepping ``sched_inst`` plans), the VRF read grants (one per requester and cycle, random
+delay, oldest first), the writeback (up to four write progress events per cycle, one per
+entry, random pipeline latency, completion tokens, random channels) and retirement (in order,
+random delay, sometimes in the cycle of the last write). ``sched_gen`` makes random RVV-legal
+instructions decoded by the reference model with every class built, so ranges, roles,
+EEW/EMUL, widening and narrowing, mask layouts, out-of-order sources, v0 use, vl = 0 and
+vstart >= vl come as the decoder gives them; memory instructions are issued as partial (vl
+trimmed to k) in 15 % of the cases.
+
+Checks. ``sched_ref`` is a reference hazard model written from :doc:`units/sched`: word
+ranges from the decoded fields, progress pointers, age, the RAW, WAR, WAW and v0 rules. Every
+cycle and port, ``o_hz_ok`` must equal the reference answer: a request let through while the
+reference names a blocker is a violation, a request refused without any blocker is
+independent work held (both are errors, and both counts are printed: they must be zero). At
+every read grant and VRF write the rules are checked again at the event itself. Also every
+cycle: ``o_iss_ready`` (scoreboard full, two-entry issue buffer), one-hot ``o_unit_valid`` and
+the ``o_iss`` payload (sb_id in allocation order, vl, vta forced undisturbed when partial),
+``o_alloc`` (one cycle after each IB handshake), ``o_sb_head``, ``o_sb_empty``, and ``o_stall``
+one cycle later (issue-side cause by priority, raw_wait and war_waw_wait from the reference
+blockers); at the end every instruction retired. Concurrent assertions: IB offers held until
+taken, ``o_unit_valid`` one-hot or zero and held with a stable payload until accepted,
+``o_alloc`` exactly one cycle after an IB handshake, refused hazard requests held unchanged,
+retirement names the head.
+
+================ ==========================================================================
+test             stimulus
+================ ==========================================================================
+dense_s1/s2      20,000 instructions on a pool of few aligned registers (dense hazards),
+                 unit, grant and write rates changing every 500 cycles
+wide_s3          all 32 registers (mostly independent work)
+full_rate_s4     units, grants and writes always ready (back-to-back issue, scoreboard full)
+reset_s5         10,000 instructions, one reset under traffic
+================ ==========================================================================
+
+Results (both configurations): all pass. Edge-DSP dense_s1: 20,000 instructions issued and
+retired (5,696 ARITH0, 2,061 ARITH1, 1,130 ARITH2, 910 PERM, 10,203 LSU; 1,551 partial, 2,349
+with an empty body), 68,293 micro-ops, 69,832 refusals with a RAW or v0-read blocker and
+69,176 with a WAR, WAW or v0-write blocker, 0 violations, 0 requests held without a hazard,
+27,279 cycles with the scoreboard full.
+
+Planted faults:
+
+=============================================== ==============================================
+fault                                           result
+=============================================== ==============================================
+pending-word compare ``>=`` made ``>`` (a word  caught (dense_s1): micro-op let through
+equal to the pointer passes)                    past a RAW blocker
+age row replaced by "every other entry"         caught (wide_s3): micro-op held without a
+                                                hazard
+v0-write rule removed                           caught (Sensor-Hub dense_s2): micro-op let
+                                                through past a v0 reader
+``o_iss_ready`` ignores a full scoreboard       caught (Sensor-Hub full_rate_s4): ready with
+                                                eight entries allocated
+stall priority: ``not_committed`` reported as   caught (dense_s1): ``o_stall`` mismatch
+``ib_empty``
+=============================================== ==============================================
+
+Vector LSU (``dv/tests/lsu``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Bench ``tb_lsu``: ``pip_lsu`` alone, written from :doc:`units/lsu` (its ports, timing and rules)
+and the contracts it names (:doc:`host-interface`, translation port and ordering handshake;
+:doc:`integration`, AXI4 attributes; :doc:`units/sched`, hazard checks and issue;
+:doc:`units/wb`, result queues and credits). A real ``pip_dec`` produces the decoded records of
+the IB feed. The AXI4 slave agent (memory, latency, ID reordering, beat interleaving, ready
+backpressure, SLVERR/DECERR ranges), its protocol monitor, the translation agent and page table,
+the host program generator (``host_rand_seq``) and ``env_cfg`` are the top-level environment's,
+reused unchanged. The classes of the folder stand in for the rest of the VPU:
+
+=================== ==========================================================================
+class               role
+=================== ==========================================================================
+``lsu_host``        host and IB: program-order dispatch with non-memory fillers, ``i_dmem``,
+                    ``i_disp_tag``, decoder feed, ``i_mfe`` offers held until taken or killed,
+                    resolution checks, commit, trap handling (partial commit, flush of younger
+                    entries, fault repair and restart at vstart = k; misaligned dropped), random
+                    flushes of speculative entries and of a dispatch in the flush cycle
+``lsu_sched``       scheduler: in-order allocation of ``SB_DEPTH`` entries, ``i_iss`` held until
+                    ``o_iss_ready`` (vl = k and vta = 0 when partial), filler execution,
+                    in-order retirement, ``i_sb_empty``, ``i_sb_head``, ``i_ib_wait``
+``lsu_hz``          scoreboard hazard ports: RAW, WAW, WAR and the v0 rules against older live
+                    instructions, plus random hold-offs; answered in the request cycle
+``lsu_vrf``         VRF read ports: random grants, data ``VRF_RD_LAT`` cycles after the grant
+                    (random data otherwise), the v0 flop copy
+``lsu_wb``          LSU result queue: pops at random from the cycle after the push, credits
+                    returned after a random delay, merge into the bench's register file
+``lsu_ord``         scalar accesses through the ordering handshake (some withdrawn)
+``lsu_axi``         AXI traffic against the instructions
+``lsu_err``         bus-error events
+``lsu_env``         set-up of memory, page map, device pages, faults and error ranges in the
+                    agents and the reference model; the cycle loop; reset under traffic
+=================== ==========================================================================
+
+Timing of the IB broadcasts follows ``pip_hif`` (:doc:`units/hif`): a host commit or flush in
+cycle t is shown on ``i_commit_*`` / ``i_kill_*`` in t+1; a dispatch of the flush cycle is
+discarded by the IB and killed by that broadcast; ``i_dmem_*`` is shown in the dispatch cycle, so
+a dispatch in t+1 (which reuses the flushed tag) is not killed. This is also what ``pip_lsu``
+implements; the "Tags" section of :doc:`units/lsu` still says that ``i_kill_*`` comes in the
+flush cycle itself and must be updated.
+
+Checks. Expected values come from the reference model (register contents, memory image, traps)
+and from the rules of the specification (bursts, byte enables, ordering), never from the RTL:
+
+- resolutions in program order; kind, cause, tval and element k equal to the model's (checked
+  when the entry is the oldest uncommitted one, so the model state is final; OK resolutions
+  carry zero fields); none for an entry after its kill cycle;
+- every load token: words of the body ``[vstart, vl)`` in order, each after its hazard check
+  passed; ``lane_we``, ``be_new`` and ``be_one`` as the architecture's write policy gives for
+  mask, vstart, vl, vma, vta, mask accesses and partial instructions; data equal to the model on
+  every new byte; the old-destination bytes it keeps equal to the register file; a completion
+  token only as the last; after its last token the whole register file equals the model's;
+- stores: exactly one completion token, in store order, after all their write responses; loads
+  finish in load order; no flags, vxsat or scalar result on any token; never more than
+  ``RESQ_DEPTH`` tokens without a credit;
+- hazard and VRF ports: port 0 carries load EG writes, port 1 store data reads (role vs3) inside
+  the instruction's body range; store data reads in body order after their hazard check;
+  old-destination reads after the word's hazard check; requests held until granted; the index
+  port stays idle;
+- AXI (besides the agent's protocol checks: stable AR/AW/W payloads, INCR bursts of at most 16
+  beats inside 4 KiB, AxCACHE from the page attributes, AxPROT, RREADY and BREADY always high,
+  WSTRB inside the beat, WLAST on the last beat, ARID not reused while outstanding): every AR is
+  the next burst of the oldest load with bursts left (16-beat aligned blocks over the fetched
+  span, pages that are not ok skipped); a killed load gets only ARs that were valid by its kill
+  cycle; device pages only after commit; every AW is the next burst of the oldest issued store;
+  no AR while an older live store with an overlapping byte range lacks write responses, no AW
+  while an older live load with an overlapping range lacks read data; writes to one page share
+  an AWID; at most ``RT_ENTRIES`` reads, ``WR_BURSTS`` writes and ``RDB_BEATS`` read beats of
+  live loads outstanding; the translation agent checks ``XLATE_OUTSTANDING``;
+- bus errors: one event per instruction at most, for a committed instruction (PC), with the
+  address and response of one of its errored beats or write bursts; a model-reported bus error
+  must be reported, with the model's first errored beat for an unmasked load; none for a store
+  or an unmasked load the model calls clean (a masked load may report a beat that holds only
+  inactive elements, as the unit-stride access reads whole beats);
+- ordering handshake: ``o_ord_ready`` only while no memory instruction at or older than T lacks
+  write responses (scalar loads) or write responses or read data (scalar stores), and at most two
+  cycles after that starts to hold;
+- end of test: the LSU idle, nothing outstanding, the whole memory image equal to the model's.
+
+Tests (``tests.list``, both configurations, fixed seeds; ``lsu_test`` lists the knobs):
+
+=========== ===============================================================================
+test        stimulus
+=========== ===============================================================================
+unit        random vle/vse 8..64, vlm/vsm, whole-register loads and stores, masked and
+            unmasked, random vl, vstart and policies, page crossings; AXI latency 40..200
+            with ID reordering
+policies    mostly masked, vstart in 40 % of the accesses, frequent vtype changes
+backpres    AR/AW/W ready 35..40 %, MMU ready 50 %, beat interleaving, heavy hold-offs on
+            the hazard, VRF, issue, IB and writeback responders
+buserr      14 SLVERR/DECERR ranges on whole beats
+xfault      page and access faults on random pages (a new one after each repair), slow
+            MMU; precise traps at element k and partial execution of [vstart, k)
+misalign    25 % misaligned base addresses
+flush       random flushes of speculative entries (2.5 % of cycles) with commits held up to
+            70 cycles, so run-ahead reads are in flight when their load is killed
+order       two data pages: overlapping loads and stores (load after store and back)
+device      device (not idempotent) and non-cacheable pages
+remap       random virtual-to-physical page permutation
+ordhs       scalar loads and stores through the ordering handshake, some withdrawn
+reset       reset asserted twice under traffic, a new program after each
+mixed       everything at once (seed 23)
+mixed_b     the same, seed 24
+partial     directed traps (``lsu_partial_test``): vlm.v, vle8.v, vse8.v, vsm.v and vle32.v
+            starting a few bytes before a faulting page, vstart 0 or 1, so k > vstart is not
+            the first element of an EG; partial commit, repair, restart at vstart = k
+perf        throughput (``lsu_perf_test``): back-to-back vle32.v, LMUL = 8, fixed 40-cycle
+            memory, every responder at full rate
+=========== ===============================================================================
+
+Throughput (``perf``, measured): R busy from the first to the last read beat, 48 back-to-back
+vle32.v at LMUL = 8 against a fixed 40-cycle memory. Edge-DSP: 100.0 % (768 beats in 768
+cycles; target 85 %). Sensor-Hub: 32.9 % (384 beats in 1166 cycles), printed only: its 16-beat
+read data buffer holds at most 16 beats per 40-cycle round trip (at most about 39 %), and the
+target is defined at Edge-DSP.
+
+Fault planting. Each checker was shown to catch a fault once: 22 one-line faults were planted
+in a copy of ``rtl/lsu`` (never in ``rtl/``), each enabled by its own plusarg so that one build
+per configuration serves all of them, and each was run with the test named below, with the
+RTL's own assertions off (``+verilator+noassert``) so that the bench alone has to find it.
+
+==== ============ ========================================== ========== ========================
+id   file         fault                                      test       caught by
+==== ============ ========================================== ========== ========================
+1    pip_lsu_lda  one bit of every read beat inverted        unit       load data vs model
+2    pip_lsu_ld   inactive body bytes: vma taken inverted    policies   be_new / be_one
+3    pip_lsu_ld   every lane enabled on write tokens         policies   lane_we
+4    pip_lsu_res  a credit returned with every load token    backpres   result credits
+5    pip_lsu_st   store data read without the hazard ok      order      read before hazard ok
+6    pip_lsu_fe   trap tval off by one                       xfault     resolution vs model
+7    pip_lsu_ar   device pages read before commit            device     device AR after commit
+8    pip_lsu_ar   ordering-matrix wait of loads ignored      order      AR vs older store's B
+9    pip_lsu_wr   ordering-matrix wait of stores ignored     order      AW vs older load's data
+10   pip_lsu_wr   AWID from a counter, not the page          order      same-page AWID
+11   pip_lsu_ord  pending stores ignored by the handshake    ordhs      handshake safety
+12   pip_lsu_rt   beats of killed loads written              flush      read beats of live loads
+13   pip_lsu_lda  read bus error always reported as SLVERR   mixed      bus-error event
+14   pip_lsu_st   WSTRB ignores the mask                     policies   memory (later load data)
+15   pip_lsu_liq  memory done without responses              unit       store completion after B
+16   pip_lsu_rt   RREADY low                                 unit       axi_monitor
+17   pip_lsu_fe   16-bit misalignment not detected           misalign   resolution vs model
+18   pip_lsu_ord  ready never given                          ordhs      handshake liveness
+19   pip_lsu_ar   bursts split at 8-beat blocks              unit       AR burst list
+20   pip_lsu_ld   old-destination data inverted              policies   kept old bytes
+21   pip_lsu_st   store data request dropped without a grant unit       request held until grant
+22   pip_lsu_fe   load page fault reported as access fault   xfault     trap cause vs model
+==== ============ ========================================== ========== ========================
+
+Edge-DSP: 22 of 22 caught. Sensor-Hub: 20 of 22; faults 13 and 22 are not excited by those
+seeds there (no DECERR read error, no load page fault), and they are caught at Edge-DSP. With the
+RTL's assertions on, faults 4, 5 and 12 are caught first by the LSU's own assertions (credit
+counter overflow, hazard request stability, read data buffer slot checks).
+
+Results (``python3 dv/run_tests.py --bench lsu``, both configurations): 32 passed, 0 failed.
+Per test, the run reports what it exercised; for example at Edge-DSP ``flush`` kills 1014
+entries, 167 of them loads with reads in flight; ``xfault`` takes 10 traps, ``partial`` 7 (all at
+k > vstart); ``buserr`` sees 17 errored read beats and 8 errored write bursts (14 events);
+``ordhs`` makes 39 scalar accesses that wait 4248 cycles in all; ``reset`` resets with 24
+instructions and 5 AXI transactions in flight. While the LSU was being finished, the bench found,
+and the unit's designer has since fixed: two bus-error events for one store with two errored
+bursts; the tail of a partial ``vlm.v`` written as ones (the "Load back end" text of
+:doc:`units/lsu` still gives ``be_one`` = tail and (vta or mask access) without excluding partial
+instructions); an entry accepted after a flush never translated (a hang); two assertions with
+wrong expressions (4 KiB crossing, ``i_mfe`` stability under the kill timing above).
+
+Not covered by this bench: strided, indexed and fault-only-first accesses (not built); the
+translation request sequence per instruction is not compared with a list (a missing or extra
+request shows as a hang, a wrong resolution or the agent's limit check); W beats are checked
+through the memory image and later loads, not beat by beat; device accesses are checked to wait
+for commit, not for element order; the read data buffer is checked through the beats of live
+loads outstanding, not slot by slot; MBIST and scan of the read data buffer; coverage is not
+collected by this bench.
