@@ -42,6 +42,9 @@ Missed targets
 - ``make synth`` at Edge-DSP stops at the flow's 4,096-bit memory limit: the IB entry array
   (16 x 260 bits) and the writeback result queues (8 x 661 and 8 x 597 bits) are inferred as
   memories; they must be written as per-entry registers or split.
+- CI time: ``.ci/run`` took 19 minutes on an 8-core machine (``make lint test elab`` on both
+  configurations, 202 tests), against the aim of ten; the pip_top and LSU bench builds at
+  Edge-DSP dominate.
 - ``make pnr`` on Sensor-Hub was not run: ``pip_top`` synthesizes to about 214,000 cells, far
   above the 40,000 cells per partition that the flow routes, and no partitioning is defined.
 
@@ -106,3 +109,8 @@ Weaknesses found by review, not yet fixed
   ``pip_lsu_ld`` and ``pip_lsu_st``, the flop arrays of ``pip_ram_1r1w`` and ``pip_ram_1rw``, and
   the bench harnesses of ``tb_harness`` and ``tb_lsu``; they are to be factored into shared
   modules and classes.
+- The verification sources (benches, agents, reference model: about 21,500 lines) are larger
+  than the RTL (about 18,200 lines) at this step; the RTL grows with the shared cluster, the
+  permute unit and the rest of the LSU.
+- The bank-conflict rate of three operand streams that start in the same bank is not yet
+  measured by a benchmark of ``make test``.

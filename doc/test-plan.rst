@@ -241,6 +241,31 @@ Not covered at the top level yet
   per burst, because the model must know them before the instruction executes.
 - Interrupts (``o_irq``) other than ECC_CE and ECC_UE.
 
+Planted faults (top level)
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each fault is a deliberate test bug: one line changed in a copy of the design under ``build/``
+(never in ``rtl/``), built and run with this bench at Edge-DSP, assertions on.
+
+========================== =============== ===================================================
+fault                      tests run       first report
+========================== =============== ===================================================
+``pip_valu_lane``: vxor    directed,       rand_valu: VRF write of vxor.vi at SEW 32 differs
+computes vor at SEW 32     rand_valu,      from the model (20 errors); directed and rand_s1
+                           rand_s1         pass
+``pip_lsu_ld``: v0 bit of  directed,       rand_mem: VRF write of a masked vle8.v, vma = 1:
+byte 3 of each EG taken as rand_mem,       byte 3 holds the loaded byte, the model 0xFF (17
+1 at EEW 8 (mask ignored)  rand_s1         errors); rand_s1 the same (18 errors); directed
+                                           passes (no masked load)
+``pip_wb``: agnostic fill  directed,       directed: VRF write of vlm.v (tail agnostic)
+writes 0x00, not 0xFF      rand_valu,      differs from the model (12 errors); rand_valu and
+                           rand_mem        rand_mem fail the same way (20 errors each)
+``pip_hif``: tval of an    directed,       illegal: resolution of an illegal instruction,
+illegal instruction has    illegal,        tval = encoding with bit 0 cleared, model the
+bit 0 inverted             rand_s1         encoding (20 errors); rand_s1 the same (10
+                                           errors); directed passes (no illegal encoding)
+========================== =============== ===================================================
+
 Units
 -----
 
