@@ -594,12 +594,9 @@ are never committed or flushed                 commits or flushes them
 Not built in this release step
 ------------------------------
 
-- The decoder reports as legal only instructions whose unit is built (see :doc:`units/dec`,
-  "Built classes"): integer VALU instructions, vector integer multiply, divide and the vector
-  FP instructions of ARITH1 and ARITH2, and unit-stride, mask and whole-register loads and
-  stores. Every other vector instruction (permutes, reductions, scalar reads, strided, indexed
-  and fault-only-first accesses) resolves as an illegal-instruction trap, exactly like a
-  reserved encoding; consequently no TRIM resolution and no scalar result
-  (``o_cpl_xres_valid``) occurs yet.
+- The decoder reports as legal only instructions whose class is built (see :doc:`units/dec`,
+  "Built classes"): every arithmetic, permute and reduction instruction, and unit-stride,
+  fault-only-first, mask, whole-register and strided loads and stores. Indexed loads and stores
+  resolve as an illegal-instruction trap, exactly like a reserved encoding.
 - Segment loads and stores (nf != 0 except whole-register accesses) are illegal in this
   release.

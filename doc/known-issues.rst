@@ -19,23 +19,9 @@ continuations of a reason, is an error.
 Failing tests
 -------------
 
-- ``edge_dsp/top_vpu/bench_chain`` -- missed target: in the chained vle32/vadd.vx/vse32 loop the
-  dependent vadd's first operand read request comes at most 5 cycles after the load's first EG
-  write (2, 2, 4, 3, 5 in the measured iterations; target at most 3). Cause, traced with probes:
-  the LSU's store-data path has 4 slots where a slot returns after 5 cycles
-  (``pip_lsu_st`` ``SDD``; also ``OLDD`` in ``pip_lsu_ld``), so store reads run at 4/5 EG per
-  cycle, drift against the add's reads into the same banks and win them as the older
-  instruction; the next add's first request waits behind the lost ones. With
-  ``SDD = VRF_RD_LAT + 3`` (tried outside the suite) every iteration takes 2 cycles and the
-  port fraction is 0.94; the change has not landed.
-
 Missed targets
 --------------
 
-- Chained vle32/vfmul/vse32 loop at Edge-DSP: the dependent instruction starts up to 5 cycles
-  after its first element group (target at most 3), measured with vadd.vx in place of vfmul by
-  ``make test`` (``top_vpu/bench_chain``); its throughput, 0.80 of the port bound, meets the
-  target of 0.75. Cause and fix: see the ``bench_chain`` item above.
 - ``pip_vrf_ctrl`` request to RAM row address and ``pip_sched`` hazard answer: a VRF grant
   stage (``VRF_RD_LAT`` = 3) and a registered hazard answer were designed outside the suite; at
   ``VRF_RD_LAT`` = 3 the requesters' queues need one more entry each (``pip_seq``
@@ -64,8 +50,8 @@ Missed targets
 Features not yet built
 ----------------------
 
-- Strided, indexed and fault-only-first loads and stores: the LSU's address path, read table and
-  aligners are general, but these encodings resolve as illegal; the index read port is idle.
+- Indexed loads and stores: their encodings resolve as illegal; the LSU's index read port is
+  idle.
 - FP reductions use a private FMA and FP miscellaneous unit inside the permute unit, not lane
   FMAs borrowed through the cluster arbiter (a deviation from the architecture's section 7,
   argued in doc/units/perm.rst "Deviation"); ordered and unordered sums both run in element
@@ -102,14 +88,8 @@ Waived or skipped checks
 Weaknesses found by review, not yet fixed
 -----------------------------------------
 
-- ``pip_top`` (about 840 lines) and ``pip_lsu`` (661 lines) exceed the coding standard's guide
-  of about 600 lines per module; both are mostly port lists and instance connections.
-- Open LSU bug, found by an LSU bench extension that is not in the suite yet: after a flush
-  that kills a load whose read data has already arrived, a re-dispatched load can finish with
-  the killed copy's data in the read data buffer before its own reads return (seen as a hang
-  or the ``pip_lsu_ord`` assertion ``a_dmem_free``; the LSU bench's ``flush`` scenario with
-  ``+seed=615`` at Sensor-Hub). The suite's ``lsu/flush`` seed does not hit it; it is a
-  requirements corner case (a flush while that instruction's loads are still returning).
+- ``pip_top`` (about 840 lines) exceeds the coding standard's guide of about 600 lines per
+  module; it is mostly port lists and instance connections.
 - The bus-error event's address is the errored beat's address for reads and the burst's AWADDR
   for writes, while the reference model reports the byte address of the first errored element;
   the top-level scoreboard does not compare the address yet.

@@ -358,14 +358,16 @@ With the extra seeds above added, ARITH2 operation x SEW reaches 96, operation x
 Not covered at the top level yet
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-- Units not built in this release step (PERM, strided/indexed/fault-only-first/segment
-  accesses): their instructions are only checked to resolve as illegal.
+- Indexed and segment accesses (not built): their instructions are only checked to resolve as
+  illegal.
+- Permute and reduction instructions (PERM): no top-level random program or trace draws them
+  yet; they are checked by the ``perm`` unit bench.
 - Shared cluster: the softfloat corner-vector file (requirements, use case 3) is not used at
   the top level; the FP operands there are drawn special values and random bit patterns. The
   bounded wait of a scalar divide behind the vector element in progress is checked only
   against ``sreq_timeout``, not against a cycle bound; the order in which the host merges
   scalar and vector fflags is the host's and is not modelled. The benchmarks are measured at
-  Edge-DSP only. Vector FP reductions and FP slides belong to PERM (not built).
+  Edge-DSP only.
 - Control block: the stall and read-latency counters, CNT_CTRL, counter wrap, the bus-error log,
   LANE_CG, APB write strobes, and ECC injection under traffic; MBIST and the scan enable. The
   bank-conflict counter is checked only by ``bench_bank`` (single streams, against the
@@ -935,7 +937,7 @@ seeds there (no DECERR read error, no load page fault), and they are caught at E
 RTL's assertions on, faults 4, 5 and 12 are caught first by the LSU's own assertions (credit
 counter overflow, hazard request stability, read data buffer slot checks).
 
-Results (``python3 dv/run_tests.py --bench lsu``, both configurations): 32 passed, 0 failed.
+Results (``python3 dv/run_tests.py --bench lsu``, both configurations): 74 passed, 0 failed.
 Per test, the run reports what it exercised; for example at Edge-DSP ``flush`` kills 1014
 entries, 167 of them loads with reads in flight; ``xfault`` takes 10 traps, ``partial`` 7 (all at
 k > vstart); ``buserr`` sees 17 errored read beats and 8 errored write bursts (14 events);
@@ -947,7 +949,21 @@ bursts; the tail of a partial ``vlm.v`` written as ones (the "Load back end" tex
 instructions); an entry accepted after a flush never translated (a hang); two assertions with
 wrong expressions (4 KiB crossing, ``i_mfe`` stability under the kill timing above).
 
-Not covered by this bench: strided, indexed and fault-only-first accesses (not built); the
+Strided and fault-only-first accesses (``lsu_elem_test``, ``lsu_stride_test``,
+``lsu_fof_test``; the ``s*``, ``fof*``, ``strap0``, ``skill``, ``kback`` and ``kstale`` lines of
+``tests.list``): the constrained-random scenarios above rerun with strided loads and stores
+(strides 0, EEW, -EEW, small and large multiples, larger than a page in both directions, not a
+multiple of EEW) and fault-only-first loads mixed into the unit-stride program, and each fails
+when the stimulus it exists for did not occur; directed programs per EEW cover stride 0 (the
+last element wins), misaligned elements (precise trap), faulting pages at element k (partial
+execution, repair, restart), inactive faulting elements (no trap), device pages (element order
+after commit), SLVERR/DECERR on element transfers, trims at k > 0 (vl = k, nothing at or past k
+written), faults at element 0 (trap), a bus error in a fault-only-first load (no trim), and the
+host's hold-or-flush rule after a trim. ``flush_b`` (seed 615) is the flush that once left a
+killed load's data in the read data buffer (fixed in ``pip_lsu_ar``: the read walk overwrote
+the oldest LSU queue entry's buffer start while the queue was full).
+
+Not covered by this bench: indexed accesses (not built); the
 translation request sequence per instruction is not compared with a list (a missing or extra
 request shows as a hang, a wrong resolution or the agent's limit check); W beats are checked
 through the memory image and later loads, not beat by beat; device accesses are checked to wait

@@ -331,17 +331,17 @@ class            instructions                                        built in th
 ARITH0           every ARITH0 instruction                            yes
 ARITH1           every ARITH1 instruction                            yes
 ARITH2           every ARITH2 instruction                            yes
-PERM             every PERM instruction                              no
+PERM             every PERM instruction                              yes
 LD_UNIT          vle<de>.v                                           yes
-LD_FOF           vle<de>ff.v                                         no
+LD_FOF           vle<de>ff.v                                         yes
 LD_MASK          vlm.v                                               yes
 LD_WHOLE         vl<n>re<de>.v                                       yes
-LD_STRIDED       vlse<de>.v                                          no
+LD_STRIDED       vlse<de>.v                                          yes
 LD_INDEXED       vluxei, vloxei                                      no
 ST_UNIT          vse<de>.v                                           yes
 ST_MASK          vsm.v                                               yes
 ST_WHOLE         vs<n>r.v                                            yes
-ST_STRIDED       vsse<de>.v                                          no
+ST_STRIDED       vsse<de>.v                                          yes
 ST_INDEXED       vsuxei, vsoxei                                      no
 SEGMENT          any memory instruction with nf != 0, not whole      no
 ================ =================================================== =======================

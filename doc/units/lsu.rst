@@ -3,18 +3,25 @@ Vector load-store unit (pip_lsu)
 
 ``pip_lsu`` executes every vector memory instruction. Its front end walks memory instructions
 in program order ahead of commit: it computes each instruction's byte span, checks element
-alignment, translates the pages through the host MMU, resolves the instruction (OK or a precise
-trap) and, for idempotent pages of loads, issues AXI4 reads before commit (run-ahead) into the
-read table and the read data buffer. Its back end executes committed instructions issued by the
-scheduler: loads drain the read data buffer in order through the load aligner into the LSU result
-queue of the writeback; stores read their data from the VRF, align it and write it through AW/W,
-and complete when all write responses are back. Loads and stores have separate back-end paths
-and run concurrently. The LSU also answers the scalar memory ordering handshake.
+alignment, translates the pages through the host MMU, resolves the instruction (OK, a precise
+trap, or a trimmed vl) and, for idempotent pages of loads, issues AXI4 reads before commit
+(run-ahead) into the read table and the read data buffer. Its back end executes committed
+instructions issued by the scheduler: loads drain the read data buffer in order through the load
+aligner into the LSU result queue of the writeback; stores read their data from the VRF, align it
+and write it through AW/W, and complete when all write responses are back. Loads and stores have
+separate back-end paths and run concurrently. The LSU also answers the scalar memory ordering
+handshake.
 
-This release step executes unit-stride (``vle8/16/32/64.v``, ``vse8/16/32/64.v``), mask
-(``vlm.v``, ``vsm.v``) and whole-register (``vl<n>re<eew>.v``, ``vs<n>r.v``) accesses, masked and
+This release step executes unit-stride (``vle8/16/32/64.v``, ``vse8/16/32/64.v``), fault-only-first
+(``vle8/16/32/64ff.v``), mask (``vlm.v``, ``vsm.v``), whole-register (``vl<n>re<eew>.v``,
+``vs<n>r.v``) and strided (``vlse8/16/32/64.v``, ``vsse8/16/32/64.v``) accesses, masked and
 unmasked, with any vstart and both policies. The structure is the final one; see "Not built yet"
-for strided, indexed and fault-only-first accesses.
+for indexed accesses.
+
+Unit-stride, fault-only-first, mask and whole-register accesses are *span accesses*: their bytes
+form one contiguous span of at most two pages, moved in full-width bursts. Strided accesses are
+*element accesses*: every element is its own narrow single-beat AXI transfer, checked and
+translated element by element (sections "Element address generator" to "Store back end").
 
 Source files (``rtl/lsu/lsu.f``, compile order):
 
@@ -24,16 +31,25 @@ module             function
 pip_lsu_pkg        LSU-internal constants and types (``rtl/pkg/pip_lsu_pkg.sv``)
 pip_lsu_liq        LSU instruction queue (LIQ): per-instruction state, commit, kill, issue
                    matching, ordering matrix, outstanding-burst counters, retirement
+pip_lsu_eag        element address generator: element addresses by accumulation, one-page
+                   translation cache, translation requests (three instances)
+pip_lsu_chk        check walk of element accesses before commit (resolution)
 pip_lsu_fe         front end: accept, span computation, resolution (with v0 scan)
-pip_lsu_xlate      translation requests and in-order response tracking
-pip_lsu_ar         run-ahead read burst generator (AR channel)
+pip_lsu_xlate      translation port: page walk of span accesses, arbitration of the element
+                   walkers' requests, in-order response tracking
+pip_lsu_ar         run-ahead read generator (AR channel): bursts and element reads
 pip_lsu_rt         read table: one entry per ARID, R channel, read data buffer writes
 pip_lsu_rdb        read data buffer: slot reservation, valid bits, RAM (pip_ram_1r1w)
-pip_lsu_ld         load back end: beat stream, load aligner, EG stepper, merge
-pip_lsu_st         store back end: EG stepper, store data reads, store aligner
-pip_lsu_wr         store bursts: AW, W, write table, B channel
+pip_lsu_lda        load beat stream and load aligner (span and element loads)
+pip_lsu_ld         load EG stepper and merge
+pip_lsu_ldp        load path: pip_lsu_ar, pip_lsu_rt, pip_lsu_rdb, pip_lsu_lda, pip_lsu_ld
+pip_lsu_st         store back end: EG stepper, store data reads, span store aligner, W queue
+pip_lsu_ste        element store path: store access walk, element splitter
+pip_lsu_wr         store bursts and element writes: AW, W, write table, B channel
+pip_lsu_stp        store path: pip_lsu_st, pip_lsu_ste, pip_lsu_wr
 pip_lsu_ord        scalar ordering handshake and the tag table of memory instructions
-pip_lsu            top: the above, result-port arbitration, bus-error event, idle
+pip_lsu_res        result port (credits, store completions before load tokens), bus-error event
+pip_lsu            top: the above, idle
 ================== =========================================================================
 
 Conventions
@@ -45,8 +61,15 @@ Conventions
   ``AXI_DATA_W == DLEN`` (checked at elaboration): one AXI beat is one element group (EG).
 - ``EEW`` is the instruction's element width (``dec.eew_vd``, log2 bytes ``e``); ``evl`` is
   ``dec.evl`` (vl, or the evl of a mask or whole-register access); ``vs`` is vstart.
-- Image byte b of an instruction is the byte at virtual address ``base + b`` (``base`` =
-  ``opa``); EG j of the register group holds image bytes ``[j*DB, (j+1)*DB)``.
+- Image byte b of a span access is the byte at virtual address ``base + b`` (``base`` =
+  ``opa``); EG j of the register group holds image bytes ``[j*DB, (j+1)*DB)``. Element i of any
+  access is register-group bytes ``[i << e, (i + 1) << e)``, in EG ``(i << e) >> log2 DB``.
+- Element i of a strided access is at virtual address ``a(i) = base + i * stride`` (``stride`` =
+  ``opb``, two's complement, any value including 0 and negative; all address arithmetic is
+  modulo 2^64, as in the RISC-V "V" Vector Extension 1.0, section 7.5).
+- An element is *active* when ``vm = 1`` or its v0 bit is set, *misaligned* when its address is
+  not a multiple of its size, and *faulting* when it is misaligned or its page translates with a
+  page or access fault.
 - ``LIQ_DEPTH`` = ``IB_DEPTH`` (16 / 8). Tags are compared by age as described in "Tags".
 
 Ports
@@ -54,81 +77,96 @@ Ports
 
 Arrays are unpacked. Types are those of ``pip_pkg``.
 
-===================== ===== ==================== =============================================
-port                  dir   type                 meaning
-===================== ===== ==================== =============================================
+===================== ===== ====================== =============================================
+port                  dir   type                   meaning
+===================== ===== ====================== =============================================
 *Front end (from pip_hif)*
-i_mfe_valid           in    logic                a decoded memory IB entry is offered, in order
-i_mfe_tag             in    pip_tag_t            its tag
-i_mfe_ent             in    pip_ibent_t          snapshot and decoded fields
-o_mfe_ready           out   logic                accepted (registered: LIQ not full)
-o_mres_valid          out   logic                one resolution (registered), in program order
-o_mres                out   pip_resol_t          tag, kind, cause, tval, elem
-i_commit_valid        in    logic                an instruction was committed
-i_commit_tag          in    pip_tag_t            its tag
-i_kill_valid          in    logic                kill i_kill_tag and every younger instruction
-i_kill_tag            in    pip_tag_t            oldest killed tag
-i_dmem_valid          in    logic                *added*: the host's dispatch handshake of a
-                                                 vector memory instruction (LOAD-FP/STORE-FP
-                                                 with vector width, legal or not), same cycle
-i_dmem_tag            in    pip_tag_t            *added*: its tag
-i_dmem_store          in    logic                *added*: it is a STORE-FP
-i_disp_tag            in    pip_tag_t            *added*: pip_hif's ``o_disp_tag`` (next tag)
-i_ib_wait             in    logic                *added*: pip_hif's ``o_ib_wait``
-i_sb_empty            in    logic                *added*: pip_sched's ``o_sb_empty``
+------------------------------------------------------------------------------------------------
+i_mfe_valid           in    logic                  a decoded memory IB entry is offered, in order
+i_mfe_tag             in    pip_tag_t              its tag
+i_mfe_ent             in    pip_ibent_t            snapshot and decoded fields
+o_mfe_ready           out   logic                  accepted (registered: LIQ not full)
+o_mres_valid          out   logic                  one resolution (registered), in program order
+o_mres                out   pip_resol_t            tag, kind, cause, tval, elem
+i_commit_valid        in    logic                  an instruction was committed
+i_commit_tag          in    pip_tag_t              its tag
+i_kill_valid          in    logic                  kill i_kill_tag and every younger instruction
+i_kill_tag            in    pip_tag_t              oldest killed tag
+i_dmem_valid          in    logic                  *added*: the host's dispatch handshake of a
+                                                   vector memory instruction (LOAD-FP/STORE-FP
+                                                   with vector width, legal or not), same cycle
+i_dmem_tag            in    pip_tag_t              *added*: its tag
+i_dmem_store          in    logic                  *added*: it is a STORE-FP
+i_disp_tag            in    pip_tag_t              *added*: pip_hif's ``o_disp_tag`` (next tag)
+i_ib_wait             in    logic                  *added*: pip_hif's ``o_ib_wait``
+i_sb_empty            in    logic                  *added*: pip_sched's ``o_sb_empty``
 *Issue (from pip_sched)*
-i_iss_valid           in    logic                a committed memory instruction is issued
-o_iss_ready           out   logic                accepted (registered queue state)
-i_iss                 in    pip_iss_t            payload (sb_id, vl, vstart, vm, vma, vta, vd)
+------------------------------------------------------------------------------------------------
+i_iss_valid           in    logic                  a committed memory instruction is issued
+o_iss_ready           out   logic                  accepted (registered queue state)
+i_iss                 in    pip_iss_t              payload (sb_id, vl, vstart, vm, vma, vta, vd)
 *Hazard checks*
-o_hz_req[2]           out   pip_hz_req_t         [0] load EG write (HZ_LSU_LD), [1] store data
-                                                 read (HZ_LSU_ST); registered
-i_hz_ok[2]            in    logic                the request may proceed (same cycle)
+------------------------------------------------------------------------------------------------
+o_hz_req[2]           out   pip_hz_req_t           [0] load EG write (HZ_LSU_LD), [1] store data
+                                                   read (HZ_LSU_ST); registered
+i_hz_ok[2]            in    logic                  the request may proceed (same cycle)
 *VRF reads*
-o_rreq[3]             out   pip_vrf_rreq_t       [0] store data (RQ_LSU_ST), [1] old
-                                                 destination (RQ_LSU_LD), [2] index
-                                                 (RQ_LSU_IX, idle in this release)
-i_rgnt[3]             in    logic                grant (same cycle)
-i_rrsp[3]             in    pip_vrf_rrsp_t       data, VRF_RD_LAT cycles after the grant
-i_v0                  in    logic [VLEN-1:0]     flop copy of v0
+------------------------------------------------------------------------------------------------
+o_rreq[3]             out   pip_vrf_rreq_t         [0] store data (RQ_LSU_ST), [1] old
+                                                   destination (RQ_LSU_LD), [2] index
+                                                   (RQ_LSU_IX, idle in this release)
+i_rgnt[3]             in    logic                  grant (same cycle)
+i_rrsp[3]             in    pip_vrf_rrsp_t         data, VRF_RD_LAT cycles after the grant
+i_v0                  in    logic [VLEN-1:0]       flop copy of v0
 *Results (to pip_wb, source UNIT_LSU)*
-o_res                 out   pip_res_t            token (registered), no ready
-i_res_credit          in    logic                one credit returned
-i_sb_head             in    pip_sbid_t           oldest scoreboard entry (unused; age order
-                                                 comes from the LIQ)
+------------------------------------------------------------------------------------------------
+o_res                 out   pip_res_t              token (registered), no ready
+i_res_credit          in    logic                  one credit returned
+i_sb_head             in    pip_sbid_t             oldest scoreboard entry: v0 is final for a
+                                                   masked element load of a device page (age
+                                                   order comes from the LIQ)
 *Translation port*
-o_xreq_valid          out   logic                request (registered, held until ready)
-i_xreq_ready          in    logic                the MMU accepts
-o_xreq_vpn            out   logic [VPN_W-1:0]    virtual page number
-o_xreq_store          out   logic                store access
-o_xreq_priv           out   logic [1:0]          effective privilege
-i_xrsp_valid          in    logic                response, in request order, never stalled
-i_xrsp_ppn            in    logic [PPN_W-1:0]    physical page number
-i_xrsp_page_fault     in    logic                page fault
-i_xrsp_access_fault   in    logic                access fault
-i_xrsp_idempotent     in    logic                0: device page
-i_xrsp_cacheable      in    logic                AxCACHE selection
+------------------------------------------------------------------------------------------------
+o_xreq_valid          out   logic                  request (registered, held until ready)
+i_xreq_ready          in    logic                  the MMU accepts
+o_xreq_vpn            out   logic [VPN_W-1:0]      virtual page number
+o_xreq_store          out   logic                  store access
+o_xreq_priv           out   logic [1:0]            effective privilege
+i_xrsp_valid          in    logic                  response, in request order, never stalled
+i_xrsp_ppn            in    logic [PPN_W-1:0]      physical page number
+i_xrsp_page_fault     in    logic                  page fault
+i_xrsp_access_fault   in    logic                  access fault
+i_xrsp_idempotent     in    logic                  0: device page
+i_xrsp_cacheable      in    logic                  AxCACHE selection
 *Ordering handshake*
-i_ord_valid           in    logic                a scalar access asks to proceed
-i_ord_store           in    logic                1: store or AMO
-i_ord_tag             in    pip_tag_t            youngest vector instruction before it
-o_ord_ready           out   logic                it may proceed
+------------------------------------------------------------------------------------------------
+i_ord_valid           in    logic                  a scalar access asks to proceed
+i_ord_store           in    logic                  1: store or AMO
+i_ord_tag             in    pip_tag_t              youngest vector instruction before it
+o_ord_ready           out   logic                  it may proceed
 *AXI4 master*
+------------------------------------------------------------------------------------------------
 o_axi_aw*, i_axi_awready   AW: id, addr, len, size, burst, lock, cache, prot, qos
+------------------------------------------------------------------------------------------------
 o_axi_w*, i_axi_wready     W: data, strb, last
+------------------------------------------------------------------------------------------------
 i_axi_b*, o_axi_bready     B: id, resp (``o_axi_bready`` = 1)
+------------------------------------------------------------------------------------------------
 o_axi_ar*, i_axi_arready   AR: id, addr, len, size, burst, lock, cache, prot, qos
+------------------------------------------------------------------------------------------------
 i_axi_r*, o_axi_rready     R: id, data, resp, last (``o_axi_rready`` = 1)
+------------------------------------------------------------------------------------------------
 *Status and DFT*
-o_buserr              out   pip_buserr_t         bus-error event (registered)
-o_idle                out   logic                nothing in the LSU (registered)
-i_scan_en             in    logic                *added*: scan shift (RAM wrapper)
-i_mbist_en            in    logic                *added*: MBIST owns the read data buffer RAM
-i_mbist_we            in    logic                *added*: MBIST write
-i_mbist_addr          in    logic [7:0]          *added*: MBIST row (slot)
+------------------------------------------------------------------------------------------------
+o_buserr              out   pip_buserr_t           bus-error event (registered)
+o_idle                out   logic                  nothing in the LSU (registered)
+i_scan_en             in    logic                  *added*: scan shift (RAM wrapper)
+i_mbist_en            in    logic                  *added*: MBIST owns the read data buffer RAM
+i_mbist_we            in    logic                  *added*: MBIST write
+i_mbist_addr          in    logic [7:0]            *added*: MBIST row (slot)
 i_mbist_wdata         in    logic [AXI_DATA_W-1:0] *added*: MBIST write data
 o_mbist_rdata         out   logic [AXI_DATA_W-1:0] *added*: MBIST read data
-===================== ===== ==================== =============================================
+===================== ===== ====================== =============================================
 
 AXI widths: ``o_axi_awid``/``o_axi_arid``/``i_axi_bid``/``i_axi_rid`` ``AXI_ID_W``;
 addresses ``AXI_ADDR_W``; data ``AXI_DATA_W``; strobes ``AXI_STRB_W``.
@@ -160,44 +198,64 @@ end (``i_mfe`` handshake) and freed in order at the head when the back end has f
 instruction. Killed entries (always a suffix of uncommitted entries) are removed in the kill
 cycle: the tail moves back to the oldest killed entry. ``o_mfe_ready`` = LIQ not full
 (registered). Each entry holds the snapshot fields (tag, base, vstart, evl, EEW, vm, store, mask
-access, privilege), the span (below), both page translations, status bits (spanned, translated,
-ordered, resolved, committed, issued, AR walk done, memory done, done), a count of its
-outstanding AXI bursts, and one row of the ordering matrix.
+access, fault-only-first, element access, stride, privilege), the span (below), both page
+translations, the resolved vl, the scoreboard entry it was issued with, status bits (spanned,
+translated, ordered, resolved, committed, issued, AR walk done, memory done, done), a count of its
+outstanding AXI transfers, and one row of the ordering matrix.
 
 Pointers walk the LIQ in order: span, translation request, resolution, AR (loads only) and issue.
 A pointer left on a killed entry moves to the new tail. The head entry is freed when its back
 end is done and its AR walk has passed it (a load with no accessed page can finish before the
 walk reaches it).
 
-Issue: ``o_iss_ready`` is high while the six back-end queues (two load, four store, 4 entries
-each) all have room; it does not depend on ``i_iss_valid`` or the payload. The issued
-instruction is the LIQ entry at the issue pointer (assertion: same tag, committed).
+Issue: ``o_iss_ready`` is high while the seven back-end queues (two load, four store and the
+element-store queue, 4 entries each) all have room; it does not depend on ``i_iss_valid`` or the
+payload. The issued instruction is the LIQ entry at the issue pointer (assertion: same tag,
+committed).
 
 Front end
 ---------
 
 **Accept (cycle t).** The entry is written into the LIQ with ``ofs_s = vs << e`` and
-``ofs_e = (evl << e) - 1`` and ``empty = (vs >= evl)``. The front end expects legal LSU entries
-only (assertion).
+``ofs_e = (evl << e) - 1`` and ``empty = (vs >= evl)``, the access kind (``fof``: a
+fault-only-first load; ``elem``: a strided access, an element access) and, for element accesses,
+``stride = opb``. The front end expects legal LSU entries of the built access types only
+(assertion).
 
 **Span (one instruction per cycle, t+1 at the earliest).** ``s = base + ofs_s``,
 ``e = base + ofs_e`` (two 64-bit adders). Stored: ``vpn0 = s >> 12``, ``s_lo = s[11:0]``,
 ``e_rel = {s[12] != e[12], e[11:0]}`` (offset of the last byte from page 0), ``two_pages``
 (``e_rel[12]``), ``misal = base[e-1:0] != 0``, ``o = base mod DB``, and the load beat-stream
 parameters (see "Load back end"). A span never exceeds 4 KiB (at most 8 registers of VLEN
-bits), so an instruction touches at most two pages.
+bits), so an instruction touches at most two pages. For an element access only ``n_eg`` (EGs
+of ``[vs, evl)``) is used; its address fields have no meaning and ``misal`` and ``two_pages``
+are stored as 0.
 
-**Translation.** An entry that is not empty and not misaligned sends one request (page 0:
-``vpn0``) or two (page 1: ``vpn0 + 1``), with ``store`` and ``priv``. Requests leave in order
-from a registered request port held until ``i_xreq_ready``; at most ``XLATE_OUTSTANDING``
-accepted requests are without response (a counter; a request is not made when the count is at
-the limit). A tracker of ``XLATE_OUTSTANDING`` entries (LIQ index, page, killed) maps each
-in-order response to its entry; responses of killed entries are dropped. A page is *ok* when
-translated with neither fault.
+**Translation of span accesses.** An entry that is not empty, not misaligned and not an element
+access sends one request (page 0: ``vpn0``) or two (page 1: ``vpn0 + 1``), with ``store`` and
+``priv``, from the *page walk* of ``pip_lsu_xlate``, in LIQ order. Element accesses are translated
+by their element walkers (see "Element address generator"); the page walk passes them in one
+cycle. A page is *ok* when translated with neither fault.
+
+**Translation port.** ``pip_lsu_xlate`` owns the registered request port (held until
+``i_xreq_ready``). Four requesters share it, in fixed priority: the store access walk
+(``pip_lsu_ste``), the load access walk (``pip_lsu_ar``), the check walk (``pip_lsu_chk``), the
+page walk. A requester's request is loaded into the request register when the register is free
+or accepted in that cycle and fewer than ``XLATE_OUTSTANDING`` requests are loaded or accepted
+without response (a counter; a request is not loaded when the count is at the limit), so at
+most that many are outstanding. A tracker of ``XLATE_OUTSTANDING`` entries (requester, LIQ
+index, page, killed) maps each in-order response to its requester: the page walk writes the
+translation into the LIQ in the response cycle, an element walker fills its translation cache.
+Responses of killed entries are dropped (a request of an entry killed while in the register or
+the tracker is marked killed), and a walker's request is not taken in the cycle its entry is
+killed. A walker's request is taken in the cycle after its miss. Each element walker has at most
+one request outstanding.
 
 **Resolution (in order, one per cycle).** When the entry at the resolution pointer is spanned
-and translated, the LSU writes its ordering-matrix row and sets *ordered* (this enables its AR
-walk), then decides the fault range ``[flo, fhi)`` of element indices:
+and translated (an element access: spanned), the LSU writes its ordering-matrix row and sets
+*ordered* (this enables its AR walk), then decides the resolution. Element accesses take their
+resolution from the check walk ("Check walk"). For span accesses it decides the fault range
+``[flo, fhi)`` of element indices:
 
 - empty: no range (OK);
 - misaligned: ``[vs, evl)``, cause 4 (load) / 6 (store);
@@ -208,22 +266,92 @@ walk), then decides the fault range ``[flo, fhi)`` of element indices:
 Unmasked (``vm = 1``): trap at ``k = flo``. Masked with a non-empty range: the trap element is
 the first active element ``k`` in the range, which needs the final v0: the resolution waits
 until every older instruction has retired (``Cn`` equals the entry's tag, ``i_ib_wait`` and
-``i_sb_empty`` are high, in two consecutive cycles), then scans ``i_v0`` (range mask in one
-cycle, trailing-zero count in the next). No active element in the range: OK.
+``i_sb_empty`` are high, in two consecutive cycles; the condition then holds until the entry is
+resolved, because nothing younger can issue), then scans ``i_v0`` (range mask in one cycle,
+trailing-zero count in the next). No active element in the range: OK.
 ``tval = base + (k << e)`` (one more cycle).
-``o_mres`` is registered; the resolution of an unmasked instruction is shown 3 cycles after its
+
+**Fault-only-first (RISC-V "V" Vector Extension 1.0, section 7.7).** A ``vle<eew>ff.v`` whose
+trap element k (found as above, misaligned included) is element 0 resolves as ``RESOL_TRAP``
+exactly like ``vle<eew>.v``. With ``k > 0`` it resolves as ``RESOL_TRIM`` with ``elem = k`` (the
+trimmed vl), ``cause = 0`` and ``tval = 0``, and no trap is taken: the host commits it with vl =
+k, the issue payload carries ``vl = k`` and ``partial = 0``, and the instruction executes as a
+load with vl = k (tail policy for the elements from k on in written EGs; beats fetched for
+elements at or past k are drained). k is an element index, not relative to vstart: with
+``vs > 0`` a fault at element vs trims vl to vs, and the instruction writes nothing. SLVERR and
+DECERR never trim (they are not precise, see "Errors").
+
+``o_mres`` is registered; the resolution of an unmasked span access is shown 3 cycles after its
 last translation response (2 cycles after span for an instruction without translation) when no
-older resolution is pending. A killed entry's resolution is not shown after the kill cycle.
+older resolution is pending; the resolution of an element access 3 cycles after the check walk
+took its deciding element (the trap element, or the last element). A killed entry's resolution is
+not shown after the kill cycle. The resolution also writes the *resolved vl* into the LIQ
+(``k`` for a trap, ``evl`` otherwise), which the AR walk of element loads uses for device pages.
+
+Element address generator
+-------------------------
+
+``pip_lsu_eag`` produces the addresses of one element access in element order, one element per
+cycle, and translates them through a one-page translation cache. Three instances: the check walk
+(before commit), the load access walk (in ``pip_lsu_ar``) and the store access walk (in
+``pip_lsu_ste``).
+
+- **Start** (walker idle): parameters base, stride, first element ``f``, end element ``n`` (the
+  walk covers ``[f, n)``), EEW, store, privilege and the LIQ index. The translation cache is
+  invalidated. With ``f = 0`` the first address is ``base`` in the next cycle. With ``f > 0``,
+  ``f * stride`` is formed by Horner's scheme over the ``VL_W`` bits of f (one shift and one
+  64-bit add per cycle, ``VL_W`` cycles: 10 at Edge-DSP, 8 at Sensor-Hub) and ``base`` is added in
+  one more cycle; no multiplier is used. After that each address is the previous one plus
+  ``stride`` (one 64-bit add per element).
+- **Element stage E0** (element index i, address a): a misaligned element needs no translation;
+  otherwise the cache hits when it is valid and its page number equals ``a >> 12``. A hit, or a
+  misaligned element, loads the output register E1 when E1 is free or taken in that cycle, and
+  E0 moves to element i + 1. A miss raises a translation request for page ``a >> 12`` (held until
+  the port takes it); when its response arrives the cache is filled and E0 hits in the next cycle.
+  Misses cost the port arbitration, the MMU latency and two cycles.
+- **Output E1** (registered): element index, virtual address, physical address
+  ``{ppn, a[11:0]}``, misaligned, ok, page fault, access fault, idempotent, cacheable, last. The
+  consumer takes it with a take signal.
+- **Stop**: the walker stops before its end when its consumer has what it needs; a translation
+  request in flight is drained (the walker is busy until its response). **Kill**: when the entry
+  it walks is killed, the walker is idle from the next cycle and its request in flight is dropped
+  by the translation tracker.
+
+Check walk
+----------
+
+``pip_lsu_chk`` resolves an element access before commit: it walks the elements ``[vs, evl)``
+with its address generator and finds the first faulting element. It starts in the cycle after
+the resolution step reaches the entry (an empty entry resolves OK without a walk) and takes one
+element per cycle.
+
+- Pass 1 ignores the mask. No faulting element: OK. The first faulting element ``k1`` of an
+  unmasked access is the trap element: ``RESOL_TRAP``, ``elem = k1``, cause 4/6 if misaligned,
+  else 13/15 (page fault) or 5/7 (access fault), ``tval = a(k1)``.
+- A masked access whose pass 1 meets a faulting element ``k1`` stops there and waits for the
+  final v0 (the retirement condition of the span accesses' masked scan, above). Pass 2 then
+  continues from ``k1`` with the mask: the first active faulting element at or after ``k1`` is the
+  trap element; none: OK. Inactive elements never fault.
+- The walk stops at the trap element (its generator is stopped); the resolution is shown as
+  described above. A kill of the entry aborts the walk.
+
+So an element access is translated once element by element before commit (this walk), and again
+by its access walk (loads: "Run-ahead reads", stores: "Store back end"); each walker skips
+repeated pages with its own one-page cache. Both translations are equal because the host changes
+no translation while ``o_mem_idle`` is low (host interface, "CSR rules for the host"): a
+test bench that repairs or adds a page fault models that change, so it must wait until no element
+access is in flight (otherwise an active element can fault in the access walk of a store,
+which an assertion reports, or a load reads elements that the check walk found faulting).
 
 Run-ahead reads (AR)
 --------------------
 
 The AR generator walks load entries in order (stores and loads without an ok page are passed in
-one cycle each). For the current load it walks the beats of the fetched span ``[s_lo, e_rel]``
-in bursts: a burst runs from the current beat to the last beat of the span or of the aligned
-16-beat block (``16*DB`` bytes, a divisor of 4 KiB), whichever is first, so no burst crosses
-4 KiB. Beats of a page that is not ok are skipped (no AR). A burst is loaded into the AR register
-when:
+one cycle each). For the current span load it walks the beats of the fetched span
+``[s_lo, e_rel]`` in bursts: a burst runs from the current beat to the last beat of the span or
+of the aligned 16-beat block (``16*DB`` bytes, a divisor of 4 KiB), whichever is first, so no
+burst crosses 4 KiB. Beats of a page that is not ok are skipped (no AR). A burst is loaded into
+the AR register when:
 
 - the entry is *ordered* and no older overlapping store has outstanding writes (ordering matrix);
 - its page is idempotent, or the entry is committed (device pages wait for commit; since the
@@ -236,22 +364,53 @@ until ``i_axi_arready``: ARID = read-table index, ARLEN = beats - 1, ARSIZE = lo
 INCR, ARCACHE = 1111 (cacheable), 0011 (idempotent, not cacheable) or 0000 (device), ARPROT =
 {0, 1, priv != U}, ARLOCK = 0, ARQOS = 0. One AR per cycle.
 
+**Element loads (load access walk).** For an element load the AR generator starts its address
+generator over ``[vs, evl)`` when the entry is ordered, and gives every element one read data
+buffer slot, in element order, one element per cycle:
+
+- a misaligned element, an element on a page that is not ok, and an element that is not to be
+  read (below) gets a *zero slot*: reserved valid, with no AR (its data is zero). Before the
+  resolution these elements are inactive or at or past the trap element;
+- an element on an idempotent ok page is read at once (run-ahead, also before commit, whether it
+  is active or not: a read of an idempotent page has no side effect);
+- an element on a device page waits until the entry is committed; it is then read in element
+  order if it is below the resolved vl and active; an element at or past the resolved vl gets a
+  zero slot. For a masked load (``vm = 0``) the v0 bit is final, and read, once the load is issued
+  and is the oldest executing instruction (``i_sb_head`` equals the scoreboard entry recorded in
+  the LIQ at issue); an inactive element gets a zero slot. Younger loads wait behind it.
+
+A read is a narrow single-beat transfer: ARADDR = the element's physical address, ARLEN = 0,
+ARSIZE = e, the other fields as for bursts. It is loaded into the AR register when no older
+overlapping store has outstanding writes, a read-table entry is free, the read data buffer has a
+free slot and the AR register is free or accepted; a zero slot needs only the free slot. The walk
+of an element load ends with its last element; a kill that reaches it stops its generator. So the
+read data buffer bounds the elements read ahead (``RDB_BEATS``), and the read table the reads
+outstanding (``RT_ENTRIES``): with memory latency L, element loads move at most
+``RT_ENTRIES / L`` elements per cycle.
+
 Read table and read data buffer
 -------------------------------
 
-- Read table: ``RT_ENTRIES`` entries (ARID = index): valid, killed, LIQ index, first buffer slot,
-  beat count. R beats (``o_axi_rready`` = 1) of entry i are written to slot
-  ``first + count``; RLAST frees the entry and decrements the LIQ entry's outstanding count
-  (unless killed). When the count reaches zero and the AR walk is done, the load is *memory
-  done*.
+- Read table: ``RT_ENTRIES`` entries (ARID = index): valid, killed, narrow, LIQ index, first
+  buffer slot, beat count, and for a narrow read its physical address. R beats
+  (``o_axi_rready`` = 1) of entry i are written to slot ``first + count``; RLAST frees the entry
+  and decrements the LIQ entry's outstanding count (unless killed). When the count reaches zero
+  and the AR walk is done, the load is *memory done*. An errored narrow beat (RRESP[1] set) is
+  written with the transfer's physical address in place of its data (zero-extended), which the
+  load aligner reports (its data is zero in any case).
 - Kill: entries of killed instructions are marked killed; their beats are not written and the
   entry is freed by its RLAST. The buffer tail moves back to the slot reserved first by the
-  oldest killed load, so killed slots are free at once.
-- Read data buffer: ``RDB_BEATS`` slots in a ``pip_ram_1r1w`` (``AXI_DATA_W`` bits), a valid bit
-  and the 2-bit response per slot in flops. Slots are reserved in AR order (valid bits of
-  reserved slots are cleared at reservation), written in any order, released in order at the head
-  (read data one cycle after the release). Since AR order is the program order of loads, the head
-  slot always belongs to the oldest unfinished load.
+  oldest killed load, so killed slots are free at once: the AR generator records the buffer tail
+  of each entry in the first cycle in which its walk is at the entry (not while the walk waits at
+  the tail of a full LIQ, whose index is that of the head entry), and a kill of the entry the walk
+  has only just reached keeps the current tail.
+- Read data buffer: ``RDB_BEATS`` slots in a ``pip_ram_1r1w`` (``AXI_DATA_W`` bits), and per slot
+  in flops a valid bit, the 2-bit response, a zero bit and the element's byte offset in the beat
+  (``log2 DB`` bits; 0 for bursts). Slots are reserved in AR order (valid bits of reserved slots
+  are cleared at reservation, those of zero slots set), written in any order, released in order
+  at the head (read data, response, zero bit and offset one cycle after the release). Since AR
+  order is the program order of loads, the head slot always belongs to the oldest unfinished
+  load.
 
 Load back end
 -------------
@@ -295,27 +454,62 @@ Latency: an EG whose beat is in the buffer at the head: release (t), aligner (t+
 queue (t+2) and merge in t+2 if its op is there, ``o_res`` in t+3. The stepper runs ahead, so in
 steady state one EG per cycle reaches ``o_res``.
 
+**Element loads.** The EG stepper and the merge are those above (EGs ``j0 .. j1`` of
+``[vs, evl)``, written up to ``jb1`` of the issued vl). The beat stream releases one slot per
+element of ``[vs, evl)``, in element order, one per cycle (waiting until the head slot is
+valid; zero slots are valid at once). In the next cycle the aligner moves the element's bytes
+from its offset ``ofs`` in the beat to its offset ``(i << e) mod DB`` in the EG (a DB-byte
+rotation by ``(ofs - (i << e)) mod DB``) and merges them into the EG being assembled; a zero slot
+or an errored beat gives zero bytes. The EG is pushed into the aligned queue with its last
+element (the last of the EG or of ``[vs, evl)``), so the stream makes exactly ``n_eg`` EGs; bytes
+of elements outside ``[vs, evl)`` in the first and last EG are undefined (the merge does not use
+them). An errored beat reports a bus error with the element's physical address (see "Read table
+and read data buffer"). Elements at or past the issued vl of a partial load are drained like
+the beats of a span load, and their bus errors are not reported.
+
 Store back end
 --------------
 
-Issued stores enter four queues (data reads, aligner, bursts, completion).
+Issued stores enter four queues (data reads, aligner, bursts, completion); element stores also
+enter the element queue of ``pip_lsu_ste`` (below).
 
 - **Data reads** (1 EG per cycle): for EGs ``jb0 .. jb1`` of the body ``[vs, vl)`` of the issued
   vl: hazard check on ``o_hz_req[1]`` (``rd_valid[ROLE_VS3]``, word ``vd * EGS_PER_REG + j``),
   then a read on ``o_rreq[0]`` (``RQ_LSU_ST``, ``ROLE_VS3``), held until granted; data 2 cycles
   after the grant. A data-queue slot is reserved at the request.
-- **Aligner**: beat r = bytes ``[DB-o, DB)`` of EG ``r - c - 1`` followed by bytes ``[0, DB-o)``
-  of EG ``r - c`` (inverse rotation); WSTRB per byte = active body element byte (v0 read when the
-  data arrives). With ``o != 0`` the first EG produces a beat only if ``lead`` is clear, and one
-  zero EG is appended when the span needs one more beat. Beats go to a 4-entry W queue.
-- **Bursts** (pip_lsu_wr): the same 16-beat block split as reads over the store's beat span
-  ``[s_lo, s_lo + (vl - vs) * EEW - 1]``; a burst is loaded into the AW register when no older
-  overlapping load is still receiving data, and a write-table entry is free (``WR_BURSTS``).
-  Bursts of pages that are not ok (all their elements are inactive) are skipped: no AW, their W
-  beats are dropped. AWID = low bits of the physical page number, so two writes that may overlap
-  (same 4 KiB page) share an ID and stay ordered. AW attributes as for AR.
+- **Aligner** (span stores): beat r = bytes ``[DB-o, DB)`` of EG ``r - c - 1`` followed by bytes
+  ``[0, DB-o)`` of EG ``r - c`` (inverse rotation); WSTRB per byte = active body element byte (v0
+  read when the data arrives). With ``o != 0`` the first EG produces a beat only if ``lead`` is
+  clear, and one zero EG is appended when the span needs one more beat. Beats go to a 4-entry W
+  queue.
+- **Bursts** (pip_lsu_wr, span stores): the same 16-beat block split as reads over the store's
+  beat span ``[s_lo, s_lo + (vl - vs) * EEW - 1]``; a burst is loaded into the AW register when no
+  older overlapping load is still receiving data, and a write-table entry is free
+  (``WR_BURSTS``). Bursts of pages that are not ok (all their elements are inactive) are
+  skipped: no AW, their W beats are dropped. AWID = low bits of the physical page number, so two
+  writes that may overlap (same 4 KiB page) share an ID and stay ordered. AW attributes as for
+  AR.
+- **Element stores** (``pip_lsu_ste``): the store access walk starts its address generator over
+  the body ``[vs, vl)`` of the issued vl when the store reaches the head of the element queue (so
+  it runs ahead of the data). The element splitter takes, one element per cycle in element order,
+  the element's address from the generator and its data from the data-queue head EG (popped with
+  the EG's last body element): active = ``vm`` or the element's v0 bit (read after the data's
+  hazard check, so final). An active element makes one W beat: its bytes rotated from offset
+  ``(i << e) mod DB`` to the lane offset ``pa mod DB`` (a DB-byte rotation), WSTRB = its ``2^e``
+  bytes there; the beat enters the W queue. Every element makes one element record (physical
+  address, e, active, last, page attributes) in a 4-entry queue to ``pip_lsu_wr``. An active
+  element is never on a page that is not ok (the check walk resolved it; assertion).
+- **Element writes** (pip_lsu_wr): per element record in order: an active element loads the AW
+  register (AWADDR = its physical address, AWLEN = 0, AWSIZE = e, AWID = low bits of the physical
+  page number, attributes as for AR) under the same conditions as a burst, with a one-beat W
+  descriptor; an inactive element makes no transfer (an inactive last element makes a descriptor
+  without beats that ends the store's walk). So at most ``WR_BURSTS`` element writes are
+  outstanding: with B latency L, element stores move at most ``WR_BURSTS / L`` elements per cycle.
+  Writes of the same page keep element order (same AWID), so a later element wins where elements
+  overlap (stride 0, or stride smaller than EEW).
 - **W**: beats are sent in AW order, each burst's beats only after its AW handshake, with WLAST
-  on the burst's last beat. The last descriptor of a store marks its walk done.
+  on the burst's last beat (every beat of an element write). The last descriptor of a store
+  marks its walk done.
 - **B** (``o_axi_bready`` = 1): a response of ID x completes the oldest outstanding burst with ID
   x (the write table keeps, per entry, the older entries of the same ID). SLVERR/DECERR report a
   bus error (burst address, write). The store is *memory done* when all its bursts are walked
@@ -336,6 +530,11 @@ page and intersecting in-page offset ranges. A load's AR walk waits while any ma
 not memory done; a store's AW waits while any marked load is not memory done. Columns of freed
 entries are cleared. All waits point at older instructions. Overlap between two loads, or two
 stores, needs no wait (same-page writes share an AWID).
+
+An element access has no span: its ordering range is *everything*. Its row marks every older
+entry of the other kind, and the row of every younger entry of the other kind marks it, whatever
+the pages. So an element load waits for the B responses of every older store, an element store
+for the data of every older load, and a younger access of the other kind for the element access.
 
 Scalar ordering handshake
 -------------------------
@@ -360,11 +559,14 @@ Errors
   drained.
 - SLVERR/DECERR: the instruction completes; bytes of an errored read beat are written as zero;
   errored write bursts are not retried. ``o_buserr`` pulses (registered, one cycle after the
-  event) with ``addr`` (the physical address of the errored beat for reads, the AWADDR of the
-  burst for writes), ``resp``, ``write`` and the instruction's ``pc``. Each instruction reports
-  its first error only (a load its first errored beat, a store its first errored B response). A
+  event) with ``addr`` (the physical address of the errored beat for span reads, the physical
+  address of the element for element reads, the AWADDR of the burst or element write for
+  writes), ``resp``, ``write`` and the instruction's ``pc``. Each instruction reports
+  its first error only (a load its first errored beat or element, a store its first errored B
+  response). A
   read and a write error in the same cycle: the read is reported first, the write in the next
-  cycle (one write event is held; a further write event while one is held is dropped: the control block logs only the first).
+  cycle (one write event is held; a further write event while one is held is dropped: the control
+  block logs only the first).
   Read errors are reported when the beat is released to the aligner (after commit), never for a
   killed load.
 
@@ -372,7 +574,8 @@ Idle and reset
 --------------
 
 ``o_idle`` (registered) is high when the tag table has no pending instruction, the LIQ is empty,
-no read-table or write-table entry is valid, and no translation is outstanding. Reset empties
+no read-table or write-table entry is valid, no element walk or element-store record is pending,
+and no translation is outstanding. Reset empties
 every queue, table and pointer; nothing relies on initial values.
 
 Corner cases
@@ -385,22 +588,56 @@ Corner cases
 - Masked instruction whose faulting page holds no active element: resolves OK; that page is not
   accessed (its beats are zero for loads, its bursts skipped for stores).
 - Flush while a load's reads return: its read-table entries drain silently.
+- Fault-only-first: a trap element k > 0 trims (``RESOL_TRIM``, vl = k), k = 0 traps; with
+  ``vs > 0`` and a fault at element vs, vl is trimmed to vs and nothing is written; a masked
+  ``vle<eew>ff.v`` trims at its first active faulting element.
+- Strided with stride 0: every element reads (or writes, in element order) the same address,
+  once per element; a negative stride walks downwards; a stride that is not a multiple of EEW
+  makes elements misaligned unless the base compensates (each element is checked by its own
+  address); a stride whose elements cross many pages costs one translation per page change in
+  each walk.
+- Strided masked load with an inactive misaligned or faulting element: no trap, the element gets
+  a zero slot and is not accessed.
+- Strided loads read inactive elements of idempotent pages (run-ahead before v0 is final), never
+  inactive elements of device pages; strided stores write active elements only.
 
 Assertions
 ----------
 
-AR/AW/W payload stable while valid and not ready; no burst crosses 4 KiB; WLAST on the burst's
-last beat; R and B IDs name a valid entry; RLAST on the burst's last beat; outstanding
-translations within ``XLATE_OUTSTANDING``; read-table, write-table and buffer occupancy within
-their sizes; VRF requests held until granted; issue payload matches the LIQ entry at the issue
-pointer; result credits never underflow; every FIFO with overflow/underflow checks.
+AR/AW/W payload stable while valid and not ready; no burst or narrow transfer crosses 4 KiB
+(the transfer's end is computed from AxLEN and AxSIZE); a narrow transfer has AxLEN = 0 and an
+address aligned to AxSIZE; WLAST on the burst's last beat; R and B IDs name a valid entry; RLAST
+on the burst's last beat; outstanding translations within ``XLATE_OUTSTANDING``; each element
+walker has at most one translation request outstanding and takes a response only while it waits
+for one; read-table, write-table and buffer occupancy within their sizes; VRF requests held until
+granted; issue payload matches the LIQ entry at the issue pointer; an active element store is on
+an ok page; the beat stream never releases more slots than the load's beats or elements; result
+credits never underflow; every FIFO with overflow/underflow checks.
 
 Not built yet
 -------------
 
-- Strided and indexed accesses (narrow single-element transfers, element-by-element checks
-  before commit, re-translation after commit, the one-page translation cache and the index read
-  ``o_rreq[2]`` / ``RQ_LSU_IX``) and fault-only-first loads (``RESOL_TRIM``): their encodings
-  are illegal at decode in this release step. The AR generator, read table and aligners take a
-  per-access descriptor (address, beats), so narrow transfers extend them without restructuring.
+- Indexed accesses (``vluxei``, ``vloxei``, ``vsuxei``, ``vsoxei``; classes LD_INDEXED and
+  ST_INDEXED): their encodings are illegal at decode in this release step, and the index read
+  port ``o_rreq[2]`` (``RQ_LSU_IX``) is idle (``valid`` = 0). The element machinery above is
+  built to take them (addresses ``base + zext(index)`` from an index stream into the address
+  generator instead of accumulation, ordering range *everything*), but three items outside the
+  LSU come first:
+
+  * the index register must be read before commit, once every older writer of it has written it.
+    The LSU can observe that all older instructions have retired (the condition of the masked
+    scan); a read made then names no executing scoreboard entry, and ``pip_sched_sb`` asserts that
+    every read progress names one (``a_rprog_entry``), so the scheduler needs a way to ignore the
+    read progress of such a read (for example a flag on the request that ``pip_top`` uses to
+    suppress the progress of ``RQ_LSU_IX``);
+  * the reads after commit (the store access walk, and the load access walk once issued) are
+    hazard-checked in the index operand's role: the decoder describes the index in the vs2 fields
+    (``vs2_rd``, ``nonseq_vs2``) while the scheduler specification expects it in the vs1 fields;
+    the two specifications must agree first;
+  * a test bench extension with expected element transfers.
+
 - Segment accesses (next release).
+- Masked span loads of device pages read the inactive elements of the beats they fetch (whole
+  beats), and a partial span load whose page 0 faults still reads its ok device page 1 after
+  commit (elements at or past the trap element): span accesses do not consult v0 or the trap
+  element before their AR.

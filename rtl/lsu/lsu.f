@@ -1,5 +1,7 @@
 rtl/pkg/pip_lsu_pkg.sv
 rtl/lsu/pip_lsu_liq.sv
+rtl/lsu/pip_lsu_eag.sv
+rtl/lsu/pip_lsu_chk.sv
 rtl/lsu/pip_lsu_fe.sv
 rtl/lsu/pip_lsu_xlate.sv
 rtl/lsu/pip_lsu_ar.sv
@@ -7,8 +9,11 @@ rtl/lsu/pip_lsu_rt.sv
 rtl/lsu/pip_lsu_rdb.sv
 rtl/lsu/pip_lsu_lda.sv
 rtl/lsu/pip_lsu_ld.sv
+rtl/lsu/pip_lsu_ldp.sv
 rtl/lsu/pip_lsu_st.sv
+rtl/lsu/pip_lsu_ste.sv
 rtl/lsu/pip_lsu_wr.sv
+rtl/lsu/pip_lsu_stp.sv
 rtl/lsu/pip_lsu_ord.sv
 rtl/lsu/pip_lsu_res.sv
 rtl/lsu/pip_lsu.sv

@@ -1,12 +1,14 @@
-// pip_lsu: vector load-store unit (unit-stride, mask and whole-register accesses).
-// Front end before commit (pip_lsu_fe, pip_lsu_xlate): accept from the IB, span, translation,
-//   in-order resolution (o_mres, registered). Run-ahead reads (pip_lsu_ar, pip_lsu_rt,
-//   pip_lsu_rdb): AR bursts for translated idempotent pages of loads before commit, read table
-//   (one ARID per entry), read data buffer with a slot reserved per beat (RREADY = 1).
-// Back end after commit (i_iss_*): loads (pip_lsu_lda, pip_lsu_ld) drain the buffer in order
-//   through the aligner into o_res, one EG per cycle, checked on o_hz_req[0]; stores
-//   (pip_lsu_st, pip_lsu_wr) read the VRF one EG per cycle (o_hz_req[1], o_rreq[0]), align,
-//   write through AW/W and complete after their last B. Loads and stores run concurrently.
+// pip_lsu: vector load-store unit: unit-stride, fault-only-first, mask and whole-register
+// accesses (span accesses, full-width bursts) and strided accesses (element accesses, one narrow
+// transfer per element).
+// Front end before commit (pip_lsu_fe with the check walk pip_lsu_chk, pip_lsu_xlate): accept
+//   from the IB, span, translation, in-order resolution (o_mres, registered). Load path
+//   (pip_lsu_ldp): AR bursts and element reads run ahead for idempotent pages before commit,
+//   read table (one ARID per entry), read data buffer with a slot per beat or element
+//   (RREADY = 1); after issue the buffer drains in order through the aligner into o_res, one EG
+//   per cycle, checked on o_hz_req[0]. Store path (pip_lsu_stp): after issue the VRF is read one
+//   EG per cycle (o_hz_req[1], o_rreq[0]), aligned or split into elements, written through AW/W;
+//   a store completes after its last B. Loads and stores run concurrently.
 // State of every instruction is in the LSU instruction queue (pip_lsu_liq), with the ordering
 //   matrix among vector accesses; pip_lsu_ord answers the scalar ordering handshake.
 // o_res is registered (one token per cycle, a store completion before a load token), with
@@ -146,6 +148,9 @@ module pip_lsu
   logic      [LIQ_DEPTH-1:0] q_committed;
   logic      [LIQ_DEPTH-1:0] q_mem_done;
   logic      [LIQ_DEPTH-1:0] q_dep_clear;
+  pip_vl_t                   res_vl      [LIQ_DEPTH];
+  pip_sbid_t                 q_sb        [LIQ_DEPTH];
+  logic      [LIQ_DEPTH-1:0] q_issued;
   logic      [LIQ_DEPTH-1:0] kill_vec;
   liq_ptr_t                  head;
   liq_ptr_t                  tail;
@@ -167,6 +172,9 @@ module pip_lsu
   lsu_page_t                 pg_wr;
   logic                      chk_valid;
   liq_idx_t                  chk_idx;
+  logic                      rvl_valid;
+  liq_idx_t                  rvl_idx;
+  pip_vl_t                   rvl;
   logic                      iss_fire;
   logic                      walk_valid  [        2];
   liq_idx_t                  walk_idx    [        2];
@@ -195,8 +203,12 @@ module pip_lsu
       .i_pg          (pg_wr),
       .i_chk_valid   (chk_valid),
       .i_chk_idx     (chk_idx),
+      .i_rvl_valid   (rvl_valid),
+      .i_rvl_idx     (rvl_idx),
+      .i_rvl         (rvl),
       .i_iss_fire    (iss_fire),
       .i_iss_tag     (i_iss.tag),
+      .i_iss_sb      (i_iss.sb_id),
       .o_iss_idx     (iss_idx),
       .i_walk_valid  (walk_valid),
       .i_walk_idx    (walk_idx),
@@ -209,6 +221,9 @@ module pip_lsu
       .o_snap        (snap),
       .o_span        (span),
       .o_page        (page),
+      .o_res_vl      (res_vl),
+      .o_sb          (q_sb),
+      .o_issued      (q_issued),
       .o_valid       (q_valid),
       .o_spanned     (q_spanned),
       .o_xlated      (q_xlated),
@@ -227,8 +242,16 @@ module pip_lsu
   );
 
   // ---------------------------------------------------------------------------------------
-  // Front end and translation
+  // Front end and translation (the element walkers' requests are indexed XW_*)
   // ---------------------------------------------------------------------------------------
+  logic                 ew_req_valid[NXW];
+  logic     [VPN_W-1:0] ew_req_vpn  [NXW];
+  logic                 ew_req_store[NXW];
+  logic     [      1:0] ew_req_priv [NXW];
+  liq_idx_t             ew_req_idx  [NXW];
+  logic                 ew_req_take [NXW];
+  logic                 ew_rsp_valid[NXW];
+
   pip_lsu_fe u_fe (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
@@ -252,6 +275,9 @@ module pip_lsu
       .o_span        (span_wr),
       .o_chk_valid   (chk_valid),
       .o_chk_idx     (chk_idx),
+      .o_rvl_valid   (rvl_valid),
+      .o_rvl_idx     (rvl_idx),
+      .o_rvl         (rvl),
       .i_snap        (snap),
       .i_span        (span),
       .i_page        (page),
@@ -264,7 +290,15 @@ module pip_lsu
       .i_kill        (kill),
       .i_kill_vec    (kill_vec),
       .i_new_tail    (new_tail),
-      .i_cn          (cn)
+      .i_cn          (cn),
+      .o_xreq_valid  (ew_req_valid[XW_CHK]),
+      .o_xreq_vpn    (ew_req_vpn[XW_CHK]),
+      .o_xreq_store  (ew_req_store[XW_CHK]),
+      .o_xreq_priv   (ew_req_priv[XW_CHK]),
+      .o_xreq_idx    (ew_req_idx[XW_CHK]),
+      .i_xreq_take   (ew_req_take[XW_CHK]),
+      .i_xrsp_valid  (ew_rsp_valid[XW_CHK]),
+      .i_xrsp        (pg_wr)
   );
 
   logic xl_busy;
@@ -287,6 +321,13 @@ module pip_lsu
       .o_pg_idx           (pg_idx),
       .o_pg_sel           (pg_sel),
       .o_pg               (pg_wr),
+      .i_ew_req_valid     (ew_req_valid),
+      .i_ew_req_vpn       (ew_req_vpn),
+      .i_ew_req_store     (ew_req_store),
+      .i_ew_req_priv      (ew_req_priv),
+      .i_ew_req_idx       (ew_req_idx),
+      .o_ew_req_take      (ew_req_take),
+      .o_ew_rsp_valid     (ew_rsp_valid),
       .i_snap             (snap),
       .i_span             (span),
       .i_valid            (q_valid),
@@ -300,247 +341,144 @@ module pip_lsu
   );
 
   // ---------------------------------------------------------------------------------------
-  // Run-ahead reads: AR generator, read table, read data buffer
+  // Issue
   // ---------------------------------------------------------------------------------------
-  logic                      rt_free_any;
-  logic     [      RT_W-1:0] rt_free_id;
-  logic                      rt_alloc;
-  logic     [      RT_W-1:0] rt_alloc_id;
-  liq_idx_t                  rt_alloc_idx;
-  rdb_ptr_t                  rt_alloc_first;
-  logic     [           3:0] rt_alloc_len;
-  rdb_ptr_t                  rdb_head;
-  rdb_ptr_t                  rdb_tail;
-  logic                      rdb_wr_valid;
-  logic     [     RDB_W-1:0] rdb_wr_slot;
-  logic     [AXI_DATA_W-1:0] rdb_wr_data;
-  logic     [           1:0] rdb_wr_resp;
-  logic                      rdb_head_valid;
-  logic                      rdb_pop;
-  logic     [AXI_DATA_W-1:0] rdb_rdata;
-  logic     [           1:0] rdb_rresp;
-  logic                      ar_busy;
-  logic                      rt_busy;
+  logic iss_store;
+  logic ld_full;
+  logic st_full;
 
-  pip_lsu_ar u_ar (
-      .i_clk           (i_clk),
-      .i_rst_n         (i_rst_n),
-      .o_axi_arvalid   (o_axi_arvalid),
-      .i_axi_arready   (i_axi_arready),
-      .o_axi_arid      (o_axi_arid),
-      .o_axi_araddr    (o_axi_araddr),
-      .o_axi_arlen     (o_axi_arlen),
-      .o_axi_arsize    (o_axi_arsize),
-      .o_axi_arburst   (o_axi_arburst),
-      .o_axi_arlock    (o_axi_arlock),
-      .o_axi_arcache   (o_axi_arcache),
-      .o_axi_arprot    (o_axi_arprot),
-      .o_axi_arqos     (o_axi_arqos),
-      .i_rt_free_any   (rt_free_any),
-      .i_rt_free_id    (rt_free_id),
-      .o_rt_alloc      (rt_alloc),
-      .o_rt_alloc_id   (rt_alloc_id),
-      .o_rt_alloc_idx  (rt_alloc_idx),
-      .o_rt_alloc_first(rt_alloc_first),
-      .o_rt_alloc_len  (rt_alloc_len),
-      .i_rdb_head      (rdb_head),
-      .o_rdb_tail      (rdb_tail),
-      .o_inc_valid     (inc_valid[0]),
-      .o_inc_idx       (inc_idx[0]),
-      .o_walk_valid    (walk_valid[0]),
-      .o_walk_idx      (walk_idx[0]),
-      .i_snap          (snap),
-      .i_span          (span),
-      .i_page          (page),
-      .i_valid         (q_valid),
-      .i_ordered       (q_ordered),
-      .i_committed     (q_committed),
-      .i_dep_clear     (q_dep_clear),
-      .i_head          (head),
-      .i_tail          (tail),
-      .i_kill          (kill),
-      .i_kill_vec      (kill_vec),
-      .i_new_tail      (new_tail),
-      .o_busy          (ar_busy)
-  );
+  assign o_iss_ready = !(ld_full || st_full);
+  assign iss_fire    = i_iss_valid && o_iss_ready;
+  assign iss_store   = i_iss.dec.mem_store;
 
-  pip_lsu_rt u_rt (
+  // ---------------------------------------------------------------------------------------
+  // Load path: run-ahead reads, read table, read data buffer, beat stream, aligner, merge
+  // ---------------------------------------------------------------------------------------
+  logic        lerr_valid;
+  pip_buserr_t lerr;
+  logic        ld_credit_ok;
+  pip_res_t    ld_tok;
+  logic        ldp_busy;
+
+  pip_lsu_ldp u_ldp (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
-      .i_alloc      (rt_alloc),
-      .i_alloc_id   (rt_alloc_id),
-      .i_alloc_idx  (rt_alloc_idx),
-      .i_alloc_first(rt_alloc_first),
-      .i_alloc_len  (rt_alloc_len),
-      .o_free_any   (rt_free_any),
-      .o_free_id    (rt_free_id),
+      .i_push       (iss_fire && !iss_store),
+      .i_push_idx   (iss_idx),
+      .i_push_iss   (i_iss),
+      .o_full       (ld_full),
+      .i_snap       (snap),
+      .i_span       (span),
+      .i_page       (page),
+      .i_valid      (q_valid),
+      .i_ordered    (q_ordered),
+      .i_committed  (q_committed),
+      .i_dep_clear  (q_dep_clear),
+      .i_res_vl     (res_vl),
+      .i_sb         (q_sb),
+      .i_issued     (q_issued),
+      .i_head       (head),
+      .i_tail       (tail),
+      .i_kill       (kill),
+      .i_kill_vec   (kill_vec),
+      .i_new_tail   (new_tail),
+      .o_inc_valid  (inc_valid[0]),
+      .o_inc_idx    (inc_idx[0]),
+      .o_dec_valid  (dec_valid[0]),
+      .o_dec_idx    (dec_idx[0]),
+      .o_walk_valid (walk_valid[0]),
+      .o_walk_idx   (walk_idx[0]),
+      .o_done_valid (done_valid[0]),
+      .o_done_idx   (done_idx[0]),
+      .o_hz_req     (o_hz_req[0]),
+      .i_hz_ok      (i_hz_ok[0]),
+      .o_rreq       (o_rreq[1]),
+      .i_rgnt       (i_rgnt[1]),
+      .i_rrsp       (i_rrsp[1]),
+      .i_v0         (i_v0),
+      .i_sb_head    (i_sb_head),
+      .i_credit_ok  (ld_credit_ok),
+      .o_tok        (ld_tok),
+      .o_err_valid  (lerr_valid),
+      .o_err        (lerr),
+      .o_xreq_valid (ew_req_valid[XW_LD]),
+      .o_xreq_vpn   (ew_req_vpn[XW_LD]),
+      .o_xreq_store (ew_req_store[XW_LD]),
+      .o_xreq_priv  (ew_req_priv[XW_LD]),
+      .o_xreq_idx   (ew_req_idx[XW_LD]),
+      .i_xreq_take  (ew_req_take[XW_LD]),
+      .i_xrsp_valid (ew_rsp_valid[XW_LD]),
+      .i_xrsp       (pg_wr),
+      .o_axi_arvalid(o_axi_arvalid),
+      .i_axi_arready(i_axi_arready),
+      .o_axi_arid   (o_axi_arid),
+      .o_axi_araddr (o_axi_araddr),
+      .o_axi_arlen  (o_axi_arlen),
+      .o_axi_arsize (o_axi_arsize),
+      .o_axi_arburst(o_axi_arburst),
+      .o_axi_arlock (o_axi_arlock),
+      .o_axi_arcache(o_axi_arcache),
+      .o_axi_arprot (o_axi_arprot),
+      .o_axi_arqos  (o_axi_arqos),
       .i_axi_rvalid (i_axi_rvalid),
       .o_axi_rready (o_axi_rready),
       .i_axi_rid    (i_axi_rid),
       .i_axi_rdata  (i_axi_rdata),
       .i_axi_rresp  (i_axi_rresp),
       .i_axi_rlast  (i_axi_rlast),
-      .o_wr_valid   (rdb_wr_valid),
-      .o_wr_slot    (rdb_wr_slot),
-      .o_wr_data    (rdb_wr_data),
-      .o_wr_resp    (rdb_wr_resp),
-      .o_dec_valid  (dec_valid[0]),
-      .o_dec_idx    (dec_idx[0]),
-      .i_kill_vec   (kill_vec),
-      .o_busy       (rt_busy)
-  );
-
-  pip_lsu_rdb u_rdb (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_tail       (rdb_tail),
-      .i_rsv_valid  (rt_alloc),
-      .i_rsv_first  (rt_alloc_first),
-      .i_rsv_len    (rt_alloc_len),
-      .i_wr_valid   (rdb_wr_valid),
-      .i_wr_slot    (rdb_wr_slot),
-      .i_wr_data    (rdb_wr_data),
-      .i_wr_resp    (rdb_wr_resp),
-      .o_head       (rdb_head),
-      .o_head_valid (rdb_head_valid),
-      .i_pop        (rdb_pop),
-      .o_rdata      (rdb_rdata),
-      .o_rresp      (rdb_rresp),
       .i_scan_en    (i_scan_en),
       .i_mbist_en   (i_mbist_en),
       .i_mbist_we   (i_mbist_we),
       .i_mbist_addr (RDB_W'(i_mbist_addr)),
       .i_mbist_wdata(i_mbist_wdata),
-      .o_mbist_rdata(o_mbist_rdata)
+      .o_mbist_rdata(o_mbist_rdata),
+      .o_busy       (ldp_busy)
   );
 
   // ---------------------------------------------------------------------------------------
-  // Issue: loads to the beat stream and the stepper, stores to the data path and the bursts
+  // Store path: store data, element splitter, bursts and element writes, completion
   // ---------------------------------------------------------------------------------------
-  logic iss_store;
-  logic lda_full;
-  logic ld_full;
-  logic st_full;
-  logic wr_full;
+  logic        cpl_valid;
+  pip_sbid_t   cpl_sb;
+  liq_idx_t    cpl_idx;
+  logic        cpl_take;
+  logic        werr_valid;
+  pip_buserr_t werr;
+  logic        stp_busy;
 
-  assign o_iss_ready = !(lda_full || ld_full || st_full || wr_full);
-  assign iss_fire    = i_iss_valid && o_iss_ready;
-  assign iss_store   = i_iss.dec.mem_store;
-
-  // ---------------------------------------------------------------------------------------
-  // Load back end
-  // ---------------------------------------------------------------------------------------
-  logic        eg_valid;
-  logic        eg_pop;
-  pip_eg_t     eg_data;
-  logic        lerr_valid;
-  pip_buserr_t lerr;
-  logic        ld_credit_ok;
-  pip_res_t    ld_tok;
-
-  pip_lsu_lda u_lda (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_push      (iss_fire && !iss_store),
-      .i_push_idx  (iss_idx),
-      .i_push_pc   (i_iss.pc),
-      .o_full      (lda_full),
-      .i_snap      (snap),
-      .i_span      (span),
-      .i_page      (page),
-      .i_head_valid(rdb_head_valid),
-      .o_pop       (rdb_pop),
-      .i_rdata     (rdb_rdata),
-      .i_rresp     (rdb_rresp),
-      .o_eg_valid  (eg_valid),
-      .i_eg_pop    (eg_pop),
-      .o_eg_data   (eg_data),
-      .o_err_valid (lerr_valid),
-      .o_err       (lerr)
-  );
-
-  pip_lsu_ld u_ld (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_push      (iss_fire && !iss_store),
-      .i_push_idx  (iss_idx),
-      .i_push_iss  (i_iss),
-      .o_full      (ld_full),
-      .i_snap      (snap),
-      .i_span      (span),
-      .o_hz_req    (o_hz_req[0]),
-      .i_hz_ok     (i_hz_ok[0]),
-      .o_rreq      (o_rreq[1]),
-      .i_rgnt      (i_rgnt[1]),
-      .i_rrsp      (i_rrsp[1]),
-      .i_v0        (i_v0),
-      .i_eg_valid  (eg_valid),
-      .o_eg_pop    (eg_pop),
-      .i_eg_data   (eg_data),
-      .i_credit_ok (ld_credit_ok),
-      .o_tok       (ld_tok),
-      .o_done_valid(done_valid[0]),
-      .o_done_idx  (done_idx[0])
-  );
-
-  // ---------------------------------------------------------------------------------------
-  // Store back end
-  // ---------------------------------------------------------------------------------------
-  logic                         w_valid;
-  logic                         w_pop;
-  logic        [AXI_DATA_W-1:0] w_data;
-  logic        [AXI_STRB_W-1:0] w_strb;
-  logic                         cpl_valid;
-  pip_sbid_t                    cpl_sb;
-  liq_idx_t                     cpl_idx;
-  logic                         cpl_take;
-  logic                         werr_valid;
-  pip_buserr_t                  werr;
-  logic                         wr_busy;
-
-  pip_lsu_st u_st (
-      .i_clk     (i_clk),
-      .i_rst_n   (i_rst_n),
-      .i_push    (iss_fire && iss_store),
-      .i_push_idx(iss_idx),
-      .i_push_iss(i_iss),
-      .o_full    (st_full),
-      .i_snap    (snap),
-      .i_span    (span),
-      .o_hz_req  (o_hz_req[1]),
-      .i_hz_ok   (i_hz_ok[1]),
-      .o_rreq    (o_rreq[0]),
-      .i_rgnt    (i_rgnt[0]),
-      .i_rrsp    (i_rrsp[0]),
-      .i_v0      (i_v0),
-      .o_w_valid (w_valid),
-      .i_w_pop   (w_pop),
-      .o_w_data  (w_data),
-      .o_w_strb  (w_strb)
-  );
-
-  pip_lsu_wr u_wr (
+  pip_lsu_stp u_stp (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
       .i_push       (iss_fire && iss_store),
       .i_push_idx   (iss_idx),
       .i_push_iss   (i_iss),
-      .o_full       (wr_full),
+      .o_full       (st_full),
       .i_snap       (snap),
       .i_span       (span),
       .i_page       (page),
       .i_dep_clear  (q_dep_clear),
       .i_mem_done   (q_mem_done),
+      .i_kill_vec   (kill_vec),
       .o_inc_valid  (inc_valid[1]),
       .o_inc_idx    (inc_idx[1]),
       .o_dec_valid  (dec_valid[1]),
       .o_dec_idx    (dec_idx[1]),
       .o_walk_valid (walk_valid[1]),
       .o_walk_idx   (walk_idx[1]),
-      .i_w_valid    (w_valid),
-      .o_w_pop      (w_pop),
-      .i_w_data     (w_data),
-      .i_w_strb     (w_strb),
+      .o_hz_req     (o_hz_req[1]),
+      .i_hz_ok      (i_hz_ok[1]),
+      .o_rreq       (o_rreq[0]),
+      .i_rgnt       (i_rgnt[0]),
+      .i_rrsp       (i_rrsp[0]),
+      .i_v0         (i_v0),
+      .o_xreq_valid (ew_req_valid[XW_ST]),
+      .o_xreq_vpn   (ew_req_vpn[XW_ST]),
+      .o_xreq_store (ew_req_store[XW_ST]),
+      .o_xreq_priv  (ew_req_priv[XW_ST]),
+      .o_xreq_idx   (ew_req_idx[XW_ST]),
+      .i_xreq_take  (ew_req_take[XW_ST]),
+      .i_xrsp_valid (ew_rsp_valid[XW_ST]),
+      .i_xrsp       (pg_wr),
       .o_axi_awvalid(o_axi_awvalid),
       .i_axi_awready(i_axi_awready),
       .o_axi_awid   (o_axi_awid),
@@ -567,7 +505,7 @@ module pip_lsu
       .i_cpl_take   (cpl_take),
       .o_err_valid  (werr_valid),
       .o_err        (werr),
-      .o_busy       (wr_busy)
+      .o_busy       (stp_busy)
   );
 
   // The index read port is not used by the accesses of this release step.
@@ -632,15 +570,12 @@ module pip_lsu
     if (!i_rst_n) begin
       idle_r <= 1'b1;
     end else begin
-      idle_r <= !any_pend && q_empty && !rt_busy && !wr_busy && !xl_busy && !ar_busy &&
-                !alloc_valid;
+      idle_r <= !any_pend && q_empty && !ldp_busy && !stp_busy && !xl_busy && !alloc_valid;
     end
   end
 
   assign o_idle = idle_r;
 
-  pip_sbid_t unused_sb_head;
-  assign unused_sb_head = i_sb_head;
 
   // ---------------------------------------------------------------------------------------
   // Assertions

@@ -1,13 +1,19 @@
-// pip_lsu_ar: run-ahead read burst generator. Walks the LIQ in program order and, for each
+// pip_lsu_ar: run-ahead read generator. Walks the LIQ in program order and, for each span
 // load, the beats of its fetched span in bursts that end at the span's last beat or at the end
 // of the aligned 16-beat block, so no burst crosses 4 KiB; beats of pages that are not ok are
 // skipped. A burst is loaded into the AR register when the load is ordered and no older
 // overlapping store is outstanding, its page is idempotent or the load is committed, a
-// read-table entry is free and the read data buffer has a slot for every beat. Loading
-// reserves the read-table entry and the slots (the buffer tail is owned here) and counts the
-// burst in the LIQ. o_axi_ar* come from the AR register, held until i_axi_arready; one burst
-// per cycle. On a kill that reaches the walk, the buffer tail returns to the tail recorded when
-// the walk reached the oldest killed entry, which frees every slot of killed loads at once.
+// read-table entry is free and the read data buffer has a slot for every beat.
+// For an element load (the load access walk) its address generator (pip_lsu_eag, requester
+// XW_LD) gives the elements of [vstart, evl), one per cycle, and each gets one buffer slot: a
+// narrow single-beat read (idempotent page; device page once committed, below the resolved vl
+// and active, v0 being final once the load is the oldest executing instruction), or a zero
+// slot without a read (misaligned, not ok, or not to be read).
+// Loading reserves the read-table entry and the slots (the buffer tail is owned here) and
+// counts the read in the LIQ. o_axi_ar* come from the AR register, held until i_axi_arready;
+// one read per cycle. On a kill that reaches the walk, the buffer tail returns to the tail
+// recorded when the walk reached the oldest killed entry, which frees every slot of killed
+// loads at once.
 module pip_lsu_ar
   import pip_cfg_pkg::*;
   import pip_pkg::*;
@@ -36,27 +42,47 @@ module pip_lsu_ar
     output liq_idx_t                   o_rt_alloc_idx,
     output rdb_ptr_t                   o_rt_alloc_first,
     output logic      [           3:0] o_rt_alloc_len,
+    output logic                       o_rt_alloc_narrow,
+    output logic      [AXI_ADDR_W-1:0] o_rt_alloc_pa,
     // Read data buffer
     input  rdb_ptr_t                   i_rdb_head,
     output rdb_ptr_t                   o_rdb_tail,
+    output logic                       o_rsv_valid,
+    output logic      [           3:0] o_rsv_len,
+    output logic                       o_rsv_zero,
+    output logic      [     LG_DB-1:0] o_rsv_ofs,
     // LIQ events
     output logic                       o_inc_valid,
     output liq_idx_t                   o_inc_idx,
     output logic                       o_walk_valid,
     output liq_idx_t                   o_walk_idx,
     // LIQ state
-    input  lsu_snap_t                  i_snap          [LIQ_DEPTH],
-    input  lsu_span_t                  i_span          [LIQ_DEPTH],
-    input  lsu_page_t                  i_page          [LIQ_DEPTH][2],
+    input  lsu_snap_t                  i_snap           [LIQ_DEPTH],
+    input  lsu_span_t                  i_span           [LIQ_DEPTH],
+    input  lsu_page_t                  i_page           [LIQ_DEPTH][2],
     input  logic      [ LIQ_DEPTH-1:0] i_valid,
     input  logic      [ LIQ_DEPTH-1:0] i_ordered,
     input  logic      [ LIQ_DEPTH-1:0] i_committed,
     input  logic      [ LIQ_DEPTH-1:0] i_dep_clear,
+    input  pip_vl_t                    i_res_vl         [LIQ_DEPTH],
+    input  pip_sbid_t                  i_sb             [LIQ_DEPTH],
+    input  logic      [ LIQ_DEPTH-1:0] i_issued,
+    input  pip_sbid_t                  i_sb_head,
+    input  logic      [      VLEN-1:0] i_v0,
     input  liq_ptr_t                   i_head,
     input  liq_ptr_t                   i_tail,
     input  logic                       i_kill,
     input  logic      [ LIQ_DEPTH-1:0] i_kill_vec,
     input  liq_ptr_t                   i_new_tail,
+    // Translation requests of the load access walk
+    output logic                       o_xreq_valid,
+    output logic      [     VPN_W-1:0] o_xreq_vpn,
+    output logic                       o_xreq_store,
+    output logic      [           1:0] o_xreq_priv,
+    output liq_idx_t                   o_xreq_idx,
+    input  logic                       i_xreq_take,
+    input  logic                       i_xrsp_valid,
+    input  lsu_page_t                  i_xrsp,
     // Status
     output logic                       o_busy
 );
@@ -78,6 +104,11 @@ module pip_lsu_ar
   logic      [BEAT_W-1:0] cur_r;
   rdb_ptr_t               tail_r;
   rdb_ptr_t               start_r    [LIQ_DEPTH];
+  // The buffer tail when the walk reached an entry, recorded in the first cycle in which the
+  // entry is there: while the LIQ is full the walk pointer can sit at the tail, whose index is
+  // that of the head entry, and must not overwrite the head entry's start.
+  logic                   rec_pend_r;
+  logic                   rec_now;
 
   liq_idx_t               idx;
   /* verilator lint_off UNUSEDSIGNAL */  // struct view: only some fields are used here
@@ -126,10 +157,99 @@ module pip_lsu_ar
   assign rdb_free = (RDB_W + 1)'(RDB_BEATS) - rdb_used;
   assign ar_fire = ar_valid_r && i_axi_arready;
 
-  assign go_burst  = here && !sn.store && pok && i_dep_clear[idx] &&
+  assign go_burst  = here && !sn.store && !sn.elem && pok && i_dep_clear[idx] &&
                      (pg.idem || i_committed[idx]) && i_rt_free_any &&
                      (rdb_free >= (RDB_W + 1)'(blen) + 1'b1) && (!ar_valid_r || ar_fire);
-  assign skip_page = here && !sn.store && !pok;
+  assign skip_page = here && !sn.store && !sn.elem && !pok;
+
+  // ---------------------------------------------------------------------------------------
+  // Element loads: load access walk
+  // ---------------------------------------------------------------------------------------
+  logic      e_mode;
+  logic      e_run_r;
+  logic      e_start;
+  logic      eag_busy;
+  logic      ev;
+  /* verilator lint_off UNUSEDSIGNAL */  // struct view: the virtual address is not used here
+  lsu_elem_t el;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic      v0_final;
+  logic      e_read;
+  logic      e_wait;
+  logic      e_read_go;
+  logic      e_zero_go;
+  logic      e_take;
+
+  assign e_mode  = here && !sn.store && sn.elem && !sn.empty;
+  assign e_start = e_mode && !e_run_r && !eag_busy;
+
+  pip_lsu_eag u_eag (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_start     (e_start),
+      .i_base      (sn.base),
+      .i_stride    (sn.stride),
+      .i_first     (sn.vstart),
+      .i_end       (sn.evl),
+      .i_eew       (sn.eew),
+      .i_store     (1'b0),
+      .i_priv      (sn.priv),
+      .i_idx       (idx),
+      .i_stop      (1'b0),
+      .i_kill_vec  (i_kill_vec),
+      .o_busy      (eag_busy),
+      .o_valid     (ev),
+      .o_elem      (el),
+      .i_take      (e_take),
+      .o_xreq_valid(o_xreq_valid),
+      .o_xreq_vpn  (o_xreq_vpn),
+      .o_xreq_store(o_xreq_store),
+      .o_xreq_priv (o_xreq_priv),
+      .o_xreq_idx  (o_xreq_idx),
+      .i_xreq_take (i_xreq_take),
+      .i_xrsp_valid(i_xrsp_valid),
+      .i_xrsp      (i_xrsp)
+  );
+
+  // v0 is final for a masked load once it is issued and the oldest executing instruction.
+  assign v0_final = i_issued[idx] && (i_sb_head == i_sb[idx]);
+
+  // Idempotent pages are read at once; a device element waits for commit, then for the final
+  // v0 of a masked load, and is read only below the resolved vl and when active.
+  always_comb begin
+    e_read = 1'b0;
+    e_wait = 1'b0;
+    if (el.misal || !el.pg.ok) begin
+      e_read = 1'b0;
+    end else if (el.pg.idem) begin
+      e_read = 1'b1;
+    end else if (!i_committed[idx]) begin
+      e_wait = 1'b1;
+    end else if (el.i >= i_res_vl[idx]) begin
+      e_read = 1'b0;
+    end else if (sn.vm) begin
+      e_read = 1'b1;
+    end else if (!v0_final) begin
+      e_wait = 1'b1;
+    end else begin
+      e_read = i_v0[ELEM_W'(el.i)];
+    end
+  end
+
+  assign e_read_go = e_mode && e_run_r && ev && e_read && i_dep_clear[idx] && i_rt_free_any &&
+                     (rdb_free != '0) && (!ar_valid_r || ar_fire);
+  assign e_zero_go = e_mode && e_run_r && ev && !e_read && !e_wait && (rdb_free != '0);
+  assign e_take = e_read_go || e_zero_go;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      e_run_r <= 1'b0;
+    end else if (rewind || advance) begin
+      e_run_r <= 1'b0;
+    end else if (e_start) begin
+      e_run_r <= 1'b1;
+    end
+  end
 
   // The walk of an entry ends with its last burst, or when the remaining span is not accessed.
   always_comb begin
@@ -140,33 +260,41 @@ module pip_lsu_ar
       advance = 1'b1;
     end else if (skip_page && !(!psel && sp.two_pages)) begin
       advance = 1'b1;
+    end else if (e_take && el.last) begin
+      advance = 1'b1;
     end
   end
 
   assign o_walk_valid = here && !sn.store && advance;
   assign o_walk_idx   = idx;
-  assign o_inc_valid  = go_burst;
+  assign o_inc_valid  = go_burst || e_read_go;
   assign o_inc_idx    = idx;
+  assign rec_now = rec_pend_r && (ar_ptr_r != i_tail) && i_valid[idx];
 
   assign rewind  = i_kill && (liq_dist(ar_ptr_r, i_head) >= liq_dist(i_new_tail, i_head));
   assign ptr_nxt = rewind ? i_new_tail : (advance ? ar_ptr_r + 1'b1 : ar_ptr_r);
 
   always_comb begin
-    if (rewind) tail_nxt = start_r[i_new_tail[LIQ_W-1:0]];
+    if (rewind)
+      tail_nxt = rec_pend_r && (i_new_tail == ar_ptr_r) ? tail_r : start_r[i_new_tail[LIQ_W-1:0]];
     else if (go_burst) tail_nxt = tail_r + rdb_ptr_t'(blen) + 1'b1;
+    else if (e_take) tail_nxt = tail_r + 1'b1;
     else tail_nxt = tail_r;
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       ar_ptr_r <= '0;
-      fresh_r  <= 1'b1;
-      tail_r   <= '0;
+      fresh_r <= 1'b1;
+      tail_r <= '0;
+      rec_pend_r <= 1'b1;
       for (int unsigned i = 0; i < LIQ_DEPTH; i++) start_r[i] <= '0;
     end else begin
       ar_ptr_r <= ptr_nxt;
       tail_r   <= tail_nxt;
-      if (ptr_nxt != ar_ptr_r) start_r[ptr_nxt[LIQ_W-1:0]] <= tail_nxt;
+      if (rec_now) start_r[idx] <= tail_r;
+      if (ptr_nxt != ar_ptr_r) rec_pend_r <= 1'b1;
+      else if (rec_now) rec_pend_r <= 1'b0;
       if (rewind || advance) begin
         fresh_r <= 1'b1;
       end else if (go_burst) begin
@@ -182,27 +310,34 @@ module pip_lsu_ar
     else if (skip_page) cur_r <= PAGE1_BEAT;
   end
 
-  assign o_rdb_tail       = tail_r;
+  assign o_rdb_tail        = tail_r;
 
   // ---------------------------------------------------------------------------------------
   // Read table allocation and AR register
   // ---------------------------------------------------------------------------------------
-  assign o_rt_alloc       = go_burst;
-  assign o_rt_alloc_id    = i_rt_free_id;
-  assign o_rt_alloc_idx   = idx;
-  assign o_rt_alloc_first = tail_r;
-  assign o_rt_alloc_len   = blen;
+  assign o_rt_alloc        = go_burst || e_read_go;
+  assign o_rt_alloc_id     = i_rt_free_id;
+  assign o_rt_alloc_idx    = idx;
+  assign o_rt_alloc_first  = tail_r;
+  assign o_rt_alloc_len    = go_burst ? blen : '0;
+  assign o_rt_alloc_narrow = e_read_go;
+  assign o_rt_alloc_pa     = el.pa;
+  assign o_rsv_valid       = go_burst || e_take;
+  assign o_rsv_len         = go_burst ? blen : '0;
+  assign o_rsv_zero        = e_zero_go;
+  assign o_rsv_ofs         = e_read_go ? el.pa[LG_DB-1:0] : '0;
 
   logic [      RT_W-1:0] ar_id_r;
   logic [AXI_ADDR_W-1:0] ar_addr_r;
   logic [           3:0] ar_len_r;
+  logic [           2:0] ar_size_r;
   logic [           3:0] ar_cache_r;
   logic                  ar_priv_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       ar_valid_r <= 1'b0;
-    end else if (go_burst) begin
+    end else if (go_burst || e_read_go) begin
       ar_valid_r <= 1'b1;
     end else if (ar_fire) begin
       ar_valid_r <= 1'b0;
@@ -214,7 +349,15 @@ module pip_lsu_ar
       ar_id_r    <= i_rt_free_id;
       ar_addr_r  <= {pg.ppn, cur[BEAT_W-2:0], LG_DB'(0)};
       ar_len_r   <= blen;
+      ar_size_r  <= 3'(LG_DB);
       ar_cache_r <= axcache(pg.idem, pg.cache);
+      ar_priv_r  <= sn.priv != 2'd0;
+    end else if (e_read_go) begin
+      ar_id_r    <= i_rt_free_id;
+      ar_addr_r  <= el.pa;
+      ar_len_r   <= '0;
+      ar_size_r  <= 3'(sn.eew);
+      ar_cache_r <= axcache(el.pg.idem, el.pg.cache);
       ar_priv_r  <= sn.priv != 2'd0;
     end
   end
@@ -223,13 +366,13 @@ module pip_lsu_ar
   assign o_axi_arid    = AXI_ID_W'(ar_id_r);
   assign o_axi_araddr  = ar_addr_r;
   assign o_axi_arlen   = 8'(ar_len_r);
-  assign o_axi_arsize  = 3'(LG_DB);
+  assign o_axi_arsize  = ar_size_r;
   assign o_axi_arburst = 2'b01;
   assign o_axi_arlock  = 1'b0;
   assign o_axi_arcache = ar_cache_r;
   assign o_axi_arprot  = {1'b0, 1'b1, ar_priv_r};
   assign o_axi_arqos   = 4'b0000;
-  assign o_busy        = ar_valid_r;
+  assign o_busy        = ar_valid_r || eag_busy;
 
   // ---------------------------------------------------------------------------------------
   // Assertions
@@ -245,8 +388,20 @@ module pip_lsu_ar
   a_ar_4k :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_axi_arvalid |-> ((13)'(o_axi_araddr[PAGE_OFS_W-1:0]) +
-                       (13'({5'd0, o_axi_arlen} + 13'd1) << LG_DB)) <= 13'(1 << PAGE_OFS_W))
+                       (13'({5'd0, o_axi_arlen} + 13'd1) << o_axi_arsize)) <=
+                      13'(1 << PAGE_OFS_W))
   else $error("pip_lsu_ar: read burst crosses a 4 KiB boundary");
+
+  a_ar_narrow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_axi_arvalid && (o_axi_arsize != 3'(LG_DB))) |->
+      (o_axi_arlen == '0) && ((o_axi_araddr & AXI_ADDR_W'((1 << o_axi_arsize) - 1)) == '0))
+  else $error("pip_lsu_ar: narrow read of more than one beat or not aligned to its size");
+
+  a_elem_of_entry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (e_mode && e_run_r && ev) |-> (el.i >= sn.vstart) && (el.i < sn.evl))
+  else $error("pip_lsu_ar: element outside [vstart, evl) of the walked load");
 
   a_ar_len :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -7,7 +7,9 @@
 //   written (o_chk) and its fault range computed. Unmasked: trap at the range's first element.
 //   Masked with a fault range: waits until every older instruction has retired (next commit
 //   tag = its tag, i_ib_wait, i_sb_empty), then scans i_v0 (range mask, then trailing-zero
-//   count: two cycles) for the first active element.
+//   count: two cycles) for the first active element. A fault-only-first load whose trap
+//   element k is not element 0 resolves RESOL_TRIM (vl trimmed to k) instead. An element
+//   (strided) access is resolved by its check walk (pip_lsu_chk, instantiated here).
 // o_mres is registered: shown two cycles after the resolution step (R1 register, tval add).
 // A killed entry's resolution is never shown after its kill cycle.
 module pip_lsu_fe
@@ -44,6 +46,9 @@ module pip_lsu_fe
     output lsu_span_t                  o_span,
     output logic                       o_chk_valid,
     output liq_idx_t                   o_chk_idx,
+    output logic                       o_rvl_valid,
+    output liq_idx_t                   o_rvl_idx,
+    output pip_vl_t                    o_rvl,
     // LIQ state
     input  lsu_snap_t                  i_snap        [LIQ_DEPTH],
     input  lsu_span_t                  i_span        [LIQ_DEPTH],
@@ -57,17 +62,27 @@ module pip_lsu_fe
     input  logic                       i_kill,
     input  logic       [LIQ_DEPTH-1:0] i_kill_vec,
     input  liq_ptr_t                   i_new_tail,
-    input  pip_tag_t                   i_cn
+    input  pip_tag_t                   i_cn,
+    // Translation requests of the check walk
+    output logic                       o_xreq_valid,
+    output logic       [    VPN_W-1:0] o_xreq_vpn,
+    output logic                       o_xreq_store,
+    output logic       [          1:0] o_xreq_priv,
+    output liq_idx_t                   o_xreq_idx,
+    input  logic                       i_xreq_take,
+    input  logic                       i_xrsp_valid,
+    input  lsu_page_t                  i_xrsp
 );
 
   localparam int unsigned IB_W = IMG_W + 1;  // element index of the page boundary
   localparam int unsigned K_W = $clog2(VLEN);
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     RS_IDLE,
     RS_WAIT,
     RS_SCAN1,
-    RS_SCAN2
+    RS_SCAN2,
+    RS_ELEM    // element access: the check walk decides
   } rs_state_e;
 
   typedef enum logic [1:0] {
@@ -97,18 +112,21 @@ module pip_lsu_fe
   assign o_alloc_valid = i_mfe_valid && o_mfe_ready && !mfe_killed;
 
   always_comb begin
-    o_alloc_snap.tag      = i_mfe_tag;
-    o_alloc_snap.store    = mdec.mem_store;
-    o_alloc_snap.vm       = mdec.vm;
+    o_alloc_snap.tag = i_mfe_tag;
+    o_alloc_snap.store = mdec.mem_store;
+    o_alloc_snap.vm = mdec.vm;
     o_alloc_snap.mask_acc = (mdec.mem_mop == MOP_UNIT) && (mdec.mem_umop == UMOP_MASK);
-    o_alloc_snap.eew      = mdec.eew_vd;
-    o_alloc_snap.priv     = mdisp.priv;
-    o_alloc_snap.base     = mdisp.opa;
-    o_alloc_snap.vstart   = mdisp.vstart;
-    o_alloc_snap.evl      = mdec.evl;
-    o_alloc_snap.ofs_s    = IMG_W'(mdisp.vstart) << mdec.eew_vd;
-    o_alloc_snap.ofs_e    = (IMG_W'(mdec.evl) << mdec.eew_vd) - 1'b1;
-    o_alloc_snap.empty    = mdisp.vstart >= mdec.evl;
+    o_alloc_snap.fof = !mdec.mem_store && (mdec.mem_mop == MOP_UNIT) && (mdec.mem_umop == UMOP_FOF);
+    o_alloc_snap.elem = mdec.mem_mop == MOP_STRIDED;
+    o_alloc_snap.stride = mdisp.opb;
+    o_alloc_snap.eew = mdec.eew_vd;
+    o_alloc_snap.priv = mdisp.priv;
+    o_alloc_snap.base = mdisp.opa;
+    o_alloc_snap.vstart = mdisp.vstart;
+    o_alloc_snap.evl = mdec.evl;
+    o_alloc_snap.ofs_s = IMG_W'(mdisp.vstart) << mdec.eew_vd;
+    o_alloc_snap.ofs_e = (IMG_W'(mdec.evl) << mdec.eew_vd) - 1'b1;
+    o_alloc_snap.empty = mdisp.vstart >= mdec.evl;
   end
 
   // ---------------------------------------------------------------------------------------
@@ -139,7 +157,7 @@ module pip_lsu_fe
   assign sp_j1 = EG_W'(sp_snap.ofs_e >> LG_DB);
 
   always_comb begin
-    o_span.two_pages = sp_s[PAGE_OFS_W] ^ sp_e[PAGE_OFS_W];
+    o_span.two_pages = !sp_snap.elem && (sp_s[PAGE_OFS_W] ^ sp_e[PAGE_OFS_W]);
     o_span.vpn0      = sp_s[XLEN-1:PAGE_OFS_W];
     o_span.s_lo      = sp_s[PAGE_OFS_W-1:0];
     o_span.e_rel     = {o_span.two_pages, sp_e[PAGE_OFS_W-1:0]};
@@ -151,6 +169,8 @@ module pip_lsu_fe
       2'd2:    o_span.misal = |sp_snap.base[1:0];
       default: o_span.misal = |sp_snap.base[2:0];
     endcase
+    // An element access checks every element's own address (check walk).
+    if (sp_snap.elem) o_span.misal = 1'b0;
   end
 
   always_ff @(posedge i_clk) begin
@@ -187,7 +207,14 @@ module pip_lsu_fe
   logic      [IB_W-1:0] rs_flo;
   logic      [IB_W-1:0] rs_fhi;
   logic                 rs_simple;
+  logic                 rs_elem;
   logic                 rs_fire;
+  logic                 chk_busy;
+  logic                 chk_done;
+  logic                 chk_trap;
+  pip_vl_t              chk_k;
+  logic      [     4:0] chk_cause;
+  logic      [XLEN-1:0] chk_tval;
 
   assign rs_idx = rs_ptr_r[LIQ_W-1:0];
   assign rs_snap = i_snap[rs_idx];
@@ -205,7 +232,7 @@ module pip_lsu_fe
     rs_has = 1'b0;
     rs_flo = IB_W'(rs_snap.vstart);
     rs_fhi = IB_W'(rs_snap.evl);
-    if (rs_snap.empty) begin
+    if (rs_snap.empty || rs_snap.elem) begin
       rs_has = 1'b0;
     end else if (rs_span.misal) begin
       rs_has = 1'b1;
@@ -218,8 +245,9 @@ module pip_lsu_fe
     end
   end
 
-  assign rs_simple = rs_snap.vm || !rs_has;
-  assign rs_fire = (rs_r == RS_IDLE) && rs_ready;
+  assign rs_elem = rs_snap.elem && !rs_snap.empty;
+  assign rs_simple = !rs_elem && (rs_snap.vm || !rs_has);
+  assign rs_fire = (rs_r == RS_IDLE) && rs_ready && !(rs_elem && chk_busy);
   assign o_chk_valid = rs_fire;
   assign o_chk_idx = rs_idx;
 
@@ -240,7 +268,8 @@ module pip_lsu_fe
   logic            mk_cond_r;
 
   assign rs_killed = i_kill_vec[rs_idx];
-  assign mk_cond   = (rs_r == RS_WAIT) && (i_cn == rs_snap.tag) && i_ib_wait && i_sb_empty &&
+  assign mk_cond   = ((rs_r == RS_WAIT) || (rs_r == RS_ELEM)) && (i_cn == rs_snap.tag) &&
+                     i_ib_wait && i_sb_empty &&
                      !rs_killed;
   assign mk_go = mk_cond && mk_cond_r;
 
@@ -259,7 +288,7 @@ module pip_lsu_fe
   );
 
   always_ff @(posedge i_clk) begin
-    if ((rs_r == RS_IDLE) && rs_fire && !rs_simple) begin
+    if ((rs_r == RS_IDLE) && rs_fire && !rs_simple && !rs_elem) begin
       mk_flo_r <= rs_flo;
       mk_fhi_r <= rs_fhi;
     end
@@ -275,9 +304,11 @@ module pip_lsu_fe
   liq_idx_t            r1_idx_r;
   pip_tag_t            r1_tag_r;
   logic                r1_trap_r;
+  logic                r1_trim_r;
   logic     [     4:0] r1_cause_r;
   logic     [IB_W-1:0] r1_k_r;
-  logic     [XLEN-1:0] r1_base_r;
+  logic     [XLEN-1:0] r1_base_r;  // the base; the trap element's address for element accesses
+  logic                r1_direct_r;
   logic     [     1:0] r1_eew_r;
   logic                r1_load;
   logic                r1_trap;
@@ -310,12 +341,16 @@ module pip_lsu_fe
       r1_load = !rs_killed;
       r1_trap = !mk_zero;
       r1_k    = IB_W'(mk_cnt);
+    end else if (rs_r == RS_ELEM) begin
+      r1_load = chk_done && !rs_killed;
+      r1_trap = chk_trap;
+      r1_k    = IB_W'(chk_k);
     end
     on_p1 = rs_span.two_pages && (r1_k >= rs_ib);
     if (rs_span.misal) kind = FK_MIS;
     else if (on_p1) kind = page_kind(rs_pg1.pf);
     else kind = page_kind(rs_pg0.pf);
-    r1_cause = fault_cause(rs_snap.store, kind);
+    r1_cause = (rs_r == RS_ELEM) ? chk_cause : fault_cause(rs_snap.store, kind);
   end
 
   always_ff @(posedge i_clk) begin
@@ -324,10 +359,16 @@ module pip_lsu_fe
       rs_ptr_r <= '0;
     end else begin
       case (rs_r)
-        RS_IDLE:  if (rs_fire && !rs_simple) rs_r <= RS_WAIT;
-        RS_WAIT:  if (rs_killed) rs_r <= RS_IDLE;
- else if (mk_go) rs_r <= RS_SCAN1;
+        RS_IDLE: begin
+          if (rs_fire && rs_elem) rs_r <= RS_ELEM;
+          else if (rs_fire && !rs_simple) rs_r <= RS_WAIT;
+        end
+        RS_WAIT: begin
+          if (rs_killed) rs_r <= RS_IDLE;
+          else if (mk_go) rs_r <= RS_SCAN1;
+        end
         RS_SCAN1: rs_r <= rs_killed ? RS_IDLE : RS_SCAN2;
+        RS_ELEM:  if (rs_killed || chk_done) rs_r <= RS_IDLE;
         default:  rs_r <= RS_IDLE;
       endcase
       if (i_kill && (liq_dist(rs_ptr_r, i_head) > liq_dist(i_new_tail, i_head))) begin
@@ -348,15 +389,51 @@ module pip_lsu_fe
 
   always_ff @(posedge i_clk) begin
     if (r1_load) begin
-      r1_idx_r   <= rs_idx;
-      r1_tag_r   <= rs_snap.tag;
-      r1_trap_r  <= r1_trap;
-      r1_cause_r <= r1_cause;
-      r1_k_r     <= r1_k;
-      r1_base_r  <= rs_snap.base;
-      r1_eew_r   <= rs_snap.eew;
+      r1_idx_r    <= rs_idx;
+      r1_tag_r    <= rs_snap.tag;
+      r1_trap_r   <= r1_trap;
+      // Fault-only-first: a trap element k > 0 trims vl to k instead of trapping.
+      r1_trim_r   <= r1_trap && rs_snap.fof && (r1_k != '0);
+      r1_cause_r  <= r1_cause;
+      r1_k_r      <= r1_k;
+      r1_base_r   <= (rs_r == RS_ELEM) ? chk_tval : rs_snap.base;
+      r1_direct_r <= rs_r == RS_ELEM;
+      r1_eew_r    <= rs_snap.eew;
     end
   end
+
+  // Resolved vl (LIQ): the trap element, or evl
+  assign o_rvl_valid = r1_load;
+  assign o_rvl_idx   = rs_idx;
+  assign o_rvl       = r1_trap ? pip_vl_t'(r1_k) : rs_snap.evl;
+
+  // ---------------------------------------------------------------------------------------
+  // Check walk of element accesses
+  // ---------------------------------------------------------------------------------------
+  pip_lsu_chk u_chk (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_start     (rs_fire && rs_elem),
+      .i_idx       (rs_idx),
+      .i_snap      (rs_snap),
+      .i_v0_final  (mk_go),
+      .i_v0        (i_v0),
+      .i_kill_vec  (i_kill_vec),
+      .o_done      (chk_done),
+      .o_trap      (chk_trap),
+      .o_k         (chk_k),
+      .o_cause     (chk_cause),
+      .o_tval      (chk_tval),
+      .o_busy      (chk_busy),
+      .o_xreq_valid(o_xreq_valid),
+      .o_xreq_vpn  (o_xreq_vpn),
+      .o_xreq_store(o_xreq_store),
+      .o_xreq_priv (o_xreq_priv),
+      .o_xreq_idx  (o_xreq_idx),
+      .i_xreq_take (i_xreq_take),
+      .i_xrsp_valid(i_xrsp_valid),
+      .i_xrsp      (i_xrsp)
+  );
 
   // Resolution output register (tval = base + (k << eew))
   logic       mres_valid_r;
@@ -372,11 +449,15 @@ module pip_lsu_fe
 
   always_ff @(posedge i_clk) begin
     if (r1_valid_r) begin
-      mres_r.tag   <= r1_tag_r;
-      mres_r.kind  <= r1_trap_r ? RESOL_TRAP : RESOL_OK;
-      mres_r.cause <= r1_trap_r ? r1_cause_r : '0;
-      mres_r.tval  <= r1_trap_r ? (r1_base_r + (XLEN'(r1_k_r) << r1_eew_r)) : '0;
-      mres_r.elem  <= r1_trap_r ? pip_vl_t'(r1_k_r) : '0;
+      mres_r.tag <= r1_tag_r;
+      if (r1_trim_r) mres_r.kind <= RESOL_TRIM;
+      else if (r1_trap_r) mres_r.kind <= RESOL_TRAP;
+      else mres_r.kind <= RESOL_OK;
+      mres_r.cause <= (r1_trap_r && !r1_trim_r) ? r1_cause_r : '0;
+      if (!r1_trap_r || r1_trim_r) mres_r.tval <= '0;
+      else if (r1_direct_r) mres_r.tval <= r1_base_r;
+      else mres_r.tval <= r1_base_r + (XLEN'(r1_k_r) << r1_eew_r);
+      mres_r.elem <= r1_trap_r ? pip_vl_t'(r1_k_r) : '0;
     end
   end
 
@@ -389,10 +470,13 @@ module pip_lsu_fe
 `ifndef SYNTHESIS
   a_mfe_legal :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_mfe_valid |-> mdec.legal && (mdec.unit == UNIT_LSU) && (mdec.mem_mop == MOP_UNIT) &&
-                    ((mdec.mem_umop == UMOP_UNIT) || (mdec.mem_umop == UMOP_WHOLE) ||
-                     (mdec.mem_umop == UMOP_MASK)))
-  else $error("pip_lsu_fe: offered entry is not a unit-stride, mask or whole-register access");
+    i_mfe_valid |-> mdec.legal && (mdec.unit == UNIT_LSU) &&
+                    ((mdec.mem_mop == MOP_STRIDED) ||
+                     ((mdec.mem_mop == MOP_UNIT) &&
+                      ((mdec.mem_umop == UMOP_UNIT) || (mdec.mem_umop == UMOP_WHOLE) ||
+                       (mdec.mem_umop == UMOP_MASK) ||
+                       ((mdec.mem_umop == UMOP_FOF) && !mdec.mem_store)))))
+  else $error("pip_lsu_fe: offered entry is not an access type the LSU builds");
 
   a_mfe_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

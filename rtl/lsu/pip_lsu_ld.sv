@@ -50,7 +50,9 @@ module pip_lsu_ld
 
   localparam int unsigned QD = 4;
   localparam int unsigned OPD = 4;
-  localparam int unsigned OLDD = 4;
+  // Old-destination slots: reserved at the request, freed at the merge; the loop takes
+  // VRF_RD_LAT + 3 cycles (see SDD in pip_lsu_st), so that many slots keep one EG per cycle.
+  localparam int unsigned OLDD = VRF_RD_LAT + 3;
   localparam int unsigned DB = DLEN_BYTES;
   localparam int unsigned LG_EGS = $clog2(EGS_PER_REG);
   localparam int unsigned J_W = EG_W - 1;  // EG index inside a group of 8 registers

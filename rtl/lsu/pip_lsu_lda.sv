@@ -6,7 +6,11 @@
 // of one beat followed by bytes [0, o) of the next (a byte rotation of two beats); with o = 0
 // each beat is one EG. Errored beats (SLVERR/DECERR) are zero and report a bus error (first
 // error of the load only). Aligned EGs enter a 4-entry queue (o_eg_*); a beat is released only
-// when that queue has room for its EG. Throughput: one beat per cycle, no bubble between loads.
+// when that queue has room for its EG. An element load releases one slot per element of
+// [vstart, evl) (zero slots included); the aligner moves the element's bytes from its offset in
+// the beat to its offset in the EG (a DB-byte rotation), merges them into the EG being
+// assembled and pushes the EG with its last element. Throughput: one beat or element per
+// cycle, no bubble between loads.
 module pip_lsu_lda
   import pip_cfg_pkg::*;
   import pip_pkg::*;
@@ -19,6 +23,7 @@ module pip_lsu_lda
     input  logic                         i_push,
     input  liq_idx_t                     i_push_idx,
     input  logic        [      XLEN-1:0] i_push_pc,
+    input  pip_vl_t                      i_push_vl,
     output logic                         o_full,
     // LIQ state
     input  lsu_snap_t                    i_snap      [LIQ_DEPTH],
@@ -29,6 +34,8 @@ module pip_lsu_lda
     output logic                         o_pop,
     input  logic        [AXI_DATA_W-1:0] i_rdata,
     input  logic        [           1:0] i_rresp,
+    input  logic                         i_rzero,
+    input  logic        [     LG_DB-1:0] i_rofs,
     // Aligned EGs
     output logic                         o_eg_valid,
     input  logic                         i_eg_pop,
@@ -42,10 +49,13 @@ module pip_lsu_lda
   localparam int unsigned AFD = 4;
   localparam int unsigned AF_CNT_W = $clog2(AFD + 1);
   localparam int unsigned QC_W = $clog2(QD + 1);
+  localparam int unsigned DB = DLEN_BYTES;
+  localparam int unsigned NK_W = (VL_W > BEAT_W) ? VL_W : BEAT_W;  // beats or elements
 
   typedef struct packed {
     liq_idx_t        idx;
     logic [XLEN-1:0] pc;
+    pip_vl_t         vl;   // issued vl
   } ldq_t;
 
   // ---------------------------------------------------------------------------------------
@@ -61,6 +71,7 @@ module pip_lsu_lda
 
   assign q_in.idx = i_push_idx;
   assign q_in.pc  = i_push_pc;
+  assign q_in.vl  = i_push_vl;
 
   pip_fifo #(
       .DEPTH     (QD),
@@ -91,21 +102,28 @@ module pip_lsu_lda
   logic      [ LG_DB-1:0] h_o;
   logic      [BEAT_W-1:0] h_r0;
   logic      [BEAT_W-1:0] h_r1;
-  logic      [    EG_W:0] h_nreal;
-  logic      [    EG_W:0] h_ntotal;
+  logic      [BEAT_W-1:0] h_nbeat;  // beats of a span load's window
+  logic      [  NK_W-1:0] h_nreal;
+  logic      [  NK_W-1:0] h_ntotal;
   logic      [       1:0] h_ok;
 
   assign h_sn = i_snap[q_head.idx];
   assign h_sp = i_span[q_head.idx];
-  assign h_o  = h_sn.base[LG_DB-1:0];
+  assign h_o = h_sn.base[LG_DB-1:0];
   assign h_r0 = BEAT_W'(h_sp.s_lo >> LG_DB);
   assign h_r1 = BEAT_W'(h_sp.e_rel >> LG_DB);
+  assign h_nbeat = h_r1 - h_r0 + 1'b1;
 
   always_comb begin
-    h_nreal = h_sn.empty ? '0 : (EG_W + 1)'(h_r1 - h_r0 + 1'b1);
+    h_nreal = h_sn.empty ? '0 : NK_W'(h_nbeat);
     if (h_sn.empty) h_ntotal = '0;
-    else if (h_o == '0) h_ntotal = (EG_W + 1)'(h_sp.n_eg);
-    else h_ntotal = (EG_W + 1)'(h_sp.n_eg) + (EG_W + 1)'(!h_sp.lead);
+    else if (h_o == '0) h_ntotal = NK_W'(h_sp.n_eg);
+    else h_ntotal = NK_W'(h_sp.n_eg) + NK_W'(!h_sp.lead);
+    // An element load: one slot per element of [vstart, evl).
+    if (h_sn.elem) begin
+      h_nreal  = h_sn.empty ? '0 : NK_W'(h_sn.evl - h_sn.vstart);
+      h_ntotal = h_nreal;
+    end
     for (int unsigned p = 0; p < 2; p++) begin
       h_ok[p] = !h_sn.empty && !h_sp.misal && i_page[q_head.idx][p].ok &&
                 ((p == 0) || h_sp.two_pages);
@@ -115,31 +133,35 @@ module pip_lsu_lda
   // ---------------------------------------------------------------------------------------
   // Beat stream (B0)
   // ---------------------------------------------------------------------------------------
-  logic                act_r;
-  logic [      EG_W:0] k_r;
-  logic [      EG_W:0] ntotal_r;
-  logic [      EG_W:0] nreal_r;
-  logic [  BEAT_W-1:0] r_r;
-  logic [         1:0] ok_r;
-  logic [   LG_DB-1:0] o_r;
-  logic                lead_r;
-  logic [   PPN_W-1:0] ppn_r      [2];
-  logic [    XLEN-1:0] pc_r;
+  logic                   act_r;
+  logic    [    NK_W-1:0] k_r;
+  logic    [    NK_W-1:0] ntotal_r;
+  logic    [    NK_W-1:0] nreal_r;
+  logic                   elem_r;
+  pip_vl_t                ei_r;  // element index of the next element (element loads)
+  pip_vl_t                vl_r;
+  logic    [         1:0] eew_r;
+  logic    [  BEAT_W-1:0] r_r;
+  logic    [         1:0] ok_r;
+  logic    [   LG_DB-1:0] o_r;
+  logic                   lead_r;
+  logic    [   PPN_W-1:0] ppn_r                                                      [2];
+  logic    [    XLEN-1:0] pc_r;
 
-  logic                b0_real;
-  logic                b0_psel;
-  logic                b0_rdb;
-  logic                b0_space;
-  logic                b0_fire;
-  logic                b0_last;
-  logic                load;
+  logic                   b0_real;
+  logic                   b0_psel;
+  logic                   b0_rdb;
+  logic                   b0_space;
+  logic                   b0_fire;
+  logic                   b0_last;
+  logic                   load;
 
-  logic [AF_CNT_W-1:0] af_cnt;
-  logic                b1_valid_r;
+  logic    [AF_CNT_W-1:0] af_cnt;
+  logic                   b1_valid_r;
 
   assign b0_real  = k_r < nreal_r;
   assign b0_psel  = r_r[BEAT_W-1];
-  assign b0_rdb   = b0_real && ok_r[b0_psel];
+  assign b0_rdb   = elem_r || (b0_real && ok_r[b0_psel]);
   assign b0_space = ((AF_CNT_W + 1)'(af_cnt) + (AF_CNT_W + 1)'(b1_valid_r)) <
                     (AF_CNT_W + 1)'(AFD);
   assign b0_fire  = act_r && b0_space && (!b0_rdb || i_head_valid);
@@ -173,29 +195,44 @@ module pip_lsu_lda
       ppn_r[0] <= i_page[q_head.idx][0].ppn;
       ppn_r[1] <= i_page[q_head.idx][1].ppn;
       pc_r     <= q_head.pc;
+      elem_r   <= h_sn.elem;
+      vl_r     <= q_head.vl;
+      ei_r     <= h_sn.vstart;
+      eew_r    <= h_sn.eew;
     end else if (b0_fire) begin
-      k_r <= k_r + 1'b1;
-      r_r <= r_r + 1'b1;
+      k_r  <= k_r + 1'b1;
+      r_r  <= r_r + 1'b1;
+      ei_r <= ei_r + 1'b1;
     end
   end
 
   // ---------------------------------------------------------------------------------------
   // Aligner (B1)
   // ---------------------------------------------------------------------------------------
-  logic                  b1_virtual_r;
-  logic                  b1_emit_r;
-  logic                  b1_first_r;
-  logic [     LG_DB-1:0] b1_o_r;
-  logic [AXI_ADDR_W-1:0] b1_addr_r;
-  logic [      XLEN-1:0] b1_pc_r;
-  logic [      DLEN-1:0] prev_r;
-  logic                  rep_r;
-  logic [      DLEN-1:0] beat;
-  logic [      DLEN-1:0] prev_eff;
-  logic [    2*DLEN-1:0] pair;
-  logic [      DLEN-1:0] eg;
-  logic                  b1_err;
-  logic                  af_push;
+  logic                     b1_virtual_r;
+  logic                     b1_emit_r;
+  logic                     b1_first_r;
+  logic    [     LG_DB-1:0] b1_o_r;
+  logic    [AXI_ADDR_W-1:0] b1_addr_r;
+  logic    [      XLEN-1:0] b1_pc_r;
+  logic    [      DLEN-1:0] prev_r;
+  logic                     rep_r;
+  logic    [      DLEN-1:0] beat;
+  logic    [      DLEN-1:0] prev_eff;
+  logic    [    2*DLEN-1:0] pair;
+  logic    [      DLEN-1:0] eg;
+  logic                     b1_err;
+  logic                     af_push;
+  logic                     b1_elem_r;
+  pip_vl_t                  b1_ei_r;
+  logic    [           1:0] b1_eew_r;
+  logic                     b1_elast_r;
+  logic                     b1_inbody_r;
+  logic                     b1_rep;
+  logic    [      DLEN-1:0] acc_r;
+  logic    [      DLEN-1:0] e_acc;
+  logic                     e_emit;
+  logic    [AXI_ADDR_W-1:0] b1_err_addr;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -207,6 +244,12 @@ module pip_lsu_lda
 
   always_ff @(posedge i_clk) begin
     if (b0_fire) begin
+      b1_elem_r    <= elem_r;
+      b1_ei_r      <= ei_r;
+      b1_eew_r     <= eew_r;
+      b1_elast_r   <= b0_last;
+      // An element at or past the issued vl is drained: its bus error is not reported.
+      b1_inbody_r  <= !elem_r || (ei_r < vl_r);
       b1_virtual_r <= !b0_rdb;
       b1_emit_r    <= (o_r == '0) || (k_r != '0) || lead_r;
       b1_first_r   <= k_r == '0;
@@ -217,29 +260,54 @@ module pip_lsu_lda
   end
 
   assign b1_err   = !b1_virtual_r && i_rresp[1];
-  assign beat     = (b1_virtual_r || b1_err) ? '0 : i_rdata;
+  assign beat     = (b1_virtual_r || b1_err || i_rzero) ? '0 : i_rdata;
   assign prev_eff = b1_first_r ? '0 : prev_r;
   assign pair     = {beat, prev_eff};
-  assign eg       = (b1_o_r == '0) ? beat : DLEN'(pair >> {b1_o_r, 3'b000});
-  assign af_push  = b1_valid_r && b1_emit_r;
+  assign eg       = b1_elem_r ? e_acc : ((b1_o_r == '0) ? beat : DLEN'(pair >> {b1_o_r, 3'b000}));
+  assign af_push  = b1_valid_r && (b1_elem_r ? e_emit : b1_emit_r);
+
+  // Element loads: the element's bytes move from offset i_rofs in the beat to offset
+  // (i << eew) mod DB in the EG, merged into the EG being assembled.
+  always_comb begin
+    logic [LG_DB-1:0] egofs;
+    logic [LG_DB-1:0] rot;
+    logic [LG_DB-1:0] nxt;
+    logic [ DLEN-1:0] rotd;
+    logic [   DB-1:0] emask;
+    egofs = LG_DB'(b1_ei_r << b1_eew_r);
+    rot   = i_rofs - egofs;
+    rotd  = DLEN'({beat, beat} >> {rot, 3'b000});
+    emask = DB'(((1 << (1 << b1_eew_r)) - 1) << egofs);
+    for (int unsigned x = 0; x < DB; x++) begin
+      e_acc[8*x+:8] = emask[x] ? rotd[8*x+:8] : acc_r[8*x+:8];
+    end
+    nxt    = LG_DB'((b1_ei_r + 1'b1) << b1_eew_r);
+    e_emit = b1_elast_r || (nxt == '0);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (b1_valid_r && b1_elem_r) acc_r <= e_acc;
+  end
+
+  // The address of an errored narrow read is in its data bits (read table).
+  assign b1_err_addr = b1_elem_r ? i_rdata[AXI_ADDR_W-1:0] : b1_addr_r;
 
   always_ff @(posedge i_clk) begin
     if (b1_valid_r) prev_r <= beat;
-  end
+  end  // One bus-error report per load: the first errored beat or element.
+  assign b1_rep = b1_err && b1_inbody_r;
 
-  // One bus-error report per load: the first errored beat.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       rep_r <= 1'b0;
     end else if (b1_valid_r) begin
-      rep_r <= b1_err || (!b1_first_r && rep_r);
+      rep_r <= b1_rep || (!b1_first_r && rep_r);
     end
   end
-
-  assign o_err_valid = b1_valid_r && b1_err && (b1_first_r || !rep_r);
+  assign o_err_valid = b1_valid_r && b1_rep && (b1_first_r || !rep_r);
   always_comb begin
     o_err.valid = o_err_valid;
-    o_err.addr  = b1_addr_r;
+    o_err.addr  = b1_err_addr;
     o_err.resp  = i_rresp;
     o_err.write = 1'b0;
     o_err.pc    = b1_pc_r;
@@ -277,6 +345,11 @@ module pip_lsu_lda
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     act_r |-> (nreal_r <= ntotal_r) && (ntotal_r <= nreal_r + 1'b1))
   else $error("pip_lsu_lda: beat counts of the load inconsistent");
+
+  a_release_in_load :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    b0_fire |-> (k_r < ntotal_r) && (!elem_r || (nreal_r == ntotal_r)))
+  else $error("pip_lsu_lda: slot released past the beats or elements of the load");
 
   a_push_q :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_push |-> !o_full)

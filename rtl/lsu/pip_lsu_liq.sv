@@ -1,11 +1,13 @@
 // pip_lsu_liq: LSU instruction queue. A circular buffer of LIQ_DEPTH memory instructions in
 // program order: allocated at the tail by the front end, freed in order at the head when done.
-// Holds each instruction's snapshot, span and page translations, its status bits, its count
-// of outstanding AXI bursts and its row of the ordering matrix (older overlapping accesses of
-// the other kind). Commit (i_commit_*) marks entries committed and advances the next-commit
-// tag; a kill (i_kill_*) removes the killed suffix of uncommitted entries in its own cycle
-// (o_kill_vec, o_new_tail are combinational in that cycle). All other outputs are registered
-// state, except o_mem_done and o_dep_clear (one level of logic on registers).
+// Holds each instruction's snapshot, span and page translations, its resolved vl, the
+// scoreboard entry it was issued with, its status bits, its count of outstanding AXI transfers
+// and its row of the ordering matrix (older overlapping accesses of the other kind; an element
+// access overlaps every access). Commit (i_commit_*) marks entries committed and advances the
+// next-commit tag; a kill (i_kill_*) removes the killed suffix of uncommitted entries in its
+// own cycle (o_kill_vec, o_new_tail are combinational in that cycle). All other outputs are
+// registered state, except o_mem_done, o_dep_clear and o_issued (one level of logic on
+// registers).
 // Events of cycle t (span, translation, ordering, walks, burst counts, done) are visible from
 // t+1. One entry is freed per cycle at most.
 module pip_lsu_liq
@@ -34,9 +36,13 @@ module pip_lsu_liq
     input  lsu_page_t                 i_pg,
     input  logic                      i_chk_valid,
     input  liq_idx_t                  i_chk_idx,
+    input  logic                      i_rvl_valid,
+    input  liq_idx_t                  i_rvl_idx,
+    input  pip_vl_t                   i_rvl,
     // Issue: the entry at the issue pointer is issued
     input  logic                      i_iss_fire,
     input  pip_tag_t                  i_iss_tag,
+    input  pip_sbid_t                 i_iss_sb,
     output liq_idx_t                  o_iss_idx,
     // Walk done, burst counts and done: [0] load path, [1] store path
     input  logic                      i_walk_valid  [        2],
@@ -51,6 +57,9 @@ module pip_lsu_liq
     output lsu_snap_t                 o_snap        [LIQ_DEPTH],
     output lsu_span_t                 o_span        [LIQ_DEPTH],
     output lsu_page_t                 o_page        [LIQ_DEPTH][2],
+    output pip_vl_t                   o_res_vl      [LIQ_DEPTH],
+    output pip_sbid_t                 o_sb          [LIQ_DEPTH],
+    output logic      [LIQ_DEPTH-1:0] o_issued,
     output logic      [LIQ_DEPTH-1:0] o_valid,
     output logic      [LIQ_DEPTH-1:0] o_spanned,
     output logic      [LIQ_DEPTH-1:0] o_xlated,
@@ -82,6 +91,8 @@ module pip_lsu_liq
   lsu_snap_t                    snap_r        [D];
   lsu_span_t                    span_r        [D];
   lsu_page_t                    page_r        [D] [2];
+  pip_vl_t                      res_vl_r      [D];
+  pip_sbid_t                    sb_r          [D];
   logic      [    D-1:0]        valid_r;
   logic      [    D-1:0]        spanned_r;
   logic      [    D-1:0][  1:0] pg_done_r;
@@ -171,6 +182,8 @@ module pip_lsu_liq
     for (int unsigned i = 0; i < D; i++) begin
       if (i_alloc_valid && (tail_idx == liq_idx_t'(i))) snap_r[i] <= i_alloc_snap;
       if (i_span_valid && (i_span_idx == liq_idx_t'(i))) span_r[i] <= i_span;
+      if (i_rvl_valid && (i_rvl_idx == liq_idx_t'(i))) res_vl_r[i] <= i_rvl;
+      if (i_iss_fire && (o_iss_idx == liq_idx_t'(i))) sb_r[i] <= i_iss_sb;
       for (int unsigned p = 0; p < 2; p++) begin
         if (i_pg_valid && (i_pg_idx == liq_idx_t'(i)) && (i_pg_sel == p[0])) begin
           page_r[i][p] <= i_pg;
@@ -235,7 +248,7 @@ module pip_lsu_liq
   always_comb begin
     for (int unsigned i = 0; i < D; i++) begin
       logic no_req;
-      no_req = snap_r[i].empty || span_r[i].misal;
+      no_req = snap_r[i].empty || span_r[i].misal || snap_r[i].elem;
       o_xlated[i] = spanned_r[i] &&
           (no_req || (pg_done_r[i][0] && (!span_r[i].two_pages || pg_done_r[i][1])));
       o_mem_done[i] = valid_r[i] && walk_r[i] && (out_r[i] == '0);
@@ -248,8 +261,17 @@ module pip_lsu_liq
     end
   end
 
+  // Issued: between the head and the issue pointer.
+  always_comb begin
+    for (int unsigned i = 0; i < D; i++) begin
+      o_issued[i] = liq_ptr_t'(liq_idx_t'(liq_idx_t'(i) - head_idx)) < liq_dist(iss_r, head_r);
+    end
+  end
+
   for (genvar i = 0; i < D; i++) begin : gen_out
     assign o_snap[i]    = snap_r[i];
+    assign o_res_vl[i]  = res_vl_r[i];
+    assign o_sb[i]      = sb_r[i];
     assign o_span[i]    = span_r[i];
     assign o_page[i][0] = page_r[i][0];
     assign o_page[i][1] = page_r[i][1];
@@ -280,7 +302,7 @@ module pip_lsu_liq
   endfunction
 
   always_comb begin
-    /* verilator lint_off UNUSEDSIGNAL */  // struct view: only some fields are used here
+    /* verilator lint_off UNUSEDSIGNAL */  // struct views: only some fields are used here
     lsu_span_t sp_c;
     /* verilator lint_on UNUSEDSIGNAL */
     lsu_page_t pg_c  [2];
@@ -294,7 +316,8 @@ module pip_lsu_liq
       logic ovl;
       older = valid_r[j] && (liq_idx_t'(liq_idx_t'(j) - head_idx) < pos_c) &&
           (snap_r[j].store != snap_r[i_chk_idx].store);
-      ovl = 1'b0;
+      // An element access has no span: it overlaps everything.
+      ovl = snap_r[j].elem || snap_r[i_chk_idx].elem;
       for (int unsigned a = 0; a < 2; a++) begin
         for (int unsigned b = 0; b < 2; b++) begin
           if (pg_used(

@@ -1,9 +1,11 @@
 // pip_lsu_rdb: read data buffer. RDB_BEATS slots of one beat in a pip_ram_1r1w, with a valid
-// bit and the 2-bit response per slot in flops. Slots are reserved in AR order by the AR
-// generator (which owns the tail; i_rsv_* clears the valid bits of the reserved slots),
+// bit, the 2-bit response, a zero bit and a byte offset per slot in flops. Slots are reserved
+// in AR order by the AR generator (which owns the tail; i_rsv_* clears the valid bits of the
+// reserved slots, or, for a zero slot of an element that is not read, sets valid and zero),
 // written in any order by the read table, and released in order at the head (o_head_valid =
-// the head slot is reserved and written). A release (i_pop) in cycle t reads the RAM; data and
-// response are on o_rdata/o_rresp in t+1.
+// the head slot is reserved and written). A release (i_pop) in cycle t reads the RAM; data,
+// response, zero bit and offset (the element's byte offset in the beat for narrow reads) are
+// on o_rdata/o_rresp/o_rzero/o_rofs in t+1.
 module pip_lsu_rdb
   import pip_cfg_pkg::*;
   import pip_pkg::*;
@@ -19,6 +21,8 @@ module pip_lsu_rdb
     input  rdb_ptr_t                  i_rsv_first,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic     [           3:0] i_rsv_len,
+    input  logic                      i_rsv_zero,
+    input  logic     [     LG_DB-1:0] i_rsv_ofs,
     // Write (read table)
     input  logic                      i_wr_valid,
     input  logic     [     RDB_W-1:0] i_wr_slot,
@@ -30,6 +34,8 @@ module pip_lsu_rdb
     input  logic                      i_pop,
     output logic     [AXI_DATA_W-1:0] o_rdata,
     output logic     [           1:0] o_rresp,
+    output logic                      o_rzero,
+    output logic     [     LG_DB-1:0] o_rofs,
     // DFT
     input  logic                      i_scan_en,
     input  logic                      i_mbist_en,
@@ -45,6 +51,10 @@ module pip_lsu_rdb
   logic     [    N-1:0] valid_r;
   logic     [      1:0] resp_r   [N];
   logic     [      1:0] rresp_r;
+  logic     [    N-1:0] zero_r;
+  logic     [LG_DB-1:0] ofs_r    [N];
+  logic                 rzero_r;
+  logic     [LG_DB-1:0] rofs_r;
   logic     [RDB_W-1:0] head_idx;
 
   assign head_idx     = head_r[RDB_W-1:0];
@@ -59,7 +69,7 @@ module pip_lsu_rdb
       for (int unsigned i = 0; i < N; i++) begin
         logic [RDB_W-1:0] rel;
         rel = RDB_W'(i) - i_rsv_first[RDB_W-1:0];
-        if (i_rsv_valid && (rel <= RDB_W'(i_rsv_len))) valid_r[i] <= 1'b0;
+        if (i_rsv_valid && (rel <= RDB_W'(i_rsv_len))) valid_r[i] <= i_rsv_zero;
       end
       if (i_wr_valid) valid_r[i_wr_slot] <= 1'b1;
       if (i_pop) begin
@@ -69,12 +79,29 @@ module pip_lsu_rdb
     end
   end
 
+  // Every reserved slot takes the zero bit and the offset of its reservation (a zero slot is
+  // reserved alone, i_rsv_len = 0, and its response reads as OKAY).
   always_ff @(posedge i_clk) begin
+    for (int unsigned i = 0; i < N; i++) begin
+      logic [RDB_W-1:0] rel;
+      rel = RDB_W'(i) - i_rsv_first[RDB_W-1:0];
+      if (i_rsv_valid && (rel <= RDB_W'(i_rsv_len))) begin
+        zero_r[i] <= i_rsv_zero;
+        ofs_r[i]  <= i_rsv_ofs;
+        if (i_rsv_zero) resp_r[i] <= 2'b00;
+      end
+    end
     if (i_wr_valid) resp_r[i_wr_slot] <= i_wr_resp;
-    if (i_pop) rresp_r <= resp_r[head_idx];
+    if (i_pop) begin
+      rresp_r <= resp_r[head_idx];
+      rzero_r <= zero_r[head_idx];
+      rofs_r  <= ofs_r[head_idx];
+    end
   end
 
   assign o_rresp = rresp_r;
+  assign o_rzero = rzero_r;
+  assign o_rofs  = rofs_r;
 
   pip_ram_1r1w #(
       .WORDS(N),
@@ -112,6 +139,11 @@ module pip_lsu_rdb
   a_wr_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wr_valid |-> !valid_r[i_wr_slot])
   else $error("pip_lsu_rdb: slot written twice");
+
+  a_zero_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_rsv_valid && i_rsv_zero) |-> (i_rsv_len == '0))
+  else $error("pip_lsu_rdb: zero slot reserved with a burst");
 
   a_no_overrun :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_tail - head_r) <= (RDB_W + 1)'(N))

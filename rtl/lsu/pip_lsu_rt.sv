@@ -1,10 +1,13 @@
-// pip_lsu_rt: read table. One entry per ARID (RT_ENTRIES): valid, killed, LIQ index, first
-// read-data-buffer slot, burst length and beats received. An entry is allocated when its burst
+// pip_lsu_rt: read table. One entry per ARID (RT_ENTRIES): valid, killed, narrow, LIQ index,
+// first read-data-buffer slot, burst length, beats received and, for a narrow element read, its
+// physical address. An entry is allocated when its burst
 // is loaded into the AR register (o_free_id: lowest free entry, combinational from registers).
 // R beats (o_axi_rready = 1, never back-pressured) are written into slot first + count in the
 // cycle they arrive; RLAST frees the entry and counts the burst as completed in the LIQ
 // (o_dec). Entries of killed loads (i_kill_vec) are marked killed: their beats are not written,
-// no completion is counted, and the entry is freed by its RLAST.
+// no completion is counted, and the entry is freed by its RLAST. An errored beat of a narrow
+// read (RRESP[1]) is written with the transfer's physical address in place of its data, for the
+// bus-error report of the load aligner.
 module pip_lsu_rt
   import pip_cfg_pkg::*;
   import pip_pkg::*;
@@ -19,6 +22,8 @@ module pip_lsu_rt
     input  liq_idx_t                  i_alloc_idx,
     input  rdb_ptr_t                  i_alloc_first,
     input  logic     [           3:0] i_alloc_len,
+    input  logic                      i_alloc_narrow,
+    input  logic     [AXI_ADDR_W-1:0] i_alloc_pa,
     output logic                      o_free_any,
     output logic     [      RT_W-1:0] o_free_id,
     // AXI4 read data channel
@@ -47,17 +52,19 @@ module pip_lsu_rt
     $error("pip_lsu_rt: AXI_ID_W too narrow for RT_ENTRIES");
   end
 
-  logic     [   N-1:0] valid_r;
-  logic     [   N-1:0] killed_r;
-  liq_idx_t            idx_r            [N];
-  rdb_ptr_t            first_r          [N];
-  logic     [     3:0] len_r            [N];
-  logic     [     3:0] cnt_r            [N];
+  logic     [         N-1:0] valid_r;
+  logic     [         N-1:0] killed_r;
+  liq_idx_t                  idx_r            [N];
+  rdb_ptr_t                  first_r          [N];
+  logic     [           3:0] len_r            [N];
+  logic     [           3:0] cnt_r            [N];
+  logic     [         N-1:0] narrow_r;
+  logic     [AXI_ADDR_W-1:0] pa_r             [N];
 
-  logic     [RT_W-1:0] rid;
-  logic                r_live;
-  logic                r_dead;
-  logic                unused_none_free;
+  logic     [      RT_W-1:0] rid;
+  logic                      r_live;
+  logic                      r_dead;
+  logic                      unused_none_free;
 
   assign rid          = RT_W'(i_axi_rid);
   assign o_axi_rready = 1'b1;
@@ -77,7 +84,7 @@ module pip_lsu_rt
   // RDB write in the arrival cycle
   assign o_wr_valid  = r_live;
   assign o_wr_slot   = RDB_W'(first_r[rid] + rdb_ptr_t'(cnt_r[rid]));
-  assign o_wr_data   = i_axi_rdata;
+  assign o_wr_data   = (narrow_r[rid] && i_axi_rresp[1]) ? AXI_DATA_W'(pa_r[rid]) : i_axi_rdata;
   assign o_wr_resp   = i_axi_rresp;
 
   assign o_dec_valid = r_live && i_axi_rlast;
@@ -106,9 +113,11 @@ module pip_lsu_rt
 
   always_ff @(posedge i_clk) begin
     if (i_alloc) begin
-      idx_r[i_alloc_id]   <= i_alloc_idx;
-      first_r[i_alloc_id] <= i_alloc_first;
-      len_r[i_alloc_id]   <= i_alloc_len;
+      idx_r[i_alloc_id]    <= i_alloc_idx;
+      first_r[i_alloc_id]  <= i_alloc_first;
+      len_r[i_alloc_id]    <= i_alloc_len;
+      narrow_r[i_alloc_id] <= i_alloc_narrow;
+      pa_r[i_alloc_id]     <= i_alloc_pa;
     end
   end
 
@@ -127,6 +136,11 @@ module pip_lsu_rt
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_axi_rvalid |-> (i_axi_rlast == (cnt_r[rid] == len_r[rid])))
   else $error("pip_lsu_rt: RLAST not on the last beat of the burst");
+
+  a_narrow_one :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_alloc && i_alloc_narrow) |-> (i_alloc_len == '0))
+  else $error("pip_lsu_rt: narrow read of more than one beat");
 
   a_alloc_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

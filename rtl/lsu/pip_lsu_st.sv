@@ -8,7 +8,10 @@
 //   check). With o = base mod DB != 0, beat r is bytes [DB-o, DB) of one EG followed by bytes
 //   [0, DB-o) of the next; the first EG makes a beat only when lead is clear, and one more beat
 //   is made from the last EG when the span needs it (one extra cycle). Beats go to a 4-entry W
-//   queue (o_w_*), one per cycle. Stores without body elements produce no beat.
+//   queue (o_w_*), one per cycle. Stores without body elements produce no beat. The EGs of an
+//   element store are not aligned here: the element splitter (pip_lsu_ste) takes them from the
+//   data-queue head (o_sd_*, i_sd_pop) and pushes its beats into the W queue (i_ew_push, only
+//   while o_ew_ready).
 module pip_lsu_st
   import pip_cfg_pkg::*;
   import pip_pkg::*;
@@ -39,11 +42,23 @@ module pip_lsu_st
     output logic                           o_w_valid,
     input  logic                           i_w_pop,
     output logic          [AXI_DATA_W-1:0] o_w_data,
-    output logic          [AXI_STRB_W-1:0] o_w_strb
+    output logic          [AXI_STRB_W-1:0] o_w_strb,
+    // Element stores: data-queue head and W-queue pushes of the element splitter
+    output logic                           o_sd_valid,
+    output pip_eg_t                        o_sd_data,
+    output logic          [      EG_W-2:0] o_sd_j,
+    input  logic                           i_sd_pop,
+    output logic                           o_ew_ready,
+    input  logic                           i_ew_push,
+    input  logic          [AXI_DATA_W-1:0] i_ew_data,
+    input  logic          [AXI_STRB_W-1:0] i_ew_strb
 );
 
   localparam int unsigned QD = 4;
-  localparam int unsigned SDD = 4;
+  // A store-data slot is reserved at the request and freed when its data leaves the queue:
+  // request register, VRF_RD_LAT cycles of read, queue write and pop take VRF_RD_LAT + 3
+  // cycles, so that many slots keep one EG read per cycle.
+  localparam int unsigned SDD = VRF_RD_LAT + 3;
   localparam int unsigned WD = 4;
   localparam int unsigned DB = DLEN_BYTES;
   localparam int unsigned LG_EGS = $clog2(EGS_PER_REG);
@@ -61,6 +76,7 @@ module pip_lsu_st
 
   // Description of one store-data EG
   typedef struct packed {
+    logic             elem;   // EG of an element store (split by pip_lsu_ste)
     logic [DB-1:0]    body;
     logic [J_W-1:0]   j;
     logic [1:0]       eew;
@@ -162,6 +178,7 @@ module pip_lsu_st
   logic      [IMG_W-1:0] vlb_r;
   logic      [      1:0] eew_r;
   logic                  vm_r;
+  logic                  elem_r;
   logic                  lead_r;
   logic                  trail_r;
   logic      [LG_DB-1:0] o_r;
@@ -180,6 +197,7 @@ module pip_lsu_st
       b            = IMG_W'({j_r, LG_DB'(x)});
       s1_m.body[x] = (b >= vsb_r) && (b < vlb_r);
     end
+    s1_m.elem  = elem_r;
     s1_m.j     = j_r;
     s1_m.eew   = eew_r;
     s1_m.vm    = vm_r;
@@ -218,6 +236,7 @@ module pip_lsu_st
       vlb_r   <= h_vlb;
       eew_r   <= h_sn.eew;
       vm_r    <= q_head.vm;
+      elem_r  <= h_sn.elem;
       lead_r  <= h_sp.lead && (h_o != '0);
       trail_r <= (h_o != '0) && (h_nbeat != (h_negs - (BEAT_W + 1)'(h_sp.lead)));
       o_r     <= h_o;
@@ -422,8 +441,14 @@ module pip_lsu_st
     end
   end
 
-  assign a_fire = (trail_pend_r || sd_valid) && !wq_full;
-  assign sd_pop = a_fire && !trail_pend_r;
+  assign a_fire     = (trail_pend_r || (sd_valid && !sd_head.m.elem)) && !wq_full;
+  assign sd_pop     = (a_fire && !trail_pend_r) || i_sd_pop;
+
+  // Element stores: the splitter pushes only when the span aligner cannot.
+  assign o_sd_valid = sd_valid && sd_head.m.elem && !trail_pend_r;
+  assign o_sd_data  = sd_head.data;
+  assign o_sd_j     = sd_head.m.j;
+  assign o_ew_ready = !wq_full && !trail_pend_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -441,10 +466,14 @@ module pip_lsu_st
     end
   end
 
-  wbeat_t                    wq_head;
-  logic   [$clog2(WD+1)-1:0] unused_wq_cnt;
-  logic                      unused_wq_empty;
-  logic                      unused_wq_ready;
+  wbeat_t wq_head;
+  wbeat_t wq_in_elem;
+
+  assign wq_in_elem.data = i_ew_data;
+  assign wq_in_elem.strb = i_ew_strb;
+  logic [$clog2(WD+1)-1:0] unused_wq_cnt;
+  logic                    unused_wq_empty;
+  logic                    unused_wq_ready;
 
   pip_fifo #(
       .DEPTH     (WD),
@@ -455,9 +484,9 @@ module pip_lsu_st
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_flush     (1'b0),
-      .i_push_valid(a_fire && a_emit),
+      .i_push_valid((a_fire && a_emit) || i_ew_push),
       .o_push_ready(unused_wq_ready),
-      .i_push_data (wb_in),
+      .i_push_data (i_ew_push ? wq_in_elem : wb_in),
       .o_pop_valid (o_w_valid),
       .i_pop_ready (i_w_pop),
       .o_pop_data  (wq_head),
@@ -501,6 +530,15 @@ module pip_lsu_st
   a_push_q :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_push |-> !o_full)
   else $error("pip_lsu_st: store queue overflow");
+
+  a_ew_push :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_ew_push |-> o_ew_ready && !(a_fire && a_emit))
+  else $error("pip_lsu_st: element beat pushed while the W queue cannot take it");
+
+  a_sd_pop_elem :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_sd_pop |-> o_sd_valid)
+  else $error("pip_lsu_st: element store data popped while none is shown");
 
   a_ctrl_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(

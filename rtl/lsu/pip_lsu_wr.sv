@@ -9,6 +9,10 @@
 // W: beats from the store aligner in descriptor order, after the burst's AW handshake, WLAST on
 //   the burst's last beat; skip
 //   descriptors drop their beats. The last descriptor of a store marks its walk done (LIQ).
+// Element stores: instead of bursts, the element records of pip_lsu_ste (i_er_*, in element
+//   order): an active element is one narrow write (AWLEN 0, AWSIZE = eew, AWID = low bits of its
+//   physical page number) with a one-beat descriptor; an inactive one makes no transfer (an
+//   inactive last element makes a descriptor without beats that ends the store's walk).
 // B (o_axi_bready = 1): completes the oldest outstanding burst of that ID; SLVERR/DECERR raise a
 //   bus-error event (first error of a store only). Completion: in store order, when the
 //   oldest store is memory done, a completion request (o_cpl_*) goes to the top, which always
@@ -45,6 +49,10 @@ module pip_lsu_wr
     output logic                         o_w_pop,
     input  logic        [AXI_DATA_W-1:0] i_w_data,
     input  logic        [AXI_STRB_W-1:0] i_w_strb,
+    // Element records of element stores
+    input  logic                         i_er_valid,
+    input  lsu_ewr_t                     i_er,
+    output logic                         o_er_pop,
     // AXI4 write channels
     output logic                         o_axi_awvalid,
     input  logic                         i_axi_awready,
@@ -204,6 +212,11 @@ module pip_lsu_wr
   logic                    go_nobeat;
   logic                    go_skip;
   logic                    go_burst;
+  logic                    go_eaw;  // element write
+  logic                    go_edrop;  // inactive element: no transfer
+  logic                    go_eend;  // inactive last element: descriptor without beats
+  logic                    go_aw;
+  logic                    e_here;
   logic                    dq_push;
   lsu_wdesc_t              dq_in;
 
@@ -225,18 +238,26 @@ module pip_lsu_wr
   assign aw_fire = aw_valid_r && i_axi_awready;
 
   assign go_nobeat = bq_valid && !body && !dq_full;
-  assign go_skip = bq_valid && body && !pok && !dq_full;
-  assign go_burst  = bq_valid && body && pok && !dq_full && i_dep_clear[bq_head.idx] &&
+  assign go_skip = bq_valid && body && !sn.elem && !pok && !dq_full;
+  assign go_burst  = bq_valid && body && !sn.elem && pok && !dq_full && i_dep_clear[bq_head.idx] &&
                      wt_free_any && (!aw_valid_r || aw_fire);
-  assign dq_push = go_nobeat || go_skip || go_burst;
-  assign bq_pop = go_nobeat || ((go_skip || go_burst) && (bend == last));
+  assign e_here = bq_valid && body && sn.elem && i_er_valid;
+  assign go_eaw = e_here && i_er.active && !dq_full && i_dep_clear[bq_head.idx] &&
+                  wt_free_any && (!aw_valid_r || aw_fire);
+  assign go_edrop = e_here && !i_er.active && !i_er.last;
+  assign go_eend = e_here && !i_er.active && i_er.last && !dq_full;
+  assign go_aw = go_burst || go_eaw;
+  assign o_er_pop = go_eaw || go_edrop || go_eend;
+  assign dq_push = go_nobeat || go_skip || go_burst || go_eaw || go_eend;
+  assign bq_pop = go_nobeat || ((go_skip || go_burst) && (bend == last)) ||
+                  ((go_eaw || go_eend) && i_er.last);
 
   always_comb begin
     dq_in.idx      = bq_head.idx;
-    dq_in.len      = blen;
+    dq_in.len      = sn.elem ? '0 : blen;
     dq_in.skip     = go_skip;
-    dq_in.nobeat   = go_nobeat;
-    dq_in.last_ins = go_nobeat || (bend == last);
+    dq_in.nobeat   = go_nobeat || go_eend;
+    dq_in.last_ins = sn.elem ? (go_nobeat || i_er.last) : (go_nobeat || (bend == last));
   end
 
   always_ff @(posedge i_clk) begin
@@ -244,7 +265,7 @@ module pip_lsu_wr
       fresh_r <= 1'b1;
     end else if (bq_pop) begin
       fresh_r <= 1'b1;
-    end else if (go_skip || go_burst) begin
+    end else if (go_skip || go_burst || o_er_pop) begin
       fresh_r <= 1'b0;
     end
   end
@@ -253,23 +274,28 @@ module pip_lsu_wr
     if (go_skip || go_burst) cur_r <= bend + 1'b1;
   end
 
-  assign o_inc_valid = go_burst;
+  assign o_inc_valid = go_aw;
   assign o_inc_idx   = bq_head.idx;
 
   // AW register
   logic [      WT_W-1:0] aw_id_r;
   logic [AXI_ADDR_W-1:0] aw_addr_r;
   logic [           3:0] aw_len_r;
+  logic [           2:0] aw_size_r;
+  logic [      WT_W-1:0] aw_id_nxt;
+  logic [AXI_ADDR_W-1:0] aw_addr_nxt;
   logic [           3:0] aw_cache_r;
   logic                  aw_priv_r;
   logic [AXI_ADDR_W-1:0] b_addr;
 
   assign b_addr = {pg.ppn, cur[BEAT_W-2:0], LG_DB'(0)};
+  assign aw_id_nxt = go_eaw ? i_er.pa[PAGE_OFS_W+:WT_W] : pg.ppn[WT_W-1:0];
+  assign aw_addr_nxt = go_eaw ? i_er.pa : b_addr;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       aw_valid_r <= 1'b0;
-    end else if (go_burst) begin
+    end else if (go_aw) begin
       aw_valid_r <= 1'b1;
     end else if (aw_fire) begin
       aw_valid_r <= 1'b0;
@@ -277,11 +303,12 @@ module pip_lsu_wr
   end
 
   always_ff @(posedge i_clk) begin
-    if (go_burst) begin
-      aw_id_r    <= pg.ppn[WT_W-1:0];
-      aw_addr_r  <= b_addr;
-      aw_len_r   <= blen;
-      aw_cache_r <= axcache(pg.idem, pg.cache);
+    if (go_aw) begin
+      aw_id_r    <= aw_id_nxt;
+      aw_addr_r  <= aw_addr_nxt;
+      aw_len_r   <= go_eaw ? '0 : blen;
+      aw_size_r  <= go_eaw ? 3'(i_er.eew) : 3'(LG_DB);
+      aw_cache_r <= go_eaw ? axcache(i_er.idem, i_er.cache) : axcache(pg.idem, pg.cache);
       aw_priv_r  <= sn.priv != 2'd0;
     end
   end
@@ -290,7 +317,7 @@ module pip_lsu_wr
   assign o_axi_awid    = AXI_ID_W'(aw_id_r);
   assign o_axi_awaddr  = aw_addr_r;
   assign o_axi_awlen   = 8'(aw_len_r);
-  assign o_axi_awsize  = 3'(LG_DB);
+  assign o_axi_awsize  = aw_size_r;
   assign o_axi_awburst = 2'b01;
   assign o_axi_awlock  = 1'b0;
   assign o_axi_awcache = aw_cache_r;
@@ -423,21 +450,20 @@ module pip_lsu_wr
         wt_older_r[i] <= wt_older_r[i] & ~b_free;
       end
       wt_valid_r <= wt_valid_r & ~b_free;
-      if (go_burst) begin
+      if (go_aw) begin
         wt_valid_r[wt_free_id] <= 1'b1;
         for (int unsigned j = 0; j < N; j++) begin
-          wt_older_r[wt_free_id][j] <= wt_valid_r[j] && !b_free[j] &&
-                                       (wt_id_r[j] == pg.ppn[WT_W-1:0]);
+          wt_older_r[wt_free_id][j] <= wt_valid_r[j] && !b_free[j] && (wt_id_r[j] == aw_id_nxt);
         end
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (go_burst) begin
-      wt_id_r[wt_free_id]   <= pg.ppn[WT_W-1:0];
+    if (go_aw) begin
+      wt_id_r[wt_free_id]   <= aw_id_nxt;
       wt_idx_r[wt_free_id]  <= bq_head.idx;
-      wt_addr_r[wt_free_id] <= b_addr;
+      wt_addr_r[wt_free_id] <= aw_addr_nxt;
       wt_pc_r[wt_free_id]   <= bq_head.pc;
     end
   end
@@ -453,7 +479,7 @@ module pip_lsu_wr
     if (!i_rst_n) begin
       rep_r <= '0;
     end else begin
-      if (bq_valid && fresh_r && dq_push) rep_r[bq_head.idx] <= 1'b0;
+      if (bq_valid && fresh_r && (dq_push || o_er_pop)) rep_r[bq_head.idx] <= 1'b0;
       if (o_err_valid) rep_r[wt_idx_r[b_sel]] <= 1'b1;
     end
   end
@@ -490,15 +516,31 @@ module pip_lsu_wr
   a_aw_4k :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_axi_awvalid |-> ((13)'(o_axi_awaddr[PAGE_OFS_W-1:0]) +
-                       (13'({5'd0, o_axi_awlen} + 13'd1) << LG_DB)) <= 13'(1 << PAGE_OFS_W))
+                       (13'({5'd0, o_axi_awlen} + 13'd1) << o_axi_awsize)) <=
+                      13'(1 << PAGE_OFS_W))
   else $error("pip_lsu_wr: write burst crosses a 4 KiB boundary");
+
+  a_aw_narrow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_axi_awvalid && (o_axi_awsize != 3'(LG_DB))) |->
+      (o_axi_awlen == '0) && ((o_axi_awaddr & AXI_ADDR_W'((1 << o_axi_awsize) - 1)) == '0))
+  else $error("pip_lsu_wr: narrow write of more than one beat or not aligned to its size");
+
+  a_w_narrow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_axi_wvalid && dq_valid && (dq_head.len == '0)) |-> o_axi_wlast)
+  else $error("pip_lsu_wr: WLAST missing on a single-beat write");
+
+  a_er_elem :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_er_pop |-> bq_valid && sn.elem)
+  else $error("pip_lsu_wr: element record taken for a store that is not an element store");
 
   a_b_match :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_axi_bvalid |-> $onehot(b_match))
   else $error("pip_lsu_wr: B response with an ID that has no outstanding burst");
 
   a_wt_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) go_burst |-> !wt_valid_r[wt_free_id])
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) go_aw |-> !wt_valid_r[wt_free_id])
   else $error("pip_lsu_wr: more than WR_BURSTS writes outstanding");
 
   a_cpl_take :

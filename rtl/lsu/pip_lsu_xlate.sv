@@ -1,12 +1,16 @@
-// pip_lsu_xlate: translation requests of the LSU front end and in-order response tracking.
-// Walks the LIQ in order from the span step: an entry that is neither empty nor misaligned
-// requests page 0 and, if its span crosses a page, page 1. The request register drives
+// pip_lsu_xlate: the translation port. The page walk goes through the LIQ in order from the
+// span step: a span access that is neither empty nor misaligned requests page 0 and, if its
+// span crosses a page, page 1; element accesses are passed (their walkers translate). The
+// element walkers' requests (i_ew_req_*: check walk, load and store access walks) share the
+// request register with the page walk, in fixed priority XW_ST, XW_LD, XW_CHK, page walk; a
+// request of an entry killed in the same cycle is not taken. The request register drives
 // o_xreq_* and is held until i_xreq_ready. A request is loaded only while fewer than
 // XLATE_OUTSTANDING requests are loaded or accepted without response, so at most that many are
-// outstanding. The tracker (XLATE_OUTSTANDING entries: LIQ index, page, killed) pairs each
-// response (in request order, never back-pressured) with its entry; the translation is written
-// into the LIQ in the response cycle (o_pg_*), except for killed entries, whose responses are
-// dropped. Latency: a spanned entry loads the request register in the next cycle.
+// outstanding. The tracker (XLATE_OUTSTANDING entries: requester, LIQ index, page, killed)
+// pairs each response (in request order, never back-pressured) with its requester: the page
+// walk writes the LIQ in the response cycle (o_pg_*), a walker gets o_ew_rsp_valid; responses
+// of killed entries are dropped. Latency: a spanned entry loads the request register in the
+// next cycle; a walker's request is taken (o_ew_req_take) in the cycle it is raised.
 module pip_lsu_xlate
   import pip_cfg_pkg::*;
   import pip_pkg::*;
@@ -32,6 +36,14 @@ module pip_lsu_xlate
     output liq_idx_t                  o_pg_idx,
     output logic                      o_pg_sel,
     output lsu_page_t                 o_pg,
+    // Element walkers' requests and responses (index XW_*)
+    input  logic                      i_ew_req_valid     [      NXW],
+    input  logic      [    VPN_W-1:0] i_ew_req_vpn       [      NXW],
+    input  logic                      i_ew_req_store     [      NXW],
+    input  logic      [          1:0] i_ew_req_priv      [      NXW],
+    input  liq_idx_t                  i_ew_req_idx       [      NXW],
+    output logic                      o_ew_req_take      [      NXW],
+    output logic                      o_ew_rsp_valid     [      NXW],
     // LIQ state
     input  lsu_snap_t                 i_snap             [LIQ_DEPTH],
     input  lsu_span_t                 i_span             [LIQ_DEPTH],
@@ -49,6 +61,8 @@ module pip_lsu_xlate
   localparam int unsigned XO = XLATE_OUTSTANDING;
   localparam int unsigned XO_W = (XO > 1) ? $clog2(XO) : 1;
   localparam int unsigned XC_W = $clog2(XO + 1);
+  localparam int unsigned XS_W = $clog2(NXW + 1);  // requester: walker index, or NXW (page walk)
+  localparam logic [XS_W-1:0] SRC_PAGE = XS_W'(NXW);
 
   if (XO < 1) begin : gen_xo_check
     $error("pip_lsu_xlate: XLATE_OUTSTANDING must be at least 1");
@@ -71,6 +85,11 @@ module pip_lsu_xlate
   logic                  xq_last;
   logic                  xq_load;
   logic                  xq_skip;
+  logic                  rq_free;
+  logic      [  NXW-1:0] ew_ok;
+  logic                  ew_any;
+  logic      [ XS_W-1:0] ew_sel;
+  logic                  ew_load;
 
   // Request register
   logic                  rq_valid_r;
@@ -79,12 +98,14 @@ module pip_lsu_xlate
   logic      [      1:0] rq_priv_r;
   liq_idx_t              rq_idx_r;
   logic                  rq_page_r;
+  logic      [ XS_W-1:0] rq_src_r;
   logic                  rq_killed_r;
   logic                  rq_fire;
 
   // Tracker
   liq_idx_t              tk_idx_r    [XO];
   logic      [   XO-1:0] tk_page_r;
+  logic      [ XS_W-1:0] tk_src_r    [XO];
   logic      [   XO-1:0] tk_killed_r;
   logic      [ XO_W-1:0] tk_wr_r;
   logic      [ XO_W-1:0] tk_rd_r;
@@ -96,14 +117,32 @@ module pip_lsu_xlate
   assign xq_span = i_span[xq_idx];
   assign xq_here  = (xq_ptr_r != i_tail) && i_valid[xq_idx] && i_spanned[xq_idx] &&
                     !i_kill_vec[xq_idx];
-  assign xq_noreq = xq_snap.empty || xq_span.misal;
+  assign xq_noreq = xq_snap.empty || xq_span.misal || xq_snap.elem;
   assign xq_last = xq_page_r || !xq_span.two_pages;
   assign rq_fire = rq_valid_r && i_xreq_ready;
   assign reserved = (XC_W + 1)'(tk_cnt_r) + (XC_W + 1)'(rq_valid_r);
   assign xq_skip = xq_here && xq_noreq;
   // Invariant: accepted-without-response plus the request register never exceed XO, so the
   // register always finds a tracker entry when the MMU accepts it.
-  assign xq_load = xq_here && !xq_noreq && (!rq_valid_r || rq_fire) && (reserved < (XC_W + 1)'(XO));
+  assign rq_free = (!rq_valid_r || rq_fire) && (reserved < (XC_W + 1)'(XO));
+  assign xq_load = xq_here && !xq_noreq && rq_free && !ew_any;
+
+  // Element walkers: the highest-numbered requester wins (XW_ST, XW_LD, XW_CHK).
+  always_comb begin
+    ew_any = 1'b0;
+    ew_sel = '0;
+    for (int unsigned w = 0; w < NXW; w++) begin
+      ew_ok[w] = i_ew_req_valid[w] && !i_kill_vec[i_ew_req_idx[w]];
+      if (ew_ok[w]) begin
+        ew_any = 1'b1;
+        ew_sel = XS_W'(w);
+      end
+    end
+    for (int unsigned w = 0; w < NXW; w++) begin
+      o_ew_req_take[w] = rq_free && ew_any && (ew_sel == XS_W'(w));
+    end
+  end
+  assign ew_load = rq_free && ew_any;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -123,7 +162,7 @@ module pip_lsu_xlate
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       rq_valid_r <= 1'b0;
-    end else if (xq_load) begin
+    end else if (xq_load || ew_load) begin
       rq_valid_r <= 1'b1;
     end else if (rq_fire) begin
       rq_valid_r <= 1'b0;
@@ -131,12 +170,20 @@ module pip_lsu_xlate
   end
 
   always_ff @(posedge i_clk) begin
-    if (xq_load) begin
+    if (ew_load) begin
+      rq_vpn_r   <= i_ew_req_vpn[ew_sel];
+      rq_store_r <= i_ew_req_store[ew_sel];
+      rq_priv_r  <= i_ew_req_priv[ew_sel];
+      rq_idx_r   <= i_ew_req_idx[ew_sel];
+      rq_page_r  <= 1'b0;
+      rq_src_r   <= ew_sel;
+    end else if (xq_load) begin
       rq_vpn_r   <= xq_page_r ? (xq_span.vpn0 + 1'b1) : xq_span.vpn0;
       rq_store_r <= xq_snap.store;
       rq_priv_r  <= xq_snap.priv;
       rq_idx_r   <= xq_idx;
       rq_page_r  <= xq_page_r;
+      rq_src_r   <= SRC_PAGE;
     end
   end
 
@@ -144,7 +191,7 @@ module pip_lsu_xlate
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       rq_killed_r <= 1'b0;
-    end else if (xq_load) begin
+    end else if (xq_load || ew_load) begin
       rq_killed_r <= 1'b0;
     end else if (rq_valid_r && i_kill_vec[rq_idx_r]) begin
       rq_killed_r <= 1'b1;
@@ -160,6 +207,7 @@ module pip_lsu_xlate
   // Tracker of accepted requests
   // ---------------------------------------------------------------------------------------
   logic tk_pop;
+  logic tk_live;
 
   assign tk_pop = i_xrsp_valid && (tk_cnt_r != '0);
 
@@ -186,12 +234,19 @@ module pip_lsu_xlate
     if (rq_fire) begin
       tk_idx_r[tk_wr_r]  <= rq_idx_r;
       tk_page_r[tk_wr_r] <= rq_page_r;
+      tk_src_r[tk_wr_r]  <= rq_src_r;
     end
   end
 
-  assign o_pg_valid = tk_pop && !tk_killed_r[tk_rd_r] && !i_kill_vec[tk_idx_r[tk_rd_r]];
-  assign o_pg_idx   = tk_idx_r[tk_rd_r];
-  assign o_pg_sel   = tk_page_r[tk_rd_r];
+  assign tk_live    = tk_pop && !tk_killed_r[tk_rd_r] && !i_kill_vec[tk_idx_r[tk_rd_r]];
+  assign o_pg_valid = tk_live && (tk_src_r[tk_rd_r] == SRC_PAGE);
+  always_comb begin
+    for (int unsigned w = 0; w < NXW; w++) begin
+      o_ew_rsp_valid[w] = tk_live && (tk_src_r[tk_rd_r] == XS_W'(w));
+    end
+  end
+  assign o_pg_idx = tk_idx_r[tk_rd_r];
+  assign o_pg_sel = tk_page_r[tk_rd_r];
 
   always_comb begin
     o_pg.ppn   = i_xrsp_ppn;
@@ -229,9 +284,15 @@ module pip_lsu_xlate
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_xrsp_valid |-> (tk_cnt_r != '0))
   else $error("pip_lsu_xlate: translation response with none outstanding");
 
+  a_ew_take_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      {o_ew_req_take[XW_ST], o_ew_req_take[XW_LD], o_ew_req_take[XW_CHK], xq_load}
+  ))
+  else $error("pip_lsu_xlate: more than one request loaded in a cycle");
+
   a_ctrl_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
-      {i_xreq_ready, i_xrsp_valid}
+      {i_xreq_ready, i_xrsp_valid, ew_ok}
   ))
   else $error("pip_lsu_xlate: translation port control unknown");
 `endif

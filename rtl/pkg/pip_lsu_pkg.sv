@@ -22,6 +22,7 @@ package pip_lsu_pkg;
   localparam int unsigned WT_W = $clog2(WR_BURSTS);
   localparam int unsigned OUT_W = VL_W + 1;  // outstanding bursts of one instruction
   localparam int unsigned NTAGS = 2 * IB_DEPTH;
+  localparam int unsigned ELEM_W = $clog2(VLEN);  // index of an element below VLEN (v0 bit)
 
   typedef logic [LIQ_W-1:0] liq_idx_t;
   typedef logic [LIQ_W:0] liq_ptr_t;  // index plus wrap bit
@@ -33,6 +34,9 @@ package pip_lsu_pkg;
     logic             store;
     logic             vm;        // 1: unmasked
     logic             mask_acc;  // vlm.v / vsm.v (tail always agnostic)
+    logic             fof;       // vle<eew>ff.v: a fault at element k > 0 trims vl to k
+    logic             elem;      // element access (strided): one narrow transfer per element
+    logic [XLEN-1:0]  stride;    // byte stride of a strided access (opb)
     logic [1:0]       eew;       // log2 element bytes
     logic [1:0]       priv;
     logic [XLEN-1:0]  base;
@@ -63,6 +67,32 @@ package pip_lsu_pkg;
     logic             idem;   // idempotent
     logic             cache;  // cacheable
   } lsu_page_t;
+
+  // One element of an element access, from an element address generator (pip_lsu_eag).
+  typedef struct packed {
+    pip_vl_t               i;      // element index
+    logic [XLEN-1:0]       va;     // virtual address
+    logic [AXI_ADDR_W-1:0] pa;     // physical address (meaningless when misaligned or not ok)
+    logic                  misal;  // not aligned to the element size (not translated)
+    lsu_page_t             pg;     // translation of its page
+    logic                  last;   // last element of the walk
+  } lsu_elem_t;
+
+  // One element of an element store, from the element splitter to the write path.
+  typedef struct packed {
+    logic [AXI_ADDR_W-1:0] pa;
+    logic [1:0]            eew;
+    logic                  active;  // written (one narrow transfer); inactive: no transfer
+    logic                  last;    // last element of the store
+    logic                  idem;
+    logic                  cache;
+  } lsu_ewr_t;
+
+  // Requesters of the translation port besides the page walk of span accesses
+  localparam int unsigned NXW = 3;
+  localparam int unsigned XW_CHK = 0;  // check walk (before commit)
+  localparam int unsigned XW_LD = 1;  // load access walk (AR generator)
+  localparam int unsigned XW_ST = 2;  // store access walk (element store path)
 
   // Store burst descriptor for the W path.
   typedef struct packed {

@@ -516,8 +516,9 @@ package pip_pkg;
   localparam int unsigned NCLS = 16;
   localparam logic [NCLS-1:0] CLS_BUILT = (NCLS'(1) << CLS_ARITH0) | (NCLS'(1) << CLS_ARITH1) |
       (NCLS'(1) << CLS_ARITH2) | (NCLS'(1) << CLS_PERM) | (NCLS'(1) << CLS_LD_UNIT) |
-      (NCLS'(1) << CLS_LD_MASK) | (NCLS'(1) << CLS_LD_WHOLE) | (NCLS'(1) << CLS_ST_UNIT) |
-      (NCLS'(1) << CLS_ST_MASK) | (NCLS'(1) << CLS_ST_WHOLE);
+      (NCLS'(1) << CLS_LD_FOF) | (NCLS'(1) << CLS_LD_MASK) | (NCLS'(1) << CLS_LD_WHOLE) |
+      (NCLS'(1) << CLS_LD_STRIDED) | (NCLS'(1) << CLS_ST_UNIT) | (NCLS'(1) << CLS_ST_MASK) |
+      (NCLS'(1) << CLS_ST_WHOLE) | (NCLS'(1) << CLS_ST_STRIDED);
 
   // ---------------------------------------------------------------------------------------
   // Issue (scheduler to units): one payload, one valid per unit

@@ -8,18 +8,35 @@
 // waits for write responses; no AW while an older, live load with an overlapping range waits
 // for read data. Writes to the same page share an AWID. At most RT_ENTRIES reads and
 // WR_BURSTS writes are outstanding, and no more read beats than the read data buffer holds.
+// Bursts have AxSIZE = log2(DLEN/8).
+// Element (strided) accesses: their ordering range is everything (any older live access of
+// the other kind orders against them). Each element transfer is narrow: AxADDR = the
+// element's physical address, AxLEN = 0, AxSIZE = EEW, in element order; a device element
+// read comes after commit (and, masked, once the load is issued and the oldest executing
+// instruction). W beats follow their AW (none before its AW handshake, in AW order); the
+// beat of an element write has WLAST, WSTRB = exactly the element's bytes at its offset in
+// the beat, and the element's data from the model's register file.
 class lsu_axi;
   localparam longint unsigned DB = longint'(pip_pkg::DLEN_BYTES);
+  localparam int unsigned LG_DB = $clog2(pip_pkg::DLEN_BYTES);
   typedef struct {
     logic [pip_pkg::AXI_ID_W-1:0] id;
     longint unsigned              addr;
     int unsigned                  beats;
     lsu_ent                       owner;
   } out_t;
+  typedef struct {
+    lsu_ent          owner;
+    int unsigned     beats;   // W beats still due
+    bit              narrow;
+    int unsigned     idx;     // element index of a narrow write
+    longint unsigned addr;
+  } wdesc_t;
 
   lsu_ctx          ctx;
   out_t            rd_out         [$];
   out_t            wr_out         [$];
+  wdesc_t          w_due          [$];  // AWs whose W beats are not all sent, in AW order
   longint unsigned ar_valid_since;
   bit              p_arvalid;
   // Read data channel statistics (benchmarks)
@@ -37,6 +54,7 @@ class lsu_axi;
   function void reset();
     rd_out.delete();
     wr_out.delete();
+    w_due.delete();
     p_arvalid = 0;
   endfunction
 
@@ -45,6 +63,7 @@ class lsu_axi;
     longint unsigned ahi;
     longint unsigned blo;
     longint unsigned bhi;
+    if (a.elem || b.elem) return 1;  // element accesses: ordering range is everything
     for (int p = 0; p < 2; p++) begin
       if (!a.pa_range(p, alo, ahi)) continue;
       for (int q = 0; q < 2; q++) begin
@@ -55,11 +74,19 @@ class lsu_axi;
     return 0;
   endfunction
 
-  local function bit burst_match(lsu_ent x, longint unsigned a, int unsigned len);
+  local function bit burst_match(lsu_ent x, longint unsigned a, int unsigned len,
+                                 int unsigned size);
     lsu_ent::burst_t b = x.bursts[x.n_addr];
     longint unsigned ofs = a & (DB - 1);
-    if ((a & ~(DB - 1)) != b.addr || len != b.len) return 0;
+    if (b.narrow) return a == b.addr && len == 0 && size == x.e;
+    if ((a & ~(DB - 1)) != b.addr || len != b.len || size != LG_DB) return 0;
     return ofs == 0 || (x.n_addr == 0 && ofs == (longint'(x.s_lo) & (DB - 1)));
+  endfunction
+
+  static function string bstr(lsu_ent x);
+    lsu_ent::burst_t b = x.bursts[x.n_addr];
+    if (b.narrow) return $sformatf("element %0d at %h size %0d", b.idx, b.addr, x.e);
+    return $sformatf("%h len %0d", b.addr, b.len);
   endfunction
 
   function void sample ();
@@ -70,13 +97,14 @@ class lsu_axi;
     end
     if (v.arvalid && !p_arvalid) ar_valid_since = ctx.cyc;
     p_arvalid = v.arvalid && !v.arready;
-    if (v.arvalid && v.arready) take_ar(longint'(v.araddr), int'(v.arlen), v.arid);
+    if (v.arvalid && v.arready) take_ar(longint'(v.araddr), int'(v.arlen), int'(v.arsize), v.arid);
     if (v.rvalid && v.rready) take_r(v.rid, v.rlast);
-    if (v.awvalid && v.awready) take_aw(longint'(v.awaddr), int'(v.awlen), v.awid);
+    if (v.awvalid && v.awready) take_aw(longint'(v.awaddr), int'(v.awlen), int'(v.awsize), v.awid);
+    if (v.wvalid && v.wready) take_w(v.wdata, v.wstrb, v.wlast);
     if (v.bvalid && v.bready) take_b(v.bid, v.bresp);
   endfunction
 
-  local function void take_ar(longint unsigned a, int unsigned len,
+  local function void take_ar(longint unsigned a, int unsigned len, int unsigned size,
                               logic [pip_pkg::AXI_ID_W-1:0] id);
     lsu_ent x = null;
     out_t o;
@@ -85,7 +113,13 @@ class lsu_axi;
     foreach (ctx.mems[i]) begin
       lsu_ent m = ctx.mems[i];
       if (m.store || !m.decoded || m.no_more || m.n_addr >= m.bursts.size()) continue;
-      if (burst_match(m, a, len)) begin
+      // A killed load takes at most the AR that was valid in its kill cycle; a later AR of
+      // the same address belongs to a younger load (a re-dispatched instance, for example).
+      if (m.killed && ar_valid_since > m.kill_cyc) begin
+        m.no_more = 1;
+        continue;
+      end
+      if (burst_match(m, a, len, size)) begin
         x = m;
         break;
       end
@@ -93,33 +127,34 @@ class lsu_axi;
         m.no_more = 1;
         continue;
       end
-      tb_log::error($sformatf(
-                    "lsu: AR %h len %0d; the next read of %s is %h len %0d",
-                    a,
-                    len,
-                    m.name(),
-                    m.bursts[m.n_addr].addr,
-                    m.bursts[m.n_addr].len
-                    ));
+      tb_log::error(
+          $sformatf(
+          "lsu: AR %h len %0d size %0d; the next read of %s is %s", a, len, size, m.name(), bstr(m)
+          ));
       return;
     end
     if (x == null) begin
       tb_log::error($sformatf("lsu: AR %h len %0d belongs to no load", a, len));
       return;
     end
-    if (x.killed) begin
-      if (ar_valid_since > x.kill_cyc) begin
-        tb_log::error($sformatf(
-                      "lsu: AR %h of %s, valid from cycle %0d after its kill in %0d",
-                      a,
-                      x.name(),
-                      ar_valid_since,
-                      x.kill_cyc
-                      ));
-        x.no_more = 1;
+    if (x.killed && ctx.cyc >= x.kill_cyc) x.no_more = 1;  // the AR held in its kill cycle
+    if (x.bursts[x.n_addr].narrow) begin
+      ctx.n_nar++;
+      if (x.bursts[x.n_addr].dev) begin
+        ctx.n_nar_dev++;
+        if (!x.committed) begin
+          tb_log::error($sformatf(
+                        "lsu: element read %h of %s to a device page before commit", a, x.name()));
+        end else if (!x.vm && (!x.issued || !oldest_executing(x))) begin
+          tb_log::error($sformatf(
+                        "lsu: masked element read %h of %s to a device page %s",
+                        a,
+                        x.name(),
+                        "before it is issued and the oldest executing instruction (v0 not final)"
+                        ));
+        end
       end
-    end
-    if (!x.pg_idem[x.bursts[x.n_addr].page] && !x.committed) begin
+    end else if (!x.pg_idem[x.bursts[x.n_addr].page] && !x.committed) begin
       tb_log::error($sformatf("lsu: AR %h of %s to a device page before commit", a, x.name()));
     end
     foreach (ctx.mems[i]) begin
@@ -188,10 +223,17 @@ class lsu_axi;
     tb_log::error($sformatf("lsu: R beat of ID %0d with no read outstanding", id));
   endfunction
 
-  local function void take_aw(longint unsigned a, int unsigned len,
+  // The scoreboard's oldest entry (allocated, not retired) is x.
+  local function bit oldest_executing(lsu_ent x);
+    foreach (ctx.alive[i]) if (ctx.alive[i].alloc) return ctx.alive[i] == x;
+    return 0;
+  endfunction
+
+  local function void take_aw(longint unsigned a, int unsigned len, int unsigned size,
                               logic [pip_pkg::AXI_ID_W-1:0] id);
     lsu_ent x = null;
     out_t   o;
+    wdesc_t d;
     ctx.n_aw++;
     foreach (ctx.mems[i]) begin
       lsu_ent m = ctx.mems[i];
@@ -199,20 +241,29 @@ class lsu_axi;
       x = m;
       break;
     end
-    if (x == null || !burst_match(x, a, len)) begin
+    if (x == null || !burst_match(x, a, len, size)) begin
       if (x == null)
         tb_log::error($sformatf("lsu: AW %h len %0d belongs to no issued store", a, len));
       else
         tb_log::error($sformatf(
-                      "lsu: AW %h len %0d; the next write of %s is %h len %0d",
+                      "lsu: AW %h len %0d size %0d; the next write of %s is %s",
                       a,
                       len,
+                      size,
                       x.name(),
-                      x.bursts[x.n_addr].addr,
-                      x.bursts[x.n_addr].len
+                      bstr(
+                          x
+                      )
                       ));
       return;
     end
+    d.owner = x;
+    d.beats = len + 1;
+    d.narrow = x.bursts[x.n_addr].narrow;
+    d.idx = x.bursts[x.n_addr].idx;
+    d.addr = a;
+    w_due.push_back(d);
+    if (d.narrow) ctx.n_naw++;
     foreach (ctx.mems[i]) begin
       lsu_ent l = ctx.mems[i];
       if (l.uid >= x.uid) break;
@@ -253,6 +304,47 @@ class lsu_axi;
                     "lsu: %0d writes outstanding, limit %0d", wr_out.size(), pip_cfg_pkg::WR_BURSTS
                     ));
     end
+  endfunction
+
+  // A W beat: it belongs to the oldest AW whose beats are not all sent.
+  local function void take_w(logic [pip_cfg_pkg::AXI_DATA_W-1:0] data,
+                             logic [pip_pkg::AXI_STRB_W-1:0] strb, bit last);
+    wdesc_t d;
+    if (w_due.size() == 0) begin
+      tb_log::error("lsu: W beat before its AW handshake");
+      return;
+    end
+    d = w_due[0];
+    if (d.narrow) begin
+      lsu_ent x = d.owner;
+      int unsigned nb = 1 << x.e;
+      int unsigned ofs = int'(d.addr & (DB - 1));
+      logic [pip_pkg::AXI_STRB_W-1:0] exp_strb = '0;
+      logic [63:0] ed = x.elem_data(d.idx);
+      bit bad = !last;
+      for (int unsigned b = 0; b < nb; b++) begin
+        exp_strb[ofs+b] = 1'b1;
+        if (data[8*(ofs+b)+:8] !== ed[8*b+:8]) bad = 1;
+      end
+      if (strb != exp_strb) bad = 1;
+      if (bad) begin
+        tb_log::error($sformatf(
+                      "lsu: W of element %0d of %s at %h: WSTRB %h WLAST %0d data %h; %s %h, %s %h",
+                      d.idx,
+                      x.name(),
+                      d.addr,
+                      strb,
+                      last,
+                      data,
+                      "expected WSTRB",
+                      exp_strb,
+                      "WLAST 1, element",
+                      ed
+                      ));
+      end
+      ctx.n_nw_checked++;
+    end
+    if (--w_due[0].beats == 0) void'(w_due.pop_front());
   endfunction
 
   local function void take_b(logic [pip_pkg::AXI_ID_W-1:0] id, logic [1:0] resp);

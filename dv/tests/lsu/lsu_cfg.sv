@@ -23,6 +23,16 @@ class lsu_cfg extends env_cfg;
   int unsigned reset_at_max     = 3000;
   // Throughput benchmark
   int unsigned perf_insns       = 48;
+  // Element and fault-only-first accesses of the random program (lsu_rand_seq)
+  int unsigned w_sld            = 0;  // strided loads
+  int unsigned w_sst            = 0;  // strided stores
+  int unsigned w_fof            = 0;  // fault-only-first unit-stride loads
+  int unsigned p_stride_unal    = 6;  // percent: a stride that is not a multiple of EEW
+  int unsigned p_vl0            = 4;  // percent: an element access with vl = 0
+  int unsigned fof_stall_pct    = 50;  // the host stalls dispatch behind an unresolved vleff
+  bit          refault_fresh    = 0;  // a repaired fault moves to a page without one
+  int unsigned flush_rd_pm      = 0;  // per mille per cycle: flush a load whose reads return
+  int unsigned flush_back_pct   = 0;  // loads held uncommitted, flushed once their data is back
 
   function void apply_plusargs();
     super.apply_plusargs();
@@ -39,6 +49,15 @@ class lsu_cfg extends env_cfg;
     void'($value$plusargs("reset_at_min=%d", reset_at_min));
     void'($value$plusargs("reset_at_max=%d", reset_at_max));
     void'($value$plusargs("perf_insns=%d", perf_insns));
+    void'($value$plusargs("w_sld=%d", w_sld));
+    void'($value$plusargs("w_sst=%d", w_sst));
+    void'($value$plusargs("w_fof=%d", w_fof));
+    void'($value$plusargs("p_stride_unal=%d", p_stride_unal));
+    void'($value$plusargs("p_vl0=%d", p_vl0));
+    void'($value$plusargs("fof_stall_pct=%d", fof_stall_pct));
+    void'($value$plusargs("refault_fresh=%d", refault_fresh));
+    void'($value$plusargs("flush_rd_pm=%d", flush_rd_pm));
+    void'($value$plusargs("flush_back_pct=%d", flush_back_pct));
   endfunction
 
   // Every responder at full rate: everything answers at once (benchmarks).

@@ -36,12 +36,25 @@ class lsu_ctx;
   int unsigned n_flush;
   int unsigned n_killed;
   int unsigned n_killed_rd;  // killed loads with reads outstanding at the kill
+  int unsigned n_killed_rd_elem;  // of them, strided loads
   int unsigned n_retired;
   int unsigned n_tokens;
   int unsigned n_buserr;
   int unsigned n_ord;
   int unsigned n_ar;
   int unsigned n_aw;
+  // Element and fault-only-first accesses
+  int unsigned n_nar;  // narrow (element) reads
+  int unsigned n_naw;  // narrow (element) writes
+  int unsigned n_nar_dev;  // element reads of device pages
+  int unsigned n_nw_checked;  // element W beats checked (WSTRB and data)
+  int unsigned n_elem_trap;  // traps of strided accesses
+  int unsigned n_fof_trap;  // fault-only-first loads that trapped (element 0)
+  int unsigned n_trim;  // fault-only-first trims
+  int unsigned n_trim_flush;  // trims that flushed younger entries
+  int unsigned n_fix_held;  // page-table changes held until the LSU was idle
+  int unsigned n_flush_rd;  // flushes aimed at strided loads with element reads in flight
+  int unsigned n_flush_back;  // flushes aimed at loads whose reads had all returned
 
   function new(lsu_cfg c, virtual lsu_if v, virtual tb_clk_if cv, virtual tb_axi_if av);
     cfg  = c;

@@ -4,13 +4,28 @@
 // the span and pages, the AXI4 bursts ("Run-ahead reads", "Store back end"), the VRF word
 // range of its EG micro-ops and the byte enables of its result tokens. Physical pages are
 // taken from the translation table at dispatch (the table only changes when a fault is
-// repaired, and that flushes every younger instruction).
+// repaired, and that flushes every younger instruction; with an element access in flight the
+// host waits for the LSU to be idle before it changes the table, as the host interface's
+// sfence.vma rule requires, because element accesses translate again after commit).
+// An element (strided) access expects one narrow single-beat transfer per element instead of
+// bursts ("Run-ahead reads", element loads; "Store back end", element writes): a load reads
+// every element of [vstart, evl) that is aligned and on an ok idempotent page (run-ahead,
+// active or not, also past a trap element), and, after commit, the elements on ok device pages
+// that are below the resolved vl and active; a store writes the active elements of
+// [vstart, vl) of the issued vl. Mask and store data come from the reference model's register
+// file at commit (the architectural state before the instruction).
 class lsu_ent;
   typedef struct {
-    longint unsigned addr;  // physical address of the first beat (beat aligned)
-    int unsigned     len;   // beats - 1
-    bit              page;  // page of the window: 0 or 1
+    longint unsigned addr;    // physical address of the first beat (beat aligned); narrow:
+                              // the element's physical address
+    int unsigned     len;     // beats - 1
+    bit              page;    // page of the window: 0 or 1
+    bit              narrow;  // single-element transfer of an element access
+    int unsigned     idx;     // narrow: element index
+    bit              dev;     // narrow: device page (loads: read after commit only)
   } burst_t;
+
+  typedef logic [pip_pkg::VLEN-1:0] vreg_t;
 
   static int unsigned next_uid = 0;
   localparam int unsigned DB = pip_pkg::DLEN_BYTES;
@@ -24,6 +39,11 @@ class lsu_ent;
   bit                        filler;
   bit                        store;
   bit                        mask_acc;
+  bit                        elem;  // strided access: element by element
+  bit                        fof;  // fault-only-first load
+  bit                        fof_stall;  // the host holds dispatch until it is resolved
+  bit                        hold_back;  // the host flushes it once all its reads are back
+  longint unsigned           stride;
   longint unsigned           disp_cyc;
 
   // IB and front end
@@ -78,6 +98,15 @@ class lsu_ent;
   bit                        pg_ok                                                             [2];
   bit                        pg_idem                                                           [2];
   longint unsigned           pg_ppn                                                            [2];
+  // Element access, per element of [0, evl): physical address, aligned and on an ok page,
+  // idempotent page
+  longint unsigned           el_pa                                                             [$];
+  bit                        el_ok                                                             [$];
+  bit                        el_idem                                                           [$];
+  // Model state before the instruction, taken at commit: v0 and the store's source words
+  bit                        have_snap;
+  vreg_t                     v0c;
+  longint unsigned           src[int unsigned];
 
   // Issue payload; vl_eff: evl until resolution, then the trap element or evl, then vl
   int unsigned               vl_eff;
@@ -125,8 +154,13 @@ class lsu_ent;
 
   // Snapshot fields, span and pages (front end "Accept" and "Span").
   function void setup();
+    logic [1:0] mop = it.disp.insn[27:26];
+    logic [4:0] umop = it.disp.insn[24:20];
     store = it.disp.insn[6:0] == pip_isa_pkg::OPC_STORE_FP;
-    mask_acc = it.disp.insn[24:20] == pip_isa_pkg::UMOP_MASK;
+    mask_acc = mop == pip_isa_pkg::MOP_UNIT && umop == pip_isa_pkg::UMOP_MASK;
+    elem = mop == pip_isa_pkg::MOP_STRIDED;
+    fof = !store && mop == pip_isa_pkg::MOP_UNIT && umop == pip_isa_pkg::UMOP_FOF;
+    stride = it.disp.opb;
     base = it.disp.opa;
     vs = int'(it.disp.vstart);
     vm = it.disp.insn[25];
@@ -143,6 +177,10 @@ class lsu_ent;
     e = int'(d.eew_vd);
     evl = int'(d.evl);
     empty = vs >= evl;
+    if (elem) begin
+      set_elements(tbl);
+      return;
+    end
     misal = (base & ((64'd1 << e) - 1)) != 0;
     s = base + (longint'(vs) << e);
     el = base + (longint'(evl) << e) - 1;
@@ -159,6 +197,111 @@ class lsu_ent;
     vl_eff = evl;
     if (!store) make_bursts(s_lo, e_rel, !empty && !misal);
     else make_bursts(s_lo, e_rel, !empty && !misal);
+  endfunction
+
+  // Element access: element addresses and pages; the expected transfers before commit (loads:
+  // every aligned element on an ok page, device ones tentatively; stores: every such element
+  // of [vstart, evl), the mask not yet known).
+  function void set_elements(xlate_table tbl);
+    longint unsigned amask = (64'd1 << e) - 1;
+    misal = 0;
+    two_pages = 0;
+    pg_ok[0] = 0;
+    pg_ok[1] = 0;
+    el_pa.delete();
+    el_ok.delete();
+    el_idem.delete();
+    for (int unsigned i = 0; i < evl; i++) begin
+      longint unsigned va = elem_va(i);
+      pip_pkg::pip_xrsp_t r = tbl.lookup(va >> 12, store);
+      el_ok.push_back((va & amask) == 0 && !r.page_fault && !r.access_fault);
+      el_idem.push_back(r.idempotent);
+      el_pa.push_back((longint'(r.ppn) << 12) | (va & 64'hFFF));
+    end
+    vl_eff = evl;
+    make_elem(evl, 0);
+  endfunction
+
+  function longint unsigned elem_va(int unsigned i);
+    return base + longint'(i) * stride;
+  endfunction
+
+  function bit active(int unsigned i);
+    return vm || (have_snap && i < pip_pkg::VLEN && v0c[i]);
+  endfunction
+
+  // Element transfers of [vstart, vl_lim); masked: only active elements (mask known).
+  function void make_elem(int unsigned vl_lim, bit masked);
+    bursts.delete();
+    for (int unsigned i = vs; i < vl_lim && i < evl; i++) begin
+      burst_t b;
+      if (!el_ok[i]) continue;
+      if (masked && !active(i)) continue;
+      b.addr = el_pa[i];
+      b.len = 0;
+      b.page = 0;
+      b.narrow = 1;
+      b.idx = i;
+      b.dev = !el_idem[i];
+      bursts.push_back(b);
+    end
+  endfunction
+
+  // Element load at commit: device elements are read only below the resolved vl and when
+  // active; the other reads stay (run-ahead reads of idempotent pages).
+  function void commit_elem_load();
+    int unsigned vl_res = (res.kind == pip_pkg::RESOL_TRAP) ? int'(res.elem) : evl;
+    burst_t keep[$];
+    foreach (bursts[i]) begin
+      burst_t b = bursts[i];
+      if (i >= n_addr && b.dev && !(b.idx < vl_res && active(b.idx))) continue;
+      keep.push_back(b);
+    end
+    bursts = keep;
+  endfunction
+
+  // A masked element load with an element on an ok device page below the resolved vl: the
+  // LSU decides that element's read (or zero slot) only when v0 is final, so the load stays
+  // pending for the ordering handshake until then even when every expected read is back.
+  function bit masked_device_wait();
+    int unsigned vl_res = (resolved && res.kind == pip_pkg::RESOL_TRAP) ? int'(res.elem) : evl;
+    if (store || !elem || vm) return 0;
+    for (int unsigned i = vs; i < vl_res && i < evl; i++) if (el_ok[i] && !el_idem[i]) return 1;
+    return 0;
+  endfunction
+
+  // Model state before the instruction (at commit): v0 and, for a store, its source words.
+  function void snapshot(int mh);
+    have_snap = 1;
+    for (int unsigned g = 0; g < EGS; g++) begin
+      for (int unsigned l = 0; l < pip_pkg::NLANES; l++) begin
+        v0c[(g*pip_pkg::NLANES+l)*64+:64] =
+            pip_model_dpi_pkg::pip_model_vreg_word(mh, 0, int'(g), int'(l));
+      end
+    end
+    src.delete();
+    if (store && vs < evl) begin
+      int unsigned lo = vd * EGS + ((vs << e) >> LG_DB);
+      int unsigned hi = vd * EGS + (((evl - 1) << e) >> LG_DB);
+      for (int unsigned w = lo; w <= hi && w < pip_pkg::VRF_WORDS; w++) begin
+        for (int unsigned l = 0; l < pip_pkg::NLANES; l++) begin
+          src[w*pip_pkg::NLANES+l] =
+              pip_model_dpi_pkg::pip_model_vreg_word(mh, int'(w / EGS), int'(w % EGS), int'(l));
+        end
+      end
+    end
+  endfunction
+
+  // The 2^e bytes of store element i from the source snapshot (in the low bits).
+  function logic [63:0] elem_data(int unsigned i);
+    int unsigned gb = i << e;
+    int unsigned w = vd * EGS + gb / DB;
+    int unsigned l = (gb % DB) / 8;
+    int unsigned k = w * pip_pkg::NLANES + l;
+    logic [63:0] d = src.exists(k) ? src[k] : 'x;
+    d = d >> (8 * (gb % 8));
+    if (e < 3) d = d & ((64'd1 << (8 << e)) - 1);
+    return d;
   endfunction
 
   // Bursts over the window bytes [lo, hi]: from the current beat to the end of the span or
@@ -181,6 +324,9 @@ class lsu_ent;
         b.addr = (pg_ppn[page] << 12) | longint'(ofs);
         b.len = fin - cur;
         b.page = page[0];
+        b.narrow = 0;
+        b.idx = 0;
+        b.dev = 0;
         bursts.push_back(b);
       end
       cur = fin + 1;
@@ -204,7 +350,8 @@ class lsu_ent;
       rd_lo = lo;
       rd_hi = hi;
       rd_ptr = lo;
-      if (vs < vl_iss) make_bursts(s_lo, s_lo + ((vl_iss - vs) << e) - 1, !misal);
+      if (elem) make_elem(vl_iss, 1);
+      else if (vs < vl_iss) make_bursts(s_lo, s_lo + ((vl_iss - vs) << e) - 1, !misal);
       else bursts.delete();
     end else begin
       wr_valid = vs < vl_iss;

@@ -10,29 +10,40 @@
 class lsu_env;
   localparam int unsigned BUILT_CLASSES = int'(pip_pkg::CLS_BUILT);
 
-  lsu_cfg             cfg;
-  lsu_ctx             ctx;
-  virtual tb_xlate_if xvif;
-  int                 hdec;
-  axi_mem             mem;
-  axi_slave           axi;
-  axi_monitor         axi_mon;
-  xlate_table         tbl;
-  xlate_agent         xl;
-  lsu_ord             ord;
-  lsu_host            host;
-  lsu_sched           sched;
-  lsu_hz              hz;
-  lsu_vrf             vrf;
-  lsu_err             err;
-  lsu_wb              wb;
-  lsu_axi             ax;
-  int unsigned        rst_hold;
-  longint unsigned    reset_at;
-  int unsigned        resets_left;
-  int unsigned        n_programs;
-  longint unsigned    fixed_faults[$];  // virtual pages given a load and store page fault
-  longint unsigned    prog_start;
+  lsu_cfg                   cfg;
+  lsu_ctx                   ctx;
+  virtual tb_xlate_if       xvif;
+  int                       hdec;
+  axi_mem                   mem;
+  axi_slave                 axi;
+  axi_monitor               axi_mon;
+  xlate_table               tbl;
+  xlate_agent               xl;
+  lsu_ord                   ord;
+  lsu_host                  host;
+  lsu_sched                 sched;
+  lsu_hz                    hz;
+  lsu_vrf                   vrf;
+  lsu_err                   err;
+  lsu_wb                    wb;
+  lsu_axi                   ax;
+  int unsigned              rst_hold;
+  longint unsigned          reset_at;
+  int unsigned              resets_left;
+  int unsigned              n_programs;
+  longint unsigned          fixed_faults  [$];  // virtual pages given a load and store page fault
+  longint unsigned          fixed_device  [$];  // virtual pages that are device pages
+  axi_err_range             fixed_errs    [$];  // physical error ranges (whole beats)
+  longint unsigned          fixed_byte_pa [$];  // bytes written over the random memory contents
+  logic               [7:0] fixed_byte_val[$];
+  longint unsigned          prog_start;
+  // Element and fault-only-first accesses generated (lsu_rand_seq), and candidates that the
+  // built classes refused
+  int unsigned              n_gen_sld;
+  int unsigned              n_gen_sst;
+  int unsigned              n_gen_fof;
+  int unsigned              n_gen_refused;
+  int unsigned              n_gen_kind    [8];
 
   function new(lsu_cfg c, virtual lsu_if v, virtual tb_clk_if cv, virtual tb_axi_if av,
                virtual tb_xlate_if xv);
@@ -94,6 +105,10 @@ class lsu_env;
         pip_model_dpi_pkg::pip_model_mem_write64(ctx.mh, pa, d);
       end
     end
+    foreach (fixed_byte_pa[i]) begin
+      mem.write8(fixed_byte_pa[i], fixed_byte_val[i]);
+      pip_model_dpi_pkg::pip_model_mem_write8(ctx.mh, fixed_byte_pa[i], int'(fixed_byte_val[i]));
+    end
     if (cfg.remap) begin
       // Virtual page i maps to a random physical page of the same region.
       longint unsigned perm[$];
@@ -117,6 +132,12 @@ class lsu_env;
       pip_model_dpi_pkg::pip_model_set_page_fault(
           ctx.mh, vpn << 12, tbl.fault_ld.exists(vpn) ? int'(tbl.fault_ld[vpn]) : 0,
           tbl.fault_st.exists(vpn) ? int'(tbl.fault_st[vpn]) : 0);
+    end
+    foreach (fixed_device[i]) tbl.device[fixed_device[i]] = 1;
+    foreach (fixed_errs[i]) begin
+      axi_err_range r = new(fixed_errs[i].lo, fixed_errs[i].hi, fixed_errs[i].resp);
+      axi.errs.push_back(r);
+      pip_model_dpi_pkg::pip_model_add_bus_error(ctx.mh, r.lo, r.hi, int'(r.resp));
     end
     foreach (fixed_faults[i]) begin
       tbl.fault_ld[fixed_faults[i]] = xlate_table::FAULT_PAGE;
@@ -148,8 +169,21 @@ class lsu_env;
     end
   endfunction
 
+  // Programs with element or fault-only-first accesses come from lsu_rand_seq, the others
+  // from host_rand_seq.
   function host_seq rand_program();
-    host_rand_seq s = new(cfg, hdec);
+    host_rand_seq s;
+    if (cfg.w_sld + cfg.w_sst + cfg.w_fof != 0) begin
+      lsu_rand_seq e = new(cfg, hdec);
+      e.make();
+      n_gen_sld += e.n_sld;
+      n_gen_sst += e.n_sst;
+      n_gen_fof += e.n_fof;
+      n_gen_refused += e.n_refused;
+      foreach (e.n_stride_kind[k]) n_gen_kind[k] += e.n_stride_kind[k];
+      return e;
+    end
+    s = new(cfg, hdec);
     if (s.randomize() == 0) tb_log::error("bench: program randomization failed");
     return s;
   endfunction
@@ -258,13 +292,34 @@ class lsu_env;
                       host.pc_idx,
                       host.items.size(),
                       ctx.alive.size(),
-                      in_flight()
+                      {
+                        in_flight(), port_state()
+                      }
                       ));
         break;
       end
       drive();
     end
   endtask
+
+  // The LSU's handshake outputs and the bench's responders, for a hang.
+  function string port_state();
+    return $sformatf(
+        "; LSU mfe_ready %0d iss_ready %0d hz %0d/%0d rreq %0d/%0d/%0d idle %0d; %s %0d; %s %0d",
+        ctx.vif.mfe_ready,
+        ctx.vif.iss_ready,
+        ctx.vif.hz_req[0].valid,
+        ctx.vif.hz_req[1].valid,
+        ctx.vif.rreq[0].valid,
+        ctx.vif.rreq[1].valid,
+        ctx.vif.rreq[2].valid,
+        ctx.vif.idle,
+        "result tokens without credit",
+        wb.outstanding,
+        "translations outstanding",
+        xl.outstanding()
+    );
+  endfunction
 
   function string in_flight();
     string s = "";
@@ -363,6 +418,56 @@ class lsu_env;
                  xl.n_req,
                  xl.n_fault,
                  pg.size()
+                 ));
+    if (n_gen_sld + n_gen_sst + n_gen_fof + n_gen_refused != 0) begin
+      tb_log::info($sformatf(
+                   "generated: %0d strided loads, %0d strided stores, %0d vleff (%0d %s",
+                   n_gen_sld,
+                   n_gen_sst,
+                   n_gen_fof,
+                   n_gen_refused,
+                   "candidates refused by the built classes)"
+                   ));
+      begin
+        string ks = "strides:";
+        string kn[8] = '{
+            "0",
+            "+EEW",
+            "-EEW",
+            "small",
+            ">page",
+            "<-page",
+            "large",
+            "not a multiple of EEW"
+        };
+        foreach (kn[k]) ks = {ks, $sformatf(" %s %0d", kn[k], n_gen_kind[k])};
+        tb_log::info(ks);
+      end
+    end
+    tb_log::info($sformatf(
+                 "element reads %0d (%0d device), element writes %0d (%0d W beats checked), %s %0d",
+                 ctx.n_nar,
+                 ctx.n_nar_dev,
+                 ctx.n_naw,
+                 ctx.n_nw_checked,
+                 "strided traps",
+                 ctx.n_elem_trap
+                 ));
+    tb_log::info($sformatf(
+                 "strided loads killed with element reads in flight %0d (%0d %s",
+                 ctx.n_killed_rd_elem,
+                 ctx.n_flush_rd,
+                 "flushes aimed at them)"
+                 ));
+    tb_log::info($sformatf("loads flushed after their read data had arrived %0d", ctx.n_flush_back
+                 ));
+    tb_log::info($sformatf(
+                 "vleff: %0d trims (%0d flushed younger entries), %0d traps; %s %0d",
+                 ctx.n_trim,
+                 ctx.n_trim_flush,
+                 ctx.n_fof_trap,
+                 "page-table changes held until idle",
+                 ctx.n_fix_held
                  ));
   endfunction
 endclass : lsu_env

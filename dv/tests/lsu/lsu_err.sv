@@ -4,9 +4,12 @@
 // physical address of one of its errored beats and that beat's response. At most one event
 // per instruction. A few cycles after the instruction's last token: if the reference model
 // reports a bus error (an active element's byte hit an error range) the event must have come;
-// an unmasked load reports the model's first errored beat; a store or an unmasked load
-// without a model error must not report one (a masked load may, for a beat holding only
-// inactive elements, which the unit-stride access still reads).
+// an unmasked load reports the model's first errored beat (an element load: the physical
+// address of the model's first errored element); a store or an unmasked load without a model
+// error must not report one (a masked load may, for a beat holding only inactive elements,
+// which the unit-stride access still reads, or for an inactive element of an idempotent page,
+// which the strided access still reads). An element load's event names one of its element
+// reads.
 class lsu_err;
   localparam longint unsigned DB = longint'(pip_pkg::DLEN_BYTES);
   typedef struct {
@@ -112,6 +115,10 @@ class lsu_err;
     foreach (m.bursts[i]) begin
       longint unsigned lo = m.bursts[i].addr;
       longint unsigned hi = lo + (longint'(m.bursts[i].len) + 1) * DB;
+      if (m.bursts[i].narrow) begin
+        if (a == lo && i < m.n_addr) return 1;
+        continue;
+      end
       if (beat >= lo && beat < hi) return 1;
     end
     return 0;
@@ -130,7 +137,8 @@ class lsu_err;
           $sformatf(
           "lsu: %s reported a bus error at %h, the model has none", x.name(), x.buserr_addr));
     end else if (x.m_buserr && !x.store && x.vm &&
-                 ((x.buserr_addr & ~(DB - 1)) != (x.m_buserr_addr & ~(DB - 1)) ||
+                 ((x.elem && x.buserr_addr != x.m_buserr_addr) ||
+                  (x.buserr_addr & ~(DB - 1)) != (x.m_buserr_addr & ~(DB - 1)) ||
                   x.buserr_resp != x.m_buserr_resp)) begin
       tb_log::error($sformatf(
                     "lsu: %s bus error at %h resp %0d, model: first errored byte %h %s %0d",

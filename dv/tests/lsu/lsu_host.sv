@@ -6,11 +6,20 @@
 // against the reference model when the entry is the oldest uncommitted one, then commits it:
 // OK as is; a trap as partial, flushing every younger entry in the same cycle, repairing a
 // page or access fault and restarting the instruction with vstart = k (a misaligned access
-// is dropped). It also flushes random speculative entries (and a dispatch of the flush
-// cycle) and re-dispatches them. As pip_hif does, commit and kill are broadcast one cycle
-// after the host's commit and flush (a host commit at least one cycle after the LSU's
-// resolution, as the IB shows it then); a dispatch of the flush cycle is discarded by the IB
-// and killed by the broadcast; i_dmem_* is shown in the dispatch cycle.
+// is dropped); a fault-only-first trim (RESOL_TRIM, vl = k) as is, flushing and
+// re-dispatching the younger entries unless the host held dispatch behind the unresolved
+// load (doc/host-interface.rst, "Commit"; both host behaviours are drawn, fof_stall_pct).
+// A page-table change (repair, new fault) is made at once while only span accesses are in
+// flight (they keep their translations); with an element access in flight the host stops
+// dispatch and waits until the LSU is idle, as it waits for o_mem_idle before sfence.vma.
+// It also flushes random speculative entries (and a dispatch of the flush cycle), with
+// flush_rd_pm a strided load whose element reads are in flight, with flush_back_pct a load
+// that it holds uncommitted until all its reads have returned (each once per program item),
+// and re-dispatches them. As
+// pip_hif does, commit and kill are broadcast one cycle after the host's commit and flush (a
+// host commit at least one cycle after the LSU's resolution, as the IB shows it then); a
+// dispatch of the flush cycle is discarded by the IB and killed by the broadcast; i_dmem_* is
+// shown in the dispatch cycle.
 class lsu_host;
   lsu_ctx ctx;
   lsu_ord ord;
@@ -22,6 +31,14 @@ class lsu_host;
   longint unsigned commit_at;  // earliest commit of the head (random delay)
   lsu_ent commit_head;
   bit stop;  // no further dispatch (reset test)
+  bit fix_pending;  // a page-table change waits for the LSU to be idle
+  bit flushed_rd[int];  // program items flushed once while their element reads returned
+  bit flushed_bk[int];  // program items flushed once after all their reads returned
+  // Program items on a wrong path: held uncommitted until their reads are back, then flushed
+  // and never dispatched again (a mispredicted branch of the host)
+  bit wrong_path[int];
+  int skip_to = -1;
+  longint unsigned fix_vpn;
   // Broadcasts of the host's commit and flush of the previous cycle
   bit b_commit;
   pip_pkg::pip_tag_t b_commit_tag;
@@ -39,8 +56,12 @@ class lsu_host;
     next_tag = '0;
     commit_head = null;
     pc_idx = 0;
+    fix_pending = 0;
+    flushed_rd.delete();
+    flushed_bk.delete();
+    skip_to  = -1;
     b_commit = 0;
-    b_kill = 0;
+    b_kill   = 0;
     drive_idle();
   endfunction
 
@@ -112,11 +133,13 @@ class lsu_host;
       return;
     end
     if (!d.legal || d.unit != pip_pkg::UNIT_LSU) begin
+      // The IB never offers such an entry to the LSU, and the program cannot go on without it.
       tb_log::error($sformatf(
-                    "bench: pip_dec calls %s illegal or not a memory access (the %s",
+                    "bench: pip_dec calls %s illegal or not a memory access (%s",
                     x.name(),
-                    "reference model's decoder calls it legal)"
+                    "is its access type in the decoder's built classes, CLS_BUILT?)"
                     ));
+      tb_log::finish();
     end
     x.set_dec(d, ctx.tbl);
   endfunction
@@ -136,8 +159,11 @@ class lsu_host;
       if (x.store) begin
         int unsigned vl = (r.kind == pip_pkg::RESOL_TRAP) ? int'(r.elem) : x.evl;
         x.vl_eff = vl;
-        if (x.vs < vl) x.make_bursts(x.s_lo, x.s_lo + ((vl - x.vs) << x.e) - 1, !x.misal);
+        if (x.elem) x.make_elem(vl, 0);
+        else if (x.vs < vl) x.make_bursts(x.s_lo, x.s_lo + ((vl - x.vs) << x.e) - 1, !x.misal);
         else x.bursts.delete();
+      end else if (r.kind == pip_pkg::RESOL_TRIM) begin
+        x.vl_eff = int'(r.elem);
       end
       return;
     end
@@ -174,7 +200,7 @@ class lsu_host;
         break;
       end
     end
-    if (head != null && head.resolved && now >= head.res_cyc + 1) begin
+    if (head != null && head.resolved && !head.hold_back && now >= head.res_cyc + 1) begin
       if (commit_head != head) begin
         commit_head = head;
         commit_at   = now + longint'(host_rand_seq::urange(ctx.cfg.cdly_min, ctx.cfg.cdly_max));
@@ -185,6 +211,13 @@ class lsu_host;
         if (!head.filler && head.res.kind == pip_pkg::RESOL_TRAP) begin
           do_kill = 1;
           ktag = head.tag + 1'b1;
+        end else if (!head.filler && head.res.kind == pip_pkg::RESOL_TRIM && !head.fof_stall &&
+                     ctx.alive[ctx.alive.size()-1] != head) begin
+          // Younger entries were dispatched with the untrimmed vl: flushed and dispatched
+          // again (a host that held dispatch behind the load sent them with the trimmed vl).
+          do_kill = 1;
+          ktag = head.tag + 1'b1;
+          ctx.n_trim_flush++;
         end
       end
     end
@@ -198,9 +231,45 @@ class lsu_host;
         ktag = cand[$urandom%cand.size()].tag;
       end
     end
+    // ---- flush of a strided load whose element reads are returning: flush_rd_pm per mille
+    // per cycle while they are, each program item once
+    if (!do_kill && ctx.cfg.flush_rd_pm != 0) begin
+      foreach (ctx.alive[i]) begin
+        lsu_ent x = ctx.alive[i];
+        bit skip = x.filler || x.committed || !x.elem || x.store || x.n_addr <= x.n_resp;
+        if (skip || flushed_rd.exists(x.prog_idx)) continue;
+        if (($urandom % 1000) < ctx.cfg.flush_rd_pm) begin
+          flushed_rd[x.prog_idx] = 1;
+          do_kill = 1;
+          ktag = x.tag;
+          ctx.n_flush_rd++;
+        end
+        break;
+      end
+    end
+    // ---- flush of a load held uncommitted until all its reads have returned
+    if (!do_kill) begin
+      foreach (ctx.alive[i]) begin
+        lsu_ent x = ctx.alive[i];
+        if (x.filler || !x.hold_back || !x.decoded) continue;
+        if (x.n_addr < x.bursts.size() || x.n_resp < x.n_addr) continue;
+        flushed_bk[x.prog_idx] = 1;
+        do_kill = 1;
+        ktag = x.tag;
+        ctx.n_flush_back++;
+        if (wrong_path.exists(x.prog_idx)) skip_to = x.prog_idx + 1;
+        break;
+      end
+    end
     if (!do_kill && ctx.cfg.flush_disp_pm != 0 && ($urandom % 1000) < ctx.cfg.flush_disp_pm) begin
       do_kill = 1;
       ktag = next_tag;  // kills only the dispatch of this cycle
+    end
+
+    // ---- a page-table change held back until the LSU is idle
+    if (fix_pending && !do_commit && lsu_quiet()) begin
+      fix_pending = 0;
+      apply_fix(fix_vpn);
     end
 
     // ---- dispatch
@@ -208,6 +277,10 @@ class lsu_host;
 
     // ---- kill (after the dispatch of the same cycle, which it kills)
     if (do_kill) kill(ktag, now);
+    if (skip_to >= 0) begin
+      pc_idx  = skip_to;  // a wrong-path load: the host goes on after it
+      skip_to = -1;
+    end
 
     // ---- decoder feed: the oldest entry dispatched in an earlier cycle, not yet sent
     ctx.vif.dec_in_valid <= 1'b0;
@@ -268,7 +341,8 @@ class lsu_host;
   local function lsu_ent dispatch(longint unsigned now, bit killing);
     lsu_ent   x;
     host_item it;
-    if (stop || ord.pending || ib_count() >= pip_cfg_pkg::IB_DEPTH) return null;
+    if (stop || fix_pending || ord.pending || ib_count() >= pip_cfg_pkg::IB_DEPTH) return null;
+    foreach (ctx.alive[i]) if (ctx.alive[i].fof_stall && !ctx.alive[i].resolved) return null;
     if (ctx.alive.size() >= pip_cfg_pkg::IB_DEPTH + pip_cfg_pkg::SB_DEPTH) return null;
     if (host_rand_seq::chance(ctx.cfg.disp_gap_pct) && !killing) return null;
     if (pc_idx >= items.size()) return null;
@@ -294,6 +368,10 @@ class lsu_host;
       x.it = it;
       x.prog_idx = pc_idx;
       x.setup();
+      x.fof_stall = x.fof && host_rand_seq::chance(ctx.cfg.fof_stall_pct);
+      x.hold_back = wrong_path.exists(x.prog_idx) ||
+          (!x.store && ctx.cfg.flush_back_pct != 0 && !flushed_bk.exists(x.prog_idx) &&
+           host_rand_seq::chance(ctx.cfg.flush_back_pct));
       pc_idx++;
       ctx.mems.push_back(x);
       ctx.n_mem_disp++;
@@ -325,7 +403,10 @@ class lsu_host;
         x.killed   = 1;
         x.kill_cyc = now + 1;  // the cycle the LSU sees the kill
         ctx.n_killed++;
-        if (!x.filler && !x.store && x.n_addr > x.n_resp) ctx.n_killed_rd++;
+        if (!x.filler && !x.store && x.n_addr > x.n_resp) begin
+          ctx.n_killed_rd++;
+          if (x.elem) ctx.n_killed_rd_elem++;
+        end
         if (!x.filler && (min_prog < 0 || x.prog_idx < min_prog)) min_prog = x.prog_idx;
       end
       while (ctx.alive.size() > first) void'(ctx.alive.pop_back());
@@ -343,6 +424,9 @@ class lsu_host;
                   "commit %s resolution kind %0d elem %0d", x.name(), x.res.kind, x.res.elem));
     if (x.filler) return;
     check_resolution(x);
+    x.snapshot(ctx.mh);
+    if (x.elem && !x.store) x.commit_elem_load();
+    if (x.elem && x.store) x.make_elem(x.vl_eff, 1);
     x.seq = pip_model_dpi_pkg::pip_model_execute_disp(ctx.mh, x.it.disp, 1);
     x.m_trap = pip_model_dpi_pkg::pip_model_res(ctx.mh, x.seq, pip_model_dpi_pkg::RES_TRAP) != 0;
     x.m_buserr =
@@ -353,28 +437,55 @@ class lsu_host;
         '(pip_model_dpi_pkg::pip_model_res(ctx.mh, x.seq, pip_model_dpi_pkg::RES_BUS_ERROR_RESP));
     x.m_buserr_addr =
         pip_model_dpi_pkg::pip_model_res(ctx.mh, x.seq, pip_model_dpi_pkg::RES_BUS_ERROR_ADDR);
+    if (x.res.kind == pip_pkg::RESOL_TRIM) ctx.n_trim++;
     if (x.res.kind == pip_pkg::RESOL_TRAP) begin
       int unsigned cause = int'(x.res.cause);
       ctx.n_trap++;
       if (int'(x.res.elem) > x.vs) ctx.n_partial_k++;
+      if (x.elem) ctx.n_elem_trap++;
+      if (x.fof) ctx.n_fof_trap++;
       if (cause == 4 || cause == 6) begin
         pc_idx = x.prog_idx + 1;  // misaligned: the host drops the access
       end else begin
         longint unsigned vpn = x.res.tval >> 12;
         host_item redo = x.it.copy();
-        ctx.tbl.fault_ld.delete(vpn);
-        ctx.tbl.fault_st.delete(vpn);
-        pip_model_dpi_pkg::pip_model_set_page_fault(ctx.mh, vpn << 12,
-                                                    pip_model_dpi_pkg::PIP_FAULT_NONE,
-                                                    pip_model_dpi_pkg::PIP_FAULT_NONE);
         redo.disp.vstart = x.res.elem;
         items[x.prog_idx] = redo;
         pc_idx = x.prog_idx;
-        // A new fault elsewhere keeps traps coming. Safe now: every younger instruction is
-        // flushed and every older one has been translated and executed by the model.
-        if (ctx.cfg.fault_pages != 0) refault(vpn);
+        if (elem_in_flight()) begin
+          fix_pending = 1;
+          fix_vpn = vpn;
+          ctx.n_fix_held++;
+        end else begin
+          apply_fix(vpn);
+        end
       end
     end
+  endfunction
+
+  // Whether an element access that may still translate is in flight.
+  local function bit elem_in_flight();
+    foreach (ctx.mems[i])
+    if (ctx.mems[i].elem && !ctx.mems[i].killed && !ctx.mems[i].done) return 1;
+    return 0;
+  endfunction
+
+  // No memory instruction in flight: every live one done and the LSU idle.
+  local function bit lsu_quiet();
+    foreach (ctx.mems[i]) if (!ctx.mems[i].killed && !ctx.mems[i].done) return 0;
+    return ctx.vif.idle;
+  endfunction
+
+  // Repair of the faulting page and, with fault_pages, a new fault elsewhere, in the page
+  // table and the model. Safe when called: every younger instruction is flushed, dispatch
+  // waits, every older one has been executed by the model, and no access in flight translates
+  // again.
+  local function void apply_fix(longint unsigned vpn);
+    ctx.tbl.fault_ld.delete(vpn);
+    ctx.tbl.fault_st.delete(vpn);
+    pip_model_dpi_pkg::pip_model_set_page_fault(
+        ctx.mh, vpn << 12, pip_model_dpi_pkg::PIP_FAULT_NONE, pip_model_dpi_pkg::PIP_FAULT_NONE);
+    if (ctx.cfg.fault_pages != 0) refault(vpn);
   endfunction
 
   local function void refault(longint unsigned fixed_vpn);
@@ -384,9 +495,35 @@ class lsu_host;
     xlate_table::fault_e f = host_rand_seq::chance(
         50
     ) ? xlate_table::FAULT_PAGE : xlate_table::FAULT_ACCESS;
-    if (vpn == fixed_vpn) return;
-    if (host_rand_seq::chance(50)) ctx.tbl.fault_ld[vpn] = f;
-    else ctx.tbl.fault_st[vpn] = f;
+    if (ctx.cfg.refault_fresh) begin
+      // A page without a fault, faulting for loads, stores or both: the number of faulting
+      // pages stays the same.
+      for (
+          int i = 0;
+          i < 16 && (vpn == fixed_vpn || ctx.tbl.fault_ld.exists(
+              vpn
+          ) || ctx.tbl.fault_st.exists(
+              vpn
+          ));
+          i++
+      ) begin
+        vpn = (ctx.cfg.data_base >> 12) +
+            longint'(host_rand_seq::urange(0, ctx.cfg.data_pages - 1));
+      end
+      if (vpn == fixed_vpn) return;
+      case ($urandom % 3)
+        0: ctx.tbl.fault_ld[vpn] = f;
+        1: ctx.tbl.fault_st[vpn] = f;
+        default: begin
+          ctx.tbl.fault_ld[vpn] = f;
+          ctx.tbl.fault_st[vpn] = f;
+        end
+      endcase
+    end else begin
+      if (vpn == fixed_vpn) return;
+      if (host_rand_seq::chance(50)) ctx.tbl.fault_ld[vpn] = f;
+      else ctx.tbl.fault_st[vpn] = f;
+    end
     pip_model_dpi_pkg::pip_model_set_page_fault(
         ctx.mh, vpn << 12, ctx.tbl.fault_ld.exists(vpn) ? int'(ctx.tbl.fault_ld[vpn]) : 0,
         ctx.tbl.fault_st.exists(vpn) ? int'(ctx.tbl.fault_st[vpn]) : 0);
@@ -405,7 +542,26 @@ class lsu_host;
     tval = pip_model_dpi_pkg::pip_model_res(ctx.mh, p, pip_model_dpi_pkg::RES_TVAL);
     elem = int'(pip_model_dpi_pkg::pip_model_res(ctx.mh, p, pip_model_dpi_pkg::RES_ELEM));
     x.checked = 1;
-    if (!trap) begin
+    if (!trap && pip_model_dpi_pkg::pip_model_res(
+            ctx.mh, p, pip_model_dpi_pkg::RES_VL_TRIMMED
+        ) != 0) begin
+      int unsigned nvl = int'(pip_model_dpi_pkg::pip_model_res(
+          ctx.mh, p, pip_model_dpi_pkg::RES_NEW_VL
+      ));
+      if (x.res.kind != pip_pkg::RESOL_TRIM || int'(x.res.elem) != nvl || x.res.cause != 0 ||
+          x.res.tval != 0) begin
+        tb_log::error($sformatf(
+                      "lsu: %s resolved kind %0d cause %0d elem %0d tval %h; %s %0d",
+                      x.name(),
+                      x.res.kind,
+                      x.res.cause,
+                      x.res.elem,
+                      x.res.tval,
+                      "the model trims vl (TRIM, cause 0, tval 0) to",
+                      nvl
+                      ));
+      end
+    end else if (!trap) begin
       if (x.res.kind != pip_pkg::RESOL_OK || x.res.cause != 0 || x.res.tval != 0 ||
           x.res.elem != 0) begin
         tb_log::error($sformatf(

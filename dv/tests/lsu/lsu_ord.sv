@@ -6,7 +6,9 @@
 // not killed has all its write responses, a scalar store also when every such load has all
 // its read data. Safety: o_ord_ready only while that holds. Liveness: o_ord_ready at most
 // two cycles after it starts to hold (stores and loads without bursts count as pending until
-// their completion token, as the LSU tracks them until memory done).
+// their completion token, as the LSU tracks them until memory done; so does a masked strided
+// load with an element on a device page, whose access walk waits for the final v0 before it
+// ends, doc/units/lsu.rst, "Run-ahead reads").
 class lsu_ord;
   lsu_ctx            ctx;
   bit                pending;  // a request is presented
@@ -56,6 +58,7 @@ class lsu_ord;
       if (!x.decoded) return 1;
       if (x.n_resp < x.bursts.size()) return 1;
       if (live && x.bursts.size() == 0 && !x.done) return 1;
+      if (live && x.masked_device_wait() && !x.done) return 1;
     end
     return 0;
   endfunction

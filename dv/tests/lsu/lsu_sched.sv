@@ -1,7 +1,8 @@
 // lsu_sched: the scheduler in front of pip_lsu (doc/units/sched.rst, "Issue"). It takes the
 // oldest IB entry when it is committed and a scoreboard entry is free (SB_DEPTH entries,
 // allocated in order), issues memory instructions to the LSU in order (i_iss held until
-// o_iss_ready; vl = the trap element k for a partial instruction, vta forced to 0), executes
+// o_iss_ready; vl = the trap element k for a partial instruction, vta forced to 0; vl = the
+// trimmed vl for a fault-only-first trim, not partial: doc/units/hif.rst, "Issue"), executes
 // fillers in a stand-in unit with a random latency, and retires done instructions in order,
 // one per cycle. It drives i_sb_empty, i_sb_head and i_ib_wait (the IB holds entries and the
 // oldest is not committed).
@@ -109,13 +110,14 @@ class lsu_sched;
   function pip_pkg::pip_iss_t payload(lsu_ent x);
     pip_pkg::pip_iss_t p = '0;
     bit part = x.res.kind == pip_pkg::RESOL_TRAP;
+    bit trim = x.res.kind == pip_pkg::RESOL_TRIM;
     p.sb_id = x.sb_id;
     p.tag = x.tag;
     p.pc = x.it.disp.pc;
     p.dec = x.dec;
     p.opa = x.it.disp.opa;
     p.opb = x.it.disp.opb;
-    p.vl = part ? x.res.elem : x.dec.evl;
+    p.vl = (part || trim) ? x.res.elem : x.dec.evl;
     p.vstart = x.it.disp.vstart;
     p.vsew = x.it.disp.vtype.vsew;
     p.vlmul = x.it.disp.vtype.vlmul;

@@ -7,7 +7,7 @@
 //   vl, policies, partial), data equals the reference model's register contents on every
 //   new byte, and the old-destination bytes it keeps equal the register file; a completion
 //   token (no lane) may only end it; after its last token the whole register file equals
-//   the model's;
+//   the model's; and it finishes only after all its reads have returned;
 // - a store sends exactly one completion token, in store order, after its last write
 //   response; loads finish in load order;
 // - no flags, vxsat or scalar result.
@@ -230,6 +230,16 @@ class lsu_wb;
         tb_log::error(
             $sformatf(
             "lsu: load %s done with words %0d..%0d not written", x.name(), x.next_word, x.wr_hi));
+      end
+      // Every beat of a load comes from its own reads: it cannot finish before they return.
+      if (x.n_addr < x.bursts.size() || x.n_resp < x.n_addr) begin
+        tb_log::error($sformatf(
+                      "lsu: load %s finished with %0d of %0d reads issued and %0d returned",
+                      x.name(),
+                      x.n_addr,
+                      x.bursts.size(),
+                      x.n_resp
+                      ));
       end
       compare_vrf(x);
     end

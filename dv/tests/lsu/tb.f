@@ -31,10 +31,14 @@ dv/tests/lsu/lsu_vrf.sv
 dv/tests/lsu/lsu_err.sv
 dv/tests/lsu/lsu_wb.sv
 dv/tests/lsu/lsu_axi.sv
+dv/tests/lsu/lsu_rand_seq.sv
 dv/tests/lsu/lsu_env.sv
 dv/tests/lsu/lsu_test.sv
+dv/tests/lsu/lsu_elem_test.sv
 dv/tests/lsu/lsu_perf_test.sv
 dv/tests/lsu/lsu_partial_test.sv
+dv/tests/lsu/lsu_stride_test.sv
+dv/tests/lsu/lsu_fof_test.sv
 dv/tests/lsu/tb_lsu.sv
 dv/model/pip_model.cpp
 dv/model/pip_model_decode.cpp

@@ -2,8 +2,9 @@
 // is alone; a real pip_dec produces the decoded records of the IB feed; the AXI4 slave agent
 // and the translation agent of the top-level environment serve the memory and MMU ports;
 // classes of this folder stand in for the IB, host, scheduler, scoreboard, VRF and writeback
-// (lsu_env). +test=<name> selects the test (lsu_test, lsu_perf_test, lsu_partial_test);
-// +seed=<n> seeds it.
+// (lsu_env). +test=<name> selects the test (lsu_test, lsu_elem_test, lsu_perf_test,
+// lsu_partial_test, lsu_stride_test for sdirect, strap0, skill, kback and kstale, lsu_fof_test
+// for fofdirect); +seed=<n> seeds it.
 module tb_lsu;
   import pip_cfg_pkg::*;
   import pip_pkg::*;
@@ -144,9 +145,21 @@ module tb_lsu;
     lsu_test t;
     lsu_perf_test p;
     lsu_partial_test q;
+    lsu_elem_test el;
+    lsu_stride_test sd;
+    lsu_fof_test fd;
     if (!$value$plusargs("test=%s", test)) test = "unit";
     u_clk_if.rst_n = 1'b0;
-    if (test == "perf") begin
+    if (lsu_elem_test::handles(test)) begin
+      el = new(u_lsu_if, u_clk_if, u_axi_if, u_xlate_if);
+      t  = el;
+    end else if (test inside {"sdirect", "strap0", "skill", "kback", "kstale"}) begin
+      sd = new(u_lsu_if, u_clk_if, u_axi_if, u_xlate_if);
+      t  = sd;
+    end else if (test == "fofdirect") begin
+      fd = new(u_lsu_if, u_clk_if, u_axi_if, u_xlate_if);
+      t  = fd;
+    end else if (test == "perf") begin
       p = new(u_lsu_if, u_clk_if, u_axi_if, u_xlate_if);
       t = p;
     end else if (test == "partial") begin

@@ -1,0 +1,244 @@
+// lsu_rand_seq: the random program of the LSU bench. It draws the memory instructions of
+// host_rand_seq (vle/vse 8..64, vlm/vsm, whole-register loads and stores, scalar accesses)
+// with the weights of env_cfg, and adds strided loads and stores (vlse/vsse 8..64) and
+// fault-only-first loads (vle<eew>ff.v) with the weights of lsu_cfg (w_sld, w_sst, w_fof).
+// Strides: 0, EEW, -EEW, small positive and negative multiples of EEW, larger than a page
+// (positive and negative), and with p_stride_unal percent a stride that is not a multiple of
+// EEW (elements misaligned unless the base compensates). Every element address stays inside
+// the data region: an instruction whose |stride| * (vl - 1) would leave it gets a smaller vl.
+// p_vl0 percent of the strided accesses get vl = 0. Legality of every candidate is asked of
+// the reference model's decoder with the RTL's built classes; a candidate that RVV allows but
+// the built set refuses is counted in n_refused, so that a test can fail when the classes it
+// needs are not built.
+class lsu_rand_seq extends host_rand_seq;
+  lsu_cfg      lc;
+  int unsigned n_sld;
+  int unsigned n_sst;
+  int unsigned n_fof;
+  int unsigned n_refused;
+  int unsigned n_stride_kind[8];  // strided accesses per stride kind (see pick_stride)
+
+  function new(lsu_cfg c, int model_handle);
+    super.new(c, model_handle);
+    lc = c;
+  endfunction
+
+  // vlse<eew>.v / vsse<eew>.v vd, (x10), x11 (RISC-V "V" Vector Extension 1.0, section 7.3).
+  static function logic [31:0] strided_insn(bit store, bit vm, int unsigned eew, int unsigned vd);
+    return {
+      3'b000,
+      1'b0,
+      pip_isa_pkg::MOP_STRIDED,
+      vm,
+      5'd11,
+      5'd10,
+      host_isa::mem_width(eew),
+      5'(vd),
+      store ? pip_isa_pkg::OPC_STORE_FP : pip_isa_pkg::OPC_LOAD_FP
+    };
+  endfunction
+
+  // Legal under the built set; counts candidates that only the built set refuses.
+  function bit legal_counted(host_item it);
+    if (legal(it)) return 1;
+    if (dec(pip_model_dpi_pkg::DEC_RVV_LEGAL) != 0) n_refused++;
+    return 0;
+  endfunction
+
+  // A stride for elements of eew bytes, and its kind (statistics):
+  // 0 zero, 1 +EEW, 2 -EEW, 3 small multiple, 4 larger than a page, 5 larger than a page
+  // negative, 6 large multiple, 7 not a multiple of EEW.
+  function longint pick_stride(int unsigned eew, output int unsigned kind);
+    longint s;
+    longint sg = chance(50) ? 1 : -1;
+    if (eew > 1 && chance(lc.p_stride_unal)) begin
+      kind = 7;
+      return sg * (longint'(eew) * longint'(urange(0, 6)) + longint'(urange(1, eew - 1)));
+    end
+    case ($urandom % 10)
+      0: begin
+        kind = 0;
+        s = 0;
+      end
+      1, 2: begin
+        kind = 1;
+        s = longint'(eew);
+      end
+      3: begin
+        kind = 2;
+        s = -longint'(eew);
+      end
+      4, 5: begin
+        kind = 3;
+        s = sg * longint'(eew) * longint'(urange(2, 9));
+      end
+      6: begin
+        kind = 4;
+        s = 4096 * longint'(urange(1, 2)) + longint'(eew) * longint'(urange(0, 3));
+      end
+      7: begin
+        kind = 5;
+        s = -(4096 + longint'(eew) * longint'(urange(0, 3)));
+      end
+      default: begin
+        kind = 6;
+        s = sg * longint'(eew) * longint'(urange(10, 300));
+      end
+    endcase
+    return s;
+  endfunction
+
+  // Strided load or store at the current snapshot (vl possibly lowered, see the header).
+  function host_item gen_strided(bit store);
+    longint unsigned lo = cfg.data_base;
+    longint unsigned span = longint'(cfg.data_pages) * 4096;
+    for (int attempt = 0; attempt < 32; attempt++) begin
+      int unsigned eew = 1 << urange(0, 3);
+      int emul = host_isa::lmul_l2(lmul) + $clog2(eew) - int'(sew);
+      int unsigned g;
+      int unsigned vd;
+      int unsigned kind;
+      int unsigned n = vl;
+      longint st;
+      longint unsigned mag;
+      longint unsigned reach;
+      longint unsigned a;
+      longint unsigned r;
+      bit vm;
+      host_item it;
+      if (emul < -3 || emul > 3) continue;
+      g   = host_isa::group_regs(emul);
+      vm  = !chance(cfg.p_masked);
+      vd  = store ? pick_reg(g) : pick_reg(g, 0);
+      st  = pick_stride(eew, kind);
+      mag = (st < 0) ? longint'(-st) : longint'(st);
+      if (mag != 0 && n > 1 && mag * longint'(n) - mag + longint'(eew) > span) begin
+        n = int'((span - longint'(eew)) / mag) + 1;
+      end
+      if (chance(lc.p_vl0)) n = 0;
+      reach = (n > 1) ? mag * longint'(n) - mag : 0;
+      r = {$urandom, $urandom};
+      a = lo + r % (span - reach - longint'(eew) + 1);
+      if (st < 0) a += reach;
+      a = a - (a % longint'(eew));
+      if (eew > 1 && chance(cfg.p_misalign)) a = a + 1;
+      it = snap_item(
+          store ? $sformatf(
+              "vsse%0d", 8 * eew
+          ) : $sformatf(
+              "vlse%0d", 8 * eew
+          ),
+          strided_insn(
+              store, vm, eew, vd
+          ),
+          a,
+          pick_vstart(
+              n)
+      );
+      it.disp.vl = pip_pkg::pip_vl_t'(n);
+      it.disp.opb = st;
+      if (legal_counted(it)) begin
+        if (!store) note_dest(vd);
+        n_stride_kind[kind]++;
+        if (store) n_sst++;
+        else n_sld++;
+        return it;
+      end
+    end
+    return null;
+  endfunction
+
+  // Fault-only-first unit-stride load at the current snapshot.
+  function host_item gen_fof();
+    for (int attempt = 0; attempt < 32; attempt++) begin
+      int unsigned eew = 1 << urange(0, 3);
+      int emul = host_isa::lmul_l2(lmul) + $clog2(eew) - int'(sew);
+      int unsigned g;
+      int unsigned vd;
+      bit vm;
+      host_item it;
+      if (emul < -3 || emul > 3) continue;
+      g = host_isa::group_regs(emul);
+      vm = !chance(cfg.p_masked);
+      vd = pick_reg(g, 0);
+      it = snap_item(
+          $sformatf(
+              "vle%0dff", 8 * eew
+          ),
+          host_isa::mem(
+              0, 0, vm, pip_isa_pkg::UMOP_FOF, 10, host_isa::mem_width(eew), vd
+          ),
+          pick_addr(
+              vl * eew, eew
+          ),
+          pick_vstart(
+              vl)
+      );
+      if (legal_counted(it)) begin
+        note_dest(vd);
+        n_fof++;
+        return it;
+      end
+    end
+    return null;
+  endfunction
+
+  // The whole program: preamble (every register from memory), the random body, postamble
+  // (every register to the dump area), as host_rand_seq builds them.
+  function void make();
+    int unsigned total = cfg.w_load + cfg.w_store + cfg.w_mask_ldst + cfg.w_whole +
+        cfg.w_scalar + lc.w_sld + lc.w_sst + lc.w_fof;
+    int unsigned n_body = urange(cfg.n_insns * 3 / 4, cfg.n_insns);
+    int unsigned n0;
+    int unsigned misses = 0;
+    items.delete();
+    recent.delete();
+    frm = '0;
+    new_vtype();
+    for (int r = 0; r < 32; r += 8) begin
+      if (cfg.preamble != 1) break;
+      push(snap_item(
+           "vl8re64",
+           host_isa::mem(
+               0, 7, 1, pip_isa_pkg::UMOP_WHOLE, 10, pip_isa_pkg::MW_E64, r
+           ),
+           cfg.data_base + longint'(r) * pip_cfg_pkg::VLEN / 8,
+           0
+           ));
+    end
+    n0 = items.size();
+    while (items.size() < n0 + n_body) begin
+      int unsigned pick = $urandom % (total == 0 ? 1 : total);
+      host_item it = null;
+      if (chance(cfg.p_newvtype)) new_vtype();
+      if (pick < cfg.w_load) it = gen_unit(0);
+      else if ((pick -= cfg.w_load) < cfg.w_store) it = gen_unit(1);
+      else if ((pick -= cfg.w_store) < cfg.w_mask_ldst) it = gen_mask_ldst(1'($urandom));
+      else if ((pick -= cfg.w_mask_ldst) < cfg.w_whole) it = gen_whole(1'($urandom));
+      else if ((pick -= cfg.w_whole) < cfg.w_scalar) begin
+        void'(add_scalar(1'($urandom)));
+        continue;
+      end else if ((pick -= cfg.w_scalar) < lc.w_sld) it = gen_strided(0);
+      else if ((pick -= lc.w_sld) < lc.w_sst) it = gen_strided(1);
+      else it = gen_fof();
+      if (it != null) begin
+        push(it);
+        misses = 0;
+      end else if (++misses == 2000) begin
+        stalled = 1;  // no candidate was legal for a long time (classes not built)
+        break;
+      end
+    end
+    for (int r = 0; r < 32; r += 8) begin
+      if (!cfg.postamble) break;
+      push(snap_item(
+           "vs8r",
+           host_isa::mem(
+               1, 7, 1, pip_isa_pkg::UMOP_WHOLE, 10, pip_isa_pkg::MW_E8, r
+           ),
+           dump_base() + longint'(r) * pip_cfg_pkg::VLEN / 8,
+           0
+           ));
+    end
+  endfunction
+endclass : lsu_rand_seq

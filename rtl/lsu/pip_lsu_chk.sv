@@ -1,0 +1,197 @@
+// pip_lsu_chk: check walk of an element access before commit. Started by the resolution step
+// (i_start, entry i_idx, snapshot i_snap) for a non-empty element access, it walks the elements
+// [vstart, evl) with its address generator (pip_lsu_eag, translation requester XW_CHK) and finds
+// the trap element, one element per cycle while the translation cache hits:
+// - pass 1 ignores the mask: the first faulting element (misaligned, or a page or access fault)
+//   is the trap element of an unmasked access;
+// - a masked access stops at that element and waits for i_v0_final (every older instruction has
+//   retired, so i_v0 is final); pass 2 continues from it with the mask: the first active
+//   faulting element traps; inactive elements never fault.
+// The walk ends at the trap element (generator stopped) or after the last element (OK). The
+// result (o_done, one-cycle pulse, with o_trap, o_k, o_cause, o_tval) is registered: shown in the
+// cycle after the deciding element was taken. A kill of the entry aborts the walk.
+module pip_lsu_chk
+  import pip_cfg_pkg::*;
+  import pip_pkg::*;
+  import pip_isa_pkg::*;
+  import pip_lsu_pkg::*;
+(
+    // Clock and reset
+    input  logic                      i_clk,
+    input  logic                      i_rst_n,
+    // Walk request from the resolution step
+    input  logic                      i_start,
+    input  liq_idx_t                  i_idx,
+    /* verilator lint_off UNUSEDSIGNAL */  // struct view: only some fields are used here
+    input  lsu_snap_t                 i_snap,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                      i_v0_final,
+    input  logic      [     VLEN-1:0] i_v0,
+    input  logic      [LIQ_DEPTH-1:0] i_kill_vec,
+    // Result
+    output logic                      o_done,
+    output logic                      o_trap,
+    output pip_vl_t                   o_k,
+    output logic      [  CAUSE_W-1:0] o_cause,
+    output logic      [     XLEN-1:0] o_tval,
+    output logic                      o_busy,
+    // Translation requests and responses
+    output logic                      o_xreq_valid,
+    output logic      [    VPN_W-1:0] o_xreq_vpn,
+    output logic                      o_xreq_store,
+    output logic      [          1:0] o_xreq_priv,
+    output liq_idx_t                  o_xreq_idx,
+    input  logic                      i_xreq_take,
+    input  logic                      i_xrsp_valid,
+    input  lsu_page_t                 i_xrsp
+);
+
+  typedef enum logic [1:0] {
+    C_IDLE,
+    C_RUN,
+    C_WAITV0  // masked: a faulting element was met, waiting for the final v0
+  } state_e;
+
+  state_e    st_r;
+  logic      pass2_r;
+  logic      vm_r;
+  logic      store_r;
+  liq_idx_t  idx_r;
+  logic      killed;
+
+  logic      e_valid;
+  /* verilator lint_off UNUSEDSIGNAL */  // struct view: the physical address is not used here
+  lsu_elem_t e;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic      e_take;
+  logic      e_stop;
+  logic      eag_busy;
+  logic      fault;
+  logic      active;
+  logic      trap;
+  logic      pass;
+  logic      pause;
+
+  assign killed = (st_r != C_IDLE) && i_kill_vec[idx_r];
+
+  pip_lsu_eag u_eag (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_start     (i_start),
+      .i_base      (i_snap.base),
+      .i_stride    (i_snap.stride),
+      .i_first     (i_snap.vstart),
+      .i_end       (i_snap.evl),
+      .i_eew       (i_snap.eew),
+      .i_store     (i_snap.store),
+      .i_priv      (i_snap.priv),
+      .i_idx       (i_idx),
+      .i_stop      (e_stop),
+      .i_kill_vec  (i_kill_vec),
+      .o_busy      (eag_busy),
+      .o_valid     (e_valid),
+      .o_elem      (e),
+      .i_take      (e_take),
+      .o_xreq_valid(o_xreq_valid),
+      .o_xreq_vpn  (o_xreq_vpn),
+      .o_xreq_store(o_xreq_store),
+      .o_xreq_priv (o_xreq_priv),
+      .o_xreq_idx  (o_xreq_idx),
+      .i_xreq_take (i_xreq_take),
+      .i_xrsp_valid(i_xrsp_valid),
+      .i_xrsp      (i_xrsp)
+  );
+
+  // Decision on the element at the generator output
+  assign fault  = e.misal || !e.pg.ok;
+  assign active = vm_r || i_v0[ELEM_W'(e.i)];
+  assign trap   = (st_r == C_RUN) && e_valid && fault && (vm_r || (pass2_r && active));
+  assign pause  = (st_r == C_RUN) && e_valid && fault && !vm_r && !pass2_r;
+  assign pass   = (st_r == C_RUN) && e_valid && !trap && !pause;
+  assign e_take = trap || pass;
+  assign e_stop = trap;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      st_r <= C_IDLE;
+    end else if (killed) begin
+      st_r <= C_IDLE;
+    end else begin
+      case (st_r)
+        C_IDLE:  if (i_start) st_r <= C_RUN;
+        C_RUN: begin
+          if (trap || (pass && e.last)) st_r <= C_IDLE;
+          else if (pause) st_r <= C_WAITV0;
+        end
+        default: if (i_v0_final) st_r <= C_RUN;
+      endcase
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if ((st_r == C_IDLE) && i_start) begin
+      vm_r    <= i_snap.vm;
+      store_r <= i_snap.store;
+      idx_r   <= i_idx;
+      pass2_r <= 1'b0;
+    end else if ((st_r == C_WAITV0) && i_v0_final) begin
+      pass2_r <= 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Result register
+  // ---------------------------------------------------------------------------------------
+  logic                  done_r;
+  logic                  trap_r;
+  pip_vl_t               k_r;
+  logic    [CAUSE_W-1:0] cause_r;
+  logic    [   XLEN-1:0] tval_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) done_r <= 1'b0;
+    else done_r <= !killed && (trap || (pass && e.last));
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (trap || (pass && e.last)) begin
+      trap_r <= trap;
+      k_r    <= e.i;
+      tval_r <= e.va;
+      if (e.misal) cause_r <= store_r ? CAUSE_STORE_MISALIGNED : CAUSE_LOAD_MISALIGNED;
+      else if (e.pg.pf) cause_r <= store_r ? CAUSE_STORE_PAGE_FAULT : CAUSE_LOAD_PAGE_FAULT;
+      else cause_r <= store_r ? CAUSE_STORE_ACCESS : CAUSE_LOAD_ACCESS;
+    end
+  end
+
+  assign o_done  = done_r;
+  assign o_trap  = trap_r;
+  assign o_k     = k_r;
+  assign o_cause = cause_r;
+  assign o_tval  = tval_r;
+  assign o_busy  = (st_r != C_IDLE) || eag_busy;
+
+  // ---------------------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  a_start_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> (st_r == C_IDLE) &&
+                                                                     !eag_busy)
+  else $error("pip_lsu_chk: check walk started while busy");
+
+  a_start_elem :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> i_snap.elem && !i_snap.empty)
+  else $error("pip_lsu_chk: check walk of a span access or an empty access");
+
+  a_elem_in_walk :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (e_valid && (st_r != C_IDLE)) |-> (e.i < i_snap.evl) && (e.i >= i_snap.vstart))
+  else $error("pip_lsu_chk: element outside [vstart, evl)");
+
+  a_state_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown({st_r, done_r, i_start}))
+  else $error("pip_lsu_chk: control state unknown");
+`endif
+
+endmodule

@@ -1,0 +1,265 @@
+// pip_lsu_eag: element address generator of an element (strided) access. Walks the elements
+// [i_first, i_end) in order: the first address is i_base, or, with i_first > 0,
+// i_base + i_first * i_stride formed by Horner's scheme over the VL_W bits of i_first (one
+// shift and one 64-bit add per cycle, then one cycle for the base); every next address is the
+// previous one plus i_stride. No multiplier.
+// E0 (element index and address): a misaligned element needs no translation; otherwise the
+//   one-page translation cache (invalidated at i_start) must hit. A miss raises a registered
+//   translation request (o_xreq_*, held until i_xreq_take); its response (i_xrsp_valid, routed
+//   to this walker only) fills the cache and E0 hits in the next cycle. One element per cycle
+//   while the cache hits.
+// E1 (o_valid, o_elem): registered output, taken by i_take.
+// i_stop ends the walk early (a request taken by the port is drained: o_busy until its
+//   response). A kill of the walked entry (i_kill_vec) ends it at once; the translation tracker
+//   drops the response of its request. o_busy: a walk, a drain or an untaken output; i_start
+//   only when o_busy is low.
+module pip_lsu_eag
+  import pip_cfg_pkg::*;
+  import pip_pkg::*;
+  import pip_lsu_pkg::*;
+(
+    // Clock and reset
+    input  logic                      i_clk,
+    input  logic                      i_rst_n,
+    // Walk control
+    input  logic                      i_start,
+    input  logic      [     XLEN-1:0] i_base,
+    input  logic      [     XLEN-1:0] i_stride,
+    input  pip_vl_t                   i_first,
+    input  pip_vl_t                   i_end,
+    input  logic      [          1:0] i_eew,
+    input  logic                      i_store,
+    input  logic      [          1:0] i_priv,
+    input  liq_idx_t                  i_idx,
+    input  logic                      i_stop,
+    input  logic      [LIQ_DEPTH-1:0] i_kill_vec,
+    output logic                      o_busy,
+    // Elements
+    output logic                      o_valid,
+    output lsu_elem_t                 o_elem,
+    input  logic                      i_take,
+    // Translation requests and responses
+    output logic                      o_xreq_valid,
+    output logic      [    VPN_W-1:0] o_xreq_vpn,
+    output logic                      o_xreq_store,
+    output logic      [          1:0] o_xreq_priv,
+    output liq_idx_t                  o_xreq_idx,
+    input  logic                      i_xreq_take,
+    input  logic                      i_xrsp_valid,
+    input  lsu_page_t                 i_xrsp
+);
+
+  localparam int unsigned BIT_W = $clog2(VL_W);
+
+  typedef enum logic [2:0] {
+    S_IDLE,
+    S_MUL,   // Horner's scheme: acc = first * stride
+    S_BASE,  // address of the first element = base + acc
+    S_RUN,
+    S_DRAIN  // stopped with a translation request in flight
+  } state_e;
+
+  state_e                st_r;
+  logic      [ XLEN-1:0] acc_r;
+  logic      [BIT_W-1:0] bit_r;
+  pip_vl_t               first_r;
+  pip_vl_t               cur_r;
+  pip_vl_t               end_r;
+  logic      [ XLEN-1:0] va_r;
+  logic      [ XLEN-1:0] base_r;
+  logic      [ XLEN-1:0] stride_r;
+  logic      [      1:0] eew_r;
+  logic                  store_r;
+  logic      [      1:0] priv_r;
+  liq_idx_t              idx_r;
+  logic                  c_valid_r;
+  logic      [VPN_W-1:0] c_vpn_r;
+  lsu_page_t             c_pg_r;
+  logic                  rq_pend_r;  // request raised, not yet taken by the port
+  logic                  rsp_wait_r;  // request taken, response not yet received
+  logic      [VPN_W-1:0] rq_vpn_r;
+  logic                  out_valid_r;
+  lsu_elem_t             out_r;
+
+  logic                  killed;
+  logic                  misal;
+  logic                  hit;
+  logic                  adv;
+  logic                  miss;
+  logic                  last;
+  logic                  drain;
+
+  assign killed = (st_r != S_IDLE || out_valid_r) && i_kill_vec[idx_r];
+
+  always_comb begin
+    case (eew_r)
+      2'd0:    misal = 1'b0;
+      2'd1:    misal = va_r[0];
+      2'd2:    misal = |va_r[1:0];
+      default: misal = |va_r[2:0];
+    endcase
+  end
+
+  assign hit   = c_valid_r && (c_vpn_r == va_r[XLEN-1:PAGE_OFS_W]);
+  assign last  = (cur_r + 1'b1) == end_r;
+  assign adv   = (st_r == S_RUN) && (misal || hit) && (!out_valid_r || i_take);
+  assign miss  = (st_r == S_RUN) && !misal && !hit && !rq_pend_r && !rsp_wait_r;
+  // A stop drains a request that the port holds or takes in this cycle.
+  assign drain = rsp_wait_r || (rq_pend_r && i_xreq_take);
+
+  // ---------------------------------------------------------------------------------------
+  // Walk state
+  // ---------------------------------------------------------------------------------------
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      st_r <= S_IDLE;
+    end else if (killed) begin
+      st_r <= S_IDLE;
+    end else begin
+      case (st_r)
+        S_IDLE: begin
+          if (i_start && (i_first < i_end)) st_r <= (i_first == '0) ? S_RUN : S_MUL;
+        end
+        S_MUL: begin
+          if (i_stop) st_r <= S_IDLE;
+          else if (bit_r == '0) st_r <= S_BASE;
+        end
+        S_BASE:  st_r <= i_stop ? S_IDLE : S_RUN;
+        S_RUN: begin
+          if (i_stop) st_r <= drain ? S_DRAIN : S_IDLE;
+          else if (adv && last) st_r <= S_IDLE;
+        end
+        default: if (i_xrsp_valid) st_r <= S_IDLE;
+      endcase
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if ((st_r == S_IDLE) && i_start) begin
+      first_r  <= i_first;
+      end_r    <= i_end;
+      base_r   <= i_base;
+      stride_r <= i_stride;
+      eew_r    <= i_eew;
+      store_r  <= i_store;
+      priv_r   <= i_priv;
+      idx_r    <= i_idx;
+      acc_r    <= '0;
+      bit_r    <= BIT_W'(VL_W - 1);
+      cur_r    <= i_first;
+      va_r     <= i_base;
+    end else if (st_r == S_MUL) begin
+      acc_r <= {acc_r[XLEN-2:0], 1'b0} + (first_r[bit_r] ? stride_r : '0);
+      bit_r <= bit_r - 1'b1;
+    end else if (st_r == S_BASE) begin
+      va_r <= base_r + acc_r;
+    end else if (adv) begin
+      cur_r <= cur_r + 1'b1;
+      va_r  <= va_r + stride_r;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Translation cache and request
+  // ---------------------------------------------------------------------------------------
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      c_valid_r  <= 1'b0;
+      rq_pend_r  <= 1'b0;
+      rsp_wait_r <= 1'b0;
+    end else if (killed || ((st_r == S_IDLE) && i_start)) begin
+      c_valid_r  <= 1'b0;
+      rq_pend_r  <= 1'b0;
+      rsp_wait_r <= 1'b0;
+    end else begin
+      if (miss && !i_stop) rq_pend_r <= 1'b1;
+      else if (rq_pend_r && (i_xreq_take || i_stop)) rq_pend_r <= 1'b0;
+      if (rq_pend_r && i_xreq_take) rsp_wait_r <= 1'b1;
+      else if (i_xrsp_valid) rsp_wait_r <= 1'b0;
+      if (i_xrsp_valid) c_valid_r <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (miss) rq_vpn_r <= va_r[XLEN-1:PAGE_OFS_W];
+    if (i_xrsp_valid) begin
+      c_vpn_r <= rq_vpn_r;
+      c_pg_r  <= i_xrsp;
+    end
+  end
+
+  assign o_xreq_valid = rq_pend_r;
+  assign o_xreq_vpn   = rq_vpn_r;
+  assign o_xreq_store = store_r;
+  assign o_xreq_priv  = priv_r;
+  assign o_xreq_idx   = idx_r;
+
+  // ---------------------------------------------------------------------------------------
+  // Output register E1
+  // ---------------------------------------------------------------------------------------
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      out_valid_r <= 1'b0;
+    end else if (killed || i_stop) begin
+      out_valid_r <= 1'b0;
+    end else if (adv) begin
+      out_valid_r <= 1'b1;
+    end else if (i_take) begin
+      out_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (adv) begin
+      out_r.i     <= cur_r;
+      out_r.va    <= va_r;
+      out_r.pa    <= AXI_ADDR_W'({c_pg_r.ppn, va_r[PAGE_OFS_W-1:0]});
+      out_r.misal <= misal;
+      out_r.pg    <= misal ? '0 : c_pg_r;
+      out_r.last  <= last;
+    end
+  end
+
+  assign o_valid = out_valid_r;
+  assign o_elem  = out_r;
+  assign o_busy  = (st_r != S_IDLE) || out_valid_r;
+
+  // ---------------------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  a_start_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> !o_busy)
+  else $error("pip_lsu_eag: walk started while busy");
+
+  a_take_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_take |-> o_valid)
+  else $error("pip_lsu_eag: element taken while none is shown");
+
+  a_rsp_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_xrsp_valid |-> rsp_wait_r)
+  else $error("pip_lsu_eag: translation response without a request in flight");
+
+  a_take_pending :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_xreq_take |-> rq_pend_r)
+  else $error("pip_lsu_eag: translation request taken while none is raised");
+
+  a_one_request :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(rq_pend_r && rsp_wait_r))
+  else $error("pip_lsu_eag: more than one translation request in flight");
+
+  a_req_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_xreq_valid && !i_xreq_take && !i_stop && !killed) |=> o_xreq_valid && $stable(
+      o_xreq_vpn
+  ))
+  else $error("pip_lsu_eag: translation request changed before it was taken");
+
+  a_state_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
+      {st_r, out_valid_r, rq_pend_r, rsp_wait_r, i_start, i_take, i_stop}
+  ))
+  else $error("pip_lsu_eag: control state unknown");
+`endif
+
+endmodule
