@@ -47,7 +47,8 @@ pip_lzc            leading/trailing zero count          combinational
 ================== ==================================== ========================
 
 Support files (not instantiated by units): ``pip_secded_pkg`` (the SECDED parity-check
-matrix; a file list names it before the other common cells), ``pip_ram_macro_1rw`` and
+matrix; a file list names it before the other common cells), ``pip_ram_flop`` (the flop array
+of both RAM wrappers), ``pip_ram_macro_1rw`` and
 ``pip_ram_macro_1r1w`` (macro selection and tiling, instantiated by the RAM wrappers),
 ``pip_fakeram_model`` and ``pip_fakeregfile_model`` (behavioural models of the ASAP7 macro
 families).
@@ -309,9 +310,20 @@ Behaviour (both)
   (read-first), as a write through the MBIST port does.
 - Addresses at or above ``WORDS`` are errors (assertion). Such a write changes no word below
   ``WORDS``; such a read returns undefined data.
-- Implementation: ``WORDS * WIDTH <= 4096`` bits: a flop array with per-word write enable, no
-  reset, and a registered read data flop with enable. Above 4,096 bits: ASAP7 macros, as
-  below. Both give the same cycle behaviour.
+- Implementation: ``WORDS * WIDTH <= 4096`` bits: the flop array ``pip_ram_flop`` (below),
+  shared by both wrappers. Above 4,096 bits: ASAP7 macros, as below. Both give the same cycle
+  behaviour.
+
+Flop array (``pip_ram_flop``). Parameters ``WORDS`` (>= 2) and ``WIDTH`` (>= 1); ports
+``i_clk``, write port ``i_we``, ``i_waddr``, ``i_wdata``, read port ``i_re``, ``i_raddr``,
+``o_rdata``. ``WORDS`` words with a per-word write enable and no reset; a write at or above
+``WORDS`` changes no word. The read data register has an enable and no reset: the word at
+``i_raddr`` in a cycle with ``i_re`` is on ``o_rdata`` in the next cycle and held; a read of the
+word written in the same cycle returns the old word. pip_ram_1r1w connects its two ports after
+port ownership; pip_ram_1rw connects its one address to both ports, with read enable = access
+and write enable = write access, which gives its read-first write cycle. The wrappers keep the
+port ownership and the assertions; the flop array checks its parameters and has no assertions
+of its own.
 
 Macro mapping. The ASAP7 platform of the OpenROAD flow provides these macros (none has a
 simulation model in the kit; the project's models are ``pip_fakeram_model`` and

@@ -8,6 +8,7 @@ rtl/common/pip_fakeram_model.sv
 rtl/common/pip_fakeregfile_model.sv
 rtl/common/pip_ram_macro_1rw.sv
 rtl/common/pip_ram_macro_1r1w.sv
+rtl/common/pip_ram_flop.sv
 rtl/common/pip_ram_1r1w.sv
 rtl/common/pip_ram_1rw.sv
 rtl/common/pip_icg.sv

@@ -6,8 +6,8 @@
 // Port owner, highest priority first: i_scan_en (no read, no write, o_rdata holds), i_mbist_en
 //   (one MBIST access per cycle: a write when i_mbist_we is high, else a read; o_mbist_rdata is
 //   o_rdata), else the functional ports.
-// Implementation: up to FLOP_MAX_BITS bits a flop array with no reset and a registered read data
-//   flop; above that the ASAP7 1R1W register-file macros through pip_ram_macro_1r1w.
+// Implementation: up to FLOP_MAX_BITS bits the flop array pip_ram_flop (no reset, registered read
+//   data); above that the ASAP7 1R1W register-file macros through pip_ram_macro_1r1w.
 // i_rst_n clocks the assertions only; the array has no reset.
 module pip_ram_1r1w #(
     parameter  int unsigned WORDS  = 16,
@@ -75,27 +75,18 @@ module pip_ram_1r1w #(
   end
 
   if (BITS <= FLOP_MAX_BITS) begin : gen_flops
-    logic [WIDTH-1:0] mem_r    [WORDS];
-    logic [WIDTH-1:0] rdata_r;
-    logic             waddr_ok;
-
-    // An out-of-range write must not alias onto a real word when WORDS is not a power of two.
-    assign waddr_ok = (32'(waddr) < WORDS);
-
-    always_ff @(posedge i_clk) begin
-      if (we && waddr_ok) begin
-        mem_r[waddr] <= wdata;
-      end
-    end
-
-    // Nonblocking update: a read in the cycle of a write to its address returns the old word.
-    always_ff @(posedge i_clk) begin
-      if (re) begin
-        rdata_r <= mem_r[raddr];
-      end
-    end
-
-    assign o_rdata = rdata_r;
+    pip_ram_flop #(
+        .WORDS(WORDS),
+        .WIDTH(WIDTH)
+    ) u_flops (
+        .i_clk  (i_clk),
+        .i_we   (we),
+        .i_waddr(waddr),
+        .i_wdata(wdata),
+        .i_re   (re),
+        .i_raddr(raddr),
+        .o_rdata(o_rdata)
+    );
   end else begin : gen_macro
     pip_ram_macro_1r1w #(
         .WORDS(WORDS),

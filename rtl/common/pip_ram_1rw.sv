@@ -5,8 +5,8 @@
 // Port owner, highest priority first: i_scan_en (no access, o_rdata holds), i_mbist_en (one
 //   MBIST access per cycle: a write when i_mbist_we is high, else a read; o_mbist_rdata is
 //   o_rdata), else the functional port.
-// Implementation: up to FLOP_MAX_BITS bits a flop array with no reset and a registered read data
-//   flop; above that the ASAP7 one-port RAM macros through pip_ram_macro_1rw.
+// Implementation: up to FLOP_MAX_BITS bits the flop array pip_ram_flop (no reset, registered read
+//   data); above that the ASAP7 one-port RAM macros through pip_ram_macro_1rw.
 // i_rst_n clocks the assertions only; the array has no reset.
 module pip_ram_1rw #(
     parameter  int unsigned WORDS  = 16,
@@ -68,27 +68,19 @@ module pip_ram_1rw #(
   end
 
   if (BITS <= FLOP_MAX_BITS) begin : gen_flops
-    logic [WIDTH-1:0] mem_r   [WORDS];
-    logic [WIDTH-1:0] rdata_r;
-    logic             addr_ok;
-
-    // An out-of-range write must not alias onto a real word when WORDS is not a power of two.
-    assign addr_ok = (32'(addr) < WORDS);
-
-    always_ff @(posedge i_clk) begin
-      if (we && addr_ok) begin
-        mem_r[addr] <= wdata;
-      end
-    end
-
-    // Nonblocking update: the read of a write access returns the old word.
-    always_ff @(posedge i_clk) begin
-      if (req) begin
-        rdata_r <= mem_r[addr];
-      end
-    end
-
-    assign o_rdata = rdata_r;
+    // Every access reads its address; a write access returns the old word (read-first).
+    pip_ram_flop #(
+        .WORDS(WORDS),
+        .WIDTH(WIDTH)
+    ) u_flops (
+        .i_clk  (i_clk),
+        .i_we   (we),
+        .i_waddr(addr),
+        .i_wdata(wdata),
+        .i_re   (req),
+        .i_raddr(addr),
+        .o_rdata(o_rdata)
+    );
   end else begin : gen_macro
     pip_ram_macro_1rw #(
         .WORDS(WORDS),

@@ -307,5 +307,35 @@ package pip_perm_pkg;
     else return OFS_W'(d);
   endfunction
 
+  // Result merge of the reductions at their FIN step: the scalar result in element 0 of vd
+  // (element bounds 0 .. 1, no mask), the rest of the word under vd's tail policy, with the
+  // reduction's accrued flags. valid and pop_old are those of a FIN that leaves this cycle.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic pip_perm_pre_t f_fin_pre(input pip_perm_step_t d0, input logic [63:0] res,
+                                              input logic [FFLAGS_W-1:0] fflags);
+    pip_perm_pre_t p;
+    p.valid   = 1'b1;
+    p.pop_old = d0.use_old;
+    p.sb_id   = d0.sb_id;
+    p.word    = d0.wbase;
+    p.last    = 1'b1;
+    p.tk      = TK_ELEM;
+    p.eew     = d0.eew;
+    p.lo_c    = '0;
+    p.hi_c    = OFS_W'(1);
+    p.ob_c    = '0;
+    p.mask_en = 1'b0;
+    p.vma     = d0.vma;
+    p.vta     = d0.vta;
+    p.v0b     = '0;
+    p.data    = pip_eg_t'(res);
+    p.mnew    = '0;
+    p.mone    = '0;
+    p.fflags  = fflags;
+    p.xres    = '0;
+    return p;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
 endpackage : pip_perm_pkg
 /* verilator lint_on UNUSEDPARAM */

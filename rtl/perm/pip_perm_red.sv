@@ -246,39 +246,19 @@ module pip_perm_red
   assign o_ready = ready_r;
   assign o_idle  = !a_valid_r && !t_busy_r && !ready_r;
 
-  // FIN: the result into element 0 of vd
+  // FIN: the result into element 0 of vd (f_fin_pre, the result merge of both reduction
+  // datapaths). The data fields load at a FIN and have no reset; valid and pop_old are control
+  // state, cleared by reset and in every cycle without a FIN.
   logic fin;
   assign fin = go && (i_d0.kind == K_FIN);
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (fin) begin
+      o_pre <= f_fin_pre(i_d0, res_r, '0);
+    end
+    if (!i_rst_n || !fin) begin
       o_pre.valid   <= 1'b0;
       o_pre.pop_old <= 1'b0;
-    end else begin
-      o_pre.valid   <= fin;
-      o_pre.pop_old <= fin && i_d0.use_old;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (fin) begin
-      o_pre.sb_id   <= i_d0.sb_id;
-      o_pre.word    <= i_d0.wbase;
-      o_pre.last    <= 1'b1;
-      o_pre.tk      <= TK_ELEM;
-      o_pre.eew     <= i_d0.eew;
-      o_pre.lo_c    <= '0;
-      o_pre.hi_c    <= OFS_W'(1);
-      o_pre.ob_c    <= '0;
-      o_pre.mask_en <= 1'b0;
-      o_pre.vma     <= i_d0.vma;
-      o_pre.vta     <= i_d0.vta;
-      o_pre.v0b     <= '0;
-      o_pre.data    <= pip_eg_t'(res_r);
-      o_pre.mnew    <= '0;
-      o_pre.mone    <= '0;
-      o_pre.fflags  <= '0;
-      o_pre.xres    <= '0;
     end
   end
 
