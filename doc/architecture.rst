@@ -122,8 +122,8 @@ Pipelines
 An arithmetic micro-op passes: hazard check, bank request and grant, RAM read, SECDED
 correction, operand alignment (widening, narrowing, mask bits), functional unit, result queue,
 write arbitration, merge and ECC encode, RAM write. Each stage holds at most one 64-bit add's
-worth of logic (2 ns at the slow corner). VRF read data is valid ``VRF_RD_LAT`` = 2 cycles after
-the grant. VALU latency is 1 to 2 cycles, integer multiply 3, FMA 5, FP miscellaneous 2 to 3;
+worth of logic (2 ns at the slow corner). VRF read data is valid ``VRF_RD_LAT`` = 3 cycles after
+the grant (grant register, RAM read, SECDED correction). VALU latency is 1 to 2 cycles, integer multiply 3, FMA 5, FP miscellaneous 2 to 3;
 divide and square root are iterative.
 
 A sequencer takes its next instruction in the cycle after the previous instruction's last

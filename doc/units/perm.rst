@@ -327,6 +327,15 @@ returned. After the last EG the result is ready for FIN. Elements are thus added
 order, as the model does for the ordered and the unordered sums; an instruction without active
 elements returns vs1's element unchanged, with no flag.
 
+**Result merge of both reductions** (``f_fin_pre`` in ``pip_perm_pkg``). The FIN of an integer
+or FP reduction builds its pre-token with one function: the 64-bit result in element 0 of vd
+(``lo_c`` = 0, ``hi_c`` = 1, no mask, element width ``eew``), ``TK_ELEM``, the word ``vd *
+EGS_PER_REG``, ``last``, the instruction's ``vta`` and ``vma``, ``pop_old`` = the step's
+``use_old`` (the old destination word merged under the tail policy), and the flags (the FP
+engine's accrued flags; none for integer reductions). Each datapath registers it at the end of
+the FIN's D0: the data fields are loaded by the FIN and have no reset, ``valid`` and
+``pop_old`` are reset and are cleared in every cycle without a FIN.
+
 **Mask operations** (``pip_perm_mask``). vcpop/vfirst: D0: ``x = word & active & (bit <
 hi_c)``, per-lane population count and lowest set bit; D1: the running count and the first set
 index (``k*DLEN + lane*64 + bit`` of the first word with a bit) are updated; the last step's
@@ -384,9 +393,9 @@ A result credit (``RES_CREDITS``, refilled per ``i_res_credit`` and per returned
 credit) is taken at launch by every step with ``emit`` or ``maybe``. A credit taken in cycle h
 is available again in cycle ``h + 1 + VRF_RD_LAT + Lc + W + 1`` at the earliest (grant in h+1,
 token in ``h + 1 + VRF_RD_LAT + Lc``, W = 2 cycles to ``i_res_credit``, one cycle in the
-counter): 11 cycles for slides and vcompress, 8 for gathers. With ``RESQ_DEPTH`` = 8 a slide
-without old-destination reads therefore sustains 8 tokens per 11 cycles; 11 credits would
-sustain one per cycle.
+counter): with ``VRF_RD_LAT`` = 3, 12 cycles for slides and vcompress, 9 for gathers. With
+``RESQ_DEPTH`` = 8 a slide without old-destination reads therefore sustains 8 tokens per 12
+cycles; 12 credits would sustain one per cycle.
 
 Read rate: one step per cycle. Cycles per instruction with no conflict (n = destination EGs,
 m = source EGs read, o = OLD steps):
@@ -487,5 +496,5 @@ Not built
 
 Everything specified above is built. Known limits: the FP reductions run in element order (see
 "Deviation"); vcompress reads every destination word's old value when ``vta = 0``, also for
-words its source pass already wrote; a slide is limited to 8 tokens per 11 cycles by the result
+words its source pass already wrote; a slide is limited to 8 tokens per 12 cycles by the result
 credits.

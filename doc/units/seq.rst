@@ -14,9 +14,9 @@ register file", "Writeback").
 
 Files: ``rtl/pkg/pip_valu_pkg.sv`` (functional-unit bus types, sequencer-internal types),
 ``rtl/seq/pip_seq.sv`` (top), ``pip_seq_ctrl.sv`` (instruction queue, stepping, hazard stage,
-launch), ``pip_seq_desc.sv`` (instruction descriptor at acceptance), ``pip_seq_elem.sv`` (element status of a micro-op), ``pip_seq_opq.sv`` (one operand
-stream), ``pip_seq_align.sv`` (alignment stage), ``pip_seq_res.sv`` (result stage). File list
-``rtl/seq/seq.f``.
+launch), ``pip_seq_desc.sv`` (instruction descriptor at acceptance), ``pip_seq_elem.sv``
+(element status of a micro-op), ``pip_seq_opq.sv`` (one operand stream), ``pip_seq_align.sv``
+(alignment stage), ``pip_seq_res.sv`` (result stage). File list ``rtl/seq/seq.f``.
 
 Parameters
 ----------
@@ -25,7 +25,9 @@ Parameters
 name            default                      meaning
 =============== ============================ =================================================
 CH              0                            channel: 0 ARITH0, 1 ARITH1, 2 ARITH2 (< 3)
-OPQ_DEPTH       6                            entries (credits) per operand stream, >= 3
+OPQ_DEPTH       ``VRF_RD_LAT + 4``           entries (credits) per operand stream, >= 3
+                                             (7 with ``VRF_RD_LAT`` = 3); also the
+                                             micro-op queue's depth
 FU_LAT          2 / 3 / 5 for CH 0 / 1 / 2   largest fixed functional-unit latency; sizes
                                              the metadata queue to ``FU_LAT + 2`` entries
 RES_CREDITS     ``pip_pkg::resq_depth(CH)``  result-queue credits held at reset, >= 1: 8 for
@@ -221,20 +223,22 @@ cycle stage                       action
                                   request queues, its descriptor (with element status and v0
                                   bits) enters the micro-op queue
 3+j   VRF request                 ``o_rreq[role]`` valid (earliest); held until ``i_rgnt``
-g+2   data                        ``i_rrsp[role]`` valid, g = grant cycle; into the stream queue
+g+R   data                        ``i_rrsp[role]`` valid, g = grant cycle, R = ``VRF_RD_LAT``;
+                                  into the stream queue
 a     align                       all operands the micro-op uses at their queue heads (data may
                                   pass in the cycle it arrives), a result credit if it emits,
                                   ``i_fu_ready``, metadata queue not full, and (ARITH1) no
                                   iterative micro-op fired in cycle a-1: operands aligned,
-                                  ``o_fu_req`` loaded; earliest a = g+2, or 3+j with no reads
+                                  ``o_fu_req`` loaded; earliest a = g+R, or 3+j with no reads
 a+1   FU                          ``o_fu_req[L].valid``
 a+1+L FU result                   ``i_fu_rsp[L].valid``: result packed, merged, token formed
 a+2+L writeback                   ``o_res.valid`` (emitting micro-ops only)
 ===== =========================== ==================================================================
 
 For a VALU micro-op with vector operands and no bank conflict: hazard check in cycle h, read
-request h+1, data h+3, ``o_fu_req`` valid h+4, ``i_fu_rsp`` h+6, ``o_res`` h+7. With no vector
-read (vid.v, vmv.v.x): ``o_fu_req`` h+2, ``o_res`` h+5.
+request and grant h+1, data h+1+R, ``o_fu_req`` valid h+2+R, ``i_fu_rsp`` h+4+R, ``o_res``
+h+5+R (h+8 with ``VRF_RD_LAT`` = 3). With no vector read (vid.v, vmv.v.x): ``o_fu_req`` h+2,
+``o_res`` h+5.
 
 Throughput: one micro-op per cycle in every stage. The next instruction's first micro-op
 enters the hazard stage in the cycle after the previous instruction's last micro-op (no bubble
@@ -260,12 +264,17 @@ Operand streams
 Each role has a stream (``pip_seq_opq``): a credit counter of ``OPQ_DEPTH``, a request queue
 and a data queue of ``OPQ_DEPTH`` entries each. A launch takes one credit per stream it reads
 and pushes the request; ``o_rreq`` shows the oldest request (``valid``, ``sb_id``, ``role``,
-``word``) until ``i_rgnt``; ``i_rrsp.valid`` two cycles after each grant pushes the data; the
-alignment stage pops it (fall-through: data can be used in its arrival cycle) and returns the
-credit. A credit is free again four cycles after it was taken, so ``OPQ_DEPTH = 4 + s``
-sustains one read per cycle when the stream's data waits up to s cycles for another stream
-(bank skew); the default 6 covers three streams starting in the same bank. Data without an
-outstanding grant, a push into a full queue and a credit underflow are assertion errors.
+``word``) until ``i_rgnt``; ``i_rrsp.valid`` ``VRF_RD_LAT`` cycles after each grant pushes the
+data; the alignment stage pops it (fall-through: data can be used in its arrival cycle) and
+returns the credit. A credit taken at a launch in cycle l is free again for a launch in
+l + ``VRF_RD_LAT`` + 2 (request visible and granted in l+1 at the earliest, data in
+l+1+``VRF_RD_LAT``, popped on arrival, the credit counted back at the end of that cycle), so
+``OPQ_DEPTH = VRF_RD_LAT + 2 + s`` sustains one read per cycle when the stream's data waits up
+to s cycles for another stream (bank skew). The default ``VRF_RD_LAT + 4`` covers s = 2: three
+streams that start in the same bank (6 entries at ``VRF_RD_LAT`` = 2, 7 at 3). The micro-op
+queue, pushed at launch and popped at the alignment stage, has the same loop and the same
+depth. Data without an outstanding grant, a push into a full queue and a credit underflow are
+assertion errors.
 
 Alignment stage
 ---------------
@@ -361,7 +370,7 @@ Assertions
 ----------
 
 Issued instruction belongs to unit CH; ``o_hz_req`` and ``o_rreq`` stable until accepted or
-granted; stream data only two cycles after a grant; no queue overflow (credit errors); FU
+granted; stream data only ``VRF_RD_LAT`` cycles after a grant; no queue overflow (credit errors); FU
 responses equal in all lanes and only with an entry in the metadata queue; result credit
 underflow or overflow; no fire in the cycle after an iterative ARITH1 micro-op; controls never
 unknown after reset.
@@ -370,11 +379,20 @@ Status
 ------
 
 Run at both configurations: Verilator ``-Wall`` and slang lint of ``pip_seq`` with CH = 0, 1 and
-2, Yosys elaboration of ``pip_top`` (``make elab``) and Verible format; the ARITH0 unit bench
-``dv/tests/seq`` (8 tests); the top-level bench ``dv/tests/top_vpu``, which runs the ARITH1 and
-ARITH2 instances with the cluster's units against the reference model. The critical paths to
-confirm in synthesis are the launch enable (``i_hz_ok`` to the hazard-stage and micro-op-queue
-enables) and the alignment fire (stream data valid to the lane request register enables).
+2 (with ``VRF_RD_LAT`` = 2 and 3), Yosys elaboration of ``pip_top`` (``make elab``) and Verible
+format; the ARITH0 unit bench ``dv/tests/seq`` (8 tests, with ``VRF_RD_LAT`` = 2 and 3); the
+top-level bench ``dv/tests/top_vpu``, which runs the ARITH1 and ARITH2 instances with the
+cluster's units against the reference model. The benches take the read latency from the package
+(``seq_vrf_rd``, shared with the cluster-channel and PERM benches, as is the token check
+``seq_tok``).
+
+Timing of the launch enable: in a measurement wrapper outside the suite (pip_sched,
+pip_vrf_ctrl and ``pip_seq #(0)`` connected as in pip_top, the flow of :doc:`syn`,
+``VRF_RD_LAT`` = 3), the path from the hazard-request register through the scheduler's hazard
+check and ``i_hz_ok`` into the micro-op queue has +1,059 ps at the slow corner, and the path
+from a stream's request queue through the VRF arbiter and ``i_rgnt`` into the stream queues
++1,079 ps. The alignment fire (stream data valid to the lane request register enables) was not
+looked at separately; no path of the wrapper has less than +1,044 ps between registers.
 
 Not built
 ---------

@@ -120,9 +120,9 @@ package pip_pkg;
     else return 7;
   endfunction
 
-  // Fixed VRF read latency: data is valid RD_LAT cycles after the grant cycle
-  // (one cycle RAM read, one cycle SECDED correction).
-  localparam int unsigned VRF_RD_LAT = 2;
+  // Fixed VRF read latency: data is valid VRF_RD_LAT cycles after the grant cycle (3: grant
+  // registered, RAM read, SECDED correction; 2 reads the RAM in the grant cycle).
+  localparam int unsigned VRF_RD_LAT = 3;
 
   // ---------------------------------------------------------------------------------------
   // Basic types

@@ -17,7 +17,9 @@ module pip_seq
   import pip_valu_pkg::*;
 #(
     parameter int unsigned CH          = 0,
-    parameter int unsigned OPQ_DEPTH   = 6,
+    // Operand-stream credits: a credit comes back VRF_RD_LAT + 2 cycles after its launch, plus
+    // up to 2 cycles of skew behind the other streams (three streams starting in one bank).
+    parameter int unsigned OPQ_DEPTH   = VRF_RD_LAT + 4,
     parameter int unsigned FU_LAT      = (CH == 0) ? 2 : ((CH == 1) ? 3 : 5),
     parameter int unsigned RES_CREDITS = resq_depth(CH)
 ) (

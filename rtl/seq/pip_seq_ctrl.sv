@@ -15,7 +15,7 @@ module pip_seq_ctrl
   import pip_valu_pkg::*;
 #(
     parameter int unsigned CH         = 0,
-    parameter int unsigned UOPQ_DEPTH = 6
+    parameter int unsigned UOPQ_DEPTH = VRF_RD_LAT + 4
 ) (
     // Clock and reset
     input  logic                      i_clk,

@@ -5,13 +5,13 @@
 //   cycles after each grant and enters the data queue.
 // Consumer: o_valid/o_data show the oldest data, in its arrival cycle when the queue is empty
 //   (fall-through); i_pop (only with o_valid) removes it and returns the credit.
-// A credit is usable again 4 cycles after it is taken when data is popped on arrival.
+// A credit is usable again VRF_RD_LAT + 2 cycles after it is taken when data is popped on arrival.
 module pip_seq_opq
   import pip_cfg_pkg::*;
   import pip_pkg::*;
   import pip_valu_pkg::*;
 #(
-    parameter int unsigned DEPTH = 6,
+    parameter int unsigned DEPTH = VRF_RD_LAT + 4,
     parameter pip_role_e   ROLE  = ROLE_VS2
 ) (
     // Clock and reset

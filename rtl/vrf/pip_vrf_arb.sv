@@ -7,8 +7,11 @@
 //   highest-priority active request is always granted.
 // o_conflict: port winners that were not granted (they lost only to a bank conflict).
 // o_bank_re/o_bank_word: per bank, a read is granted and the word it reads.
-// Latency: combinational. The grants are used in the request cycle (bank read enable and row
-//   of every slice); the age compares are shared by both stages.
+// Latency: combinational. Structure, for a short request-to-grant path: the pairwise priorities
+//   come from the sb_id compares and one compare of each sb_id with the head (no age subtract);
+//   a requester is granted when it is its port's winner and no port winner of another port with
+//   the same bank has priority (same-bank terms from the word bits, in parallel), so the grant
+//   needs neither a per-bank decode of the winners nor an OR over the banks.
 // i_clk and i_rst_n clock the assertions only.
 module pip_vrf_arb
   import pip_cfg_pkg::*;
@@ -29,8 +32,6 @@ module pip_vrf_arb
     output pip_word_t     [NBANKS-1:0] o_bank_word
 );
 
-  localparam int unsigned IDX_W = $clog2(NRQ);
-
   if (SB_DEPTH != (1 << SB_IDX_W)) begin : gen_sb_depth_check
     $error("pip_vrf_arb: SB_DEPTH must be a power of two (age is taken modulo 2**SB_IDX_W)");
   end
@@ -38,7 +39,80 @@ module pip_vrf_arb
     $error("pip_vrf_arb: NBANKS must be a power of two");
   end
 
-  // Requesters that belong to logical port p.
+  logic [NRQ-1:0]          req;  // active requests
+  logic [NRQ-1:0]          ahead;  // sb_id at or above the head: not wrapped
+  logic [NRQ-1:0][NRQ-1:0] prio;  // prio[i][j]: requester i has priority over j
+  logic [NRQ-1:0][NRQ-1:0] same_bank;
+  logic [NRQ-1:0]          port_win;
+  logic [NRQ-1:0]          grant;
+
+  for (genvar i = 0; i < NRQ; i++) begin : gen_req
+    assign req[i]   = i_en && i_rreq[i].valid;
+    assign ahead[i] = (i_rreq[i].sb_id >= i_sb_head);
+  end
+
+  // Age order without the subtract: two entries on the same side of the head (both at or above
+  // it, or both wrapped below it) are ordered by sb_id; otherwise the one at or above the head
+  // is older. Ties (same entry) go to the lower requester index.
+  for (genvar i = 0; i < NRQ; i++) begin : gen_prio_row
+    for (genvar j = 0; j < NRQ; j++) begin : gen_prio_col
+      if (i < j) begin : gen_upper
+        assign prio[i][j] = (ahead[i] == ahead[j]) ? (i_rreq[i].sb_id <= i_rreq[j].sb_id) :
+            ahead[i];
+      end else if (i > j) begin : gen_lower
+        assign prio[i][j] = !prio[j][i];
+      end else begin : gen_diag
+        assign prio[i][j] = 1'b1;
+      end
+      assign same_bank[i][j] = (i_rreq[i].word[BANK_W-1:0] == i_rreq[j].word[BANK_W-1:0]);
+    end
+  end
+
+  // Port stage: no active member of the same port has priority. Ports 0 to 5 have a single
+  // member, so their winner is the request itself.
+  always_comb begin
+    for (int unsigned i = 0; i < NRQ; i++) begin
+      port_win[i] = req[i];
+      for (int unsigned j = 0; j < NRQ; j++) begin
+        if (j != i && rq_port(j) == rq_port(i) && req[j] && prio[j][i]) port_win[i] = 1'b0;
+      end
+    end
+  end
+
+  // Bank stage: no port winner of another port reads the same bank with priority.
+  always_comb begin
+    for (int unsigned i = 0; i < NRQ; i++) begin
+      grant[i] = port_win[i];
+      for (int unsigned j = 0; j < NRQ; j++) begin
+        if (rq_port(j) != rq_port(i) && port_win[j] && same_bank[j][i] && prio[j][i]) begin
+          grant[i] = 1'b0;
+        end
+      end
+    end
+  end
+
+  assign o_grant    = grant;
+  assign o_conflict = port_win & ~grant;
+
+  // Per bank: read enable and the word of the granted request (at most one per bank).
+  always_comb begin
+    for (int unsigned b = 0; b < NBANKS; b++) begin
+      o_bank_re[b]   = 1'b0;
+      o_bank_word[b] = '0;
+      for (int unsigned i = 0; i < NRQ; i++) begin
+        if (grant[i] && (i_rreq[i].word[BANK_W-1:0] == BANK_W'(b))) begin
+          o_bank_re[b]   = 1'b1;
+          o_bank_word[b] = o_bank_word[b] | i_rreq[i].word;
+        end
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+  // Reference: the two-stage arbitration written with the common age arbiter, over ages from
+  // the subtract; the grants must be the same.
+  localparam int unsigned IDX_W = $clog2(NRQ);
+
   function automatic logic [NRQ-1:0] port_members(int unsigned p);
     logic [NRQ-1:0] mask;
     for (int unsigned rq = 0; rq < NRQ; rq++) begin
@@ -47,22 +121,21 @@ module pip_vrf_arb
     return mask;
   endfunction
 
-  logic [    NRQ-1:0]               req;
-  logic [    NRQ-1:0][SB_IDX_W-1:0] age;
-  logic [NRPORTS-1:0][     NRQ-1:0] port_grant;
-  logic [    NRQ-1:0]               port_win;
-  logic [ NBANKS-1:0][     NRQ-1:0] bank_req;
-  logic [ NBANKS-1:0][     NRQ-1:0] bank_grant;
+  logic [    NRQ-1:0][SB_IDX_W-1:0] ref_age;
+  logic [NRPORTS-1:0][     NRQ-1:0] ref_port_grant;
+  logic [    NRQ-1:0]               ref_port_win;
+  logic [ NBANKS-1:0][     NRQ-1:0] ref_bank_req;
+  logic [ NBANKS-1:0][     NRQ-1:0] ref_bank_grant;
+  logic [    NRQ-1:0]               ref_grant;
+  logic [    NRQ-1:0]               oldest;
+  logic [  IDX_W-1:0]               unused_oldest_idx;
+  logic                             unused_oldest_valid;
 
-  // Active requests and their age relative to the scoreboard head (wraps modulo SB_DEPTH).
-  for (genvar i = 0; i < NRQ; i++) begin : gen_req
-    assign req[i] = i_en && i_rreq[i].valid;
-    assign age[i] = i_rreq[i].sb_id - i_sb_head;
+  for (genvar i = 0; i < NRQ; i++) begin : gen_ref_age
+    assign ref_age[i] = i_rreq[i].sb_id - i_sb_head;
   end
 
-  // Port stage: one oldest-first arbiter per logical port over that port's members. The masked
-  // requesters are constant zero, so synthesis keeps only the compares among members.
-  for (genvar p = 0; p < NRPORTS; p++) begin : gen_port
+  for (genvar p = 0; p < NRPORTS; p++) begin : gen_ref_port
     localparam logic [NRQ-1:0] MEMBERS = port_members(p);
     logic [IDX_W-1:0] unused_idx;
     logic             unused_valid;
@@ -74,26 +147,26 @@ module pip_vrf_arb
         .i_clk      (i_clk),
         .i_rst_n    (i_rst_n),
         .i_req      (req & MEMBERS),
-        .i_age      (age),
-        .o_grant    (port_grant[p]),
+        .i_age      (ref_age),
+        .o_grant    (ref_port_grant[p]),
         .o_grant_idx(unused_idx),
         .o_valid    (unused_valid)
     );
   end
 
   always_comb begin
-    port_win = '0;
+    ref_port_win = '0;
     for (int unsigned p = 0; p < NRPORTS; p++) begin
-      port_win |= port_grant[p];
+      ref_port_win |= ref_port_grant[p];
     end
   end
 
-  // Bank stage: one oldest-first arbiter per bank over the port winners that read it.
-  for (genvar b = 0; b < NBANKS; b++) begin : gen_bank
+  for (genvar b = 0; b < NBANKS; b++) begin : gen_ref_bank
     logic [IDX_W-1:0] unused_idx;
+    logic             unused_valid;
 
     for (genvar i = 0; i < NRQ; i++) begin : gen_bank_req
-      assign bank_req[b][i] = port_win[i] && (i_rreq[i].word[BANK_W-1:0] == BANK_W'(b));
+      assign ref_bank_req[b][i] = ref_port_win[i] && (i_rreq[i].word[BANK_W-1:0] == BANK_W'(b));
     end
 
     pip_arb_age #(
@@ -102,36 +175,20 @@ module pip_vrf_arb
     ) u_bank_arb (
         .i_clk      (i_clk),
         .i_rst_n    (i_rst_n),
-        .i_req      (bank_req[b]),
-        .i_age      (age),
-        .o_grant    (bank_grant[b]),
+        .i_req      (ref_bank_req[b]),
+        .i_age      (ref_age),
+        .o_grant    (ref_bank_grant[b]),
         .o_grant_idx(unused_idx),
-        .o_valid    (o_bank_re[b])
+        .o_valid    (unused_valid)
     );
-
-    // Word of the granted request (one-hot select).
-    always_comb begin
-      o_bank_word[b] = '0;
-      for (int unsigned i = 0; i < NRQ; i++) begin
-        o_bank_word[b] |= bank_grant[b][i] ? i_rreq[i].word : '0;
-      end
-    end
   end
 
   always_comb begin
-    o_grant = '0;
+    ref_grant = '0;
     for (int unsigned b = 0; b < NBANKS; b++) begin
-      o_grant |= bank_grant[b];
+      ref_grant |= ref_bank_grant[b];
     end
   end
-
-  assign o_conflict = port_win & ~o_grant;
-
-`ifndef SYNTHESIS
-  // Reference: the highest-priority active request over all requesters.
-  logic [  NRQ-1:0] oldest;
-  logic [IDX_W-1:0] unused_oldest_idx;
-  logic             unused_oldest_valid;
 
   pip_arb_age #(
       .N    (NRQ),
@@ -140,11 +197,16 @@ module pip_vrf_arb
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
       .i_req      (req),
-      .i_age      (age),
+      .i_age      (ref_age),
       .o_grant    (oldest),
       .o_grant_idx(unused_oldest_idx),
       .o_valid    (unused_oldest_valid)
   );
+
+  a_same_as_reference :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_grant == ref_grant) && (port_win == ref_port_win))
+  else $error("pip_vrf_arb: grants differ from the two-stage reference arbitration");
 
   a_oldest_granted :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (oldest & ~o_grant) == '0)
@@ -159,7 +221,7 @@ module pip_vrf_arb
 
   for (genvar b = 0; b < NBANKS; b++) begin : gen_bank_check
     a_one_per_bank :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(bank_grant[b]))
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(ref_bank_grant[b]))
     else $error("pip_vrf_arb: two grants on bank %0d", b);
   end
 

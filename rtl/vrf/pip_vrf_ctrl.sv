@@ -1,15 +1,18 @@
 // pip_vrf_ctrl: central control of the lane-sliced VRF.
 // Reads: NRQ requesters hold i_rreq until o_rgnt (combinational, pip_vrf_arb: oldest first, one
-//   grant per logical port and per bank). Grant in cycle t: bank read enable/row to every slice
-//   in t; o_rprog in t+1; o_rrsp (valid, lane words of the slices) in t+2 for one cycle.
+//   grant per logical port and per bank). Grant in cycle t: with VRF_RD_LAT = 3 the bank read
+//   enables and rows are registered (grant stage) and go to every slice from a flop in t+1,
+//   where the banks read (VRF_RD_LAT = 2: the banks read in t); o_rprog in t+1; o_rrsp (valid,
+//   lane words of the slices) in t+VRF_RD_LAT, one cycle.
 // Writes: i_wr[NWCH] (at most one per bank) go to the bank write ports of the enabled lanes in
 //   the same cycle, with the injected error of the control block applied. o_v0, the flop copy
-//   of v0, follows every write of a v0 word in the same edge.
+//   of v0, follows every write of a v0 word in the same edge. A read returns the words written
+//   before the cycle in which its bank reads.
 // Init: after reset, cycle k writes the zero codeword to row k of every bank (BANK_ROWS
 //   cycles); o_init_done rises after the last row. No grant and no functional write before.
-// Events: ECC errors of the reads granted in t (slice flags in t+2) are reported in t+3 (one
-//   event, doubles first, then lowest lane * NBANKS + bank; counts of all); bank conflicts of
-//   the arbitration in t are counted in t+2.
+// Events: ECC errors of the reads granted in t (slice flags in t+VRF_RD_LAT) are reported one
+//   cycle later (one event, doubles first, then lowest lane * NBANKS + bank; counts of all);
+//   bank conflicts of the arbitration in t are counted in t+2.
 // MBIST: one port, i_mbist_sel = lane * NBANKS + bank, access in the cycle of the inputs,
 //   o_mbist_rdata from the next cycle (zero when the last MBIST read selected no VRF RAM).
 module pip_vrf_ctrl
@@ -52,13 +55,13 @@ module pip_vrf_ctrl
     input  logic          [MBIST_ADDR_W-1:0]                 i_mbist_addr,
     input  logic          [       ECC_W-1:0]                 i_mbist_wdata,
     output logic          [       ECC_W-1:0]                 o_mbist_rdata,
-    // Slices, element [L] to the slice of lane L: bank reads (cycle t)
+    // Slices, element [L] to the slice of lane L: bank reads (cycle t + VRF_RD_LAT - 2)
     output logic          [      NBANKS-1:0]                 o_slc_re           [NLANES],
     output logic          [      NBANKS-1:0][BANK_ROW_W-1:0] o_slc_raddr        [NLANES],
-    // Slices: requester data select and data (cycle t+2)
+    // Slices: requester data select and data (cycle t + VRF_RD_LAT)
     output logic          [         NRQ-1:0][    BANK_W-1:0] o_slc_rq_bank      [NLANES],
     input  logic          [         NRQ-1:0][    LANE_W-1:0] i_slc_rq_data      [NLANES],
-    // Slices: ECC flags per bank read (cycle t+2)
+    // Slices: ECC flags per bank read (cycle t + VRF_RD_LAT)
     input  logic          [      NBANKS-1:0]                 i_slc_ecc_single   [NLANES],
     input  logic          [      NBANKS-1:0]                 i_slc_ecc_double   [NLANES],
     input  logic          [      NBANKS-1:0][ ECC_SYN_W-1:0] i_slc_ecc_syndrome [NLANES],
@@ -87,6 +90,9 @@ module pip_vrf_ctrl
   end
   if (NBANKS != 4) begin : gen_banks_check
     $error("pip_vrf_ctrl: the MBIST select and the word layout assume four banks");
+  end
+  if (VRF_RD_LAT != 2 && VRF_RD_LAT != 3) begin : gen_lat_check
+    $error("pip_vrf_ctrl: VRF_RD_LAT is 3 (grant stage) or 2 (banks read in the grant cycle)");
   end
 
   // ---------------------------------------------------------------------------------------
@@ -137,53 +143,93 @@ module pip_vrf_ctrl
     assign o_rgnt[i] = grant[i];
   end
 
-  for (genvar l = 0; l < NLANES; l++) begin : gen_slc_rd
-    assign o_slc_re[l] = bank_re;
-    for (genvar b = 0; b < NBANKS; b++) begin : gen_bank
-      assign o_slc_raddr[l][b] = bank_word[b][VRF_WORD_W-1:BANK_W];
-    end
-  end
-
   // ---------------------------------------------------------------------------------------
-  // Read pipeline: progress (t+1), data select and response (t+2)
+  // Bank reads. VRF_RD_LAT = 3: grant stage, the bank reads of the arbitration in t reach the
+  // slices from flops in t+1, so neither the arbitration nor the row select shares a cycle with
+  // the RAM's address path. VRF_RD_LAT = 2: the banks read in the grant cycle.
   // ---------------------------------------------------------------------------------------
-  logic          [NRQ-1:0]             grant_q1_r;
-  logic          [NRQ-1:0]             grant_q2_r;
-  logic          [NRQ-1:0][BANK_W-1:0] rq_bank_q1_r;
-  logic          [NRQ-1:0][BANK_W-1:0] rq_bank_q2_r;
-  pip_vrf_rreq_t                       rprog_r      [NRQ];
+  logic      [NBANKS-1:0]                 slc_re;  // bank reads of this cycle
+  logic      [NBANKS-1:0][BANK_ROW_W-1:0] slc_row;
+  pip_word_t [NBANKS-1:0]                 slc_word;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      grant_q1_r <= '0;
-      grant_q2_r <= '0;
-    end else begin
-      grant_q1_r <= grant;
-      grant_q2_r <= grant_q1_r;
-    end
-  end
+  if (VRF_RD_LAT == 3) begin : gen_grant_stage
+    logic      [NBANKS-1:0] bank_re_r;
+    pip_word_t [NBANKS-1:0] bank_word_r;
 
-  for (genvar i = 0; i < NRQ; i++) begin : gen_rq_pipe
     always_ff @(posedge i_clk) begin
-      if (grant[i]) begin
-        rprog_r[i]      <= i_rreq[i];
-        rq_bank_q1_r[i] <= i_rreq[i].word[BANK_W-1:0];
+      if (!i_rst_n) begin
+        bank_re_r <= '0;
+      end else begin
+        bank_re_r <= bank_re;
       end
     end
 
+    for (genvar b = 0; b < NBANKS; b++) begin : gen_bank
+      always_ff @(posedge i_clk) begin
+        if (bank_re[b]) begin
+          bank_word_r[b] <= bank_word[b];
+        end
+      end
+    end
+
+    assign slc_re   = bank_re_r;
+    assign slc_word = bank_word_r;
+  end else begin : gen_grant_read
+    assign slc_re   = bank_re;
+    assign slc_word = bank_word;
+  end
+
+  for (genvar b = 0; b < NBANKS; b++) begin : gen_slc_row
+    assign slc_row[b] = slc_word[b][VRF_WORD_W-1:BANK_W];
+  end
+
+  for (genvar l = 0; l < NLANES; l++) begin : gen_slc_rd
+    assign o_slc_re[l]    = slc_re;
+    assign o_slc_raddr[l] = slc_row;
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Read pipeline: progress (t+1); bank read (t + VRF_RD_LAT - 2), decode in the slice, data
+  // select and response (t + VRF_RD_LAT). grant_q_r[k] and rq_bank_q_r[k] hold the grants of
+  // cycle t-k-1.
+  // ---------------------------------------------------------------------------------------
+  logic          [VRF_RD_LAT-1:0][NRQ-1:0]             grant_q_r;
+  logic          [VRF_RD_LAT-1:0][NRQ-1:0][BANK_W-1:0] rq_bank_q_r;
+  pip_vrf_rreq_t                                       rprog_r     [NRQ];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      grant_q_r <= '0;
+    end else begin
+      grant_q_r <= {grant_q_r[VRF_RD_LAT-2:0], grant};
+    end
+  end
+
+  // The request registers load every valid request, granted or not: their contents matter only
+  // after a grant (grant_q_r), and the grant then drives no register enable of its own.
+  for (genvar i = 0; i < NRQ; i++) begin : gen_rq_pipe
     always_ff @(posedge i_clk) begin
-      if (grant_q1_r[i]) begin
-        rq_bank_q2_r[i] <= rq_bank_q1_r[i];
+      if (i_rreq[i].valid) begin
+        rprog_r[i]        <= i_rreq[i];
+        rq_bank_q_r[0][i] <= i_rreq[i].word[BANK_W-1:0];
+      end
+    end
+
+    for (genvar k = 1; k < VRF_RD_LAT; k++) begin : gen_stage
+      always_ff @(posedge i_clk) begin
+        if (grant_q_r[k-1][i]) begin
+          rq_bank_q_r[k][i] <= rq_bank_q_r[k-1][i];
+        end
       end
     end
 
     always_comb begin
       o_rprog[i]       = rprog_r[i];
-      o_rprog[i].valid = grant_q1_r[i];
+      o_rprog[i].valid = grant_q_r[0][i];
     end
 
     always_comb begin
-      o_rrsp[i].valid = grant_q2_r[i];
+      o_rrsp[i].valid = grant_q_r[VRF_RD_LAT-1][i];
       for (int unsigned l = 0; l < NLANES; l++) begin
         o_rrsp[i].data[l] = i_slc_rq_data[l][i];
       end
@@ -191,7 +237,7 @@ module pip_vrf_ctrl
   end
 
   for (genvar l = 0; l < NLANES; l++) begin : gen_slc_sel
-    assign o_slc_rq_bank[l] = rq_bank_q2_r;
+    assign o_slc_rq_bank[l] = rq_bank_q_r[VRF_RD_LAT-1];
   end
 
   // ---------------------------------------------------------------------------------------
@@ -304,7 +350,7 @@ module pip_vrf_ctrl
   assign o_v0 = v0_r;
 
   // ---------------------------------------------------------------------------------------
-  // ECC events: flags of the reads granted in t arrive in t+2 with the words kept here
+  // ECC events: flags of the bank reads of cycle r arrive in r+2 with the words kept here
   // ---------------------------------------------------------------------------------------
   pip_word_t [NBANKS-1:0] rd_word_q1_r;
   pip_word_t [NBANKS-1:0] rd_word_q2_r;
@@ -314,14 +360,14 @@ module pip_vrf_ctrl
     if (!i_rst_n) begin
       rd_re_q1_r <= '0;
     end else begin
-      rd_re_q1_r <= bank_re;
+      rd_re_q1_r <= slc_re;
     end
   end
 
   for (genvar b = 0; b < NBANKS; b++) begin : gen_rd_word
     always_ff @(posedge i_clk) begin
-      if (bank_re[b]) begin
-        rd_word_q1_r[b] <= bank_word[b];
+      if (slc_re[b]) begin
+        rd_word_q1_r[b] <= slc_word[b];
       end
     end
 

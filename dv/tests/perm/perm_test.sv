@@ -2,8 +2,8 @@
 // the scheduler (issue in program order, at most SB_DEPTH instructions executing, other-unit
 // loads and stores interleaved in program order), the scoreboard (perm_sb: hazard answers
 // from the ranges and progress pointers of doc/units/sched.rst, plus random refusals), the
-// VRF (random grants, data VRF_RD_LAT cycles after the grant, writes visible from the next
-// cycle, the v0 copy) and the writeback (merge per byte, one credit back per token after a
+// VRF (random grants, data VRF_RD_LAT cycles after the grant as seq_vrf_rd returns it, the
+// v0 copy) and the writeback (merge per byte, one credit back per token after a
 // random delay). The other-unit loads fill the register groups a PERM instruction reads with
 // index values, FP special values and sparse masks, and make it wait (RAW); loads and stores
 // also make PERM writes wait (WAW, WAR, v0 rules).
@@ -18,11 +18,11 @@
 // most RES_CREDITS tokens waiting for credits, and o_idle.
 // Modes: "random"; "reset" (random with a reset in the middle of traffic every 1500 cycles);
 // "latency" (one instruction into an idle unit with no refusals: the first check 2 cycles
-// after acceptance, one step per cycle, the first token 5 + n + Lc cycles after acceptance
-// for step n, integer reduction result times, 6 and 4 cycles per active element of FP sums
-// and min/max, the credit loop of long slides); "throughput" (streams of gathers, vcpop and
+// after acceptance, one step per cycle, the first token 3 + VRF_RD_LAT + n + Lc cycles after
+// acceptance for step n, integer reduction result times, 6 and 4 cycles per active element of
+// FP sums and min/max, the credit loop of long slides); "throughput" (streams of gathers, vcpop and
 // slides back to back: one step per cycle across instruction boundaries; long slides: token
-// RES_CREDITS 11 cycles after token 0).
+// RES_CREDITS VRF_RD_LAT + 9 cycles after token 0).
 // The linter's usage analysis does not follow class members used through object handles, nor
 // the fields of a dispatch record or token a check ignores: its unused and undriven warnings
 // are waived for this class.
@@ -35,6 +35,7 @@ class perm_test;
   localparam int unsigned SBD = pip_cfg_pkg::SB_DEPTH;
   localparam int unsigned CRED = pip_pkg::RESQ_DEPTH;
   localparam int unsigned RDL = pip_pkg::VRF_RD_LAT;
+  localparam int unsigned SLIDE_SPAN = RDL + 9;
 
   virtual perm_if vif;
   bit rnd;  // random traffic (modes random and reset)
@@ -68,8 +69,7 @@ class perm_test;
   bit prev_ok;
   pip_pkg::pip_vrf_rreq_t prev_rreq;
   bit prev_rgnt;
-  bit rsp_v[RDL+2];
-  pip_pkg::pip_eg_t rsp_d[RDL+2];
+  seq_vrf_rd #(1) vrd;  // the VRF read port RQ_PERM
   int unsigned credit_due[$];
   int unsigned n_wbq;  // tokens whose credit has not come back
   int unsigned last_event;  // cycle of the last acceptance, token or other-unit progress
@@ -125,6 +125,7 @@ class perm_test;
     gen  = new(h);
     plan = new();
     sb   = new();
+    vrd  = new();
   endfunction
 
   // An error, counted by kind (its first words without numbers); the first few of each kind
@@ -598,6 +599,10 @@ class perm_test;
     perm_insn i;
     int w;
     string o;
+    string msg;
+    bit wrote;
+    pip_pkg::pip_eg_t v;
+    seq_tok::tok_err_e err;
     n_tokens++;
     i = find(r.sb_id);
     if (i == null || i.kind != perm_insn::KIND_PERM || !i.accepted) begin
@@ -622,28 +627,12 @@ class perm_test;
     i.fflags_seen |= r.fflags;
     i.last_xres = r.xres;
     if (r.vxsat) fail($sformatf("token with vxsat of %s", i.describe()));
-    w = int'(r.word);
-    if (r.lane_we == 0) begin
-      if (!r.last) fail($sformatf("completion token without last of %s", i.describe()));
-    end else if (r.lane_we != '1) begin
-      fail($sformatf("token lane_we %b of %s", r.lane_we, i.describe()));
-    end else if (!i.exp_word.exists(w)) begin
-      fail($sformatf("word %0d written by %s, which does not write it", w, i.describe()));
-    end else if (i.written.exists(w) || w <= i.last_word) begin
-      fail($sformatf("word %0d written again or out of order by %s", w, i.describe()));
-    end else begin
-      pip_pkg::pip_eg_t v;
-      for (int unsigned l = 0; l < NL; l++) begin
-        for (int unsigned j = 0; j < 8; j++) begin
-          v[l][8*j+:8] = r.be_new[l][j] ? r.data[l][8*j+:8] :
-              (r.be_one[l][j] ? 8'hFF : r.old[l][8*j+:8]);
-        end
-      end
+    w   = int'(r.word);
+    err = seq_tok::check(i, r, 1'b1, msg, wrote, v);
+    if (err != seq_tok::TOK_OK) fail(msg);
+    if (err == seq_tok::TOK_VALUE && n_dumps++ < 6) dump_inputs(i, w);
+    if (wrote) begin
       n_words++;
-      if (v !== i.exp_word[w]) begin
-        fail($sformatf("word %0d of %s: %h, expected %h", w, i.describe(), v, i.exp_word[w]));
-        if (n_dumps++ < 6) dump_inputs(i, w);
-      end
       if (!i.passed_wr.exists(w)) begin
         fail($sformatf("word %0d written by %s without a passed hazard check", w, i.describe()));
       end
@@ -651,8 +640,6 @@ class perm_test;
       if (o != "") fail($sformatf("word %0d written by %s: %s", w, i.describe(), o));
       o = sb.write_progress(i, w);
       if (o != "") fail($sformatf("%s: %s", i.describe(), o));
-      i.written[w] = 1'b1;
-      i.last_word = w;
       vrf[w] = i.exp_word[w];  // applied at the end of this cycle: the caller reads before it
     end
     if (r.last) begin
@@ -660,14 +647,8 @@ class perm_test;
       i.last_seen = 1'b1;
       i.cyc_last = cyc;
       n_done++;
-      if (i.written.size() != i.exp_word.size()) begin
-        fail($sformatf(
-             "last token of %s after %0d of %0d words",
-             i.describe(),
-             i.written.size(),
-             i.exp_word.size()
-             ));
-      end
+      o = seq_tok::check_last(i);
+      if (o != "") fail(o);
       if (i.fflags_seen != i.exp_fflags) begin
         fail($sformatf("fflags %b of %s, expected %b", i.fflags_seen, i.describe(), i.exp_fflags));
       end
@@ -750,16 +731,21 @@ class perm_test;
       n_wbq--;
     end
     // read data of the grant VRF_RD_LAT cycles ago
-    vif.rrsp.valid = rsp_v[cyc%(RDL+2)];
-    if (rsp_v[cyc%(RDL+2)]) begin
-      vif.rrsp.data = rsp_d[cyc%(RDL+2)];
-    end else begin
-      for (int unsigned l = 0; l < NL; l++) vif.rrsp.data[l] = {$urandom(), $urandom()};
+    vrd.start(cyc);
+    begin
+      bit v;
+      pip_pkg::pip_eg_t d;
+      vrd.response(0, v, d);
+      vif.rrsp.valid = v;
+      if (v) begin
+        vif.rrsp.data = d;
+      end else begin
+        for (int unsigned l = 0; l < NL; l++) vif.rrsp.data[l] = {$urandom(), $urandom()};
+      end
     end
-    rsp_v[cyc%(RDL+2)] = 1'b0;
     vif.v0 = v0_copy();
     // o_idle: low from the cycle after an acceptance to the cycle of the last token
-    busy = 1'b0;
+    busy   = 1'b0;
     foreach (sb.list[k]) begin
       perm_insn e;
       e = sb.list[k];
@@ -826,8 +812,7 @@ class perm_test;
       end else if ($urandom_range(99) < p_gnt) begin
         gnt = 1'b1;
         check_read(me, rq);
-        rsp_v[(cyc+RDL)%(RDL+2)] = 1'b1;
-        rsp_d[(cyc+RDL)%(RDL+2)] = vrf[rq.word];
+        vrd.grant(0, int'(rq.word));
         rp_i = me;
         rp_role = int'(rq.role);
         rp_word = int'(rq.word);
@@ -836,6 +821,7 @@ class perm_test;
     vif.rgnt  = gnt;
     prev_rreq = rq;
     prev_rgnt = gnt;
+    vrd.before_write(vrf);
     // progress of the cycle, visible from the next one
     other_progress(act);
     if (take) take_token(r);
@@ -845,6 +831,7 @@ class perm_test;
       if (o != "") fail($sformatf("%s: %s", rp_i.describe(), o));
     end
     foreach (act[k]) other_apply(act[k]);
+    vrd.after_write(vrf);
     if (take || act.size() != 0 || (sb.list.size() == 0 && offer == null &&
                                     (prog.size() == 0 || p_iss != 0)))
       last_event = cyc;
@@ -877,11 +864,11 @@ class perm_test;
 
   // A slide of more than RES_CREDITS tokens without OLD steps, issued into an idle unit with
   // credits back W = 2 cycles after each token. doc/units/perm.rst ("Credits, throughput and
-  // latency"): the credit taken at launch L returns 1 + VRF_RD_LAT + Lc + W = 10 cycles later
-  // (token in L + 8, credit pulse in L + 10); like every credit counter (doc/units/seq.rst,
-  // "Credits and completion") it can be taken again in the cycle after the pulse, L + 11, so
-  // token RES_CREDITS follows token 0 by 11 cycles (8 tokens per 11 cycles, as "Not built"
-  // states; the credit section's "8 tokens per 10 cycles" leaves out that cycle).
+  // latency"): the credit taken at launch L returns 1 + VRF_RD_LAT + Lc + W cycles later
+  // (Lc = 5, W = 2; token in L + 1 + VRF_RD_LAT + Lc); like every credit counter
+  // (doc/units/seq.rst, "Credits and completion") it can be taken again in the cycle after the
+  // pulse, so token RES_CREDITS follows token 0 by SLIDE_SPAN = VRF_RD_LAT + 9 cycles (8 tokens
+  // per 11 cycles at VRF_RD_LAT = 2, per 12 at 3).
   function void check_slide_rate(perm_insn i);
     if (!plan.is_slide(
             pip_pkg::pip_perm_op_e'(i.dec.op)
@@ -889,12 +876,13 @@ class perm_test;
       return;
     n_slide_rate++;
     slide_gap[i.tok_cyc[CRED]-i.tok_cyc[0]]++;
-    if (i.tok_cyc[CRED] - i.tok_cyc[0] != 11) begin
+    if (i.tok_cyc[CRED] - i.tok_cyc[0] != SLIDE_SPAN) begin
       fail($sformatf(
-           "%s: token %0d %0d cycles after token 0, expected 11",
+           "%s: token %0d %0d cycles after token 0, expected %0d",
            i.describe(),
            CRED,
-           i.tok_cyc[CRED] - i.tok_cyc[0]
+           i.tok_cyc[CRED] - i.tok_cyc[0],
+           SLIDE_SPAN
            ));
     end
   endfunction
@@ -927,7 +915,7 @@ class perm_test;
     end
     if (i.fixed_lat && i.n_first >= 0) begin
       int exp;
-      exp = 5 + i.n_first + i.lc_first;
+      exp = 3 + int'(RDL) + i.n_first + i.lc_first;
       if (int'(i.cyc_res - i.cyc_accept) != exp) begin
         fail($sformatf(
              "first token of %s %0d cycles after acceptance, expected %0d",
@@ -942,22 +930,23 @@ class perm_test;
       int d0_first;
       int n_act;
       int t;
-      d0_last = int'(i.cyc_accept) + 5 + int'(i.steps.size()) - 2;
-      d0_first = int'(i.cyc_accept) + 5 + 1;
+      d0_last = int'(i.cyc_accept) + 3 + int'(RDL) + int'(i.steps.size()) - 2;
+      d0_first = int'(i.cyc_accept) + 3 + int'(RDL) + 1;
       t = int'(i.cyc_last);
       n_act = i.n_act;
       if (i.dec.op <= 7'(pip_pkg::PERM_WREDSUM)) begin
         // integer: the summary gives the result 4 + log2(NLANES) cycles after the last SRC's
         // D0; the stage list (accumulate, log2(NLANES) lane stages, up to three in-word
         // stages, the vs1 stage) gives at most 6 + log2(NLANES) to the registered result.
-        // The FIN is granted then, its D0 follows 2 cycles later and its token 2 after that.
-        if (t - d0_last > lg + 10 || t - d0_last < lg + 8) begin
+        // The FIN is granted then, its D0 follows VRF_RD_LAT cycles later and its token 2
+        // after that.
+        if (t - d0_last > lg + 8 + int'(RDL) || t - d0_last < lg + 6 + int'(RDL)) begin
           fail($sformatf(
                "%s: token %0d cycles after the last source's data cycle, expected %0d to %0d",
                i.describe(),
                t - d0_last,
-               lg + 8,
-               lg + 10
+               lg + 6 + int'(RDL),
+               lg + 8 + int'(RDL)
                ));
         end
         lat_int[t-d0_last]++;
@@ -998,7 +987,7 @@ class perm_test;
     prev_ok = 1'b1;
     prev_rreq = '0;
     prev_rgnt = 1'b0;
-    for (int k = 0; k < RDL + 2; k++) rsp_v[k] = 1'b0;
+    vrd.clear();
     repeat (3) @(posedge vif.clk);
     #1;
     vif.rst_n = 1'b1;
@@ -1033,6 +1022,8 @@ class perm_test;
   endtask
 
   task run(int unsigned n);
+    if (!seq_vrf_rd#(1)::latency_known())
+      fail($sformatf("VRF_RD_LAT %0d: the bench knows 2 and 3", RDL));
     phase = -1;
     reset();
     init_state();

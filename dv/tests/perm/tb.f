@@ -3,6 +3,8 @@
 -CFLAGS -frounding-math
 dv/model/pip_model_dpi_pkg.sv
 dv/tests/seq/seq_insn.sv
+dv/tests/seq/seq_tok.sv
+dv/tests/seq/seq_vrf_rd.sv
 dv/tests/seq/seq_gen.sv
 dv/tests/perm/perm_if.sv
 dv/tests/perm/perm_step.sv

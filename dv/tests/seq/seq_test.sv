@@ -2,13 +2,14 @@
 // model (doc/units/seq.rst). The bench plays the scheduler (issue in order, at most
 // SB_DEPTH executing), the scoreboard (hazard responder: RAW and WAW on the exact words an
 // older instruction still has to write, the v0 rule, plus random stalls), the VRF (random
-// grants, data VRF_RD_LAT cycles after the grant, writes visible from the next cycle, v0 copy)
-// and the writeback (merge per byte, result credits back after a random delay).
+// grants, data VRF_RD_LAT cycles after the grant as seq_vrf_rd returns it, v0 copy) and the
+// writeback (merge per byte, result credits back after a random delay).
 // Every token is checked: instruction, element order, whole-word lane enables, the merged word
 // against the model's value of that EG after the same instruction on the same register state,
 // no EG the model does not write, flags; an empty instruction sends one completion token.
 // Mode "latency" issues one instruction at a time into an idle sequencer with no stalls and
-// checks issue-to-hazard 2 cycles and hazard-to-token 7 cycles (5 without a vector read)
+// checks issue-to-hazard 2 cycles and hazard-to-token VRF_RD_LAT + 5 cycles (5 without a
+// vector read)
 // for NORM instructions. Mode "throughput" issues independent multi-micro-op vmseq.vv back
 // to back with no stall and checks one micro-op per cycle in the hazard stage across
 // instruction boundaries (no bubble).
@@ -17,6 +18,7 @@ class seq_test;
   localparam int unsigned EGS = pip_pkg::EGS_PER_REG;
   localparam int unsigned NW = pip_pkg::VRF_WORDS;
   localparam int unsigned SBD = pip_cfg_pkg::SB_DEPTH;
+  localparam int unsigned LAT = pip_pkg::VRF_RD_LAT;
 
   virtual seq_if vif;
   seq_gen gen;
@@ -33,8 +35,7 @@ class seq_test;
   int unsigned p_ok;
   int unsigned p_gnt;
   int unsigned credit_due[$];  // cycles of credit returns
-  bit rsp_valid[4][pip_pkg::NROLES];
-  pip_pkg::pip_eg_t rsp_data[4][pip_pkg::NROLES];
+  seq_vrf_rd #(3) vrd;  // VRF read ports, one per role
 
   // Statistics and coverage
   int unsigned n_insn;
@@ -58,9 +59,10 @@ class seq_test;
     mode = inst_mode;
     h    = pip_model_dpi_pkg::pip_model_new_cfg();
     gen  = new(h);
+    vrd  = new();
   endfunction
 
-  function void fail(string what);
+  virtual function void fail(string what);
     errors++;
     if (errors <= 20) $display("%0t seq cycle %0d: %s", $time, cyc, what);
   endfunction
@@ -86,7 +88,7 @@ class seq_test;
   endfunction
 
   // Next instruction: generated, executed by the model in program order.
-  function seq_insn make_insn();
+  virtual function seq_insn make_insn();
     seq_insn i;
     longint unsigned seq;
     int nw;
@@ -155,9 +157,11 @@ class seq_test;
   endfunction
 
   // ---- writeback side: one token
-  function void take_token(pip_pkg::pip_res_t r);
+  virtual function void take_token(pip_pkg::pip_res_t r);
     seq_insn i;
-    int w;
+    string msg;
+    bit wrote;
+    pip_pkg::pip_eg_t v;
     i = find(r.sb_id);
     n_tokens++;
     if (!r.valid) return;
@@ -171,47 +175,14 @@ class seq_test;
       fail($sformatf("token of %s before an older instruction finished", i.describe()));
     if (r.fflags != 0 || r.xres != 0) fail($sformatf("token flags %b xres %h", r.fflags, r.xres));
     i.vxsat_seen |= r.vxsat;
-    w = int'(r.word);
-    if (r.lane_we == 0) begin
-      if (i.exp_word.size() != 0 || !r.last) begin
-        fail($sformatf(
-             "completion token (last %b) of %s, which writes %0d words",
-             r.last,
-             i.describe(),
-             i.exp_word.size()
-             ));
-      end
-    end else if (r.lane_we != '1) begin
-      fail($sformatf("token lane_we %b of %s", r.lane_we, i.describe()));
-    end else if (!i.exp_word.exists(w)) begin
-      fail($sformatf("word %0d written by %s, which does not write it", w, i.describe()));
-    end else if (i.written.exists(w) || w <= i.last_word) begin
-      fail($sformatf("word %0d written again or out of order by %s", w, i.describe()));
-    end else begin
-      pip_pkg::pip_eg_t v;
-      for (int unsigned l = 0; l < NL; l++) begin
-        for (int unsigned j = 0; j < 8; j++) begin
-          v[l][8*j+:8] = r.be_new[l][j] ? r.data[l][8*j+:8] :
-              (r.be_one[l][j] ? 8'hFF : r.old[l][8*j+:8]);
-        end
-      end
+    if (seq_tok::check(i, r, 1'b0, msg, wrote, v) != seq_tok::TOK_OK) fail(msg);
+    if (wrote) begin
       n_words++;
-      if (v !== i.exp_word[w]) begin
-        fail($sformatf("word %0d of %s: %h, expected %h", w, i.describe(), v, i.exp_word[w]));
-      end
-      i.written[w] = 1'b1;
-      i.last_word = w;
-      vrf[w] = v;  // applied at the end of this cycle: the caller reads before it
+      vrf[r.word] = v;  // applied at the end of this cycle: the caller reads before it
     end
     if (r.last) begin
-      if (i.written.size() != i.exp_word.size()) begin
-        fail($sformatf(
-             "last token of %s after %0d of %0d words",
-             i.describe(),
-             i.written.size(),
-             i.exp_word.size()
-             ));
-      end
+      msg = seq_tok::check_last(i);
+      if (msg != "") fail(msg);
       if (i.vxsat_seen != i.exp_vxsat) begin
         fail($sformatf("vxsat %b of %s, expected %b", i.vxsat_seen, i.describe(), i.exp_vxsat));
       end
@@ -254,6 +225,77 @@ class seq_test;
     return 1'b1;
   endfunction
 
+  // ---- the parts of a cycle that the cluster-channel bench (cl_test) shares
+  // Read data of the grants VRF_RD_LAT cycles ago.
+  function void drive_reads();
+    vrd.start(cyc);
+    for (int unsigned q = 0; q < 3; q++) begin
+      bit v;
+      pip_pkg::pip_eg_t d;
+      vrd.response(q, v, d);
+      vif.rrsp[q].valid = v;
+      vif.rrsp[q].data  = v ? d : 'x;
+    end
+  endfunction
+
+  // Issue: a new instruction on offer, in program order, at most SB_DEPTH executing.
+  function void offer_insn();
+    if (offer == null && inflight.size() < SBD && $urandom_range(
+            99
+        ) < p_iss && (mode != "latency" || (vif.idle && inflight.size() == 0))) begin
+      offer = make_insn();
+      offer.sb_id = next_sb;
+    end
+    vif.iss_valid = offer != null;
+    vif.iss = (offer != null) ? iss_of(offer) : 'x;
+  endfunction
+
+  // The issue handshake of the cycle, once the sequencer's outputs have settled.
+  function void accept_insn();
+    if (vif.iss_valid && vif.iss_ready) begin
+      offer.cyc_issue = cyc;
+      offer.clean = mode == "latency";
+      inflight.push_back(offer);
+      next_sb++;
+      offer = null;
+    end
+  endfunction
+
+  // The hazard answer of the cycle.
+  function void answer_hazard();
+    vif.hz_ok = 1'b0;
+    if (vif.hz_req.valid === 1'b1) begin
+      if (hz_first == 0) hz_first = cyc;
+      hz_last = cyc;
+      if (hazard_free(vif.hz_req) && $urandom_range(99) < p_ok) vif.hz_ok = 1'b1;
+      else n_hz_stall++;
+    end
+  endfunction
+
+  // VRF grants of the cycle; the caller applies the cycle's VRF writes after this call and
+  // then calls vrd.after_write.
+  function void grant_reads();
+    for (int unsigned q = 0; q < 3; q++) begin
+      vif.rgnt[q] = 1'b0;
+      if (vif.rreq[q].valid === 1'b1 && $urandom_range(99) < p_gnt) begin
+        if (int'(vif.rreq[q].role) != int'(q))
+          fail($sformatf("o_rreq[%0d] role %0d", q, vif.rreq[q].role));
+        vif.rgnt[q] = 1'b1;
+        vrd.grant(q, int'(vif.rreq[q].word));
+      end
+    end
+    vrd.before_write(vrf);
+  endfunction
+
+  // Completed instructions leave in order; a clean one has its latency checked.
+  function void retire_done();
+    while (inflight.size() > 0 && inflight[0].done) begin
+      seq_insn i;
+      i = inflight.pop_front();
+      if (i.clean) check_latency(i);
+    end
+  endfunction
+
   task step();
     pip_pkg::pip_res_t r;
     bit take;
@@ -267,59 +309,20 @@ class seq_test;
     if (take) credit_due.push_back(cyc + $urandom_range(1, (mode == "random") ? 4 : 1));
     vif.res_credit = credit_due.size() > 0 && credit_due[0] <= cyc;
     if (vif.res_credit) void'(credit_due.pop_front());
-    // read data of the grants two cycles ago
-    for (int unsigned q = 0; q < 3; q++) begin
-      vif.rrsp[q].valid = rsp_valid[cyc%4][q];
-      vif.rrsp[q].data = rsp_valid[cyc%4][q] ? rsp_data[cyc%4][q] : 'x;
-      rsp_valid[cyc%4][q] = 1'b0;
-    end
+    drive_reads();
     vif.v0 = v0_copy();
-    // issue
-    if (offer == null && inflight.size() < SBD && $urandom_range(
-            99
-        ) < p_iss && (mode != "latency" || (vif.idle && inflight.size() == 0))) begin
-      offer = make_insn();
-      offer.sb_id = next_sb;
-    end
-    vif.iss_valid = offer != null;
-    vif.iss = (offer != null) ? iss_of(offer) : 'x;
+    offer_insn();
     #4;
-    if (vif.iss_valid && vif.iss_ready) begin
-      offer.cyc_issue = cyc;
-      offer.clean = mode == "latency";
-      inflight.push_back(offer);
-      next_sb++;
-      offer = null;
-    end
-    // hazard check
-    vif.hz_ok = 1'b0;
-    if (vif.hz_req.valid === 1'b1) begin
-      if (hz_first == 0) hz_first = cyc;
-      hz_last = cyc;
-      if (hazard_free(vif.hz_req) && $urandom_range(99) < p_ok) vif.hz_ok = 1'b1;
-      else n_hz_stall++;
-    end
-    // VRF grants: data of the word before this cycle's write
-    for (int unsigned q = 0; q < 3; q++) begin
-      vif.rgnt[q] = 1'b0;
-      if (vif.rreq[q].valid === 1'b1 && $urandom_range(99) < p_gnt) begin
-        if (int'(vif.rreq[q].role) != int'(q))
-          fail($sformatf("o_rreq[%0d] role %0d", q, vif.rreq[q].role));
-        vif.rgnt[q] = 1'b1;
-        rsp_valid[(cyc+2)%4][q] = 1'b1;
-        rsp_data[(cyc+2)%4][q] = vrf[vif.rreq[q].word];
-      end
-    end
+    accept_insn();
+    answer_hazard();
+    grant_reads();
     // the token is written at the end of the cycle
     if (take) take_token(r);
-    while (inflight.size() > 0 && inflight[0].done) begin
-      seq_insn i;
-      i = inflight.pop_front();
-      if (i.clean) check_latency(i);
-    end
+    vrd.after_write(vrf);
+    retire_done();
   endtask
 
-  function void check_latency(seq_insn i);
+  virtual function void check_latency(seq_insn i);
     pip_pkg::pip_valu_op_e op;
     int exp;
     op = pip_pkg::pip_valu_op_e'(i.dec.op);
@@ -339,7 +342,7 @@ class seq_test;
            i.describe()
            ));
     end
-    exp = i.vec_read ? 7 : 5;
+    exp = i.vec_read ? int'(LAT) + 5 : 5;
     if (int'(i.cyc_res - i.cyc_hz) != exp) begin
       fail($sformatf(
            "first token %0d cycles after the hazard check of %s, expected %0d",
@@ -360,12 +363,15 @@ class seq_test;
       vif.rrsp[q] = '0;
     end
     vif.v0 = '0;
+    vrd.clear();
     repeat (3) @(posedge vif.clk);
     #1;
     vif.rst_n = 1'b1;
   endtask
 
   task run(int unsigned n);
+    if (!seq_vrf_rd#(3)::latency_known())
+      fail($sformatf("VRF_RD_LAT %0d: the bench knows 2 and 3", pip_pkg::VRF_RD_LAT));
     reset();
     init_state();
     if (mode != "random") begin

@@ -4,8 +4,9 @@
 // (the sequencer and shared cluster specifications). It reuses seq_test (the ARITH0 bench): the
 // scheduler (in-order issue, at most SB_DEPTH executing), the hazard responder (RAW and WAW on
 // the words an older instruction still has to write, the v0 rule, random stalls), the VRF
-// (random grants, data VRF_RD_LAT cycles after the grant) and the writeback (per-byte merge,
-// result credits after a random delay). Every token is checked as there: instruction, element
+// (random grants, data VRF_RD_LAT cycles after the grant, seq_vrf_rd) and the writeback
+// (per-byte merge, result credits after a random delay). Every token is checked as there
+// (seq_tok): instruction, element
 // order, whole-word lane enables, the merged word against the model's value of that EG, no
 // word the model does not write, vxsat; in addition every instruction's fflags (OR of its
 // tokens) against the model's, and xres = 0.
@@ -213,7 +214,9 @@ class cl_test extends seq_test;
   // ---- writeback side: one token
   function void take_token(pip_pkg::pip_res_t r);
     cl_insn i;
-    int w;
+    string msg;
+    bit wrote;
+    pip_pkg::pip_eg_t v;
     i = as_cl(find(r.sb_id));
     n_tokens++;
     if (!r.valid) return;
@@ -228,48 +231,20 @@ class cl_test extends seq_test;
     if (r.xres != 0) fail($sformatf("token xres %h of %s", r.xres, i.describe()));
     i.vxsat_seen |= r.vxsat;
     i.fflags_seen |= r.fflags;
-    w = int'(r.word);
-    if (r.lane_we == 0) begin
-      if (i.exp_word.size() != 0 || !r.last) begin
-        fail($sformatf(
-             "completion token (last %b) of %s, which writes %0d words",
-             r.last,
-             i.describe(),
-             i.exp_word.size()
-             ));
-      end
-    end else if (r.lane_we != '1) begin
-      fail($sformatf("token lane_we %b of %s", r.lane_we, i.describe()));
-    end else if (!i.exp_word.exists(w)) begin
-      fail($sformatf("word %0d written by %s, which does not write it", w, i.describe()));
-    end else if (i.written.exists(w) || w <= i.last_word) begin
-      fail($sformatf("word %0d written again or out of order by %s", w, i.describe()));
-    end else begin
-      pip_pkg::pip_eg_t v;
-      for (int unsigned l = 0; l < NL; l++) begin
-        for (int unsigned j = 0; j < 8; j++) begin
-          v[l][8*j+:8] = r.be_new[l][j] ? r.data[l][8*j+:8] :
-              (r.be_one[l][j] ? 8'hFF : r.old[l][8*j+:8]);
-        end
-      end
+    case (seq_tok::check(
+        i, r, 1'b0, msg, wrote, v
+    ))
+      seq_tok::TOK_FORM: fail(msg);
+      seq_tok::TOK_VALUE: fail_k("word", msg);
+      default: ;
+    endcase
+    if (wrote) begin
       n_words++;
-      if (v !== i.exp_word[w]) begin
-        fail_k("word", $sformatf(
-               "word %0d of %s: %h, expected %h", w, i.describe(), v, i.exp_word[w]));
-      end
-      i.written[w] = 1'b1;
-      i.last_word = w;
-      vrf[w] = v;  // applied at the end of this cycle: the caller reads before it
+      vrf[r.word] = v;  // applied at the end of this cycle: the caller reads before it
     end
     if (r.last) begin
-      if (i.written.size() != i.exp_word.size()) begin
-        fail($sformatf(
-             "last token of %s after %0d of %0d words",
-             i.describe(),
-             i.written.size(),
-             i.exp_word.size()
-             ));
-      end
+      msg = seq_tok::check_last(i);
+      if (msg != "") fail(msg);
       if (i.vxsat_seen != i.exp_vxsat) begin
         fail($sformatf("vxsat %b of %s, expected %b", i.vxsat_seen, i.describe(), i.exp_vxsat));
       end
@@ -470,12 +445,7 @@ class cl_test extends seq_test;
     end
     vif.res_credit = credit_due.size() > 0 && credit_due[0] <= cyc;
     if (vif.res_credit) void'(credit_due.pop_front());
-    // read data of the grants two cycles ago
-    for (int unsigned q = 0; q < 3; q++) begin
-      vif.rrsp[q].valid = rsp_valid[cyc%4][q];
-      vif.rrsp[q].data = rsp_valid[cyc%4][q] ? rsp_data[cyc%4][q] : 'x;
-      rsp_valid[cyc%4][q] = 1'b0;
-    end
+    drive_reads();
     vif.v0 = v0_copy();
     // ARITH2 i_fu_ready (a register of the scalar port) and lane 0's scalar slots
     sc.check(cyc);
@@ -489,49 +459,15 @@ class cl_test extends seq_test;
       sc.drive(cyc, 1'b1, use_scalar && p_iss != 0);
     end
     if (p_reseed != 0 && $urandom_range(99) < p_reseed) reseed();
-    // issue
-    if (offer == null && inflight.size() < SBD && $urandom_range(
-            99
-        ) < p_iss && (mode != "latency" || (vif.idle && inflight.size() == 0))) begin
-      offer = make_insn();
-      offer.sb_id = next_sb;
-    end
-    vif.iss_valid = offer != null;
-    vif.iss = (offer != null) ? iss_of(offer) : 'x;
+    offer_insn();
     #4;
-    if (vif.iss_valid && vif.iss_ready) begin
-      offer.cyc_issue = cyc;
-      offer.clean = mode == "latency";
-      inflight.push_back(offer);
-      next_sb++;
-      offer = null;
-    end
-    // hazard check
-    vif.hz_ok = 1'b0;
-    if (vif.hz_req.valid === 1'b1) begin
-      if (hz_first == 0) hz_first = cyc;
-      hz_last = cyc;
-      if (hazard_free(vif.hz_req) && $urandom_range(99) < p_ok) vif.hz_ok = 1'b1;
-      else n_hz_stall++;
-    end
-    // VRF grants: data of the word before this cycle's write
-    for (int unsigned q = 0; q < 3; q++) begin
-      vif.rgnt[q] = 1'b0;
-      if (vif.rreq[q].valid === 1'b1 && $urandom_range(99) < p_gnt) begin
-        if (int'(vif.rreq[q].role) != int'(q))
-          fail($sformatf("o_rreq[%0d] role %0d", q, vif.rreq[q].role));
-        vif.rgnt[q] = 1'b1;
-        rsp_valid[(cyc+2)%4][q] = 1'b1;
-        rsp_data[(cyc+2)%4][q] = vrf[vif.rreq[q].word];
-      end
-    end
+    accept_insn();
+    answer_hazard();
+    grant_reads();
     // the token is written at the end of the cycle
     if (take) take_token(r);
-    while (inflight.size() > 0 && inflight[0].done) begin
-      seq_insn i;
-      i = inflight.pop_front();
-      if (i.clean) check_latency(i);
-    end
+    vrd.after_write(vrf);
+    retire_done();
     rdy_prev = (ch == 1) ? (cif.a1_ready === 1'b1) : cif.a2_ready;
   endtask
 
@@ -551,7 +487,7 @@ class cl_test extends seq_test;
            ).describe()
            ));
     end
-    exp = int'(lat_fu) + (i.vec_read ? 5 : 3);
+    exp = int'(lat_fu) + 3 + (i.vec_read ? int'(LAT) : 0);
     if (int'(i.cyc_res - i.cyc_hz) != exp) begin
       fail($sformatf(
            "first token %0d cycles after the hazard check of %s, expected %0d",
@@ -574,6 +510,7 @@ class cl_test extends seq_test;
       vif.rrsp[q] = '0;
     end
     vif.v0 = '0;
+    vrd.clear();
     if (vif_idle != null) begin
       vif_idle.rst_n = 1'b0;
       vif_idle.iss_valid = 1'b0;
@@ -595,6 +532,8 @@ class cl_test extends seq_test;
   endtask
 
   task run(int unsigned n);
+    if (!seq_vrf_rd#(3)::latency_known())
+      fail($sformatf("VRF_RD_LAT %0d: the bench knows 2 and 3", pip_pkg::VRF_RD_LAT));
     reset();
     init_state();
     if (mode != "random") begin

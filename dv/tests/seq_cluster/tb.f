@@ -6,6 +6,8 @@ dv/model/pip_model_fu_pkg.sv
 dv/tests/seq/seq_if.sv
 dv/tests/seq/seq_gen.sv
 dv/tests/seq/seq_insn.sv
+dv/tests/seq/seq_tok.sv
+dv/tests/seq/seq_vrf_rd.sv
 dv/tests/seq/seq_test.sv
 dv/tests/seq_cluster/cl_if.sv
 dv/tests/seq_cluster/cl_fpval.sv

@@ -2,9 +2,10 @@
 // vrf_model, under random multi-port traffic of the 13 requesters (held until granted, random
 // ages and words, random head) and the 4 write channels (at most one per bank, random lane
 // enables), with codeword bit flips in the write data and armed error injections.
-// Checked every cycle: o_rgnt (cycle t), o_rprog (t+1), o_rrsp valid and corrected data
-// (t+2), o_bank_conflict_cnt (t+2), o_ecc_evt and both counts (t+3), o_einj_done (t), o_v0,
-// o_init_done (init after every reset, BANK_ROWS cycles).
+// Checked every cycle, for a grant in cycle t and L = VRF_RD_LAT of the package: o_rgnt (t),
+// o_rprog (t+1), o_rrsp valid and corrected data (t+L: the word as written before cycle
+// t+L-2, in which the banks read), o_bank_conflict_cnt (t+2), o_ecc_evt and both counts
+// (t+L+1), o_einj_done (t), o_v0, o_init_done (init after every reset, BANK_ROWS cycles).
 // Modes: "random" (traffic, flips, injections, a reset in the middle), "conflict" (every
 // assignment of the 8 logical ports to the 4 banks, 4^8 patterns, all requests in one cycle),
 // "ecc" (every single and double bit position of a word, read back), "mbist" (the MBIST port
@@ -14,6 +15,9 @@ class vrf_test;
   localparam int unsigned NL = pip_cfg_pkg::NLANES;
   localparam int unsigned NB = pip_pkg::NBANKS;
   localparam int unsigned NWCH = pip_pkg::NWCH;
+  localparam int unsigned LAT = pip_pkg::VRF_RD_LAT;
+  localparam int unsigned NSLOT = 8;  // more than the longest check delay (L+1)
+  typedef logic [$clog2(NSLOT)-1:0] slot_t;  // cycle mod NSLOT
 
   virtual vrf_if vif;
   vrf_model m;
@@ -30,15 +34,15 @@ class vrf_test;
   int unsigned hot[$];  // recently written words, read preferentially
   int unsigned forced[$];  // words to read next, in order
 
-  // Expectations by cycle slot (cycle mod 4)
-  bit slot_known[4];
-  bit slot_gnt[4][NRQ];
-  pip_pkg::pip_vrf_rreq_t slot_req[4][NRQ];
-  pip_pkg::pip_eg_t slot_data[4][NRQ];
-  int unsigned slot_bc[4];
-  pip_pkg::pip_ecc_evt_t slot_ev[4];
-  int unsigned slot_ns[4];
-  int unsigned slot_nd[4];
+  // Expectations by the slot of their grant cycle (cycle mod NSLOT)
+  bit slot_known[NSLOT];
+  bit slot_gnt[NSLOT][NRQ];
+  pip_pkg::pip_vrf_rreq_t slot_req[NSLOT][NRQ];
+  pip_pkg::pip_eg_t slot_data[NSLOT][NRQ];
+  int unsigned slot_bc[NSLOT];
+  pip_pkg::pip_ecc_evt_t slot_ev[NSLOT];
+  int unsigned slot_ns[NSLOT];
+  int unsigned slot_nd[NSLOT];
   int unsigned since_reset;
 
   // MBIST access of the current cycle and the read data expected in the next one
@@ -124,9 +128,10 @@ class vrf_test;
 
   // ---- registered outputs of the current cycle
   function void check_outputs();
-    logic [1:0] s1;
-    logic [1:0] s2;
-    logic [1:0] s3;
+    slot_t s1;  // grants of cycle cyc-1: read progress
+    slot_t s2;  // grants of cycle cyc-L: read data
+    slot_t sb;  // arbitration of cycle cyc-2: bank conflict count
+    slot_t s3;  // grants of cycle cyc-L-1: ECC report
     bit exp_done;
     exp_done = since_reset >= pip_pkg::BANK_ROWS;
     if (vif.init_done !== exp_done) begin
@@ -147,9 +152,10 @@ class vrf_test;
     end
     if (exp_done && vif.v0 !== m.v0_copy())
       fail($sformatf("o_v0 %h, expected %h", vif.v0, m.v0_copy()));
-    s1 = 2'(cyc + 3);
-    s2 = 2'(cyc + 2);
-    s3 = 2'(cyc + 1);
+    s1 = slot_t'(cyc - 1);
+    s2 = slot_t'(cyc - LAT);
+    sb = slot_t'(cyc - 2);
+    s3 = slot_t'(cyc - LAT - 1);
     if (slot_known[s1]) begin
       for (int unsigned i = 0; i < NRQ; i++) begin
         if (vif.rprog[i].valid !== slot_gnt[s1][i] ||
@@ -182,10 +188,9 @@ class vrf_test;
           end
         end
       end
-      if (int'(vif.bank_conflict_cnt) !== int'(slot_bc[s2])) begin
-        fail($sformatf("o_bank_conflict_cnt %0d, expected %0d", vif.bank_conflict_cnt, slot_bc[s2]
-             ));
-      end
+    end
+    if (slot_known[sb] && int'(vif.bank_conflict_cnt) !== int'(slot_bc[sb])) begin
+      fail($sformatf("o_bank_conflict_cnt %0d, expected %0d", vif.bank_conflict_cnt, slot_bc[sb]));
     end
     if (slot_known[s3]) begin
       if (vif.ecc_evt.valid !== slot_ev[s3].valid || (slot_ev[s3].valid &&
@@ -285,17 +290,15 @@ class vrf_test;
     end
   endfunction
 
-  // ---- combinational outputs and the model step, in the middle of the cycle
+  // ---- combinational outputs and the model step, in the middle of the cycle. The banks read
+  // the words of a grant in cycle t + L - 2: L = 2 reads before this cycle's writes, L = 3 after
+  // them (and before the writes of the next cycle).
   function void evaluate(bit enable);
     bit gnt[NRQ];
     int unsigned bc;
-    int word_rd[NB];
-    logic [1:0] s;
-    pip_pkg::pip_vrf_wr_t w[NWCH];
-    bit done;
-    s = 2'(cyc);
+    slot_t s;
+    s = slot_t'(cyc);
     m.arbitrate(vif.rreq, vif.sb_head, enable, gnt, bc);
-    foreach (word_rd[b]) word_rd[b] = -1;
     slot_known[s] = 1'b1;
     slot_bc[s] = bc;
     n_conflicts += bc;
@@ -314,20 +317,39 @@ class vrf_test;
       slot_req[s][i] = vif.rreq[i];
       // requesters follow the design's grant (a mismatch is reported above)
       granted[i] = vif.rgnt[i] === 1'b1;
-      if (gnt[i]) begin
+      if (gnt[i]) n_grants++;
+    end
+    if (LAT == 2) begin
+      read_granted(s);
+      write_cycle();
+    end else if (LAT == 3) begin
+      write_cycle();
+      read_granted(s);
+    end else begin
+      fail($sformatf("VRF_RD_LAT %0d: the bench knows 2 and 3", LAT));
+    end
+  endfunction
+
+  // Data and ECC report of the reads granted in the cycle of slot s, from the stored words.
+  function void read_granted(slot_t s);
+    int word_rd[NB];
+    foreach (word_rd[b]) word_rd[b] = -1;
+    for (int unsigned i = 0; i < NRQ; i++) begin
+      if (slot_gnt[s][i]) begin
         bit sg[NL];
         bit db[NL];
+        pip_pkg::pip_word_t w;
         // syndromes are checked through the ECC report
         /* verilator lint_off UNUSEDSIGNAL */
         logic [7:0] sy[NL];
         /* verilator lint_on UNUSEDSIGNAL */
-        n_grants++;
-        m.read(vif.rreq[i].word, slot_data[s][i], sg, db, sy);
-        word_rd[vif.rreq[i].word[1:0]] = int'(vif.rreq[i].word);
+        w = slot_req[s][i].word;
+        m.read(w, slot_data[s][i], sg, db, sy);
+        word_rd[w[1:0]] = int'(w);
         for (int unsigned l = 0; l < NL; l++) begin
           for (int unsigned k = 0; k < 72; k++) begin
-            if (flips[l][vif.rreq[i].word][k] && sg[l]) cov_single[k] = 1'b1;
-            if (flips[l][vif.rreq[i].word][k] && db[l]) cov_double[k] = 1'b1;
+            if (flips[l][w][k] && sg[l]) cov_single[k] = 1'b1;
+            if (flips[l][w][k] && db[l]) cov_double[k] = 1'b1;
           end
         end
       end
@@ -335,7 +357,12 @@ class vrf_test;
     slot_ev[s] = m.ecc_report(word_rd, slot_ns[s], slot_nd[s]);
     n_single += slot_ns[s];
     n_double += slot_nd[s];
-    // Writes at the end of the cycle (reads of this cycle return the old word)
+  endfunction
+
+  // The writes of this cycle, at its end, with the armed error injection.
+  function void write_cycle();
+    pip_pkg::pip_vrf_wr_t w[NWCH];
+    bit done;
     foreach (w[c]) w[c] = vif.wr[c];
     done = m.write(w);
     if (vif.einj_done !== done) fail($sformatf("o_einj_done %b, expected %b", vif.einj_done, done));
@@ -456,7 +483,7 @@ class vrf_test;
       busy = forced.size() > 0;
       foreach (rq[i]) busy |= rq[i].valid && !granted[i];
     end while (busy);
-    repeat (4) step(1'b0, 1'b0);
+    repeat (LAT + 2) step(1'b0, 1'b0);
   endtask
 
   task run_random(int unsigned cycles);
