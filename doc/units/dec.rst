@@ -252,7 +252,11 @@ LSU (memory)
 
 ``op`` = 0 load, 1 store. ``mem_*`` as encoded; ``src1`` = XREG (base address). Data EEW ``de``
 = the width field (000 8, 101 16, 110 32, 111 64); ``D`` = data operand at EEW de (EMUL = LMUL x
-de / SEW); ``I`` = index operand at EEW de with ``nonseq_vs2`` = 1 while the data is at SEW.
+de / SEW); ``I`` = index operand at EEW de with ``nonseq_vs2`` = 1 while the data is at SEW. The
+index operand is described in the vs2 fields (``vs2``, ``eew_vs2`` = de, ``emul_vs2`` = log2(LMUL
+x de / SEW), ``vs2_rd`` = 1, ``nonseq_vs2`` = 1), which the scheduler keeps as its read range of
+role ``ROLE_VS2`` (scheduler specification, "Scoreboard entry"); the vs1 field holds rs1 and
+``src1`` = XREG.
 
 =================================== ============ ===== ===== ===== ==============================
 instruction                         mop / umop   vd    vs2   evl   notes
@@ -337,12 +341,12 @@ LD_FOF           vle<de>ff.v                                         yes
 LD_MASK          vlm.v                                               yes
 LD_WHOLE         vl<n>re<de>.v                                       yes
 LD_STRIDED       vlse<de>.v                                          yes
-LD_INDEXED       vluxei, vloxei                                      no
+LD_INDEXED       vluxei, vloxei                                      yes
 ST_UNIT          vse<de>.v                                           yes
 ST_MASK          vsm.v                                               yes
 ST_WHOLE         vs<n>r.v                                            yes
 ST_STRIDED       vsse<de>.v                                          yes
-ST_INDEXED       vsuxei, vsoxei                                      no
+ST_INDEXED       vsuxei, vsoxei                                      yes
 SEGMENT          any memory instruction with nf != 0, not whole      no
 ================ =================================================== =======================
 

@@ -14,14 +14,17 @@ handshake.
 
 This release step executes unit-stride (``vle8/16/32/64.v``, ``vse8/16/32/64.v``), fault-only-first
 (``vle8/16/32/64ff.v``), mask (``vlm.v``, ``vsm.v``), whole-register (``vl<n>re<eew>.v``,
-``vs<n>r.v``) and strided (``vlse8/16/32/64.v``, ``vsse8/16/32/64.v``) accesses, masked and
-unmasked, with any vstart and both policies. The structure is the final one; see "Not built yet"
-for indexed accesses.
+``vs<n>r.v``), strided (``vlse8/16/32/64.v``, ``vsse8/16/32/64.v``) and indexed
+(``vluxei8/16/32/64.v``, ``vloxei8/16/32/64.v``, ``vsuxei8/16/32/64.v``, ``vsoxei8/16/32/64.v``:
+any index EEW with any data EEW) accesses, masked and unmasked, with any vstart and both policies.
+The structure is the final one; see "Not built yet".
 
 Unit-stride, fault-only-first, mask and whole-register accesses are *span accesses*: their bytes
-form one contiguous span of at most two pages, moved in full-width bursts. Strided accesses are
-*element accesses*: every element is its own narrow single-beat AXI transfer, checked and
-translated element by element (sections "Element address generator" to "Store back end").
+form one contiguous span of at most two pages, moved in full-width bursts. Strided and indexed
+accesses are *element accesses*: every element is its own narrow single-beat AXI transfer, checked
+and translated element by element (sections "Element address generator" to "Store back end").
+Indexed accesses take their element addresses from the index register, read by the index reader
+(section "Index reader").
 
 Source files (``rtl/lsu/lsu.f``, compile order):
 
@@ -33,6 +36,8 @@ pip_lsu_liq        LSU instruction queue (LIQ): per-instruction state, commit, k
                    matching, ordering matrix, outstanding-burst counters, retirement
 pip_lsu_eag        element address generator: element addresses by accumulation, one-page
                    translation cache, translation requests (three instances)
+pip_lsu_ixr        index reader: index register reads (RQ_LSU_IX), index queue, index
+                   extraction for the address generator of one walker at a time
 pip_lsu_chk        check walk of element accesses before commit (resolution)
 pip_lsu_fe         front end: accept, span computation, resolution (with v0 scan)
 pip_lsu_xlate      translation port: page walk of span accesses, arbitration of the element
@@ -49,7 +54,8 @@ pip_lsu_wr         store bursts and element writes: AW, W, write table, B channe
 pip_lsu_stp        store path: pip_lsu_st, pip_lsu_ste, pip_lsu_wr
 pip_lsu_ord        scalar ordering handshake and the tag table of memory instructions
 pip_lsu_res        result port (credits, store completions before load tokens), bus-error event
-pip_lsu            top: the above, idle
+pip_lsu_cpl        completion side: pip_lsu_res, pip_lsu_ord, idle
+pip_lsu            top: the above
 ================== =========================================================================
 
 Conventions
@@ -67,6 +73,15 @@ Conventions
 - Element i of a strided access is at virtual address ``a(i) = base + i * stride`` (``stride`` =
   ``opb``, two's complement, any value including 0 and negative; all address arithmetic is
   modulo 2^64, as in the RISC-V "V" Vector Extension 1.0, section 7.5).
+- Element i of an indexed access is at virtual address ``a(i) = base + zext(x(i))``: ``x(i)`` is
+  element i of the index operand, bytes ``[i << ei, (i + 1) << ei)`` of the register group that
+  starts at register ``vs2`` (``dec.vs2``), with ``ei`` = ``dec.eew_vs2`` (the width field: 8 to
+  64 bits); the data EEW ``e`` is ``dec.eew_vd`` = SEW (RISC-V "V" Vector Extension 1.0, section
+  7.6). The sum is modulo 2^64, so a 64-bit index is effectively signed.
+- Ordered (``vloxei``, ``vsoxei``) and unordered (``vluxei``, ``vsuxei``) indexed accesses are
+  executed alike, in element order: every walk takes elements in increasing index order, and
+  element writes to one physical page keep that order on AXI (same AWID). The unordered forms
+  thus get the ordered behaviour, which the specification allows.
 - An element is *active* when ``vm = 1`` or its v0 bit is set, *misaligned* when its address is
   not a multiple of its size, and *faulting* when it is misaligned or its page translates with a
   page or access fault.
@@ -114,7 +129,8 @@ i_hz_ok[2]            in    logic                  the request may proceed (same
 ------------------------------------------------------------------------------------------------
 o_rreq[3]             out   pip_vrf_rreq_t         [0] store data (RQ_LSU_ST), [1] old
                                                    destination (RQ_LSU_LD), [2] index
-                                                   (RQ_LSU_IX, idle in this release)
+                                                   (RQ_LSU_IX: role ROLE_VS2, sb_id =
+                                                   ``i_sb_head``; see "Index reader")
 i_rgnt[3]             in    logic                  grant (same cycle)
 i_rrsp[3]             in    pip_vrf_rrsp_t         data, VRF_RD_LAT cycles after the grant
 i_v0                  in    logic [VLEN-1:0]       flop copy of v0
@@ -124,7 +140,8 @@ o_res                 out   pip_res_t              token (registered), no ready
 i_res_credit          in    logic                  one credit returned
 i_sb_head             in    pip_sbid_t             oldest scoreboard entry: v0 is final for a
                                                    masked element load of a device page (age
-                                                   order comes from the LIQ)
+                                                   order comes from the LIQ); the sb_id of
+                                                   index reads
 *Translation port*
 ------------------------------------------------------------------------------------------------
 o_xreq_valid          out   logic                  request (registered, held until ready)
@@ -198,7 +215,8 @@ end (``i_mfe`` handshake) and freed in order at the head when the back end has f
 instruction. Killed entries (always a suffix of uncommitted entries) are removed in the kill
 cycle: the tail moves back to the oldest killed entry. ``o_mfe_ready`` = LIQ not full
 (registered). Each entry holds the snapshot fields (tag, base, vstart, evl, EEW, vm, store, mask
-access, fault-only-first, element access, stride, privilege), the span (below), both page
+access, fault-only-first, element access, stride, indexed access, index register and EEW,
+privilege), the span (below), both page
 translations, the resolved vl, the scoreboard entry it was issued with, status bits (spanned,
 translated, ordered, resolved, committed, issued, AR walk done, memory done, done), a count of its
 outstanding AXI transfers, and one row of the ordering matrix.
@@ -218,8 +236,9 @@ Front end
 
 **Accept (cycle t).** The entry is written into the LIQ with ``ofs_s = vs << e`` and
 ``ofs_e = (evl << e) - 1`` and ``empty = (vs >= evl)``, the access kind (``fof``: a
-fault-only-first load; ``elem``: a strided access, an element access) and, for element accesses,
-``stride = opb``. The front end expects legal LSU entries of the built access types only
+fault-only-first load; ``elem``: a strided or indexed access, an element access; ``ix``: an
+indexed access) and, for strided accesses, ``stride = opb``; for indexed accesses the index
+register ``ix_reg = dec.vs2`` and the index EEW ``ix_eew = dec.eew_vs2``. The front end expects legal LSU entries of the built access types only
 (assertion).
 
 **Span (one instruction per cycle, t+1 at the earliest).** ``s = base + ofs_s``,
@@ -303,6 +322,12 @@ cycle, and translates them through a one-page translation cache. Three instances
   64-bit add per cycle, ``VL_W`` cycles: 10 at Edge-DSP, 8 at Sensor-Hub) and ``base`` is added in
   one more cycle; no multiplier is used. After that each address is the previous one plus
   ``stride`` (one 64-bit add per element).
+- **Indexed mode** (start with ``ix``): the walk has no multiplication phase; its index stream
+  comes from the index reader (next section). E0 holds an address only once the index of its
+  element has been taken: when E0 is empty, or moves on in that cycle, and the reader shows the
+  next element's index, E0 is loaded with ``base + index`` (one 64-bit add from the reader's
+  output register) and the index is taken. So with indices available and the cache hitting, the
+  walk still moves one element per cycle.
 - **Element stage E0** (element index i, address a): a misaligned element needs no translation;
   otherwise the cache hits when it is valid and its page number equals ``a >> 12``. A hit, or a
   misaligned element, loads the output register E1 when E1 is free or taken in that cycle, and
@@ -316,6 +341,76 @@ cycle, and translates them through a one-page translation cache. Three instances
   request in flight is drained (the walker is busy until its response). **Kill**: when the entry
   it walks is killed, the walker is idle from the next cycle and its request in flight is dropped
   by the translation tracker.
+
+Index reader
+------------
+
+``pip_lsu_ixr`` reads the index operand of one indexed access at a time on ``o_rreq[2]``
+(``RQ_LSU_IX``) and gives its element indices, in element order, to the address generator of the
+walker that started it, its *owner*: the check walk, the load access walk or the store access
+walk. Only the owner sees the reader's output.
+
+**When indices are read.** Every index read of an indexed instruction I happens after every
+instruction older than I has retired: I's check walk starts only under the retirement condition
+of the masked scan ("Resolution": ``Cn`` equals I's tag, ``i_ib_wait`` and ``i_sb_empty`` high in
+two consecutive cycles), and its access walk follows its check walk. From then until I retires
+the index register cannot change: no older instruction is left, no younger one is issued before
+I (in-order issue), and once I is issued the scoreboard's read range of its index (role
+``ROLE_VS2``, out of order: the whole index group) makes every younger writer of the group wait
+(WAR) until I is done. So index reads need no hazard check and are never presented on
+``o_hz_req``. This is a stronger condition than "every older writer of the index register has
+written it"; see "Not built yet". It also means that at most one instruction reads indices at any
+time (a younger indexed access waits for I's retirement, and I's walks end before I retires), so
+one reader serves the three walkers.
+
+**Start** (``start``, only while the reader is idle): owner, LIQ index, index register ``r``
+(``ix_reg``), index EEW ``ei`` (``ix_eew``) and the owner's walk ``[f, n)``. The reader reads the
+index EGs ``g = g0 .. g1`` with ``g0 = (f << ei) >> log2 DB`` and ``g1 = ((n - 1) << ei) >> log2
+DB`` (EGs of the index group holding the indices of ``[f, n)``), words ``r * EGS_PER_REG + g``, in
+increasing order.
+
+**Requests and credits.** A request register drives ``o_rreq[2]``: valid, ``role = ROLE_VS2``,
+``sb_id = i_sb_head``, ``word``; it is held, unchanged, until ``i_rgnt[2]`` (also after a stop or a
+kill). The next EG's request is loaded when the register is empty or granted in that cycle and
+a queue slot is free: a credit counter of ``IXQ_DEPTH = VRF_RD_LAT + 2`` slots counts the request
+register, the reads granted and not yet returned and the EGs in the queue; a slot is taken when a
+request is loaded and returned when its EG is popped. One request per cycle, so the reader can
+read one EG per cycle; a walk consumes at most one EG per ``DB >> ei`` elements.
+
+The ``sb_id`` of an index read is only its age for the VRF arbiter: ``i_sb_head`` makes it the
+oldest read (I is older than every executing instruction: before its issue the scoreboard is
+empty, after it I is the head entry). Before I's issue it names no scoreboard entry, so its read
+progress must not reach the scoreboard: ``pip_top`` marks every grant of ``RQ_LSU_IX`` as naming
+no entry (``i_rprog_nosb`` of ``pip_sched``, see the scheduler specification, "Progress"); since
+the index role is out of order, such a progress would change nothing after issue either.
+``i_sb_head`` does not change while I reads indices (nothing retires while the scoreboard is
+empty, and I, once issued, is the head until it retires), so the request is stable.
+
+**Queue.** Index EGs arrive on ``i_rrsp[2]`` ``VRF_RD_LAT`` cycles after their grants, in grant
+order, and are written into a FIFO of ``IXQ_DEPTH`` EGs.
+
+**Extraction** (one element per cycle). Element c (from ``f`` up) takes bytes ``[(c << ei) mod
+DB, ((c << ei) mod DB) + 2^ei)`` of the head EG (a DB-byte right shift of the EG and a mask by
+``ei``), zero-extended to 64 bits, into the output register (valid, index) when the output
+register is empty or taken in that cycle. The head EG is popped with its last element (``((c + 1)
+<< ei) mod DB = 0``, or ``c = n - 1``). The owner's generator takes the output (take) and forms
+``base + index`` in its E0 in the next cycle. After element ``n - 1`` is taken the reader is idle.
+
+**Timing.** Start in cycle t (the walk registers are loaded at the end of t): the first request
+is loaded in t+1 and shown from t+2, granted in t+2 at the earliest, its data arrives in t+2+L
+(``L = VRF_RD_LAT``) and is queued, the first index is in the output register in t+4+L, E0 holds
+its address in t+5+L and, on a cache hit, the generator's output E1 shows the element in t+6+L.
+Then one element per cycle while indices are queued and the cache hits.
+
+**Stop and kill.** A stop by the owner (the check walk stopping at its trap element) or a kill of
+the owner's LIQ entry (``i_kill_vec``) ends the walk at once: the queue and the output register
+are cleared at the end of that cycle and no further request is loaded. A request held in the
+request register stays until it is granted (VRF requests are never withdrawn), and the data of
+every read granted but not yet returned is dropped when it arrives (a counter of reads in flight,
+at most ``VRF_RD_LAT``). The reader is busy until the request register is empty and no read is in
+flight, and a new walk waits for that (at most ``VRF_RD_LAT + 1`` cycles after the held request's
+grant). Dropped reads have no effect beyond their VRF port cycles: no progress, no hazard, no data
+kept.
 
 Check walk
 ----------
@@ -334,6 +429,14 @@ element per cycle.
   trap element; none: OK. Inactive elements never fault.
 - The walk stops at the trap element (its generator is stopped); the resolution is shown as
   described above. A kill of the entry aborts the walk.
+- An indexed access starts its check walk only when the retirement condition holds (the
+  resolution step waits for it at the entry, then for an idle index reader) and reads its indices
+  through the index reader (owner: check walk; stopped with the generator). A masked indexed
+  access that meets a faulting element goes on with pass 2 at once, since v0 is already final.
+  Its resolution is therefore shown at the earliest ``VRF_RD_LAT + 10`` cycles after the
+  retirement condition first holds, for an access of one element (two cycles of the condition,
+  the index reader's timing above, three cycles from the deciding element), and one cycle later
+  per further element while indices are queued and the cache hits.
 
 So an element access is translated once element by element before commit (this walk), and again
 by its access walk (loads: "Run-ahead reads", stores: "Store back end"); each walker skips
@@ -366,7 +469,9 @@ INCR, ARCACHE = 1111 (cacheable), 0011 (idempotent, not cacheable) or 0000 (devi
 
 **Element loads (load access walk).** For an element load the AR generator starts its address
 generator over ``[vs, evl)`` when the entry is ordered, and gives every element one read data
-buffer slot, in element order, one element per cycle:
+buffer slot, in element order, one element per cycle. An indexed load starts its walk when it is
+ordered, *resolved* (its check walk is over) and the index reader is idle; the walk reads the
+indices again through the reader (owner: load access walk), also before commit:
 
 - a misaligned element, an element on a page that is not ok, and an element that is not to be
   read (below) gets a *zero slot*: reserved valid, with no AR (its data is zero). Before the
@@ -491,7 +596,9 @@ enter the element queue of ``pip_lsu_ste`` (below).
   AR.
 - **Element stores** (``pip_lsu_ste``): the store access walk starts its address generator over
   the body ``[vs, vl)`` of the issued vl when the store reaches the head of the element queue (so
-  it runs ahead of the data). The element splitter takes, one element per cycle in element order,
+  it runs ahead of the data); an indexed store also waits for an idle index reader (it is idle,
+  or draining the reads of the same store's check walk) and reads its indices through it (owner:
+  store access walk). The element splitter takes, one element per cycle in element order,
   the element's address from the generator and its data from the data-queue head EG (popped with
   the EG's last body element): active = ``vm`` or the element's v0 bit (read after the data's
   hazard check, so final). An active element makes one W beat: its bytes rotated from offset
@@ -531,10 +638,38 @@ not memory done; a store's AW waits while any marked load is not memory done. Co
 entries are cleared. All waits point at older instructions. Overlap between two loads, or two
 stores, needs no wait (same-page writes share an AWID).
 
-An element access has no span: its ordering range is *everything*. Its row marks every older
-entry of the other kind, and the row of every younger entry of the other kind marks it, whatever
-the pages. So an element load waits for the B responses of every older store, an element store
-for the data of every older load, and a younger access of the other kind for the element access.
+An element access (strided or indexed) has no span: its ordering range is *everything*. Its row
+marks every older entry of the other kind, and the row of every younger entry of the other kind
+marks it, whatever the pages. So an element load waits for the B responses of every older store,
+an element store for the data of every older load, and a younger access of the other kind for the
+element access.
+
+Duplicate indices in an indexed store (elements writing the same bytes) keep program order at the
+memory: the elements are written in element order, and writes to the same physical page carry the
+same AWID, so AXI keeps their order whatever the order of the B responses of other IDs; the last
+element wins. Two elements on different physical pages never overlap.
+
+Indexed accesses: operands and hazards
+--------------------------------------
+
+- The decoder describes the index operand in the vs2 fields (``vs2``, ``eew_vs2``, ``emul_vs2``,
+  ``vs2_rd = 1``, ``nonseq_vs2 = 1``); the scheduler keeps it as the read range of role
+  ``ROLE_VS2``, out of order: the whole index group, from the instruction's issue until it is
+  done. No read progress is reported for it (see "Index reader").
+- The LSU checks load EG writes (``o_hz_req[0]``) and store data reads (``o_hz_req[1]``,
+  ``ROLE_VS3``) of indexed accesses exactly as for every access. Index reads are not checked
+  ("Index reader": they follow the retirement of every older instruction).
+- Destination overlapping the index group (a load with ``vd = vs2``, or the other overlaps the
+  RISC-V "V" Vector Extension 1.0 allows, section 5.2): a load writes EG j of vd only after the
+  memory data of all its elements, hence after their indices were read; every index byte that EG j
+  overwrites belongs to an element at or below the last element of EG j, so every index is read
+  before it is overwritten. The check walk runs before commit and writes nothing.
+- Flush or kill of an indexed instruction whose index reads are in flight (only possible before
+  commit: the check walk, or the load access walk of a load): the walker's generator is idle from
+  the next cycle, the index reader ends the walk as described under "Stop and kill" (its held
+  request is granted and dropped, data in flight is dropped), the LIQ entry is freed in the kill
+  cycle as for every access, and the next indexed walk starts once the reader is idle. A killed
+  load's element reads already issued drain through the read table as for strided loads.
 
 Scalar ordering handshake
 -------------------------
@@ -542,14 +677,24 @@ Scalar ordering handshake
 A tag table of ``2*IB_DEPTH`` entries (pending store, pending load, committed) tracks every
 vector memory instruction from its dispatch (``i_dmem_*``, set at the end of the dispatch cycle)
 until its LIQ entry is memory done (a store: all its B responses received; a load: all its beats
-received) or it is killed. ``o_ord_ready`` = ``i_ord_valid`` and no pending store at or older than
-``i_ord_tag`` and, for ``i_ord_store``, no pending load at or older than it. It is combinational
-from ``i_ord_*`` and ``i_disp_tag`` over the registered table (one 5-bit age compare per tag and
-an OR). Timing: a last B response in cycle b makes the store memory done in b+1 and clears its
+received) or it is killed. The condition for a request (tag T, store bit) is: no pending store at
+or older than T and, for ``i_ord_store``, no pending load at or older than it.
+
+The answer is pipelined: in cycle t the condition of the request presented in t is evaluated
+over the table as it will be in t+1 (the registered table without the entries that become memory
+done or are killed in t, and with the entry dispatched in t, which is the youngest of t+1 and so
+is at or older than T only when T names it; when T equals ``i_disp_tag`` it names that dispatch,
+and every other tracked entry is older) with one 5-bit age compare per tag and an OR, and
+registered with the request's tag and store bit. The ages are taken relative to ``i_disp_tag``
+of t; one dispatch shifts every age by one, which keeps their order. In t+1, ``o_ord_ready`` = ``i_ord_valid`` and the registered result and the presented
+tag and store bit equal the registered ones (a 5-bit compare: the only path from ``i_ord_*`` to
+``o_ord_ready``). So for a request held since t the answer in t+1 is the condition over the
+table of t+1, exactly as a combinational answer from the registered table would be; a request
+presented for the first time (or changed) is answered from its second cycle. Timing: a last B response in cycle b makes the store memory done in b+1 and clears its
 table bit at the end of b+1, so ``o_ord_ready`` rises in b+2 (the condition holds from b+1: one
-cycle later, as the host interface allows). A store dispatched in cycle t is in the table from
-t+1, the first cycle in which the host can name it. The condition never falls for a held
-request.
+cycle later, as the host interface allows); a new request whose condition already holds is
+answered in its second cycle. A store dispatched in cycle t is in the table from t+1, the first
+cycle in which the host can name it. The condition never falls for a held request.
 
 Errors
 ------
@@ -575,7 +720,7 @@ Idle and reset
 
 ``o_idle`` (registered) is high when the tag table has no pending instruction, the LIQ is empty,
 no read-table or write-table entry is valid, no element walk or element-store record is pending,
-and no translation is outstanding. Reset empties
+the index reader is idle, and no translation is outstanding. Reset empties
 every queue, table and pointer; nothing relies on initial values.
 
 Corner cases
@@ -600,6 +745,12 @@ Corner cases
   a zero slot and is not accessed.
 - Strided loads read inactive elements of idempotent pages (run-ahead before v0 is final), never
   inactive elements of device pages; strided stores write active elements only.
+- Indexed accesses: the same rules as strided accesses for misaligned, faulting, inactive and
+  device elements. Indices of inactive elements are read (whole index EGs) and their addresses
+  formed and translated; an inactive element never traps. Any index EEW with any data EEW: the
+  reader reads only the index EGs of ``[vs, evl)`` (``vs`` > 0 starts in the middle of the index
+  group; a fractional index EMUL is one register). Equal indices read the same address once per
+  element. vl = 0 or ``vs >= vl``: no index is read.
 
 Assertions
 ----------
@@ -612,30 +763,23 @@ walker has at most one translation request outstanding and takes a response only
 for one; read-table, write-table and buffer occupancy within their sizes; VRF requests held until
 granted; issue payload matches the LIQ entry at the issue pointer; an active element store is on
 an ok page; the beat stream never releases more slots than the load's beats or elements; result
-credits never underflow; every FIFO with overflow/underflow checks.
+credits never underflow; every FIFO with overflow/underflow checks. Index reader: started only
+while idle, by one owner; credits within ``IXQ_DEPTH``; reads in flight within ``VRF_RD_LAT``;
+request stable until granted; an index taken only while shown; every index EG arrives with a read
+in flight; a generator takes indices only in indexed mode.
 
 Not built yet
 -------------
 
-- Indexed accesses (``vluxei``, ``vloxei``, ``vsuxei``, ``vsoxei``; classes LD_INDEXED and
-  ST_INDEXED): their encodings are illegal at decode in this release step, and the index read
-  port ``o_rreq[2]`` (``RQ_LSU_IX``) is idle (``valid`` = 0). The element machinery above is
-  built to take them (addresses ``base + zext(index)`` from an index stream into the address
-  generator instead of accumulation, ordering range *everything*), but three items outside the
-  LSU come first:
-
-  * the index register must be read before commit, once every older writer of it has written it.
-    The LSU can observe that all older instructions have retired (the condition of the masked
-    scan); a read made then names no executing scoreboard entry, and ``pip_sched_sb`` asserts that
-    every read progress names one (``a_rprog_entry``), so the scheduler needs a way to ignore the
-    read progress of such a read (for example a flag on the request that ``pip_top`` uses to
-    suppress the progress of ``RQ_LSU_IX``);
-  * the reads after commit (the store access walk, and the load access walk once issued) are
-    hazard-checked in the index operand's role: the decoder describes the index in the vs2 fields
-    (``vs2_rd``, ``nonseq_vs2``) while the scheduler specification expects it in the vs1 fields;
-    the two specifications must agree first;
-  * a test bench extension with expected element transfers.
-
+- Index readiness: an indexed access waits until every older instruction has retired before its
+  check walk, a stronger condition than "every older writer of the index register, issued or in
+  the IB, has written it". The finer condition needs the write ranges of the older executing
+  instructions (the scheduler's hazard check of a read of the index group with an entry that is not
+  yet allocated) and a scan of the older IB entries for writers of the group; without it, every
+  indexed access costs a drain of the executing instructions before its resolution, and younger
+  memory instructions resolve behind it.
+- Unordered indexed accesses run in element order like ordered ones (no reordering of elements
+  by page).
 - Segment accesses (next release).
 - Masked span loads of device pages read the inactive elements of the beats they fetch (whole
   beats), and a partial span load whose page 0 faults still reads its ok device page 1 after

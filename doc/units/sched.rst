@@ -59,6 +59,8 @@ i_hz_req[NHZ]         in    pip_hz_req_t   one micro-op check per port and cycle
 o_hz_ok[NHZ]          out   logic          the micro-op may proceed (same cycle)
 *Progress*
 i_rprog[NRQ]          in    pip_rprog_t    granted VRF reads, one per requester
+i_rprog_nosb[NRQ]     in    logic          the read progress of requester q names no
+                                           scoreboard entry: it is ignored
 i_wprog[NWCH]         in    pip_wprog_t    VRF writes and completion tokens per channel
 *Retirement*
 i_retire_valid        in    logic          the head entry retires (from the writeback)
@@ -147,8 +149,13 @@ ROLE_VS1    ``src1 == SRC1_VREG``  vs1      eew_vs1  vs1_mask  emul_vs1 ``!nonse
 ROLE_VS3    ``vd_rd``              vd       eew_vd   vd_mask   emul_vd  in order
 =========== ====================== ======== ======== ========= ======== =============
 
-The index operand of an indexed access is read in role ``ROLE_VS1`` and must therefore be
-described by the vs1 fields (register, EEW, EMUL, ``src1 = SRC1_VREG``).
+The index operand of an indexed access is described by the vs2 fields (``vs2``, ``eew_vs2``,
+``emul_vs2``, ``vs2_rd = 1``, ``nonseq_vs2 = 1``; memory instructions have ``src1 =
+SRC1_XREG``, the base address): it is the read range of role ``ROLE_VS2``, out of order, so it
+covers the whole index group from the entry's loading until the instruction is done, and every
+younger writer of a word of the group waits for that (WAR). The LSU reads the index register
+before the instruction is issued (LSU specification, "Index reader"), so those reads report no
+progress (``i_rprog_nosb``, below).
 
 Range of an in-order operand (write range, and read ranges whose order is in order). With
 ``x << e`` a left shift, ``G`` the operand's group size in words minus one
@@ -210,6 +217,13 @@ cycle t+1.
   role, word outside the range) the grant changes nothing. Reads of different roles of the
   same entry, and reads of different entries, are applied in the same cycle independently.
   The read pointer of an out-of-order role stays at ``rd_lo``.
+- ``i_rprog_nosb[q]`` set: the grant reported on ``i_rprog[q]`` in the same cycle names no
+  scoreboard entry; it changes nothing and is exempt from the progress assertions and from the
+  read-rule assertion (both apply to every read progress with the flag clear). ``pip_top`` sets
+  it for ``RQ_LSU_IX``: the LSU reads an indexed access's index register after every older
+  instruction has retired and before or after the instruction's issue, with ``sb_id`` =
+  ``o_sb_head`` as its arbitration age only; the index role is out of order, so its progress
+  would change nothing after issue either.
 - Write progress ``i_wprog[c]`` (one per write channel): with ``we`` and
   ``wr_lo <= word <= wr_hi``: ``wr_ptr = word + 1``. With ``last``: the entry is done (also
   without ``we``: a completion token).
@@ -309,19 +323,52 @@ and the v0 rules hold at every progress event.
 Timing estimate
 ---------------
 
-Run: Yosys (``synth -flatten``, ABC mapping to the ASAP7 RVT slow-corner libraries) and
-OpenSTA at 2 ns, Edge-DSP configuration, unplaced netlist without buffer trees, inputs 150 ps
-after the clock. Hazard port (request to ``o_hz_ok``): 0.59 ns of logic; progress inputs to
-the pointer registers: 0.68 ns; ``o_iss_ready``: a flop output. The longest register paths
-(unit ready to the issue buffer's load enable of about 300 flops) are eleven gates deep and
-meet 2 ns with 86 ps of slack although their high-fanout nets are unbuffered; most of their
-delay is that fanout, which the flow's buffer trees shorten. About 14,000 cells.
-Not run: placement, routing, the Sensor-Hub configuration.
+Run: ``make synth SYN_TOP=pip_sched CONFIG=edge_dsp`` (:doc:`syn`: slang front end, the flow's
+ABC mapping at the slow corner, OpenSTA at 2,000 ps with 800 ps of the period outside each
+port), unplaced netlist. 18,652 cells. Worst setup slack at the slow corner: register to
+register +1,230 ps, input to register +443 ps (read progress ``i_rprog`` to the read pointers),
+register to output +436 ps, input to output -241 ps (``i_hz_req`` to ``o_hz_ok``, 591 ps of
+logic: the range compares of one request against the eight entries and their reduction). Fast
+corner: +67 ps worst.
+
+The hazard answer is combinational by the protocol of the hazard port (the requester's
+registered micro-op, answered in the same cycle), so that path is a port-to-port path of the
+unit, which the unit-level budget of 350 ps cannot hold; inside pip_top it runs from the
+requester's hazard-stage register through the scheduler into the requester's launch logic.
+Evaluating the rules ahead into registered tables per entry and word (1,032 more flops, so that
+a check is a lookup) does not shorten it: synthesized the same way, that variant has 41,006
+cells and -374 ps on this path, because each request bit then drives far more gates. A
+registered answer needs requesters that present the micro-op one cycle ahead; see "Not
+built".
+
+Inside the block the path is register to register and meets 2,000 ps with margin. Run outside
+the suite (not a make target): pip_sched, pip_vrf_ctrl and the ARITH0 sequencer ``pip_seq
+#(0)`` connected as in pip_top in a measurement wrapper, synthesized and timed with the same
+flow settings and SDC, ``VRF_RD_LAT`` = 3, 93,222 cells. The worst path from the sequencer's
+hazard-request register (``o_hz_req``) through the hazard check of ``pip_sched_hz`` and the
+sequencer's launch enable into its micro-op queue has +1,059 ps at the slow corner (+1,522 ps
+at the fast corner), 877 ps of arrival including the launch logic; the worst
+register-to-register path of the whole wrapper has +1,044 ps. So ``pip_sched_hz`` and
+``pip_sched_range`` keep the combinational answer and its rules unchanged: the unit-level
+failure is the port budget of the SDC (350 ps for a port-to-port path), not a path of the
+block. The other hazard requesters (PERM, the LSU's two ports) were not in the wrapper; their
+launch logic after ``i_hz_ok`` has to stay below about 1,000 ps for the same margin.
+Not run: placement, routing, the Sensor-Hub configuration, Edge-DSP pip_top.
 
 Not built
 ---------
 
 Everything above is built. The ranges are only as precise as the decoder's operand fields;
 the contract items on the decoder are: EMUL of whole-register accesses = number of registers,
-the index operand in the vs1 fields, and the out-of-order flag on every source read outside
+the index operand in the vs2 fields, and the out-of-order flag on every source read outside
 the body order.
+
+Registered hazard answer (not built; it changes every requester). A requester would present
+in cycle c the micro-op that occupies its hazard stage in cycle c+1 (the input of its
+hazard-stage register: the next micro-op when the current one launches in c, else the current
+one), and the scheduler would register the check of that request against the state its
+registers take at the end of c, giving ``o_hz_ok`` in c+1 from a flop. The answer is then the
+same, cycle for cycle, as today's, so the chaining latency stays at two cycles; the scheduler's
+path becomes progress input to register (next-state pointers and the compares). Checking
+against the registered state instead shortens that path and adds one cycle to every chained
+consumer (three cycles from write to read request).

@@ -1,6 +1,7 @@
 rtl/pkg/pip_lsu_pkg.sv
 rtl/lsu/pip_lsu_liq.sv
 rtl/lsu/pip_lsu_eag.sv
+rtl/lsu/pip_lsu_ixr.sv
 rtl/lsu/pip_lsu_chk.sv
 rtl/lsu/pip_lsu_fe.sv
 rtl/lsu/pip_lsu_xlate.sv
@@ -16,4 +17,5 @@ rtl/lsu/pip_lsu_wr.sv
 rtl/lsu/pip_lsu_stp.sv
 rtl/lsu/pip_lsu_ord.sv
 rtl/lsu/pip_lsu_res.sv
+rtl/lsu/pip_lsu_cpl.sv
 rtl/lsu/pip_lsu.sv

@@ -1,6 +1,6 @@
 // pip_lsu: vector load-store unit: unit-stride, fault-only-first, mask and whole-register
-// accesses (span accesses, full-width bursts) and strided accesses (element accesses, one narrow
-// transfer per element).
+// accesses (span accesses, full-width bursts), strided and indexed accesses (element accesses,
+// one narrow transfer per element; indices read by pip_lsu_ixr on o_rreq[2]).
 // Front end before commit (pip_lsu_fe with the check walk pip_lsu_chk, pip_lsu_xlate): accept
 //   from the IB, span, translation, in-order resolution (o_mres, registered). Load path
 //   (pip_lsu_ldp): AR bursts and element reads run ahead for idempotent pages before commit,
@@ -10,7 +10,8 @@
 //   EG per cycle (o_hz_req[1], o_rreq[0]), aligned or split into elements, written through AW/W;
 //   a store completes after its last B. Loads and stores run concurrently.
 // State of every instruction is in the LSU instruction queue (pip_lsu_liq), with the ordering
-//   matrix among vector accesses; pip_lsu_ord answers the scalar ordering handshake.
+//   matrix among vector accesses; pip_lsu_cpl holds the result port and the scalar ordering
+//   handshake.
 // o_res is registered (one token per cycle, a store completion before a load token), with
 //   RESQ_DEPTH credits; o_buserr and o_idle are registered. Specification: doc/units/lsu.rst.
 module pip_lsu
@@ -145,6 +146,7 @@ module pip_lsu
   logic      [LIQ_DEPTH-1:0] q_spanned;
   logic      [LIQ_DEPTH-1:0] q_xlated;
   logic      [LIQ_DEPTH-1:0] q_ordered;
+  logic      [LIQ_DEPTH-1:0] q_resolved;
   logic      [LIQ_DEPTH-1:0] q_committed;
   logic      [LIQ_DEPTH-1:0] q_mem_done;
   logic      [LIQ_DEPTH-1:0] q_dep_clear;
@@ -228,6 +230,7 @@ module pip_lsu
       .o_spanned     (q_spanned),
       .o_xlated      (q_xlated),
       .o_ordered     (q_ordered),
+      .o_resolved    (q_resolved),
       .o_committed   (q_committed),
       .o_mem_done    (q_mem_done),
       .o_dep_clear   (q_dep_clear),
@@ -244,13 +247,18 @@ module pip_lsu
   // ---------------------------------------------------------------------------------------
   // Front end and translation (the element walkers' requests are indexed XW_*)
   // ---------------------------------------------------------------------------------------
-  logic                 ew_req_valid[NXW];
-  logic     [VPN_W-1:0] ew_req_vpn  [NXW];
-  logic                 ew_req_store[NXW];
-  logic     [      1:0] ew_req_priv [NXW];
-  liq_idx_t             ew_req_idx  [NXW];
-  logic                 ew_req_take [NXW];
-  logic                 ew_rsp_valid[NXW];
+  logic                   ew_req_valid[NXW];
+  logic       [VPN_W-1:0] ew_req_vpn  [NXW];
+  logic                   ew_req_store[NXW];
+  logic       [      1:0] ew_req_priv [NXW];
+  liq_idx_t               ew_req_idx  [NXW];
+  logic                   ew_req_take [NXW];
+  logic                   ew_rsp_valid[NXW];
+
+  // Index reader requests and responses, also indexed XW_*
+  lsu_ixreq_t             ix_req      [NXW];
+  lsu_ixrsp_t             ix_rsp      [NXW];
+  logic                   ix_busy;
 
   pip_lsu_fe u_fe (
       .i_clk         (i_clk),
@@ -291,6 +299,8 @@ module pip_lsu
       .i_kill_vec    (kill_vec),
       .i_new_tail    (new_tail),
       .i_cn          (cn),
+      .o_ix          (ix_req[XW_CHK]),
+      .i_ix          (ix_rsp[XW_CHK]),
       .o_xreq_valid  (ew_req_valid[XW_CHK]),
       .o_xreq_vpn    (ew_req_vpn[XW_CHK]),
       .o_xreq_store  (ew_req_store[XW_CHK]),
@@ -340,9 +350,7 @@ module pip_lsu
       .o_busy             (xl_busy)
   );
 
-  // ---------------------------------------------------------------------------------------
   // Issue
-  // ---------------------------------------------------------------------------------------
   logic iss_store;
   logic ld_full;
   logic st_full;
@@ -372,6 +380,7 @@ module pip_lsu
       .i_page       (page),
       .i_valid      (q_valid),
       .i_ordered    (q_ordered),
+      .i_resolved   (q_resolved),
       .i_committed  (q_committed),
       .i_dep_clear  (q_dep_clear),
       .i_res_vl     (res_vl),
@@ -382,6 +391,8 @@ module pip_lsu
       .i_kill       (kill),
       .i_kill_vec   (kill_vec),
       .i_new_tail   (new_tail),
+      .o_ix         (ix_req[XW_LD]),
+      .i_ix         (ix_rsp[XW_LD]),
       .o_inc_valid  (inc_valid[0]),
       .o_inc_idx    (inc_idx[0]),
       .o_dec_valid  (dec_valid[0]),
@@ -471,6 +482,8 @@ module pip_lsu
       .i_rgnt       (i_rgnt[0]),
       .i_rrsp       (i_rrsp[0]),
       .i_v0         (i_v0),
+      .o_ix         (ix_req[XW_ST]),
+      .i_ix         (ix_rsp[XW_ST]),
       .o_xreq_valid (ew_req_valid[XW_ST]),
       .o_xreq_vpn   (ew_req_vpn[XW_ST]),
       .o_xreq_store (ew_req_store[XW_ST]),
@@ -508,40 +521,38 @@ module pip_lsu
       .o_busy       (stp_busy)
   );
 
-  // The index read port is not used by the accesses of this release step.
-  assign o_rreq[2] = '0;
-
-  // ---------------------------------------------------------------------------------------
-  // Result port and bus-error event
-  // ---------------------------------------------------------------------------------------
-  pip_lsu_res u_res (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_ld_tok    (ld_tok),
-      .o_ld_ok     (ld_credit_ok),
-      .i_cpl_valid (cpl_valid),
-      .i_cpl_sb    (cpl_sb),
-      .o_cpl_take  (cpl_take),
-      .o_res       (o_res),
-      .i_res_credit(i_res_credit),
-      .i_lerr_valid(lerr_valid),
-      .i_lerr      (lerr),
-      .i_werr_valid(werr_valid),
-      .i_werr      (werr),
-      .o_buserr    (o_buserr)
+  // Index reader: the index operand of one indexed access at a time, for its walkers
+  pip_lsu_ixr u_ixr (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_req     (ix_req),
+      .o_rsp     (ix_rsp),
+      .i_kill_vec(kill_vec),
+      .o_busy    (ix_busy),
+      .i_sb_head (i_sb_head),
+      .o_rreq    (o_rreq[2]),
+      .i_rgnt    (i_rgnt[2]),
+      .i_rrsp    (i_rrsp[2])
   );
 
-  assign done_valid[1] = cpl_take;
-  assign done_idx[1]   = cpl_idx;
-
   // ---------------------------------------------------------------------------------------
-  // Ordering handshake
+  // Result port, bus-error event, ordering handshake, idle
   // ---------------------------------------------------------------------------------------
-  logic any_pend;
-
-  pip_lsu_ord u_ord (
+  pip_lsu_cpl u_cpl (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
+      .i_ld_tok      (ld_tok),
+      .o_ld_ok       (ld_credit_ok),
+      .i_cpl_valid   (cpl_valid),
+      .i_cpl_sb      (cpl_sb),
+      .o_cpl_take    (cpl_take),
+      .o_res         (o_res),
+      .i_res_credit  (i_res_credit),
+      .i_lerr_valid  (lerr_valid),
+      .i_lerr        (lerr),
+      .i_werr_valid  (werr_valid),
+      .i_werr        (werr),
+      .o_buserr      (o_buserr),
       .i_dmem_valid  (i_dmem_valid),
       .i_dmem_tag    (i_dmem_tag),
       .i_dmem_store  (i_dmem_store),
@@ -554,28 +565,18 @@ module pip_lsu
       .i_snap        (snap),
       .i_valid       (q_valid),
       .i_mem_done    (q_mem_done),
+      .i_liq_empty   (q_empty),
+      .i_alloc_valid (alloc_valid),
       .i_ord_valid   (i_ord_valid),
       .i_ord_store   (i_ord_store),
       .i_ord_tag     (i_ord_tag),
       .o_ord_ready   (o_ord_ready),
-      .o_any_pend    (any_pend)
+      .i_busy        (ldp_busy || stp_busy || xl_busy || ix_busy),
+      .o_idle        (o_idle)
   );
 
-  // ---------------------------------------------------------------------------------------
-  // Idle
-  // ---------------------------------------------------------------------------------------
-  logic idle_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      idle_r <= 1'b1;
-    end else begin
-      idle_r <= !any_pend && q_empty && !ldp_busy && !stp_busy && !xl_busy && !alloc_valid;
-    end
-  end
-
-  assign o_idle = idle_r;
-
+  assign done_valid[1] = cpl_take;
+  assign done_idx[1]   = cpl_idx;
 
   // ---------------------------------------------------------------------------------------
   // Assertions

@@ -8,7 +8,9 @@
 // XW_LD) gives the elements of [vstart, evl), one per cycle, and each gets one buffer slot: a
 // narrow single-beat read (idempotent page; device page once committed, below the resolved vl
 // and active, v0 being final once the load is the oldest executing instruction), or a zero
-// slot without a read (misaligned, not ok, or not to be read).
+// slot without a read (misaligned, not ok, or not to be read). An indexed load starts its walk
+// once it is resolved (its check walk is over) and the index reader is idle, and takes its
+// indices from the reader (owner XW_LD).
 // Loading reserves the read-table entry and the slots (the buffer tail is owned here) and
 // counts the read in the LIQ. o_axi_ar* come from the AR register, held until i_axi_arready;
 // one read per cycle. On a kill that reaches the walk, the buffer tail returns to the tail
@@ -20,71 +22,75 @@ module pip_lsu_ar
   import pip_lsu_pkg::*;
 (
     // Clock and reset
-    input  logic                       i_clk,
-    input  logic                       i_rst_n,
+    input  logic                        i_clk,
+    input  logic                        i_rst_n,
     // AXI4 read address channel
-    output logic                       o_axi_arvalid,
-    input  logic                       i_axi_arready,
-    output logic      [  AXI_ID_W-1:0] o_axi_arid,
-    output logic      [AXI_ADDR_W-1:0] o_axi_araddr,
-    output logic      [           7:0] o_axi_arlen,
-    output logic      [           2:0] o_axi_arsize,
-    output logic      [           1:0] o_axi_arburst,
-    output logic                       o_axi_arlock,
-    output logic      [           3:0] o_axi_arcache,
-    output logic      [           2:0] o_axi_arprot,
-    output logic      [           3:0] o_axi_arqos,
+    output logic                        o_axi_arvalid,
+    input  logic                        i_axi_arready,
+    output logic       [  AXI_ID_W-1:0] o_axi_arid,
+    output logic       [AXI_ADDR_W-1:0] o_axi_araddr,
+    output logic       [           7:0] o_axi_arlen,
+    output logic       [           2:0] o_axi_arsize,
+    output logic       [           1:0] o_axi_arburst,
+    output logic                        o_axi_arlock,
+    output logic       [           3:0] o_axi_arcache,
+    output logic       [           2:0] o_axi_arprot,
+    output logic       [           3:0] o_axi_arqos,
     // Read table allocation
-    input  logic                       i_rt_free_any,
-    input  logic      [      RT_W-1:0] i_rt_free_id,
-    output logic                       o_rt_alloc,
-    output logic      [      RT_W-1:0] o_rt_alloc_id,
-    output liq_idx_t                   o_rt_alloc_idx,
-    output rdb_ptr_t                   o_rt_alloc_first,
-    output logic      [           3:0] o_rt_alloc_len,
-    output logic                       o_rt_alloc_narrow,
-    output logic      [AXI_ADDR_W-1:0] o_rt_alloc_pa,
+    input  logic                        i_rt_free_any,
+    input  logic       [      RT_W-1:0] i_rt_free_id,
+    output logic                        o_rt_alloc,
+    output logic       [      RT_W-1:0] o_rt_alloc_id,
+    output liq_idx_t                    o_rt_alloc_idx,
+    output rdb_ptr_t                    o_rt_alloc_first,
+    output logic       [           3:0] o_rt_alloc_len,
+    output logic                        o_rt_alloc_narrow,
+    output logic       [AXI_ADDR_W-1:0] o_rt_alloc_pa,
     // Read data buffer
-    input  rdb_ptr_t                   i_rdb_head,
-    output rdb_ptr_t                   o_rdb_tail,
-    output logic                       o_rsv_valid,
-    output logic      [           3:0] o_rsv_len,
-    output logic                       o_rsv_zero,
-    output logic      [     LG_DB-1:0] o_rsv_ofs,
+    input  rdb_ptr_t                    i_rdb_head,
+    output rdb_ptr_t                    o_rdb_tail,
+    output logic                        o_rsv_valid,
+    output logic       [           3:0] o_rsv_len,
+    output logic                        o_rsv_zero,
+    output logic       [     LG_DB-1:0] o_rsv_ofs,
     // LIQ events
-    output logic                       o_inc_valid,
-    output liq_idx_t                   o_inc_idx,
-    output logic                       o_walk_valid,
-    output liq_idx_t                   o_walk_idx,
+    output logic                        o_inc_valid,
+    output liq_idx_t                    o_inc_idx,
+    output logic                        o_walk_valid,
+    output liq_idx_t                    o_walk_idx,
     // LIQ state
-    input  lsu_snap_t                  i_snap           [LIQ_DEPTH],
-    input  lsu_span_t                  i_span           [LIQ_DEPTH],
-    input  lsu_page_t                  i_page           [LIQ_DEPTH][2],
-    input  logic      [ LIQ_DEPTH-1:0] i_valid,
-    input  logic      [ LIQ_DEPTH-1:0] i_ordered,
-    input  logic      [ LIQ_DEPTH-1:0] i_committed,
-    input  logic      [ LIQ_DEPTH-1:0] i_dep_clear,
-    input  pip_vl_t                    i_res_vl         [LIQ_DEPTH],
-    input  pip_sbid_t                  i_sb             [LIQ_DEPTH],
-    input  logic      [ LIQ_DEPTH-1:0] i_issued,
-    input  pip_sbid_t                  i_sb_head,
-    input  logic      [      VLEN-1:0] i_v0,
-    input  liq_ptr_t                   i_head,
-    input  liq_ptr_t                   i_tail,
-    input  logic                       i_kill,
-    input  logic      [ LIQ_DEPTH-1:0] i_kill_vec,
-    input  liq_ptr_t                   i_new_tail,
+    input  lsu_snap_t                   i_snap           [LIQ_DEPTH],
+    input  lsu_span_t                   i_span           [LIQ_DEPTH],
+    input  lsu_page_t                   i_page           [LIQ_DEPTH][2],
+    input  logic       [ LIQ_DEPTH-1:0] i_valid,
+    input  logic       [ LIQ_DEPTH-1:0] i_ordered,
+    input  logic       [ LIQ_DEPTH-1:0] i_resolved,
+    input  logic       [ LIQ_DEPTH-1:0] i_committed,
+    input  logic       [ LIQ_DEPTH-1:0] i_dep_clear,
+    input  pip_vl_t                     i_res_vl         [LIQ_DEPTH],
+    input  pip_sbid_t                   i_sb             [LIQ_DEPTH],
+    input  logic       [ LIQ_DEPTH-1:0] i_issued,
+    input  pip_sbid_t                   i_sb_head,
+    input  logic       [      VLEN-1:0] i_v0,
+    input  liq_ptr_t                    i_head,
+    input  liq_ptr_t                    i_tail,
+    input  logic                        i_kill,
+    input  logic       [ LIQ_DEPTH-1:0] i_kill_vec,
+    input  liq_ptr_t                    i_new_tail,
+    // Index reader (owner XW_LD)
+    output lsu_ixreq_t                  o_ix,
+    input  lsu_ixrsp_t                  i_ix,
     // Translation requests of the load access walk
-    output logic                       o_xreq_valid,
-    output logic      [     VPN_W-1:0] o_xreq_vpn,
-    output logic                       o_xreq_store,
-    output logic      [           1:0] o_xreq_priv,
-    output liq_idx_t                   o_xreq_idx,
-    input  logic                       i_xreq_take,
-    input  logic                       i_xrsp_valid,
-    input  lsu_page_t                  i_xrsp,
+    output logic                        o_xreq_valid,
+    output logic       [     VPN_W-1:0] o_xreq_vpn,
+    output logic                        o_xreq_store,
+    output logic       [           1:0] o_xreq_priv,
+    output liq_idx_t                    o_xreq_idx,
+    input  logic                        i_xreq_take,
+    input  logic                        i_xrsp_valid,
+    input  lsu_page_t                   i_xrsp,
     // Status
-    output logic                       o_busy
+    output logic                        o_busy
 );
 
   if (RDB_BEATS != (1 << RDB_W)) begin : gen_rdb_check
@@ -168,6 +174,7 @@ module pip_lsu_ar
   logic      e_mode;
   logic      e_run_r;
   logic      e_start;
+  logic      ix_take;
   logic      eag_busy;
   logic      ev;
   /* verilator lint_off UNUSEDSIGNAL */  // struct view: the virtual address is not used here
@@ -180,13 +187,23 @@ module pip_lsu_ar
   logic      e_zero_go;
   logic      e_take;
 
-  assign e_mode  = here && !sn.store && sn.elem && !sn.empty;
-  assign e_start = e_mode && !e_run_r && !eag_busy;
+  assign e_mode = here && !sn.store && sn.elem && !sn.empty;
+  assign e_start = e_mode && !e_run_r && !eag_busy && (!sn.ix || (i_resolved[idx] && i_ix.ready));
+
+  assign o_ix.start = e_start && sn.ix;
+  assign o_ix.stop = 1'b0;
+  assign o_ix.take = ix_take;
+  assign o_ix.walk.idx = idx;
+  assign o_ix.walk.ix_reg = sn.ix_reg;
+  assign o_ix.walk.ix_eew = sn.ix_eew;
+  assign o_ix.walk.first = sn.vstart;
+  assign o_ix.walk.fin = sn.evl;
 
   pip_lsu_eag u_eag (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_start     (e_start),
+      .i_ix        (sn.ix),
       .i_base      (sn.base),
       .i_stride    (sn.stride),
       .i_first     (sn.vstart),
@@ -198,6 +215,9 @@ module pip_lsu_ar
       .i_stop      (1'b0),
       .i_kill_vec  (i_kill_vec),
       .o_busy      (eag_busy),
+      .i_ix_valid  (i_ix.valid),
+      .i_ix_index  (i_ix.index),
+      .o_ix_take   (ix_take),
       .o_valid     (ev),
       .o_elem      (el),
       .i_take      (e_take),

@@ -10,6 +10,8 @@
 // The walk ends at the trap element (generator stopped) or after the last element (OK). The
 // result (o_done, one-cycle pulse, with o_trap, o_k, o_cause, o_tval) is registered: shown in the
 // cycle after the deciding element was taken. A kill of the entry aborts the walk.
+// Indexed access: the generator takes its indices from the index reader (i_ix_*, o_ix_take);
+// the start with the reader's is decided by the resolution step; o_ix_stop stops the reader.
 module pip_lsu_chk
   import pip_cfg_pkg::*;
   import pip_pkg::*;
@@ -28,6 +30,11 @@ module pip_lsu_chk
     input  logic                      i_v0_final,
     input  logic      [     VLEN-1:0] i_v0,
     input  logic      [LIQ_DEPTH-1:0] i_kill_vec,
+    // Index stream (pip_lsu_ixr, owner XW_CHK)
+    input  logic                      i_ix_valid,
+    input  logic      [     XLEN-1:0] i_ix_index,
+    output logic                      o_ix_take,
+    output logic                      o_ix_stop,
     // Result
     output logic                      o_done,
     output logic                      o_trap,
@@ -78,6 +85,7 @@ module pip_lsu_chk
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_start     (i_start),
+      .i_ix        (i_snap.ix),
       .i_base      (i_snap.base),
       .i_stride    (i_snap.stride),
       .i_first     (i_snap.vstart),
@@ -89,6 +97,9 @@ module pip_lsu_chk
       .i_stop      (e_stop),
       .i_kill_vec  (i_kill_vec),
       .o_busy      (eag_busy),
+      .i_ix_valid  (i_ix_valid),
+      .i_ix_index  (i_ix_index),
+      .o_ix_take   (o_ix_take),
       .o_valid     (e_valid),
       .o_elem      (e),
       .i_take      (e_take),
@@ -103,13 +114,14 @@ module pip_lsu_chk
   );
 
   // Decision on the element at the generator output
-  assign fault  = e.misal || !e.pg.ok;
+  assign fault = e.misal || !e.pg.ok;
   assign active = vm_r || i_v0[ELEM_W'(e.i)];
-  assign trap   = (st_r == C_RUN) && e_valid && fault && (vm_r || (pass2_r && active));
-  assign pause  = (st_r == C_RUN) && e_valid && fault && !vm_r && !pass2_r;
-  assign pass   = (st_r == C_RUN) && e_valid && !trap && !pause;
+  assign trap = (st_r == C_RUN) && e_valid && fault && (vm_r || (pass2_r && active));
+  assign pause = (st_r == C_RUN) && e_valid && fault && !vm_r && !pass2_r;
+  assign pass = (st_r == C_RUN) && e_valid && !trap && !pause;
   assign e_take = trap || pass;
   assign e_stop = trap;
+  assign o_ix_stop = trap;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

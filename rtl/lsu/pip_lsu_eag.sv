@@ -1,8 +1,10 @@
-// pip_lsu_eag: element address generator of an element (strided) access. Walks the elements
-// [i_first, i_end) in order: the first address is i_base, or, with i_first > 0,
-// i_base + i_first * i_stride formed by Horner's scheme over the VL_W bits of i_first (one
-// shift and one 64-bit add per cycle, then one cycle for the base); every next address is the
-// previous one plus i_stride. No multiplier.
+// pip_lsu_eag: element address generator of an element (strided or indexed) access. Walks the
+// elements [i_first, i_end) in order. Strided: the first address is i_base, or, with
+// i_first > 0, i_base + i_first * i_stride formed by Horner's scheme over the VL_W bits of
+// i_first (one shift and one 64-bit add per cycle, then one cycle for the base); every next
+// address is the previous one plus i_stride. No multiplier. Indexed (i_ix at start): E0 is
+// loaded with i_base + i_ix_index (one 64-bit add) when the index reader shows the next
+// element's index (i_ix_valid, taken by o_ix_take) and E0 is empty or moves on.
 // E0 (element index and address): a misaligned element needs no translation; otherwise the
 //   one-page translation cache (invalidated at i_start) must hit. A miss raises a registered
 //   translation request (o_xreq_*, held until i_xreq_take); its response (i_xrsp_valid, routed
@@ -23,6 +25,7 @@ module pip_lsu_eag
     input  logic                      i_rst_n,
     // Walk control
     input  logic                      i_start,
+    input  logic                      i_ix,
     input  logic      [     XLEN-1:0] i_base,
     input  logic      [     XLEN-1:0] i_stride,
     input  pip_vl_t                   i_first,
@@ -34,6 +37,10 @@ module pip_lsu_eag
     input  logic                      i_stop,
     input  logic      [LIQ_DEPTH-1:0] i_kill_vec,
     output logic                      o_busy,
+    // Index stream of an indexed walk (pip_lsu_ixr)
+    input  logic                      i_ix_valid,
+    input  logic      [     XLEN-1:0] i_ix_index,
+    output logic                      o_ix_take,
     // Elements
     output logic                      o_valid,
     output lsu_elem_t                 o_elem,
@@ -70,6 +77,8 @@ module pip_lsu_eag
   logic      [ XLEN-1:0] stride_r;
   logic      [      1:0] eew_r;
   logic                  store_r;
+  logic                  ix_r;  // indexed walk
+  logic                  va_ok_r;  // E0 holds an address (always, for a strided walk)
   logic      [      1:0] priv_r;
   liq_idx_t              idx_r;
   logic                  c_valid_r;
@@ -88,6 +97,8 @@ module pip_lsu_eag
   logic                  miss;
   logic                  last;
   logic                  drain;
+  logic                  e0_ok;
+  logic                  ld_va;
 
   assign killed = (st_r != S_IDLE || out_valid_r) && i_kill_vec[idx_r];
 
@@ -100,10 +111,15 @@ module pip_lsu_eag
     endcase
   end
 
-  assign hit   = c_valid_r && (c_vpn_r == va_r[XLEN-1:PAGE_OFS_W]);
-  assign last  = (cur_r + 1'b1) == end_r;
-  assign adv   = (st_r == S_RUN) && (misal || hit) && (!out_valid_r || i_take);
-  assign miss  = (st_r == S_RUN) && !misal && !hit && !rq_pend_r && !rsp_wait_r;
+  assign hit = c_valid_r && (c_vpn_r == va_r[XLEN-1:PAGE_OFS_W]);
+  assign last = (cur_r + 1'b1) == end_r;
+  assign e0_ok = !ix_r || va_ok_r;
+  assign adv = (st_r == S_RUN) && e0_ok && (misal || hit) && (!out_valid_r || i_take);
+  assign miss = (st_r == S_RUN) && e0_ok && !misal && !hit && !rq_pend_r && !rsp_wait_r;
+  // Indexed: E0 takes the next element's index when it is empty or moves on (not past the end).
+  assign ld_va = (st_r == S_RUN) && ix_r && !killed && !i_stop && i_ix_valid &&
+                 (!va_ok_r || (adv && !last));
+  assign o_ix_take = ld_va;
   // A stop drains a request that the port holds or takes in this cycle.
   assign drain = rsp_wait_r || (rq_pend_r && i_xreq_take);
 
@@ -118,7 +134,7 @@ module pip_lsu_eag
     end else begin
       case (st_r)
         S_IDLE: begin
-          if (i_start && (i_first < i_end)) st_r <= (i_first == '0) ? S_RUN : S_MUL;
+          if (i_start && (i_first < i_end)) st_r <= (i_ix || i_first == '0) ? S_RUN : S_MUL;
         end
         S_MUL: begin
           if (i_stop) st_r <= S_IDLE;
@@ -142,6 +158,7 @@ module pip_lsu_eag
       stride_r <= i_stride;
       eew_r    <= i_eew;
       store_r  <= i_store;
+      ix_r     <= i_ix;
       priv_r   <= i_priv;
       idx_r    <= i_idx;
       acc_r    <= '0;
@@ -153,9 +170,22 @@ module pip_lsu_eag
       bit_r <= bit_r - 1'b1;
     end else if (st_r == S_BASE) begin
       va_r <= base_r + acc_r;
+    end else begin
+      if (adv) cur_r <= cur_r + 1'b1;
+      if (ld_va) va_r <= base_r + i_ix_index;
+      else if (adv && !ix_r) va_r <= va_r + stride_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      va_ok_r <= 1'b0;
+    end else if ((st_r == S_IDLE) && i_start) begin
+      va_ok_r <= 1'b0;
+    end else if (ld_va) begin
+      va_ok_r <= 1'b1;
     end else if (adv) begin
-      cur_r <= cur_r + 1'b1;
-      va_r  <= va_r + stride_r;
+      va_ok_r <= 1'b0;
     end
   end
 
@@ -255,9 +285,13 @@ module pip_lsu_eag
   ))
   else $error("pip_lsu_eag: translation request changed before it was taken");
 
+  a_ix_take_mode :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ix_take |-> ix_r && i_ix_valid)
+  else $error("pip_lsu_eag: index taken outside an indexed walk");
+
   a_state_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
-      {st_r, out_valid_r, rq_pend_r, rsp_wait_r, i_start, i_take, i_stop}
+      {st_r, out_valid_r, rq_pend_r, rsp_wait_r, va_ok_r, i_start, i_take, i_stop}
   ))
   else $error("pip_lsu_eag: control state unknown");
 `endif

@@ -9,7 +9,9 @@
 //   tag = its tag, i_ib_wait, i_sb_empty), then scans i_v0 (range mask, then trailing-zero
 //   count: two cycles) for the first active element. A fault-only-first load whose trap
 //   element k is not element 0 resolves RESOL_TRIM (vl trimmed to k) instead. An element
-//   (strided) access is resolved by its check walk (pip_lsu_chk, instantiated here).
+//   (strided, indexed) access is resolved by its check walk (pip_lsu_chk, instantiated here).
+//   An indexed access starts it only once every older instruction has retired (the condition
+//   of the mask scan) and the index reader is idle (i_ix.ready): its indices are then final.
 // o_mres is registered: shown two cycles after the resolution step (R1 register, tval add).
 // A killed entry's resolution is never shown after its kill cycle.
 module pip_lsu_fe
@@ -63,6 +65,9 @@ module pip_lsu_fe
     input  logic       [LIQ_DEPTH-1:0] i_kill_vec,
     input  liq_ptr_t                   i_new_tail,
     input  pip_tag_t                   i_cn,
+    // Index reader (owner XW_CHK)
+    output lsu_ixreq_t                 o_ix,
+    input  lsu_ixrsp_t                 i_ix,
     // Translation requests of the check walk
     output logic                       o_xreq_valid,
     output logic       [    VPN_W-1:0] o_xreq_vpn,
@@ -117,7 +122,10 @@ module pip_lsu_fe
     o_alloc_snap.vm = mdec.vm;
     o_alloc_snap.mask_acc = (mdec.mem_mop == MOP_UNIT) && (mdec.mem_umop == UMOP_MASK);
     o_alloc_snap.fof = !mdec.mem_store && (mdec.mem_mop == MOP_UNIT) && (mdec.mem_umop == UMOP_FOF);
-    o_alloc_snap.elem = mdec.mem_mop == MOP_STRIDED;
+    o_alloc_snap.elem = mdec.mem_mop != MOP_UNIT;
+    o_alloc_snap.ix = mdec.mem_mop[0];
+    o_alloc_snap.ix_reg = mdec.vs2;
+    o_alloc_snap.ix_eew = mdec.eew_vs2;
     o_alloc_snap.stride = mdisp.opb;
     o_alloc_snap.eew = mdec.eew_vd;
     o_alloc_snap.priv = mdisp.priv;
@@ -208,6 +216,8 @@ module pip_lsu_fe
   logic      [IB_W-1:0] rs_fhi;
   logic                 rs_simple;
   logic                 rs_elem;
+  logic                 rs_ix;
+  logic                 ix_go;
   logic                 rs_fire;
   logic                 chk_busy;
   logic                 chk_done;
@@ -246,8 +256,10 @@ module pip_lsu_fe
   end
 
   assign rs_elem = rs_snap.elem && !rs_snap.empty;
+  assign rs_ix = rs_snap.ix && !rs_snap.empty;
   assign rs_simple = !rs_elem && (rs_snap.vm || !rs_has);
-  assign rs_fire = (rs_r == RS_IDLE) && rs_ready && !(rs_elem && chk_busy);
+  // An indexed access reads its index register only after every older instruction retired.
+  assign rs_fire = (rs_r == RS_IDLE) && rs_ready && !(rs_elem && chk_busy) && (!rs_ix || ix_go);
   assign o_chk_valid = rs_fire;
   assign o_chk_idx = rs_idx;
 
@@ -268,10 +280,12 @@ module pip_lsu_fe
   logic            mk_cond_r;
 
   assign rs_killed = i_kill_vec[rs_idx];
-  assign mk_cond   = ((rs_r == RS_WAIT) || (rs_r == RS_ELEM)) && (i_cn == rs_snap.tag) &&
+  assign mk_cond   = ((rs_r == RS_WAIT) || (rs_r == RS_ELEM) ||
+                      ((rs_r == RS_IDLE) && rs_ready && rs_ix)) && (i_cn == rs_snap.tag) &&
                      i_ib_wait && i_sb_empty &&
                      !rs_killed;
   assign mk_go = mk_cond && mk_cond_r;
+  assign ix_go = mk_go && i_ix.ready;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) mk_cond_r <= 1'b0;
@@ -419,6 +433,10 @@ module pip_lsu_fe
       .i_v0_final  (mk_go),
       .i_v0        (i_v0),
       .i_kill_vec  (i_kill_vec),
+      .i_ix_valid  (i_ix.valid),
+      .i_ix_index  (i_ix.index),
+      .o_ix_take   (o_ix.take),
+      .o_ix_stop   (o_ix.stop),
       .o_done      (chk_done),
       .o_trap      (chk_trap),
       .o_k         (chk_k),
@@ -434,6 +452,14 @@ module pip_lsu_fe
       .i_xrsp_valid(i_xrsp_valid),
       .i_xrsp      (i_xrsp)
   );
+
+  // Index walk of the check walk: [vstart, evl) of the index group
+  assign o_ix.start = rs_fire && rs_ix;
+  assign o_ix.walk.idx    = rs_idx;
+  assign o_ix.walk.ix_reg = rs_snap.ix_reg;
+  assign o_ix.walk.ix_eew = rs_snap.ix_eew;
+  assign o_ix.walk.first  = rs_snap.vstart;
+  assign o_ix.walk.fin    = rs_snap.evl;
 
   // Resolution output register (tval = base + (k << eew))
   logic       mres_valid_r;
@@ -471,7 +497,7 @@ module pip_lsu_fe
   a_mfe_legal :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_mfe_valid |-> mdec.legal && (mdec.unit == UNIT_LSU) &&
-                    ((mdec.mem_mop == MOP_STRIDED) ||
+                    ((mdec.mem_mop != MOP_UNIT) ||
                      ((mdec.mem_mop == MOP_UNIT) &&
                       ((mdec.mem_umop == UMOP_UNIT) || (mdec.mem_umop == UMOP_WHOLE) ||
                        (mdec.mem_umop == UMOP_MASK) ||

@@ -64,6 +64,7 @@ module pip_lsu_liq
     output logic      [LIQ_DEPTH-1:0] o_spanned,
     output logic      [LIQ_DEPTH-1:0] o_xlated,
     output logic      [LIQ_DEPTH-1:0] o_ordered,
+    output logic      [LIQ_DEPTH-1:0] o_resolved,
     output logic      [LIQ_DEPTH-1:0] o_committed,
     output logic      [LIQ_DEPTH-1:0] o_mem_done,
     output logic      [LIQ_DEPTH-1:0] o_dep_clear,
@@ -97,6 +98,7 @@ module pip_lsu_liq
   logic      [    D-1:0]        spanned_r;
   logic      [    D-1:0][  1:0] pg_done_r;
   logic      [    D-1:0]        ordered_r;
+  logic      [    D-1:0]        resolved_r;
   logic      [    D-1:0]        committed_r;
   logic      [    D-1:0]        walk_r;
   logic      [    D-1:0]        done_r;
@@ -201,6 +203,7 @@ module pip_lsu_liq
       spanned_r   <= '0;
       pg_done_r   <= '0;
       ordered_r   <= '0;
+      resolved_r  <= '0;
       committed_r <= '0;
       walk_r      <= '0;
       done_r      <= '0;
@@ -220,6 +223,7 @@ module pip_lsu_liq
           spanned_r[i]   <= 1'b0;
           pg_done_r[i]   <= '0;
           ordered_r[i]   <= 1'b0;
+          resolved_r[i]  <= 1'b0;
           committed_r[i] <= 1'b0;
           walk_r[i]      <= 1'b0;
           done_r[i]      <= 1'b0;
@@ -233,6 +237,7 @@ module pip_lsu_liq
           if (i_span_valid && (i_span_idx == liq_idx_t'(i))) spanned_r[i] <= 1'b1;
           if (i_pg_valid && (i_pg_idx == liq_idx_t'(i))) pg_done_r[i][i_pg_sel] <= 1'b1;
           if (i_chk_valid && (i_chk_idx == liq_idx_t'(i))) ordered_r[i] <= 1'b1;
+          if (i_rvl_valid && (i_rvl_idx == liq_idx_t'(i))) resolved_r[i] <= 1'b1;
           for (int unsigned s = 0; s < 2; s++) begin
             if (i_walk_valid[s] && (i_walk_idx[s] == liq_idx_t'(i))) walk_r[i] <= 1'b1;
             if (i_done_valid[s] && (i_done_idx[s] == liq_idx_t'(i))) done_r[i] <= 1'b1;
@@ -279,6 +284,7 @@ module pip_lsu_liq
   assign o_valid     = valid_r;
   assign o_spanned   = spanned_r;
   assign o_ordered   = ordered_r;
+  assign o_resolved  = resolved_r;
   assign o_committed = committed_r;
 
   // ---------------------------------------------------------------------------------------

@@ -3,10 +3,15 @@
 // cycle) until its LIQ entry is memory done or it is killed, a pending-store or pending-load bit
 // and a committed bit. A kill (i_kill_*, shown one cycle after the host flush) applies to the
 // table as registered, not to a notification of its own cycle (that dispatch followed the
-// flush). o_ord_ready = i_ord_valid, no pending store at or older than i_ord_tag and, for a
-// scalar store, no pending load at or older than it; it is combinational from i_ord_* and
-// i_disp_tag over the registered table (one age compare per tag and an OR), so a table change
-// of cycle t is seen in cycle t+1. The condition never falls while a request is held.
+// flush). Condition: no pending store at or older than i_ord_tag and, for a scalar store, no
+// pending load at or older than it. It is evaluated in cycle t for the request presented in t
+// over the table as it will be in t+1 (without the entries done or killed in t, with the
+// dispatch of t, which is at or older than T only if T names it) and registered with the
+// request. In t+1, o_ord_ready = i_ord_valid, the registered result, and the presented request
+// equal to the registered one (a tag and a store-bit compare, the only input-to-output path).
+// So a held request gets the condition over the table of t+1, as a combinational answer from
+// the table would give, a table change of cycle t is seen in t+1, and a new request waits one
+// cycle.
 module pip_lsu_ord
   import pip_cfg_pkg::*;
   import pip_pkg::*;
@@ -102,10 +107,37 @@ module pip_lsu_ord
     end
   end
 
-  assign wait_st     = |(st_r & older_eq);
-  assign wait_ld     = |(ld_r & older_eq);
-  assign o_ord_ready = i_ord_valid && !wait_st && !(i_ord_store && wait_ld);
-  assign o_any_pend  = (|st_r) || (|ld_r);
+  logic     ok_r;
+  pip_tag_t tag_r;
+  logic     store_r;
+
+  // Pending entries of the next cycle, for the request of this cycle held into the next one.
+  // A dispatch of this cycle is the youngest instruction of the next cycle: it is at or older
+  // than T only when T names it (the host can name it from the next cycle on).
+  // T = D names the instruction dispatched in this cycle (a request of the next cycle cannot
+  // name a tag not yet dispatched): every other tracked entry is older than it.
+  logic     new_is_t;
+  logic     t_is_d;
+
+  assign new_is_t = i_dmem_valid && (i_dmem_tag == i_ord_tag);
+  assign t_is_d = i_ord_tag == i_disp_tag;
+  assign wait_st  = (|(st_r & ~done_vec & ~kill_vec & (older_eq | {N{t_is_d}}))) ||
+                    (new_is_t && i_dmem_store);
+  assign wait_ld  = (|(ld_r & ~done_vec & ~kill_vec & (older_eq | {N{t_is_d}}))) ||
+                    (new_is_t && !i_dmem_store);
+  assign o_any_pend = (|st_r) || (|ld_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) ok_r <= 1'b0;
+    else ok_r <= !wait_st && !(i_ord_store && wait_ld);
+  end
+
+  always_ff @(posedge i_clk) begin
+    tag_r   <= i_ord_tag;
+    store_r <= i_ord_store;
+  end
+
+  assign o_ord_ready = i_ord_valid && ok_r && (i_ord_tag == tag_r) && (i_ord_store == store_r);
 
   // ---------------------------------------------------------------------------------------
   // Assertions

@@ -9,52 +9,57 @@
 // (i << eew) mod DB to the lane offset pa mod DB, WSTRB = its bytes there; o_w_push, only while
 // i_w_ready); every element makes one element record (o_er_*, a 4-entry queue) for the write
 // path, which issues one narrow AW per active element and none for an inactive one.
+// An indexed store starts its walk when the index reader is idle and takes its indices from it
+// (owner XW_ST).
 module pip_lsu_ste
   import pip_cfg_pkg::*;
   import pip_pkg::*;
   import pip_lsu_pkg::*;
 (
     // Clock and reset
-    input  logic                       i_clk,
-    input  logic                       i_rst_n,
+    input  logic                        i_clk,
+    input  logic                        i_rst_n,
     // Issued element stores with a body
-    input  logic                       i_push,
-    input  liq_idx_t                   i_push_idx,
-    input  pip_vl_t                    i_push_vstart,
-    input  pip_vl_t                    i_push_vl,
-    input  logic                       i_push_vm,
-    output logic                       o_full,
+    input  logic                        i_push,
+    input  liq_idx_t                    i_push_idx,
+    input  pip_vl_t                     i_push_vstart,
+    input  pip_vl_t                     i_push_vl,
+    input  logic                        i_push_vm,
+    output logic                        o_full,
     // LIQ state
-    input  lsu_snap_t                  i_snap       [LIQ_DEPTH],
-    input  logic      [ LIQ_DEPTH-1:0] i_kill_vec,
-    input  logic      [      VLEN-1:0] i_v0,
+    input  lsu_snap_t                   i_snap       [LIQ_DEPTH],
+    input  logic       [ LIQ_DEPTH-1:0] i_kill_vec,
+    input  logic       [      VLEN-1:0] i_v0,
+    // Index reader (owner XW_ST)
+    output lsu_ixreq_t                  o_ix,
+    input  lsu_ixrsp_t                  i_ix,
     // Store data-queue head (pip_lsu_st)
-    input  logic                       i_sd_valid,
-    input  pip_eg_t                    i_sd_data,
+    input  logic                        i_sd_valid,
+    input  pip_eg_t                     i_sd_data,
     /* verilator lint_off UNUSEDSIGNAL */  // checked by an assertion only
-    input  logic      [      EG_W-2:0] i_sd_j,
+    input  logic       [      EG_W-2:0] i_sd_j,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic                       o_sd_pop,
+    output logic                        o_sd_pop,
     // W beats into the W queue of pip_lsu_st
-    input  logic                       i_w_ready,
-    output logic                       o_w_push,
-    output logic      [AXI_DATA_W-1:0] o_w_data,
-    output logic      [AXI_STRB_W-1:0] o_w_strb,
+    input  logic                        i_w_ready,
+    output logic                        o_w_push,
+    output logic       [AXI_DATA_W-1:0] o_w_data,
+    output logic       [AXI_STRB_W-1:0] o_w_strb,
     // Element records to the write path
-    output logic                       o_er_valid,
-    output lsu_ewr_t                   o_er,
-    input  logic                       i_er_pop,
+    output logic                        o_er_valid,
+    output lsu_ewr_t                    o_er,
+    input  logic                        i_er_pop,
     // Translation requests of the store access walk
-    output logic                       o_xreq_valid,
-    output logic      [     VPN_W-1:0] o_xreq_vpn,
-    output logic                       o_xreq_store,
-    output logic      [           1:0] o_xreq_priv,
-    output liq_idx_t                   o_xreq_idx,
-    input  logic                       i_xreq_take,
-    input  logic                       i_xrsp_valid,
-    input  lsu_page_t                  i_xrsp,
+    output logic                        o_xreq_valid,
+    output logic       [     VPN_W-1:0] o_xreq_vpn,
+    output logic                        o_xreq_store,
+    output logic       [           1:0] o_xreq_priv,
+    output liq_idx_t                    o_xreq_idx,
+    input  logic                        i_xreq_take,
+    input  logic                        i_xrsp_valid,
+    input  lsu_page_t                   i_xrsp,
     // Status
-    output logic                       o_busy
+    output logic                        o_busy
 );
 
   localparam int unsigned QD = 4;
@@ -112,6 +117,7 @@ module pip_lsu_ste
   /* verilator lint_on UNUSEDSIGNAL */
   logic      run_r;
   logic      start;
+  logic      ix_take;
   logic      eag_busy;
   logic      ev;
   /* verilator lint_off UNUSEDSIGNAL */  // struct view: the virtual address is not used here
@@ -119,13 +125,23 @@ module pip_lsu_ste
   /* verilator lint_on UNUSEDSIGNAL */
   logic      e_take;
 
-  assign h_sn  = i_snap[q_head.idx];
-  assign start = q_valid && !run_r && !eag_busy;
+  assign h_sn             = i_snap[q_head.idx];
+  assign start            = q_valid && !run_r && !eag_busy && (!h_sn.ix || i_ix.ready);
+
+  assign o_ix.start       = start && h_sn.ix;
+  assign o_ix.stop        = 1'b0;
+  assign o_ix.take        = ix_take;
+  assign o_ix.walk.idx    = q_head.idx;
+  assign o_ix.walk.ix_reg = h_sn.ix_reg;
+  assign o_ix.walk.ix_eew = h_sn.ix_eew;
+  assign o_ix.walk.first  = q_head.vstart;
+  assign o_ix.walk.fin    = q_head.vl;
 
   pip_lsu_eag u_eag (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_start     (start),
+      .i_ix        (h_sn.ix),
       .i_base      (h_sn.base),
       .i_stride    (h_sn.stride),
       .i_first     (q_head.vstart),
@@ -137,6 +153,9 @@ module pip_lsu_ste
       .i_stop      (1'b0),
       .i_kill_vec  (i_kill_vec),
       .o_busy      (eag_busy),
+      .i_ix_valid  (i_ix.valid),
+      .i_ix_index  (i_ix.index),
+      .o_ix_take   (ix_take),
       .o_valid     (ev),
       .o_elem      (el),
       .i_take      (e_take),

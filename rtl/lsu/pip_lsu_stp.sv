@@ -39,6 +39,9 @@ module pip_lsu_stp
     input  logic                           i_rgnt,
     input  pip_vrf_rrsp_t                  i_rrsp,
     input  logic          [      VLEN-1:0] i_v0,
+    // Index reader (owner XW_ST)
+    output lsu_ixreq_t                     o_ix,
+    input  lsu_ixrsp_t                     i_ix,
     // Translation requests of the store access walk
     output logic                           o_xreq_valid,
     output logic          [     VPN_W-1:0] o_xreq_vpn,
@@ -145,6 +148,8 @@ module pip_lsu_stp
       .i_snap       (i_snap),
       .i_kill_vec   (i_kill_vec),
       .i_v0         (i_v0),
+      .o_ix         (o_ix),
+      .i_ix         (i_ix),
       .i_sd_valid   (sd_valid),
       .i_sd_data    (sd_data),
       .i_sd_j       (sd_j),

@@ -35,7 +35,10 @@ package pip_lsu_pkg;
     logic             vm;        // 1: unmasked
     logic             mask_acc;  // vlm.v / vsm.v (tail always agnostic)
     logic             fof;       // vle<eew>ff.v: a fault at element k > 0 trims vl to k
-    logic             elem;      // element access (strided): one narrow transfer per element
+    logic             elem;      // element access (strided, indexed): one narrow transfer each
+    logic             ix;        // indexed access: element addresses base + zext(index)
+    logic [4:0]       ix_reg;    // index register group (vs2)
+    logic [1:0]       ix_eew;    // log2 index element bytes
     logic [XLEN-1:0]  stride;    // byte stride of a strided access (opb)
     logic [1:0]       eew;       // log2 element bytes
     logic [1:0]       priv;
@@ -93,6 +96,31 @@ package pip_lsu_pkg;
   localparam int unsigned XW_CHK = 0;  // check walk (before commit)
   localparam int unsigned XW_LD = 1;  // load access walk (AR generator)
   localparam int unsigned XW_ST = 2;  // store access walk (element store path)
+
+  // Index walk of one indexed access: the index reader (pip_lsu_ixr) reads the index EGs of the
+  // elements [first, fin) from register group ix_reg.
+  typedef struct packed {
+    liq_idx_t   idx;
+    logic [4:0] ix_reg;
+    logic [1:0] ix_eew;
+    pip_vl_t    first;
+    pip_vl_t    fin;     // end element (exclusive)
+  } lsu_ixw_t;
+
+  // Walker to index reader: start a walk (only while ready), stop it, take the shown index.
+  typedef struct packed {
+    logic     start;
+    logic     stop;
+    logic     take;
+    lsu_ixw_t walk;
+  } lsu_ixreq_t;
+
+  // Index reader to walker: a walk may start; the next index of this walker's walk.
+  typedef struct packed {
+    logic            ready;
+    logic            valid;
+    logic [XLEN-1:0] index;
+  } lsu_ixrsp_t;
 
   // Store burst descriptor for the W path.
   typedef struct packed {

@@ -8,6 +8,7 @@
 // Scoreboard: SB_DEPTH entries, allocated at the tail and freed at the head (i_retire_*).
 // An entry's word ranges are computed in the IB handshake cycle and loaded at the end of the
 // o_alloc cycle; progress (i_rprog, i_wprog) and retirement of cycle t are visible from t+1.
+// A read progress with i_rprog_nosb (a read made for no scoreboard entry) is ignored.
 // Hazard checks: NHZ ports, each answered in the cycle of its request (o_hz_ok) from the
 // registered state: RAW, WAR, WAW against older entries at word granularity, and the v0 rules.
 // o_sb_head and o_sb_empty are flop outputs; o_stall reports the events of the previous cycle.
@@ -36,6 +37,7 @@ module pip_sched
     output logic        o_hz_ok       [   NHZ],
     // Progress: granted VRF reads, VRF writes and completion tokens
     input  pip_rprog_t  i_rprog       [   NRQ],
+    input  logic        i_rprog_nosb  [   NRQ],
     input  pip_wprog_t  i_wprog       [  NWCH],
     // Retirement of the head entry (from the writeback)
     input  logic        i_retire_valid,
@@ -142,6 +144,7 @@ module pip_sched
       .i_ld_v0_rd    (v0_rd),
       .i_ld_v0_wr    (v0_wr),
       .i_rprog       (i_rprog),
+      .i_rprog_nosb  (i_rprog_nosb),
       .i_wprog       (i_wprog),
       .i_retire_valid(i_retire_valid),
       .i_retire_sb   (i_retire_sb),

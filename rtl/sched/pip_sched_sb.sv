@@ -2,7 +2,8 @@
 //
 // Allocation (i_acc) takes the tail entry in the IB handshake cycle; the entry's ranges are
 // loaded one cycle later (i_load), with pointers at lo and done clear. Read progress
-// (i_rprog: rd_ptr = word + 1 for a valid in-order role and a word in range), write progress
+// (i_rprog: rd_ptr = word + 1 for a valid in-order role and a word in range; a read progress
+// with i_rprog_nosb names no entry and is ignored, also by the assertions), write progress
 // (i_wprog: wr_ptr = word + 1 for a word in range; last sets done) and retirement of the head
 // (i_retire_valid) are registered: an event of cycle t is visible on the outputs in t+1.
 // The age matrix o_older[j][i] (entry i is allocated and older than entry j) is kept as
@@ -34,6 +35,7 @@ module pip_sched_sb
     input  logic                                                      i_ld_v0_wr,
     // Progress
     input  pip_rprog_t                                                i_rprog       [ NRQ],
+    input  logic                                                      i_rprog_nosb  [ NRQ],
     input  pip_wprog_t                                                i_wprog       [NWCH],
     // Retirement of the head entry
     input  logic                                                      i_retire_valid,
@@ -57,6 +59,13 @@ module pip_sched_sb
 
   localparam int unsigned W = VRF_WORD_W;
   localparam int unsigned CNT_W = SB_IDX_W + 1;
+
+  // Read progress that names a scoreboard entry (the index reads of the LSU name none)
+  logic [NRQ-1:0] rp_valid;
+
+  always_comb begin
+    for (int unsigned q = 0; q < NRQ; q++) rp_valid[q] = i_rprog[q].valid && !i_rprog_nosb[q];
+  end
 
   if ((1 << SB_IDX_W) != SB_DEPTH || SB_DEPTH < 2) begin : gen_depth_check
     $error("pip_sched_sb: SB_DEPTH must be a power of two of at least 2");
@@ -179,7 +188,7 @@ module pip_sched_sb
         r_hit[i][r]  = '0;
         r_word[i][r] = '0;
         for (int unsigned q = 0; q < NRQ; q++) begin
-          if (i_rprog[q].valid && i_rprog[q].sb_id == pip_sbid_t'(i) &&
+          if (rp_valid[q] && i_rprog[q].sb_id == pip_sbid_t'(i) &&
               i_rprog[q].role == pip_role_e'(r)) begin
             r_hit[i][r][q] = 1'b1;
             r_word[i][r]   = r_word[i][r] | i_rprog[q].word;
@@ -331,7 +340,7 @@ module pip_sched_sb
   always_comb begin
     rd_rule_viol = 1'b0;
     for (int unsigned q = 0; q < NRQ; q++) begin
-      if (i_rprog[q].valid) begin
+      if (rp_valid[q]) begin
         for (int unsigned e = 0; e < SB_DEPTH; e++) begin
           if (older_r[i_rprog[q].sb_id][e]) begin
             if (wr_live_r[e] && word_pending(i_rprog[q].word, wr_ptr_r[e], wr_hi_r[e])) begin
@@ -407,12 +416,12 @@ module pip_sched_sb
   for (genvar q = 0; q < NRQ; q++) begin : gen_rprog_chk
     a_rprog_entry :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_rprog[q].valid |-> (alloc_r[i_rprog[q].sb_id] && !ld_oh[i_rprog[q].sb_id] &&
+      rp_valid[q] |-> (alloc_r[i_rprog[q].sb_id] && !ld_oh[i_rprog[q].sb_id] &&
                             !done_r[i_rprog[q].sb_id]))
     else $error("pip_sched_sb: read progress for an entry not executing");
     a_rprog_in_order :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (i_rprog[q].valid && r_adv[i_rprog[q].sb_id][i_rprog[q].role]) |->
+      (rp_valid[q] && r_adv[i_rprog[q].sb_id][i_rprog[q].role]) |->
         (({1'b0, i_rprog[q].word} + 1'b1) >= rd_ptr_r[i_rprog[q].sb_id][i_rprog[q].role]))
     else $error("pip_sched_sb: in-order read stream went back");
   end

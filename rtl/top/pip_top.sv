@@ -224,6 +224,9 @@ module pip_top
   logic                            rgnt             [   NRQ];
   pip_vrf_rrsp_t                   rrsp             [   NRQ];
   pip_rprog_t                      rprog            [   NRQ];
+  // Reads that name no scoreboard entry: the LSU's index reads (RQ_LSU_IX) are made before or
+  // after the indexed instruction's issue, with the head entry as arbitration age only.
+  logic                            rprog_nosb       [   NRQ];
   pip_vrf_wr_t                     vrf_wr           [  NWCH];
   pip_wprog_t                      wprog            [  NWCH];
   logic                            vrf_init_done;
@@ -352,6 +355,10 @@ module pip_top
   // ---------------------------------------------------------------------------------------
   // Scheduler and scoreboard
   // ---------------------------------------------------------------------------------------
+  always_comb begin
+    for (int unsigned q = 0; q < NRQ; q++) rprog_nosb[q] = (q == RQ_LSU_IX);
+  end
+
   pip_sched u_sched (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
@@ -369,6 +376,7 @@ module pip_top
       .i_hz_req      (hz_req),
       .o_hz_ok       (hz_ok),
       .i_rprog       (rprog),
+      .i_rprog_nosb  (rprog_nosb),
       .i_wprog       (wprog),
       .i_retire_valid(retire_valid),
       .i_retire_sb   (retire_sb),

@@ -16,6 +16,10 @@
 // instruction). W beats follow their AW (none before its AW handshake, in AW order); the
 // beat of an element write has WLAST, WSTRB = exactly the element's bytes at its offset in
 // the beat, and the element's data from the model's register file.
+// Indexed accesses are element accesses at base + zext(index); their element writes to one
+// address keep element order (AW order is checked) and share the page's AWID, so a later
+// duplicate index wins whatever order the slave returns B responses of different IDs in
+// (n_b_reorder counts responses that overtook an older outstanding write's).
 class lsu_axi;
   localparam longint unsigned DB = longint'(pip_pkg::DLEN_BYTES);
   localparam int unsigned LG_DB = $clog2(pip_pkg::DLEN_BYTES);
@@ -46,6 +50,7 @@ class lsu_axi;
   int unsigned     max_rd;
   int unsigned     max_wr;
   int unsigned     max_rd_beats;
+  int unsigned     n_b_reorder;
 
   function new(lsu_ctx c);
     ctx = c;
@@ -140,6 +145,7 @@ class lsu_axi;
     if (x.killed && ctx.cyc >= x.kill_cyc) x.no_more = 1;  // the AR held in its kill cycle
     if (x.bursts[x.n_addr].narrow) begin
       ctx.n_nar++;
+      if (x.indexed) ctx.n_ix_nar++;
       if (x.bursts[x.n_addr].dev) begin
         ctx.n_nar_dev++;
         if (!x.committed) begin
@@ -264,6 +270,11 @@ class lsu_axi;
     d.addr = a;
     w_due.push_back(d);
     if (d.narrow) ctx.n_naw++;
+    if (d.narrow && x.indexed) begin
+      ctx.n_ix_naw++;
+      if (x.aw_seen.exists(a)) ctx.n_ix_dup++;
+      x.aw_seen[a] = 1;
+    end
     foreach (ctx.mems[i]) begin
       lsu_ent l = ctx.mems[i];
       if (l.uid >= x.uid) break;
@@ -351,6 +362,7 @@ class lsu_axi;
     foreach (wr_out[i]) begin
       if (wr_out[i].id == id) begin
         lsu_ent x = wr_out[i].owner;
+        if (i != 0) n_b_reorder++;
         x.n_resp++;
         if (resp != 2'b00) begin
           x.err_aw.push_back(wr_out[i].addr);

@@ -27,6 +27,9 @@ class lsu_cfg extends env_cfg;
   int unsigned w_sld            = 0;  // strided loads
   int unsigned w_sst            = 0;  // strided stores
   int unsigned w_fof            = 0;  // fault-only-first unit-stride loads
+  int unsigned w_ild            = 0;  // indexed loads (vluxei, vloxei)
+  int unsigned w_ist            = 0;  // indexed stores (vsuxei, vsoxei)
+  int unsigned p_ix_neg         = 25;  // percent: index values with the top bit set
   int unsigned p_stride_unal    = 6;  // percent: a stride that is not a multiple of EEW
   int unsigned p_vl0            = 4;  // percent: an element access with vl = 0
   int unsigned fof_stall_pct    = 50;  // the host stalls dispatch behind an unresolved vleff
@@ -52,6 +55,9 @@ class lsu_cfg extends env_cfg;
     void'($value$plusargs("w_sld=%d", w_sld));
     void'($value$plusargs("w_sst=%d", w_sst));
     void'($value$plusargs("w_fof=%d", w_fof));
+    void'($value$plusargs("w_ild=%d", w_ild));
+    void'($value$plusargs("w_ist=%d", w_ist));
+    void'($value$plusargs("p_ix_neg=%d", p_ix_neg));
     void'($value$plusargs("p_stride_unal=%d", p_stride_unal));
     void'($value$plusargs("p_vl0=%d", p_vl0));
     void'($value$plusargs("fof_stall_pct=%d", fof_stall_pct));

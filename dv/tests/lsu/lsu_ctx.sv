@@ -55,6 +55,14 @@ class lsu_ctx;
   int unsigned n_fix_held;  // page-table changes held until the LSU was idle
   int unsigned n_flush_rd;  // flushes aimed at strided loads with element reads in flight
   int unsigned n_flush_back;  // flushes aimed at loads whose reads had all returned
+  // Indexed accesses
+  int unsigned n_ix_learned;  // index values taken from the register file
+  int unsigned n_ix_late;  // of them, after an older writer of the index was in flight
+  int unsigned n_ix_nar;  // element reads of indexed loads
+  int unsigned n_ix_naw;  // element writes of indexed stores
+  int unsigned n_ix_trap;  // traps of indexed accesses
+  int unsigned n_ix_rd;  // index reads granted to a live owner
+  int unsigned n_ix_dup;  // element writes to an address an older element of the store wrote
 
   function new(lsu_cfg c, virtual lsu_if v, virtual tb_clk_if cv, virtual tb_axi_if av);
     cfg  = c;

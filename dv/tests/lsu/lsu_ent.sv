@@ -14,6 +14,11 @@
 // that are below the resolved vl and active; a store writes the active elements of
 // [vstart, vl) of the issued vl. Mask and store data come from the reference model's register
 // file at commit (the architectural state before the instruction).
+// An indexed access (vluxei/vloxei/vsuxei/vsoxei) is an element access whose element i is at
+// base + zext(index element i) (RISC-V "V" Vector Extension 1.0, section 7.6; doc/units/lsu.rst:
+// indexed accesses run on the element machinery). Its index values are taken from the bench's
+// register file once every older writer of the index words has written them (learn_index), the
+// state the LSU must read; its element addresses and expected transfers follow from them.
 class lsu_ent;
   typedef struct {
     longint unsigned addr;    // physical address of the first beat (beat aligned); narrow:
@@ -39,7 +44,7 @@ class lsu_ent;
   bit                        filler;
   bit                        store;
   bit                        mask_acc;
-  bit                        elem;  // strided access: element by element
+  bit                        elem;  // strided or indexed access: element by element
   bit                        fof;  // fault-only-first load
   bit                        fof_stall;  // the host holds dispatch until it is resolved
   bit                        hold_back;  // the host flushes it once all its reads are back
@@ -103,6 +108,17 @@ class lsu_ent;
   longint unsigned           el_pa                                                             [$];
   bit                        el_ok                                                             [$];
   bit                        el_idem                                                           [$];
+  // Indexed access: index register and EEW, the index values of [0, evl) and the register-file
+  // words they came from (word * NLANES + lane), element write addresses so far
+  bit                        indexed;  // elem is set too
+  bit                        ordered;  // vloxei, vsoxei
+  int unsigned               ie;  // log2 index element bytes
+  int unsigned               vs2;
+  bit                        ix_known;  // index values taken from the register file
+  bit                        ix_waited;  // an older writer of the index was in flight
+  longint unsigned           ixv                                                               [$];
+  longint unsigned           ix_words[int unsigned];
+  bit                        aw_seen[longint unsigned];
   // Model state before the instruction, taken at commit: v0 and the store's source words
   bit                        have_snap;
   vreg_t                     v0c;
@@ -158,7 +174,16 @@ class lsu_ent;
     logic [4:0] umop = it.disp.insn[24:20];
     store = it.disp.insn[6:0] == pip_isa_pkg::OPC_STORE_FP;
     mask_acc = mop == pip_isa_pkg::MOP_UNIT && umop == pip_isa_pkg::UMOP_MASK;
-    elem = mop == pip_isa_pkg::MOP_STRIDED;
+    indexed = mop == pip_isa_pkg::MOP_IDX_UNORD || mop == pip_isa_pkg::MOP_IDX_ORD;
+    ordered = mop == pip_isa_pkg::MOP_IDX_ORD;
+    elem = mop == pip_isa_pkg::MOP_STRIDED || indexed;
+    vs2 = int'(it.disp.insn[24:20]);
+    case (it.disp.insn[14:12])
+      pip_isa_pkg::MW_E8: ie = 0;
+      pip_isa_pkg::MW_E16: ie = 1;
+      pip_isa_pkg::MW_E32: ie = 2;
+      default: ie = 3;
+    endcase
     fof = !store && mop == pip_isa_pkg::MOP_UNIT && umop == pip_isa_pkg::UMOP_FOF;
     stride = it.disp.opb;
     base = it.disp.opa;
@@ -178,6 +203,13 @@ class lsu_ent;
     evl = int'(d.evl);
     empty = vs >= evl;
     if (elem) begin
+      // An indexed access waits for its index values (learn_index); an empty one needs none.
+      if (indexed && !empty && !ix_known) begin
+        vl_eff = evl;
+        bursts.delete();
+        return;
+      end
+      ix_known = indexed;
       set_elements(tbl);
       return;
     end
@@ -223,7 +255,57 @@ class lsu_ent;
   endfunction
 
   function longint unsigned elem_va(int unsigned i);
+    if (indexed) return base + ((i < ixv.size()) ? ixv[i] : 0);
     return base + longint'(i) * stride;
+  endfunction
+
+  // Words of the index register group that hold elements [vstart, evl): [lo, hi]; 0 if none.
+  function bit index_words(output int unsigned lo, output int unsigned hi);
+    lo = 0;
+    hi = 0;
+    if (!indexed || vs >= evl) return 0;
+    lo = vs2 * EGS + ((vs << ie) >> LG_DB);
+    hi = vs2 * EGS + (((evl - 1) << ie) >> LG_DB);
+    return 1;
+  endfunction
+
+  // Words of the whole index register group (from the decoded EMUL of the index operand).
+  function int unsigned ix_group_words();
+    int emul = int'(dec.emul_vs2);
+    return (emul > 0) ? (EGS << emul) : EGS;
+  endfunction
+
+  // Whether this instruction may write a VRF word of [lo, hi] (a load; before its decode, any).
+  function bit may_write(int unsigned lo, int unsigned hi);
+    int unsigned a;
+    int unsigned b;
+    if (filler || killed || store) return 0;
+    if (!decoded) return 1;
+    if (vs >= evl) return 0;
+    a = vd * EGS + ((vs << e) >> LG_DB);
+    b = vd * EGS + (((evl - 1) << e) >> LG_DB);
+    return a <= hi && lo <= b;
+  endfunction
+
+  // Index values of [0, evl) from register-file words vrf (the state before the instruction),
+  // then the element addresses and expected transfers. Elements below vstart are not accessed;
+  // their index values are recorded as read.
+  function void learn_index(const ref logic [63:0] vrf[pip_pkg::VRF_WORDS][pip_pkg::NLANES],
+                            input xlate_table tbl);
+    ixv.delete();
+    ix_words.delete();
+    for (int unsigned i = 0; i < evl; i++) begin
+      int unsigned gb = i << ie;
+      int unsigned w = vs2 * EGS + gb / DB;
+      int unsigned l = (gb % DB) / 8;
+      logic [63:0] d = (w < pip_pkg::VRF_WORDS) ? vrf[w][l] : '0;
+      d = d >> (8 * (gb % 8));
+      if (ie < 3) d = d & ((64'd1 << (8 << ie)) - 1);
+      ixv.push_back(d);
+      if (i >= vs && w < pip_pkg::VRF_WORDS) ix_words[w*pip_pkg::NLANES+l] = vrf[w][l];
+    end
+    ix_known = 1;
+    set_elements(tbl);
   endfunction
 
   function bit active(int unsigned i);

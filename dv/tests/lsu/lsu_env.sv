@@ -52,6 +52,15 @@ class lsu_env;
     xvif = xv;
   endfunction
 
+  // Indexed accesses generated (lsu_rand_seq); per [index EEW * 4 + data EEW], log2 bytes
+  int unsigned n_gen_ild;
+  int unsigned n_gen_ist;
+  int unsigned n_gen_ix_ord;
+  int unsigned n_gen_ix_neg;
+  int unsigned n_gen_ix_mis;
+  int unsigned n_gen_ix_kind[ 7];
+  int unsigned n_gen_ix_eew [16];
+
   function string build();
     ctx.mh = pip_model_dpi_pkg::pip_model_new_cfg();
     hdec   = pip_model_dpi_pkg::pip_model_new_cfg();
@@ -160,6 +169,14 @@ class lsu_env;
 
   // A new program for the host (random, or given by the test).
   function void load_program(host_seq s);
+    lsu_rand_seq r;
+    // Index tables of a random program, outside the data region (no fault, error or remap)
+    if ($cast(r, s)) begin
+      foreach (r.tab_pa[i]) begin
+        mem.write8(r.tab_pa[i], r.tab_val[i]);
+        pip_model_dpi_pkg::pip_model_mem_write8(ctx.mh, r.tab_pa[i], int'(r.tab_val[i]));
+      end
+    end
     host.items  = s.items;
     host.pc_idx = 0;
     n_programs++;
@@ -173,9 +190,16 @@ class lsu_env;
   // from host_rand_seq.
   function host_seq rand_program();
     host_rand_seq s;
-    if (cfg.w_sld + cfg.w_sst + cfg.w_fof != 0) begin
+    if (cfg.w_sld + cfg.w_sst + cfg.w_fof + cfg.w_ild + cfg.w_ist != 0) begin
       lsu_rand_seq e = new(cfg, hdec);
       e.make();
+      n_gen_ild += e.n_ild;
+      n_gen_ist += e.n_ist;
+      n_gen_ix_ord += e.n_ix_ord;
+      n_gen_ix_neg += e.n_ix_neg;
+      n_gen_ix_mis += e.n_ix_mis;
+      foreach (e.n_ix_kind[k]) n_gen_ix_kind[k] += e.n_ix_kind[k];
+      foreach (e.n_ix_eew[k]) n_gen_ix_eew[k] += e.n_ix_eew[k];
       n_gen_sld += e.n_sld;
       n_gen_sst += e.n_sst;
       n_gen_fof += e.n_fof;
@@ -204,7 +228,34 @@ class lsu_env;
     ctx.mems.delete();
   endfunction
 
+  // Indexed accesses whose index words no older live instruction may still write take their
+  // index values from the bench's register file now (the state the LSU has to read).
+  function void learn_indices();
+    foreach (ctx.alive[i]) begin
+      lsu_ent x = ctx.alive[i];
+      int unsigned lo;
+      int unsigned hi;
+      bit ready = 1;
+      if (x.filler || !x.indexed || !x.decoded || x.ix_known) continue;
+      if (!x.index_words(lo, hi)) continue;
+      for (int k = 0; k < i; k++) begin
+        lsu_ent o = ctx.alive[k];
+        if (!o.done && o.may_write(lo, hi)) ready = 0;
+      end
+      if (!ready) begin
+        x.ix_waited = 1;
+        continue;
+      end
+      x.learn_index(ctx.vrf, ctx.tbl);
+      ctx.n_ix_learned++;
+      if (x.ix_waited) ctx.n_ix_late++;
+      tb_log::debug($sformatf("index of %s known%s", x.name(), x.ix_waited ? " (late writer)" : ""
+                    ));
+    end
+  endfunction
+
   function void sample ();
+    learn_indices();
     if (xvif.xreq_valid && xvif.xreq_ready) begin
       tb_log::debug($sformatf("xlate request vpn %h store %0d", xvif.xreq.vpn, xvif.xreq.store));
     end
@@ -460,6 +511,52 @@ class lsu_env;
                  "flushes aimed at them)"
                  ));
     tb_log::info($sformatf("loads flushed after their read data had arrived %0d", ctx.n_flush_back
+                 ));
+    if (n_gen_ild + n_gen_ist != 0) begin
+      string ks = "index patterns:";
+      string kn[7] = '{
+          "small",
+          "large",
+          "page-crossing",
+          "duplicates",
+          "ascending",
+          "descending",
+          "permutation"
+      };
+      tb_log::info($sformatf(
+                   "generated: %0d indexed loads, %0d indexed stores (%0d ordered), %s %0d, %s %0d",
+                   n_gen_ild,
+                   n_gen_ist,
+                   n_gen_ix_ord,
+                   "top-bit index values",
+                   n_gen_ix_neg,
+                   "with a misaligned element",
+                   n_gen_ix_mis
+                   ));
+      foreach (kn[k]) ks = {ks, $sformatf(" %s %0d", kn[k], n_gen_ix_kind[k])};
+      tb_log::info(ks);
+      ks = "index EEW x data EEW:";
+      foreach (n_gen_ix_eew[k]) begin
+        ks = {ks, $sformatf(" %0d/%0d:%0d", 8 << (k / 4), 8 << (k % 4), n_gen_ix_eew[k])};
+      end
+      tb_log::info(ks);
+    end
+    tb_log::info($sformatf(
+                 "indexed: %0d index sets learned (%0d after a late older writer), %0d index %s",
+                 ctx.n_ix_learned,
+                 ctx.n_ix_late,
+                 vrf.n_gnt[2],
+                 "reads granted"
+                 ));
+    tb_log::info($sformatf(
+                 "indexed: %0d element reads, %0d element writes (%0d %s), %0d traps, %0d B %s",
+                 ctx.n_ix_nar,
+                 ctx.n_ix_naw,
+                 ctx.n_ix_dup,
+                 "to an address written before by the same store",
+                 ctx.n_ix_trap,
+                 ax.n_b_reorder,
+                 "responses returned before an older outstanding write's"
                  ));
     tb_log::info($sformatf(
                  "vleff: %0d trims (%0d flushed younger entries), %0d traps; %s %0d",

@@ -153,6 +153,14 @@ class lsu_host;
       end
     end
     if (x != null && x.tag == r.tag) begin
+      if (x.indexed && !x.empty && !x.ix_known) begin
+        tb_log::error($sformatf(
+                      "lsu: %s resolved before an older writer of its index register %s",
+                      x.name(),
+                      "had written it (the check walk cannot have read the index)"
+                      ));
+        x.learn_index(ctx.vrf, ctx.tbl);
+      end
       x.resolved = 1;
       x.res = r;
       x.res_cyc = ctx.cyc;
@@ -425,6 +433,7 @@ class lsu_host;
     if (x.filler) return;
     check_resolution(x);
     x.snapshot(ctx.mh);
+    if (x.indexed) check_index(x);
     if (x.elem && !x.store) x.commit_elem_load();
     if (x.elem && x.store) x.make_elem(x.vl_eff, 1);
     x.seq = pip_model_dpi_pkg::pip_model_execute_disp(ctx.mh, x.it.disp, 1);
@@ -443,6 +452,7 @@ class lsu_host;
       ctx.n_trap++;
       if (int'(x.res.elem) > x.vs) ctx.n_partial_k++;
       if (x.elem) ctx.n_elem_trap++;
+      if (x.indexed) ctx.n_ix_trap++;
       if (x.fof) ctx.n_fof_trap++;
       if (cause == 4 || cause == 6) begin
         pc_idx = x.prog_idx + 1;  // misaligned: the host drops the access
@@ -527,6 +537,31 @@ class lsu_host;
     pip_model_dpi_pkg::pip_model_set_page_fault(
         ctx.mh, vpn << 12, ctx.tbl.fault_ld.exists(vpn) ? int'(ctx.tbl.fault_ld[vpn]) : 0,
         ctx.tbl.fault_st.exists(vpn) ? int'(ctx.tbl.fault_st[vpn]) : 0);
+  endfunction
+
+  // The index values the bench took from its register file are those of the model's register
+  // file before the instruction (every older instruction has been executed by the model).
+  local function void check_index(lsu_ent x);
+    for (int unsigned i = x.vs; i < x.evl; i++) begin
+      int unsigned gb = i << x.ie;
+      int unsigned w = x.vs2 * pip_pkg::EGS_PER_REG + gb / pip_pkg::DLEN_BYTES;
+      int unsigned l = (gb % pip_pkg::DLEN_BYTES) / 8;
+      logic [63:0] d = pip_model_dpi_pkg::pip_model_vreg_word(
+          ctx.mh, int'(w / pip_pkg::EGS_PER_REG), int'(w % pip_pkg::EGS_PER_REG), int'(l)
+      );
+      d = d >> (8 * (gb % 8));
+      if (x.ie < 3) d = d & ((64'd1 << (8 << x.ie)) - 1);
+      if (!x.ix_known || i >= x.ixv.size() || x.ixv[i] != d) begin
+        tb_log::error($sformatf(
+                      "bench: %s index element %0d taken as %h, the model's register file holds %h",
+                      x.name(),
+                      i,
+                      (x.ix_known && i < x.ixv.size()) ? x.ixv[i] : 64'd0,
+                      d
+                      ));
+        return;
+      end
+    end
   endfunction
 
   local function void check_resolution(lsu_ent x);

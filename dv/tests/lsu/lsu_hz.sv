@@ -5,6 +5,9 @@
 // bench's progress pointers come from the result tokens the writeback model applies and
 // from the VRF read grants. It also checks each request: port 0 carries load EG writes only,
 // port 1 store data reads only (role vs3), each inside its instruction's body word range.
+// An issued indexed access that is not done holds the whole index group as an out-of-order read
+// (role vs2, doc/units/lsu.rst, "Indexed accesses: operands and hazards"): every younger load's
+// EG write into that group is refused (WAR) until it is done. Index reads are never checked.
 class lsu_hz;
   localparam int unsigned EGS = pip_pkg::EGS_PER_REG;
   lsu_ctx ctx;
@@ -38,6 +41,7 @@ class lsu_hz;
         if (in_rng(w, e.wr_valid, e.wr_ptr, e.wr_hi)) return 1;
         if (in_rng(w, e.rd_valid, e.rd_ptr, e.rd_hi)) return 1;
         if (w < EGS && e.reads_v0()) return 1;
+        if (e.indexed && w >= e.vs2 * EGS && w < e.vs2 * EGS + e.ix_group_words()) return 1;
       end
       if (i.reads_v0() && e.writes_v0()) return 1;
     end

@@ -10,6 +10,15 @@
 // the reference model's decoder with the RTL's built classes; a candidate that RVV allows but
 // the built set refuses is counted in n_refused, so that a test can fail when the classes it
 // needs are not built.
+// Indexed loads and stores (vluxei/vloxei/vsuxei/vsoxei 8..64 at every SEW, with w_ild and
+// w_ist): each is preceded by a unit-stride load vle<index EEW>.v of its index register from a
+// table of index values that the program plants outside the data region (tab_pa, tab_val), so
+// the index register is written by an older load that is usually still in flight. Index
+// patterns (n_ix_kind): small offsets, large offsets, elements on both sides of page boundaries,
+// duplicates, ascending, descending, a permutation; with p_ix_neg percent the index values have
+// the top bit of the index EEW set (they zero-extend: the base lies below the data region), and
+// with p_stride_unal percent one element is misaligned. Every element address lies inside the
+// data region.
 class lsu_rand_seq extends host_rand_seq;
   lsu_cfg      lc;
   int unsigned n_sld;
@@ -22,6 +31,20 @@ class lsu_rand_seq extends host_rand_seq;
     super.new(c, model_handle);
     lc = c;
   endfunction
+
+  // Indexed accesses: per pattern (see index_values) and per [index EEW * 4 + data EEW], log2
+  int unsigned n_ild;
+  int unsigned n_ist;
+  int unsigned n_ix_ord;  // of them, ordered
+  int unsigned n_ix_neg;  // index values with the top bit set
+  int unsigned n_ix_mis;  // with a misaligned element
+  int unsigned n_ix_kind[7];
+  int unsigned n_ix_eew[16];
+
+  // Index tables to plant before the program runs (physical = virtual: outside the data region)
+  longint unsigned tab_pa[$];
+  logic [7:0] tab_val[$];
+  longint unsigned tab_next;
 
   // vlse<eew>.v / vsse<eew>.v vd, (x10), x11 (RISC-V "V" Vector Extension 1.0, section 7.3).
   static function logic [31:0] strided_insn(bit store, bit vm, int unsigned eew, int unsigned vd);
@@ -36,6 +59,172 @@ class lsu_rand_seq extends host_rand_seq;
       5'(vd),
       store ? pip_isa_pkg::OPC_STORE_FP : pip_isa_pkg::OPC_LOAD_FP
     };
+  endfunction
+
+  // vl<u|o>xei<eew>.v / vs<u|o>xei<eew>.v vd, (x10), vs2 (RISC-V "V" Vector Extension 1.0,
+  // section 7.6): eew is the index element width in bytes.
+  static function logic [31:0] indexed_insn(bit store, bit ordered, bit vm, int unsigned eew,
+                                            int unsigned vd, int unsigned vs2);
+    return {
+      3'b000,
+      1'b0,
+      ordered ? pip_isa_pkg::MOP_IDX_ORD : pip_isa_pkg::MOP_IDX_UNORD,
+      vm,
+      5'(vs2),
+      5'd10,
+      host_isa::mem_width(eew),
+      5'(vd),
+      store ? pip_isa_pkg::OPC_STORE_FP : pip_isa_pkg::OPC_LOAD_FP
+    };
+  endfunction
+
+  // Index values for n elements of eb bytes, index EEW ie (log2 bytes), whose addresses
+  // base + zext(index) lie in [lo, lo + span): offsets o[i] from the start of the accessed
+  // window by pattern kind, then index = K + o[i] with K drawn (neg: the index values have their
+  // top bit set) and base = lo + r - K (mod 2^64). mis: one element gets a misaligned offset.
+  static function void index_values(int unsigned n, int unsigned eb, int unsigned ie,
+                                    longint unsigned lo, longint unsigned span, int unsigned kind,
+                                    bit neg, bit mis, output longint unsigned base,
+                                    output longint unsigned ix[$]);
+    int unsigned bits = 8 << ie;
+    longint unsigned maxidx = (ie == 3) ? '1 : ((64'd1 << bits) - 1);
+    longint unsigned win = span - longint'(eb);
+    longint unsigned o[$];
+    longint unsigned omax = 0;
+    longint unsigned r;
+    longint unsigned k;
+    longint unsigned e = longint'(eb);
+    if (neg && ie < 3 && win > (maxidx >> 1) - e) win = (maxidx >> 1) - e;
+    if (!neg && win > maxidx - e) win = maxidx - e;
+    if (kind == 0 && win > 255) win = 255;
+    for (int unsigned i = 0; i < n; i++) begin
+      longint unsigned v;
+      case (kind)
+        0, 1: v = e * ({$urandom, $urandom} % (win / e + 1));
+        2: begin
+          // an element near a page boundary, on either side
+          longint unsigned pgs = win / 4096;
+          longint unsigned b = 4096 * ((pgs == 0) ? 0 : 1 + {$urandom, $urandom} % pgs);
+          longint unsigned d = e * longint'(urange(0, 3));
+          v = (urange(0, 1) != 0 && b >= d + e) ? b - d - e : b + d;
+          if (v > win) v = win - win % e;
+        end
+        3: begin
+          // duplicates: at most three distinct offsets
+          if (i < 3) v = e * ({$urandom, $urandom} % (win / e + 1));
+          else v = o[urange(0, 2)];
+        end
+        4: v = e * longint'(i);
+        5: begin
+          int unsigned j = n - 1 - i;
+          v = e * longint'(j);
+        end
+        default: v = e * longint'(i);
+      endcase
+      if (kind >= 4 && v > win) v = win - win % e;
+      o.push_back(v);
+    end
+    if (kind == 6) o.shuffle();
+    if (mis && eb > 1 && n != 0) begin
+      int unsigned j = urange(0, n - 1);
+      o[j] = o[j] + longint'(urange(1, eb - 1));
+      if (o[j] > win) o[j] = win - longint'(eb) + 1;
+    end
+    foreach (o[i]) if (o[i] > omax) omax = o[i];
+    if (neg) begin
+      // index values in the top half of the index range; for EEW 64 they look negative and
+      // the addresses wrap modulo 2^64 back into the data region
+      if (ie == 3) k = -longint'(64'd1 + ({$urandom, $urandom} % (64'd1 << 40)));
+      else k = maxidx - omax - ({$urandom, $urandom} % ((maxidx >> 1) - omax + 1));
+    end else begin
+      longint unsigned room = maxidx - omax;
+      if (ie == 3 && room > span) room = span;
+      k = (urange(0, 1) != 0) ? 0 : ({$urandom, $urandom} % (room + 1));
+    end
+    r = e * ({$urandom, $urandom} % ((span - longint'(eb) - omax) / e + 1));
+    base = lo + r - k;
+    ix.delete();
+    foreach (o[i]) ix.push_back((k + o[i]) & maxidx);
+  endfunction
+
+  // Indexed load or store at the current snapshot, preceded by the load of its index register.
+  function host_item gen_indexed(bit store);
+    longint unsigned lo = cfg.data_base;
+    longint unsigned span = longint'(cfg.data_pages) * 4096;
+    for (int attempt = 0; attempt < 32; attempt++) begin
+      int unsigned ie = urange(0, 3);
+      int unsigned eb = 1 << sew;
+      int ixemul = host_isa::lmul_l2(lmul) + int'(ie) - int'(sew);
+      int unsigned gi;
+      int unsigned g;
+      int unsigned vd;
+      int unsigned vs2;
+      int unsigned n = vl;
+      int unsigned kind = urange(0, 6);
+      bit neg = chance(lc.p_ix_neg);
+      bit mis = chance(lc.p_stride_unal);
+      bit ordered = chance(50);
+      bit vm;
+      longint unsigned base;
+      longint unsigned ix[$];
+      longint unsigned tab;
+      host_item it;
+      host_item ld;
+      if (ixemul < -3 || ixemul > 3) continue;
+      gi  = host_isa::group_regs(ixemul);
+      g   = host_isa::group_regs(host_isa::lmul_l2(lmul));
+      vm  = !chance(cfg.p_masked);
+      vs2 = pick_reg(gi, 0);
+      vd  = store ? pick_reg(g) : pick_reg(g, 0);
+      if (chance(lc.p_vl0)) n = 0;
+      index_values(n, eb, ie, lo, span, kind, neg, mis, base, ix);
+      it = snap_item(
+          $sformatf(
+              "v%s%sxei%0d", store ? "s" : "l", ordered ? "o" : "u", 8 << ie
+          ),
+          indexed_insn(
+              store, ordered, vm, 1 << ie, vd, vs2
+          ),
+          base,
+          pick_vstart(
+              n)
+      );
+      it.disp.vl = pip_pkg::pip_vl_t'(n);
+      if (!legal_counted(it)) continue;
+      tab = tab_next;
+      ld = snap_item(
+          $sformatf(
+              "vle%0d", 8 << ie
+          ),
+          host_isa::mem(
+              0, 0, 1, pip_isa_pkg::UMOP_UNIT, 10, host_isa::mem_width(1 << ie), vs2
+          ),
+          tab,
+          0
+      );
+      ld.disp.vl = pip_pkg::pip_vl_t'(n);
+      if (n != 0 && !legal(ld)) continue;
+      if (n != 0) begin
+        foreach (ix[i]) begin
+          for (int unsigned b = 0; b < (1 << ie); b++) begin
+            tab_pa.push_back(tab + (longint'(i) << ie) + longint'(b));
+            tab_val.push_back(8'(ix[i] >> (8 * b)));
+          end
+        end
+        tab_next = tab + (((longint'(n) << ie) + 63) & ~longint'(63));
+        push(ld);
+      end
+      if (!store) note_dest(vd);
+      n_ix_kind[kind]++;
+      n_ix_eew[ie*4+int'(sew)]++;
+      if (neg) n_ix_neg++;
+      if (mis && eb > 1) n_ix_mis++;
+      if (ordered) n_ix_ord++;
+      if (store) n_ist++;
+      else n_ild++;
+      return it;
+    end
+    return null;
   endfunction
 
   // Legal under the built set; counts candidates that only the built set refuses.
@@ -187,12 +376,15 @@ class lsu_rand_seq extends host_rand_seq;
   // (every register to the dump area), as host_rand_seq builds them.
   function void make();
     int unsigned total = cfg.w_load + cfg.w_store + cfg.w_mask_ldst + cfg.w_whole +
-        cfg.w_scalar + lc.w_sld + lc.w_sst + lc.w_fof;
+        cfg.w_scalar + lc.w_sld + lc.w_sst + lc.w_fof + lc.w_ild + lc.w_ist;
     int unsigned n_body = urange(cfg.n_insns * 3 / 4, cfg.n_insns);
     int unsigned n0;
     int unsigned misses = 0;
     items.delete();
     recent.delete();
+    tab_pa.delete();
+    tab_val.delete();
+    tab_next = dump_base() + 4096;
     frm = '0;
     new_vtype();
     for (int r = 0; r < 32; r += 8) begin
@@ -220,7 +412,9 @@ class lsu_rand_seq extends host_rand_seq;
         continue;
       end else if ((pick -= cfg.w_scalar) < lc.w_sld) it = gen_strided(0);
       else if ((pick -= lc.w_sld) < lc.w_sst) it = gen_strided(1);
-      else it = gen_fof();
+      else if ((pick -= lc.w_sst) < lc.w_fof || lc.w_ild + lc.w_ist == 0) it = gen_fof();
+      else if ((pick -= lc.w_fof) < lc.w_ild) it = gen_indexed(0);
+      else it = gen_indexed(1);
       if (it != null) begin
         push(it);
         misses = 0;

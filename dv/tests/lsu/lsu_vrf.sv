@@ -4,8 +4,12 @@
 // otherwise). Contents come from the bench's register file (ctx.vrf), which the writeback
 // model updates. Checks: a request is held unchanged until granted; store data reads
 // (port 0) are role vs3, in body order and after their hazard check passed; old-destination
-// reads (port 1) are of a load's body word after its hazard check; the index port (2) stays
-// idle in this release.
+// reads (port 1) are of a load's body word after its hazard check. Index reads (port 2,
+// doc/units/lsu.rst, "Index reader") have role ROLE_VS2 and the sb_id shown on i_sb_head, and
+// come only while their indexed instruction is the oldest live one (every older instruction has
+// retired), for a word of its index group that holds an element of [vstart, evl); the word must
+// still hold what the bench took as the instruction's index values. A request held in its
+// kill cycle may be granted a few cycles after the kill.
 class lsu_vrf;
   typedef struct {
     longint unsigned  due;
@@ -54,17 +58,68 @@ class lsu_vrf;
       p_gnt[p]   = ctx.vif.rgnt[p];
       p_req[p]   = r;
       if (!r.valid) continue;
-      if (p == 2) begin
-        tb_log::error("lsu: index read port used (no indexed access in this release)");
-        continue;
-      end
       if (ctx.vif.rgnt[p]) begin
         rsp_t x;
-        check_grant(p, r);
+        if (p == 2) check_index_grant(r);
+        else check_grant(p, r);
         x.due  = ctx.cyc + longint'(pip_pkg::VRF_RD_LAT);
         x.data = word(int'(r.word));
         rsp[p].push_back(x);
         n_gnt[p]++;
+      end
+    end
+  endfunction
+
+  local function bit in_index(lsu_ent x, int unsigned w);
+    int unsigned lo;
+    int unsigned hi;
+    if (x.filler || !x.indexed || !x.index_words(lo, hi)) return 0;
+    return w >= lo && w <= hi;
+  endfunction
+
+  local function void check_index_grant(pip_pkg::pip_vrf_rreq_t r);
+    int unsigned w = int'(r.word);
+    lsu_ent o = null;
+    if (r.role != pip_pkg::ROLE_VS2) tb_log::error($sformatf("lsu: index read role %0d", r.role));
+    if (r.sb_id != ctx.vif.sb_head) begin
+      tb_log::error($sformatf("lsu: index read sb_id %0d, i_sb_head %0d", r.sb_id, ctx.vif.sb_head
+                    ));
+    end
+    if (ctx.alive.size() != 0 && in_index(ctx.alive[0], w)) o = ctx.alive[0];
+    if (o == null) begin
+      // A request held when its instruction was killed is granted later (and dropped).
+      foreach (ctx.mems[i]) begin
+        lsu_ent m = ctx.mems[i];
+        if (m.killed && ctx.cyc <= m.kill_cyc + 64 && in_index(m, w)) return;
+      end
+      tb_log::error($sformatf(
+                    "lsu: index read of word %0d while %s",
+                    w,
+                    ctx.alive.size() == 0 ? "no instruction is live" : $sformatf(
+                        "the oldest live instruction is %s (not its indexed owner)",
+                        ctx.alive[0].name()
+                    )
+                    ));
+      return;
+    end
+    ctx.n_ix_rd++;
+    if (!o.ix_known) begin
+      tb_log::error($sformatf("bench: index read of %s before its index values were taken", o.name()
+                    ));
+      return;
+    end
+    for (int unsigned l = 0; l < pip_pkg::NLANES; l++) begin
+      int unsigned k = w * pip_pkg::NLANES + l;
+      if (o.ix_words.exists(k) && o.ix_words[k] != ctx.vrf[w][l]) begin
+        tb_log::error($sformatf(
+                      "lsu: index read of %s word %0d lane %0d: %h, was %h %s",
+                      o.name(),
+                      w,
+                      l,
+                      ctx.vrf[w][l],
+                      o.ix_words[k],
+                      "before the instruction (the index register was overwritten)"
+                      ));
       end
     end
   endfunction

@@ -39,6 +39,8 @@ dv/tests/lsu/lsu_perf_test.sv
 dv/tests/lsu/lsu_partial_test.sv
 dv/tests/lsu/lsu_stride_test.sv
 dv/tests/lsu/lsu_fof_test.sv
+dv/tests/lsu/lsu_index_test.sv
+dv/tests/lsu/lsu_idx_test.sv
 dv/tests/lsu/tb_lsu.sv
 dv/model/pip_model.cpp
 dv/model/pip_model_decode.cpp

@@ -4,7 +4,8 @@
 // classes of this folder stand in for the IB, host, scheduler, scoreboard, VRF and writeback
 // (lsu_env). +test=<name> selects the test (lsu_test, lsu_elem_test, lsu_perf_test,
 // lsu_partial_test, lsu_stride_test for sdirect, strap0, skill, kback and kstale, lsu_fof_test
-// for fofdirect); +seed=<n> seeds it.
+// for fofdirect, lsu_index_test for the random indexed tests, lsu_idx_test for idirect, idup and
+// ilate); +seed=<n> seeds it.
 module tb_lsu;
   import pip_cfg_pkg::*;
   import pip_pkg::*;
@@ -148,6 +149,8 @@ module tb_lsu;
     lsu_elem_test el;
     lsu_stride_test sd;
     lsu_fof_test fd;
+    lsu_index_test ix;
+    lsu_idx_test id;
     if (!$value$plusargs("test=%s", test)) test = "unit";
     u_clk_if.rst_n = 1'b0;
     if (lsu_elem_test::handles(test)) begin
@@ -156,6 +159,12 @@ module tb_lsu;
     end else if (test inside {"sdirect", "strap0", "skill", "kback", "kstale"}) begin
       sd = new(u_lsu_if, u_clk_if, u_axi_if, u_xlate_if);
       t  = sd;
+    end else if (lsu_index_test::handles(test)) begin
+      ix = new(u_lsu_if, u_clk_if, u_axi_if, u_xlate_if);
+      t  = ix;
+    end else if (lsu_idx_test::handles(test)) begin
+      id = new(u_lsu_if, u_clk_if, u_axi_if, u_xlate_if);
+      t  = id;
     end else if (test == "fofdirect") begin
       fd = new(u_lsu_if, u_clk_if, u_axi_if, u_xlate_if);
       t  = fd;

@@ -22,6 +22,7 @@ interface sched_if (
   logic        hz_ok        [   NHZ];
   // Progress and retirement
   pip_rprog_t  rprog        [   NRQ];
+  logic        rprog_nosb   [   NRQ];
   pip_wprog_t  wprog        [  NWCH];
   logic        retire_valid;
   pip_sbid_t   retire_sb;

@@ -12,7 +12,10 @@
 // past a blocker), and o_stall one cycle later.
 // Inputs change 1 time unit after the rising edge; outputs are checked at the falling edge.
 // Plusargs: +n=<instructions> (default 3000), +pool=small|wide, +ready=<pct>, +offer=<pct>,
-// +grant=<pct>, +reset=<0|1> (a reset under traffic in the middle).
+// +grant=<pct>, +reset=<0|1> (a reset under traffic in the middle), +nosb=<pct>: in that share
+// of the cycles without a grant, a requester reports a read progress flagged as naming no
+// scoreboard entry (i_rprog_nosb) with a random entry, role and word; the scheduler must ignore
+// it (the reference model does: any pointer it moved would change later hazard answers).
 class sched_test;
 
   localparam int SBN = int'(pip_cfg_pkg::SB_DEPTH);
@@ -33,6 +36,8 @@ class sched_test;
   int unsigned ready_pct;
   int unsigned offer_pct;
   int unsigned grant_pct;
+  int unsigned nosb_pct;
+  int unsigned n_nosb;
   bit do_reset;
   bit rst_req;  // reset applied in the next cycle
   bit phases;  // rates change every 500 cycles (no +ready given)
@@ -92,6 +97,7 @@ class sched_test;
     if (phases) ready_pct = 70;
     if (!$value$plusargs("offer=%d", offer_pct)) offer_pct = 80;
     if (!$value$plusargs("grant=%d", grant_pct)) grant_pct = 80;
+    if (!$value$plusargs("nosb=%d", nosb_pct)) nosb_pct = 0;
     if (!$value$plusargs("reset=%d", do_reset)) do_reset = 1'b0;
     if (!$value$plusargs("pool=%s", pool)) pool = "small";
     sbm = new();
@@ -226,7 +232,7 @@ class sched_test;
     end
     alloc_valid_r = ib_hs;
     // progress and retirement of the cycle
-    for (int q = 0; q < NQ; q++) sbm.rprog(vif.rprog[q]);
+    for (int q = 0; q < NQ; q++) if (!vif.rprog_nosb[q]) sbm.rprog(vif.rprog[q]);
     for (int c = 0; c < NC; c++) sbm.wprog(vif.wprog[c]);
     if (vif.retire_valid) begin
       int e;
@@ -258,6 +264,16 @@ class sched_test;
   endfunction
 
   // Inputs of the next cycle.
+  // A read progress that names no scoreboard entry: valid, random entry, role and word.
+  function void add_nosb(int q);
+    if (!chance(nosb_pct)) return;
+    vif.rprog[q] = pip_pkg::pip_rprog_t'($urandom());
+    vif.rprog[q].valid = 1'b1;
+    vif.rprog[q].role = pip_pkg::pip_role_e'($urandom_range(2, 0));
+    vif.rprog_nosb[q] = 1'b1;
+    n_nosb++;
+  endfunction
+
   function void drive(bit gen_on);
     bit last_head;
     // IB: an offer is held until taken
@@ -304,7 +320,11 @@ class sched_test;
     for (int q = 0; q < NQ; q++) begin
       vif.rprog[q] = pip_pkg::pip_rprog_t'($urandom());
       vif.rprog[q].valid = 1'b0;
-      if (!chance(grant_pct)) continue;
+      vif.rprog_nosb[q] = 1'b0;
+      if (!chance(grant_pct)) begin
+        add_nosb(q);
+        continue;
+      end
       foreach (fl[i]) begin
         int roles[$];
         for (int r = 0; r < 3; r++) begin
@@ -323,6 +343,7 @@ class sched_test;
           break;
         end
       end
+      if (!vif.rprog[q].valid) add_nosb(q);
     end
     // write progress: up to NWCH entries, one event each
     begin
@@ -509,7 +530,10 @@ class sched_test;
     vif.rst_n = 1'b0;
     rst_req   = 1'b1;
     for (int p = 0; p < NP; p++) vif.hz_req[p] = '0;
-    for (int q = 0; q < NQ; q++) vif.rprog[q] = '0;
+    for (int q = 0; q < NQ; q++) begin
+      vif.rprog[q] = '0;
+      vif.rprog_nosb[q] = 1'b0;
+    end
     for (int c = 0; c < NC; c++) vif.wprog[c] = '0;
     for (int u = 0; u < NU; u++) vif.unit_ready[u] = 1'b0;
     vif.iss_valid = 1'b0;
@@ -553,8 +577,10 @@ class sched_test;
     $display(
         "sched_test: %0d held without a hazard; %0d sb_full and %0d unit_busy cycles, %0d resets",
         n_held, n_sb_full, n_unit_busy, n_resets);
+    $display("sched_test: %0d read progress events flagged as naming no entry", n_nosb);
     if (n_retired < n_insn / 2 || n_uops < n_insn || n_refused_raw == 0 ||
-        n_refused_waw == 0 || n_sb_full == 0 || (do_reset && n_resets == 0)) begin
+        n_refused_waw == 0 || n_sb_full == 0 || (do_reset && n_resets == 0) ||
+        (nosb_pct != 0 && n_nosb == 0)) begin
       fail("stimulus too thin");
     end
   endtask

@@ -32,6 +32,7 @@ module tb_sched;
       .i_hz_req      (sif.hz_req),
       .o_hz_ok       (sif.hz_ok),
       .i_rprog       (sif.rprog),
+      .i_rprog_nosb  (sif.rprog_nosb),
       .i_wprog       (sif.wprog),
       .i_retire_valid(sif.retire_valid),
       .i_retire_sb   (sif.retire_sb),
