@@ -25,7 +25,13 @@ Clock and reset
 ---------------
 
 One clock, ``i_clk``, 500 MHz, shared with the host; every flop of the block is in this domain and
-there is no clock-domain crossing inside the block. ``i_rst_n`` is a synchronous active-low reset:
+there is no clock-domain crossing inside the block. Each lane (``pip_lane``: its VRF slice, VALU
+lane and shared-cluster lane) runs on a copy of ``i_clk`` through its own clock-gate cell
+(``pip_icg``, the ASAP7 integrated clock gate with ``PIP_ASAP7_CELLS``), in the same domain: clock
+tree synthesis balances the gated copies with ``i_clk`` like any other clock-tree branch, and the
+paths between a lane and the rest of the block are timed as ordinary synchronous paths. A gate
+closes only while the block is quiesced and the lane's ``LANE_CG.EN`` bit is set (see "Control
+block"). ``i_rst_n`` is a synchronous active-low reset:
 the integrator synchronises its deassertion to ``i_clk`` (with the SoC's reset synchroniser) and
 holds it for at least two cycles. After reset the VRF init sequence writes every word
 (``BANK_ROWS`` cycles: 16 at Edge-DSP, 8 at Sensor-Hub) and ``o_disp_ready`` stays low until it
@@ -83,12 +89,12 @@ Interrupt, quiesce
   ``o_irq`` (level); ``i_quiesce_req``, ``o_quiesce_ack``.
 
 DFT
-  ``i_scan_en`` (scan shift: RAM wrappers hold their contents, clock gates open);
+  ``i_scan_en`` (scan shift: RAM wrappers hold their contents, every lane clock gate open);
   MBIST: ``i_mbist_en``, ``i_mbist_sel[7:0]`` (RAM select: lane * 4 + bank for the VRF banks,
   NLANES * 4 for the LSU read data buffer), ``i_mbist_we``, ``i_mbist_addr[7:0]``,
   ``i_mbist_wdata[MBIST_W-1:0]``, ``o_mbist_rdata[MBIST_W-1:0]`` (read data one cycle after the
   address; ``MBIST_W`` = max(72, AXI data width): 256 at Edge-DSP, 128 at Sensor-Hub; the VRF
-  banks use bits [71:0]).
+  banks use bits [71:0]). ``i_mbist_en`` opens every lane clock gate in the cycle it is high.
 
 AXI4 attributes
 ---------------
@@ -108,14 +114,6 @@ AXI4 attributes
 * The memory port is not coherent in this release: software keeps data shared with the host
   uncached in the host's caches or cleans them before handing it to the vector unit.
 
-Ports whose unit is not built yet
----------------------------------
-
-Ports whose unit is not in this release step drive a documented idle response, and each is a
-line in :doc:`known-issues`:
-
-* the per-lane clock-gate enables of the control block are stored but drive no clock gate yet:
-  every lane is always clocked.
 
 Scalar arithmetic port
 ----------------------
@@ -135,3 +133,15 @@ PSLVERR on unmapped addresses. ``o_irq`` is the OR of the enabled interrupt stat
 corrected, ECC uncorrected, bus error, counter overflow). The quiesce request is the OR of the
 ``i_quiesce_req`` pin and the control block's request bit; ``o_quiesce_ack`` is shown on the pin
 and in the status register.
+
+Lane clock gates: while the block is quiesced (request high and acknowledged), the clock of
+every lane whose ``LANE_CG.EN`` bit is set stops two cycles after the acknowledge, and every gate
+opens in the cycle after the request falls, before ``o_disp_ready`` can rise. Lane 0 also runs
+while the scalar arithmetic port has a request offered or in flight, so the scalar port keeps
+its latency during a quiesce. The VRF contents are kept. ``LANE_CG.OFF`` shows the closed gates.
+A reset opens every gate; the reset must last at least two cycles (see "Clock and reset") so
+that the lanes see it.
+
+The control block's RD_LAT_HIST counters measure each AXI read burst from its AR handshake to
+its first R beat, as seen on the memory port (any interconnect latency between the port and
+memory is included).

@@ -19,6 +19,7 @@ Conventions
   the same cycle wins); W1P write 1 for a one-cycle pulse, reads zero.
 - Reset "--": the value comes from the hardware: configuration values from the
   configuration; counters, logs, error counts and QUIESCE.ACK are zero after reset.
+- Reset "--" of LANE_CG.OFF: zero after reset (every lane clocked).
 - 64-bit registers (offsets 0x068, 0x070 and from 0x100) occupy two words, low half first.
   Read the low half, then the high half: the low-half read captures the whole register and
   the high-half read returns the captured upper 32 bits.
@@ -39,7 +40,7 @@ offset  register             function
 0x020   INT_STATUS           interrupt status
 0x024   INT_ENABLE           interrupt enable
 0x030   QUIESCE              quiesce request and acknowledge
-0x034   LANE_CG              per-lane clock-gate enables
+0x034   LANE_CG              per-lane clock-gate enables and state
 0x040   EINJ                 VRF ECC error injection
 0x050   ECC_CE_LOG           first corrected ECC error
 0x054   ECC_UE_LOG           first uncorrectable ECC error
@@ -116,8 +117,9 @@ offset register            field               bits    access reset      descrip
 0x030  QUIESCE             REQ                 [0]     RW     0x0        Quiesce request (ORed with the quiesce pin).
 0x030                      ACK                 [1]     RO     --         Quiesce acknowledge: dispatch stopped and the
                                                                          block drained.
-0x034  LANE_CG             EN                  [7:0]   RW     0x0        Bit L: the clock of lane L may be gated while it
-                                                                         is idle.
+0x034  LANE_CG             EN                  [7:0]   RW     0x0        Bit L: the clock of lane L is gated while the
+                                                                         block is quiesced.
+0x034                      OFF                 [15:8]  RO     --         Bit L: the clock of lane L is gated now.
 0x040  EINJ                ARM                 [0]     RW     0x0        Armed: corrupt the next VRF write of LANE and
                                                                          BANK; cleared by that write.
 0x040                      DOUBLE              [1]     RW     0x0        0: flip bit BIT0 only; 1: flip bits BIT0 and BIT1.
@@ -182,3 +184,22 @@ offset register            field               bits    access reset      descrip
 0x180  RD_LAT_HIST[7]      COUNT               [63:0]  RO     --         Count (low half at offset 0 captures, high half at
                                                                          offset 4 reads the capture).
 ====== =================== =================== ======= ====== ========== ==================================================
+
+Lane clock gating
+-----------------
+
+``LANE_CG.EN`` bit L lets the clock of lane L stop while the block is quiesced (specification:
+:doc:`units/ctrl`, "Lane clock gates"). Sequence for software:
+
+1. Write ``LANE_CG.EN`` with the lanes to gate (``pip_ctrl_lane_cg``).
+2. Request quiesce (``QUIESCE.REQ`` = 1, or the quiesce pin) and wait for ``QUIESCE.ACK``
+   (``pip_ctrl_quiesce``). Two cycles after the acknowledge the gates of the enabled lanes are
+   closed: ``LANE_CG.OFF`` reads ``EN`` (bits of lanes that exist). Lane 0 opens while a scalar
+   request is in flight on the scalar arithmetic port and closes again after it.
+3. Clear the request (``pip_ctrl_resume``): the gates open in the cycle after the request
+   falls, before dispatch resumes; ``LANE_CG.OFF`` reads 0 from the next APB access on.
+
+The VRF contents and every other state of a gated lane are kept. While any lane is gated the
+host's dispatch is not accepted (it is stopped by the quiesce in any case). ``LANE_CG.EN`` alone,
+without a quiesce, gates nothing. Scan shift and MBIST open every gate.
+

@@ -169,3 +169,7 @@ void pip_ctrl_resume(uintptr_t base) {
 void pip_ctrl_lane_cg(uintptr_t base, uint32_t lane_mask) {
   wr32(base, PIP_OFS(LANE_CG), lane_mask & PIP_REGS__LANE_CG__EN_bm);
 }
+
+uint32_t pip_ctrl_lane_cg_off(uintptr_t base) {
+  return PIP_FIELD(rd32(base, PIP_OFS(LANE_CG)), PIP_REGS__LANE_CG__OFF);
+}

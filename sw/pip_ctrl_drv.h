@@ -106,8 +106,11 @@ int pip_ctrl_ecc_inject_pending(uintptr_t base);
 int pip_ctrl_quiesce(uintptr_t base, uint32_t max_polls);
 void pip_ctrl_resume(uintptr_t base);
 
-/* Bit L allows lane L's clock gate to close while the lane is idle. */
+/* Bit L lets lane L's clock stop while the block is quiesced (pip_ctrl_quiesce); the gates
+ * open again at pip_ctrl_resume, before dispatch resumes. The VRF contents are kept. */
 void pip_ctrl_lane_cg(uintptr_t base, uint32_t lane_mask);
+/* Lanes whose clock is gated now (bit L for lane L). */
+uint32_t pip_ctrl_lane_cg_off(uintptr_t base);
 
 #ifdef __cplusplus
 }

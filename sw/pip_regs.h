@@ -196,6 +196,9 @@ extern "C" {
 #define PIP_REGS__LANE_CG__EN_bp 0
 #define PIP_REGS__LANE_CG__EN_bw 8
 #define PIP_REGS__LANE_CG__EN_reset 0x0
+#define PIP_REGS__LANE_CG__OFF_bm 0xff00
+#define PIP_REGS__LANE_CG__OFF_bp 8
+#define PIP_REGS__LANE_CG__OFF_bw 8
 
 // reg - pip_regs::EINJ
 #define PIP_REGS__EINJ__ARM_bm 0x1

@@ -1,6 +1,7 @@
 // pip_ctrl: control block. APB4 register block (pip_ctrl_regs, generated from pip_regs.rdl),
-// performance counters (pip_ctrl_perf), ECC and bus-error logs (pip_ctrl_elog), saturating ECC
-// error counts, interrupt, quiesce request, per-lane clock-gate enables, ECC error injection.
+// performance counters (pip_ctrl_perf) with the AXI read-latency monitor (pip_ctrl_rdlat), ECC
+// and bus-error logs (pip_ctrl_elog), saturating ECC error counts, interrupt, quiesce request,
+// per-lane clock-gate control (pip_ctrl_cg), ECC error injection.
 // APB4: zero wait states; a transfer's access cycle has o_apb_pready high, with o_apb_pslverr
 //   for an unmapped address. A write takes effect at the end of its access cycle.
 // Events (counters, ECC, bus errors) at the inputs in cycle t are registered in t+1 and show in
@@ -8,8 +9,10 @@
 // Error injection: o_einj_valid is high while EINJ.ARM is set and EINJ.LANE names a lane;
 //   i_einj_done (combinational from pip_vrf_ctrl, only while o_einj_valid) clears ARM at the
 //   end of its cycle, so exactly one write is corrupted.
-// o_quiesce_req and o_lane_cg_en come from register flops; i_quiesce_ack is registered
-//   before QUIESCE.ACK.
+// Read latency: a burst whose first R beat is in cycle r is counted in RD_LAT_HIST from r+3.
+// o_quiesce_req comes from a register flop; i_quiesce_ack is registered before QUIESCE.ACK.
+// o_lane_clk_en: a flop per lane (pip_ctrl_cg) ORed with i_mbist_en; LANE_CG.OFF shows the
+//   flops.
 module pip_ctrl
   import pip_cfg_pkg::*;
   import pip_pkg::*;
@@ -33,13 +36,19 @@ module pip_ctrl
     output logic         [         31:0] o_apb_prdata,
     output logic                         o_apb_pslverr,
     // Performance events: retirement and write progress (pip_wb), stalls (pip_sched), bank
-    // conflicts (pip_vrf_ctrl), AXI read latency samples (pip_lsu)
+    // conflicts (pip_vrf_ctrl)
     input  logic                         i_retire_valid,
     input  pip_wprog_t                   i_wprog            [NWCH],
     input  pip_stall_t                   i_stall,
     input  logic         [ RQ_CNT_W-1:0] i_bank_conflict_cnt,
-    input  logic                         i_rd_lat_valid,
-    input  logic         [ RD_LAT_W-1:0] i_rd_lat,
+    // AXI4 read address and read data handshakes of the memory port (monitored)
+    input  logic                         i_axi_arvalid,
+    input  logic                         i_axi_arready,
+    input  logic         [ AXI_ID_W-1:0] i_axi_arid,
+    input  logic                         i_axi_rvalid,
+    input  logic                         i_axi_rready,
+    input  logic         [ AXI_ID_W-1:0] i_axi_rid,
+    input  logic                         i_axi_rlast,
     // ECC events and error injection (pip_vrf_ctrl)
     input  pip_ecc_evt_t                 i_ecc_evt,
     input  logic         [ECC_CNT_W-1:0] i_ecc_single_cnt,
@@ -53,11 +62,19 @@ module pip_ctrl
     input  pip_buserr_t                  i_buserr,
     // Interrupt (level, registered)
     output logic                         o_irq,
-    // Quiesce (pip_hif): request bit, acknowledge status
+    // Quiesce (pip_hif): request bit, effective request (pin or bit), acknowledge status
     output logic                         o_quiesce_req,
+    input  logic                         i_quiesce_req,
     input  logic                         i_quiesce_ack,
-    // Per-lane clock-gate enables: bit L set allows lane L's clock gate to close when idle
-    output logic         [   NLANES-1:0] o_lane_cg_en
+    // Lane clock gates: VRF initialization done (pip_vrf_ctrl), host scalar request offered
+    // (pin), shared cluster control idle (pip_cluster_top), MBIST access (pin), dispatch
+    // ready (pip_hif, assertions only); functional enable of lane L's gate
+    input  logic                         i_vrf_init_done,
+    input  logic                         i_sreq_valid,
+    input  logic                         i_cl_idle,
+    input  logic                         i_mbist_en,
+    input  logic                         i_disp_ready,
+    output logic         [   NLANES-1:0] o_lane_clk_en
 );
 
   localparam int unsigned NSTALL = 6;
@@ -121,12 +138,30 @@ module pip_ctrl
   // ---------------------------------------------------------------------------------------
   // Performance counters
   // ---------------------------------------------------------------------------------------
-  logic [CNT_W-1:0] insn_retired;
-  logic [CNT_W-1:0] eg_writes;
-  logic [CNT_W-1:0] stall_cnt      [  NSTALL];
-  logic [CNT_W-1:0] bank_conflicts;
-  logic [CNT_W-1:0] rd_lat_hist    [NBUCKETS];
-  logic [ NCNT-1:0] cnt_wrap;
+  logic [   CNT_W-1:0] insn_retired;
+  logic [   CNT_W-1:0] eg_writes;
+  logic [   CNT_W-1:0] stall_cnt      [  NSTALL];
+  logic [   CNT_W-1:0] bank_conflicts;
+  logic [   CNT_W-1:0] rd_lat_hist    [NBUCKETS];
+  logic [    NCNT-1:0] cnt_wrap;
+  logic                rd_lat_valid;
+  logic [RD_LAT_W-1:0] rd_lat;
+
+  pip_ctrl_rdlat #(
+      .RD_LAT_W(RD_LAT_W)
+  ) u_rdlat (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_arvalid     (i_axi_arvalid),
+      .i_arready     (i_axi_arready),
+      .i_arid        (i_axi_arid),
+      .i_rvalid      (i_axi_rvalid),
+      .i_rready      (i_axi_rready),
+      .i_rid         (i_axi_rid),
+      .i_rlast       (i_axi_rlast),
+      .o_sample_valid(rd_lat_valid),
+      .o_sample      (rd_lat)
+  );
 
   pip_ctrl_perf #(
       .RD_LAT_W(RD_LAT_W)
@@ -139,8 +174,8 @@ module pip_ctrl
       .i_wprog            (i_wprog),
       .i_stall            (i_stall),
       .i_bank_conflict_cnt(i_bank_conflict_cnt),
-      .i_rd_lat_valid     (i_rd_lat_valid),
-      .i_rd_lat           (i_rd_lat),
+      .i_rd_lat_valid     (rd_lat_valid),
+      .i_rd_lat           (rd_lat),
       .o_insn_retired     (insn_retired),
       .o_eg_writes        (eg_writes),
       .o_stall_cnt        (stall_cnt),
@@ -348,7 +383,25 @@ module pip_ctrl
 
   assign hwif_in.QUIESCE.ACK.next = quiesce_ack_r;
   assign o_quiesce_req            = hwif_out.QUIESCE.REQ.value;
-  assign o_lane_cg_en             = hwif_out.LANE_CG.EN.value[NLANES-1:0];
+
+  logic [NLANES-1:0] lane_off;
+
+  pip_ctrl_cg u_cg (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_cg_en        (hwif_out.LANE_CG.EN.value[NLANES-1:0]),
+      .i_quiesce_req  (i_quiesce_req),
+      .i_quiesce_ack  (i_quiesce_ack),
+      .i_vrf_init_done(i_vrf_init_done),
+      .i_sreq_valid   (i_sreq_valid),
+      .i_cl_idle      (i_cl_idle),
+      .i_mbist_en     (i_mbist_en),
+      .i_disp_ready   (i_disp_ready),
+      .o_lane_clk_en  (o_lane_clk_en),
+      .o_lane_off     (lane_off)
+  );
+
+  assign hwif_in.LANE_CG.OFF.next = 8'(lane_off);
 
   // ---------------------------------------------------------------------------------------
   // ECC error injection

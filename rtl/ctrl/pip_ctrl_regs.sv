@@ -1715,6 +1715,7 @@ module pip_ctrl_regs (
         end
         if(rd_mux_addr == 12'h34) begin
             readback_data_var[7:0] = field_storage.LANE_CG.EN.value;
+            readback_data_var[15:8] = hwif_in.LANE_CG.OFF.next;
         end
         if(rd_mux_addr == 12'h40) begin
             readback_data_var[0] = field_storage.EINJ.ARM.value;

@@ -168,6 +168,14 @@ package pip_ctrl_regs_pkg;
     } pip_regs__QUIESCE__in_t;
 
     typedef struct {
+        logic [7:0] next;
+    } pip_regs__LANE_CG__OFF__in_t;
+
+    typedef struct {
+        pip_regs__LANE_CG__OFF__in_t OFF;
+    } pip_regs__LANE_CG__in_t;
+
+    typedef struct {
         logic hwclr;
     } pip_regs__EINJ__ARM__in_t;
 
@@ -254,6 +262,7 @@ package pip_ctrl_regs_pkg;
         pip_regs__CNT_OVF__in_t CNT_OVF;
         pip_int_status_t__in_t INT_STATUS;
         pip_regs__QUIESCE__in_t QUIESCE;
+        pip_regs__LANE_CG__in_t LANE_CG;
         pip_regs__EINJ__in_t EINJ;
         pip_ecc_log_t__in_t ECC_CE_LOG;
         pip_ecc_log_t__in_t ECC_UE_LOG;

@@ -222,8 +222,13 @@ addrmap pip_regs {
     field {
       sw = rw;
       hw = r;
-      desc = "Bit L: the clock of lane L may be gated while it is idle.";
+      desc = "Bit L: the clock of lane L is gated while the block is quiesced.";
     } EN[7:0] = 0;
+    field {
+      sw = r;
+      hw = w;
+      desc = "Bit L: the clock of lane L is gated now.";
+    } OFF[15:8];
   } LANE_CG @0x034;
 
   reg {

@@ -6,6 +6,11 @@
 // lane has no control of its own: bank control comes from pip_vrf_ctrl, micro-ops from the
 // sequencers and scalar requests (lane 0 only; tied off in the other lanes) from the cluster's
 // scalar port, all shared by the lanes.
+// Clock: every flop of the lane runs on the output of the lane's clock gate (pip_icg), a gated
+// copy of i_clk in the same domain: i_clk_en (pip_ctrl_cg, a flop, high unless the block is
+// quiesced with the lane's LANE_CG.EN bit set) decides the edge that ends its cycle, and
+// i_scan_en forces the gate open. While the gate is closed the lane gets no VRF access and no
+// micro-op, and its flops (bank contents included) hold their values.
 // Latency: that of the instances (VRF read 2 cycles after the grant; VALU 2 cycles; ARITH1
 // multiplier 3, divider iterative; ARITH2 5; scalar slots 5).
 module pip_lane
@@ -17,7 +22,9 @@ module pip_lane
     // Clock and reset
     input  logic                                              i_clk,
     input  logic                                              i_rst_n,
-    // Scan shift
+    // Functional enable of the lane's clock gate
+    input  logic                                              i_clk_en,
+    // Scan shift (also opens the clock gate)
     input  logic                                              i_scan_en,
     // VRF slice: bank reads, requester data, ECC report
     input  logic             [    NBANKS-1:0]                 i_vrf_re,
@@ -47,8 +54,17 @@ module pip_lane
     output pip_cl_lane_out_t                                  o_cl
 );
 
+  logic clk_lane;
+
+  pip_icg u_icg (
+      .i_clk    (i_clk),
+      .i_en     (i_clk_en),
+      .i_test_en(i_scan_en),
+      .o_clk    (clk_lane)
+  );
+
   pip_vrf_slice u_vrf_slice (
-      .i_clk         (i_clk),
+      .i_clk         (clk_lane),
       .i_rst_n       (i_rst_n),
       .i_scan_en     (i_scan_en),
       .i_re          (i_vrf_re),
@@ -70,14 +86,14 @@ module pip_lane
   );
 
   pip_valu_lane u_valu_lane (
-      .i_clk  (i_clk),
+      .i_clk  (clk_lane),
       .i_rst_n(i_rst_n),
       .i_req  (i_a0_req),
       .o_rsp  (o_a0_rsp)
   );
 
   pip_cluster_lane u_cluster_lane (
-      .i_clk         (i_clk),
+      .i_clk         (clk_lane),
       .i_rst_n       (i_rst_n),
       .i_a1_req      (i_cl.a1_req),
       .o_a1_rsp      (o_cl.a1_rsp),
@@ -100,5 +116,33 @@ module pip_lane
       .o_sd_rsp      (o_cl.sd_rsp)
   );
 
+  // ---------------------------------------------------------------------------------------
+  // Assertions (on the ungated clock): a closed gate sees no work and shows none
+  // ---------------------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  logic gate_closed;
+
+  assign gate_closed = !i_clk_en && !i_scan_en;
+
+  a_gated_no_vrf_access :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   gate_closed |-> ((i_vrf_re == '0) && (i_vrf_we == '0) && (i_mbist_en == '0)))
+  else $error("pip_lane: VRF access while the lane clock is gated");
+  a_gated_no_uop :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   gate_closed |-> (!i_a0_req.valid && !i_cl.a1_req.valid && !i_cl.a2_req.valid
+                                    && !i_cl.s_valid && !i_cl.sd_valid))
+  else $error("pip_lane: micro-op or scalar request while the lane clock is gated");
+  a_gated_no_result :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   gate_closed |-> (!o_a0_rsp.valid && !o_cl.a1_rsp.valid && !o_cl.a2_rsp.valid
+                                    && !o_cl.a1_div_valid && !o_cl.a1_div_busy
+                                    && !o_cl.s_rsp_valid && !o_cl.sd_rsp_valid
+                                    && (o_vrf_ecc_single == '0) && (o_vrf_ecc_double == '0)))
+  else $error("pip_lane: result or ECC report pending while the lane clock is gated");
+  a_clk_en_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(i_clk_en))
+  else $error("pip_lane: clock-gate enable unknown");
+`endif
 
 endmodule : pip_lane

@@ -284,7 +284,7 @@ module pip_top
   logic             [NLANES_W-1:0] einj_lane;
   logic             [  BANK_W-1:0] einj_bank;
   logic             [   ECC_W-1:0] einj_flip;
-  logic             [  NLANES-1:0] lane_cg_en;
+  logic             [  NLANES-1:0] lane_clk_en;
   pip_ecc_evt_t                    ecc_evt;
 
   // ---------------------------------------------------------------------------------------
@@ -754,10 +754,13 @@ module pip_top
       .i_slc_mbist_rdata  (slc_mbist_rdata)
   );
 
+  // Each lane runs on its own gated copy of i_clk (pip_icg inside pip_lane); the enables come
+  // from the control block (pip_ctrl_cg: gated only while quiesced and drained).
   for (genvar l = 0; l < NLANES; l++) begin : g_lane
     pip_lane u_lane (
         .i_clk             (i_clk),
         .i_rst_n           (i_rst_n),
+        .i_clk_en          (lane_clk_en[l]),
         .i_scan_en         (i_scan_en),
         .i_vrf_re          (slc_re[l]),
         .i_vrf_raddr       (slc_raddr[l]),
@@ -797,7 +800,8 @@ module pip_top
   assign o_mbist_rdata = mbist_rdb_sel_r ? MBIST_W'(lsu_mbist_rdata) : MBIST_W'(vrf_mbist_rdata);
 
   // ---------------------------------------------------------------------------------------
-  // Control block: APB4 registers, counters, error logs, interrupts, quiesce, injection
+  // Control block: APB4 registers, counters, read-latency monitor, error logs, interrupts,
+  // quiesce, lane clock-gate control, injection
   // ---------------------------------------------------------------------------------------
   pip_ctrl u_ctrl (
       .i_clk              (i_clk),
@@ -816,8 +820,13 @@ module pip_top
       .i_wprog            (wprog),
       .i_stall            (stall),
       .i_bank_conflict_cnt(bank_conflict_cnt),
-      .i_rd_lat_valid     (1'b0),
-      .i_rd_lat           ('0),
+      .i_axi_arvalid      (o_axi_arvalid),
+      .i_axi_arready      (i_axi_arready),
+      .i_axi_arid         (o_axi_arid),
+      .i_axi_rvalid       (i_axi_rvalid),
+      .i_axi_rready       (o_axi_rready),
+      .i_axi_rid          (i_axi_rid),
+      .i_axi_rlast        (i_axi_rlast),
       .i_ecc_evt          (ecc_evt),
       .i_ecc_single_cnt   (ecc_single_cnt),
       .i_ecc_double_cnt   (ecc_double_cnt),
@@ -830,17 +839,16 @@ module pip_top
       .o_irq              (o_irq),
       .o_quiesce_req      (ctrl_quiesce_req),
       .i_quiesce_ack      (quiesce_ack),
-      .o_lane_cg_en       (lane_cg_en)
+      .i_quiesce_req      (quiesce_req),
+      .i_vrf_init_done    (vrf_init_done),
+      .i_sreq_valid       (i_sreq_valid),
+      .i_cl_idle          (cl_idle),
+      .i_mbist_en         (i_mbist_en),
+      .i_disp_ready       (o_disp_ready),
+      .o_lane_clk_en      (lane_clk_en)
   );
 
   assign quiesce_req   = i_quiesce_req || ctrl_quiesce_req;
   assign o_quiesce_ack = quiesce_ack;
-
-  // ---------------------------------------------------------------------------------------
-  // Ports of units that are not in this release step (doc/integration.rst)
-  // ---------------------------------------------------------------------------------------
-  // The lane clock-gate enables are for the per-lane clock gates, which are not built yet.
-  logic unused_not_built;
-  assign unused_not_built = ^lane_cg_en;
 
 endmodule : pip_top
