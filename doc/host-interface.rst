@@ -408,9 +408,10 @@ Quiesce
 
 While ``i_quiesce_req`` is high the VPU stops dispatch (``o_disp_ready`` low from the next
 cycle) and drains. ``o_quiesce_ack`` (registered) is high in the cycle after a cycle in which
-the request is high, the IB is empty, no instruction executes and the LSU is idle; it falls
-in the cycle after the request falls. Uncommitted instructions in the IB do not drain by
-themselves: the host commits or flushes them (commit, flush, resolution and completion keep
+the request is high, the IB is empty and accepts no dispatch, no instruction executes and the
+LSU is idle; it falls in the cycle after the request falls. Uncommitted instructions in the IB
+do not drain by themselves: the host commits or flushes them (commit, flush, resolution and
+completion keep
 working during a quiesce request). The scalar port keeps accepting and answering requests
 during a quiesce request; ``o_quiesce_ack`` also waits for a cycle in which the scalar port
 holds no request and has none in flight, and the arithmetic channels hold nothing.

@@ -417,12 +417,13 @@ module pip_hif
       mem_idle_r    <= 1'b0;
       quiesce_ack_r <= 1'b0;
     end else begin
-      commit_vld_r  <= commit_ok;
-      kill_vld_r    <= flush_ok;
-      disp_ready_r  <= (occ_nxt != pip_tag_t'(N)) && i_vrf_init_done && !i_quiesce_req;
-      mem_idle_r    <= !(|(ent_valid_r & ent_mem_r)) && !(disp_fire && disp_is_mem) &&
+      commit_vld_r <= commit_ok;
+      kill_vld_r <= flush_ok;
+      disp_ready_r <= (occ_nxt != pip_tag_t'(N)) && i_vrf_init_done && !i_quiesce_req;
+      mem_idle_r <= !(|(ent_valid_r & ent_mem_r)) && !(disp_fire && disp_is_mem) && i_lsu_idle;
+      // A dispatch accepted in this cycle is not in the IB yet: it keeps the acknowledge low.
+      quiesce_ack_r <= i_quiesce_req && (tail_p == free_p) && !disp_fire && i_sb_empty &&
           i_lsu_idle;
-      quiesce_ack_r <= i_quiesce_req && (tail_p == free_p) && i_sb_empty && i_lsu_idle;
     end
   end
 

@@ -269,7 +269,9 @@ class hif_ref;
     end
     mem_idle_r = !mem_seen && !(vif.disp_valid && disp_ready_r && is_mem_insn(vif.disp.insn)) &&
         vif.lsu_idle;
-    qack_r = vif.quiesce_req && occ0 == 0 && vif.sb_empty && vif.lsu_idle;
+    // A dispatch accepted in this cycle keeps the acknowledge low (host interface, "Quiesce").
+    qack_r = vif.quiesce_req && occ0 == 0 && !(vif.disp_valid && disp_ready_r) && vif.sb_empty &&
+        vif.lsu_idle;
     disp_ready_r = occupancy() < N && vif.vrf_init_done && !vif.quiesce_req;
   endfunction
 
