@@ -102,7 +102,7 @@ conv              same source as fir (conv): 3 x 3 convolution of a 12 x 40 int3
 matrix            same source as fir (matrix): int32 product 12 x 20 by 20 x 24 and its
                   transpose; vmul.vx, vmacc.vx, vse32, vsse32 (stride 48 bytes)
 sigconv           same source as fir (Signal Converge): FP32 iteration
-                  x += 1/4 (t - x) over 100 samples until max abs(t - x) < 2^-10 (27
+                  x += 1/4 (t - x) over 100 samples until max abs(t - x) < 2^-10 (28
                   iterations); vfsub, vfmacc.vf, vfsgnjx, vfredmax.vs, vfmv.f.s
 variance          same source as fir (variance): 300 int32 samples; vwredsum.vs,
                   vwmul.vv, vredsum.vs at e64, vmv.x.s, vsub.vx at LMUL 8
@@ -150,8 +150,19 @@ fp_arith          sections 13, 14.3 and 14.4: FP add/subtract/multiply/divide/sq
                   cannot change the result.
 ================= ========================================================================
 
-FP programs (fir32, fft32, sigconv, fp_arith) run on Spike and the model now; in RTL
-comparisons they need the shared arithmetic cluster.
+The reference documents name these kernels and give their cycle counts ("Design of a High
+Performance Vector Processor Based on RISC-V Architecture", section 4.1, table 2; "ASIC Design
+of a Shared Vector Coprocessor for Multicores", section IV) but no source code, sizes or data
+types: the programs implement the named algorithms with sizes and types chosen here, and their
+cycle counts cannot be compared with the documents' (whole programs, scalar part included, on
+other processors).
+
+What the kernels stress: none of them uses a mask (every traced kernel instruction has vm = 1)
+and all run tail- and mask-agnostic (``ta, ma``), so the undisturbed merge paths are left to the
+directed programs; they are strip-mined, so the last strip has a tail where the element count is
+not a multiple of VLMAX (conv, matrix, sigconv, variance at both VLENs, fft and fft32 at VLEN
+512; fir and fir32 never); about half of their instructions read the destination of the
+instruction just before (chaining), a third in fft and fft32.
 
 Trace format
 ------------
@@ -232,6 +243,36 @@ After each instruction the model's register file and the stored bytes are set to
 values, so that differences in agnostic elements do not spread to later instructions. A
 program with nothing compared, or whose self-check failed, fails.
 
+RTL runs
+--------
+
+The top-level bench runs every program on ``pip_top`` (``top_vpu/trace_<program>``, both
+configurations, ``+test=trace``, :doc:`../test-plan`). The trace-driven host dispatches each
+``I`` record with its traced operands and snapshot, commits it after its resolution, and
+applies each ``S`` record at its place in program order through the ordering handshake; the
+AXI slave agent starts from ``<program>.mem`` (latency 40 to 120 cycles, ID reordering). As on
+Spike, and as in model_vs_spike, the 16 pages on each side of the RAM region raise access
+faults, so fault-only-first loads trim where Spike trimmed them. Checked:
+
+- by the scoreboard, against the reference model: every resolution (the trimmed vl
+  included), every VRF write, every completion (flags, vxsat, scalar result), and at the end
+  the whole VRF and the memory;
+- by the test: the final memory against Spike's ``<program>.final.mem`` (every listed word,
+  zero elsewhere); the test list turns this off (``+spike_mem=0``) for ldst_unit only, which
+  stores tails and inactive elements that an earlier instruction left agnostic (all ones in
+  the model and the RTL, the old values on Spike);
+- that every traced instruction executes: one whose class the decoder does not build resolves
+  as an illegal-instruction trap and is dropped by the host, and the test then fails, naming
+  the classes and encodings; that the number of illegal resolutions is the number of such
+  instructions; that a trace with fault-only-first trims saw translation faults.
+
+Each run prints ``TRACE <program> <config>: N cycles from the first dispatch to the last
+vector completion`` (and the cycles to the end of the host program, which adds the ordering
+handshakes of the stores of the program's scalar reference computation). The figure includes
+the AXI latency of the bench (40 to 120 cycles, random), the host's random commit delay (0 to
+6 cycles) and dispatch gaps (10 % of cycles); scalar instructions between vector instructions
+take no time, so it is not comparable with a processor's run time.
+
 Running
 -------
 
@@ -246,6 +287,8 @@ Running
 The bench ``dv/tests/spike_model`` runs the same comparison under the test runner: one test
 per program (``+program=<name>``), for both configurations, reading
 ``build/kernels/<CFG_NAME>/<name>.trace``; ``make traces`` must run before ``make test``.
+The RTL runs are the ``trace_<program>`` tests of ``dv/tests/top_vpu`` (``python3
+dv/run_tests.py --bench top_vpu --test '*/top_vpu/trace_*'``), reading the same files.
 
 Results
 -------
@@ -277,6 +320,35 @@ variance                53 / 186              608                   2422 / 2478
 
 Corrupted copies of traces were reported as mismatches: a register write and a store
 (matrix, with the final memory word), an FP result bit and an fflags value (fp_arith).
+
+RTL runs (``top_vpu/trace_*``), with the fault-only-first and strided classes built (indexed
+accesses not built) and the C++ of the Verilator model compiled at -O0 instead of the runner's
+-O2 (a loaded machine); run
+with the test list's plusargs and ``+trace=`` pointing at the traces: 11 of 14 programs pass at
+each configuration. fft, fft32 and ldst_stride_index fail because their indexed loads and
+stores (vluxei16/32, vsoxei16/32, vsuxei16/32; 62 of 212, 52 of 168 and 399 of 1175 traced
+instructions at Edge-DSP) resolve as illegal; they pass the scoreboard on the instructions that
+run. Two corrupted inputs were reported: a changed word of matrix's Spike image, and a changed
+scalar operand of one vmacc.vx in its trace (which the model and the RTL agree on; only the
+comparison with Spike's image sees it, in 24 words).
+
+========== ============ ==================== ============================================
+program    Edge-DSP     vector instructions  notes
+           cycles       (VLEN 512 / 128)
+========== ============ ==================== ============================================
+fir        1121         136 / 544
+fir32      2270         260 / 1040
+conv       3067         420 / 1050
+matrix     8275         504 / 1008           vsse32: one narrow AXI write per element
+sigconv    14300        448 / 1428           vfredmax.vs runs one element after another
+variance   606          53 / 186
+fft        (909)        212 / 424            fails: indexed accesses not built
+fft32      (789)        168 / 336            fails: indexed accesses not built
+========== ============ ==================== ============================================
+
+Cycles from the first dispatch to the last vector completion (see "RTL runs"); fft and fft32
+ran without their indexed accesses, so their figures do not count. At Sensor-Hub: fir 5560,
+fir32 16147, conv 9294, matrix 16175, sigconv 20425, variance 1866.
 
 Not covered here: vector arithmetic with vstart != 0 and trapping vector instructions
 (Spike limits above), FP16, and segment accesses (next release).

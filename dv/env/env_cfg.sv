@@ -69,6 +69,31 @@ class env_cfg;
   int unsigned     w_fcvt        = 0;
   int unsigned     w_fest        = 0;
   int unsigned     w_sreq        = 0;
+  // Permute and reduction unit: w_perm is the weight of the whole class; the pw_* sub-weights
+  // share it out (slides, gathers, vcompress, integer reductions, FP reductions, mask
+  // operations, scalar moves); p_perm_chain percent of them come right after an instruction
+  // that writes their source (a load, a VALU or a multiply instruction, or a compare for a
+  // mask source), so they chain on it, and p_perm_idx percent of the vector gathers right
+  // after a VALU instruction that brings their indices into range
+  int unsigned     w_perm        = 0;
+  int unsigned     pw_slide      = 30;
+  int unsigned     pw_gather     = 18;
+  int unsigned     pw_compress   = 8;
+  int unsigned     pw_red        = 16;
+  int unsigned     pw_fred       = 10;
+  int unsigned     pw_mask       = 12;
+  int unsigned     pw_move       = 6;
+  int unsigned     p_perm_chain  = 30;
+  int unsigned     p_perm_idx    = 60;
+  // Element and fault-only-first accesses: strided (w_stride; p_stride_mis percent with a
+  // stride that is not a multiple of the element size), fault-only-first (w_fof; p_fof_edge
+  // percent placed so that element 0 or an element k > 0 is the first of a page), indexed
+  // (w_index, with index values written just before by VALU instructions)
+  int unsigned     w_stride      = 0;
+  int unsigned     p_stride_mis  = 4;
+  int unsigned     w_fof         = 0;
+  int unsigned     p_fof_edge    = 70;
+  int unsigned     w_index       = 0;
   int unsigned     p_badfrm      = 0;  // snapshots with a reserved frm (5..7), percent
   int unsigned     p_fpdata      = 0;  // data words replaced by FP special values, percent
   int unsigned     p_nobox       = 3;  // single-precision scalar operands not NaN-boxed, percent
@@ -142,6 +167,21 @@ class env_cfg;
     void'($value$plusargs("w_fcvt=%d", w_fcvt));
     void'($value$plusargs("w_fest=%d", w_fest));
     void'($value$plusargs("w_sreq=%d", w_sreq));
+    void'($value$plusargs("w_perm=%d", w_perm));
+    void'($value$plusargs("pw_slide=%d", pw_slide));
+    void'($value$plusargs("pw_gather=%d", pw_gather));
+    void'($value$plusargs("pw_compress=%d", pw_compress));
+    void'($value$plusargs("pw_red=%d", pw_red));
+    void'($value$plusargs("pw_fred=%d", pw_fred));
+    void'($value$plusargs("pw_mask=%d", pw_mask));
+    void'($value$plusargs("pw_move=%d", pw_move));
+    void'($value$plusargs("p_perm_chain=%d", p_perm_chain));
+    void'($value$plusargs("p_perm_idx=%d", p_perm_idx));
+    void'($value$plusargs("w_stride=%d", w_stride));
+    void'($value$plusargs("p_stride_mis=%d", p_stride_mis));
+    void'($value$plusargs("w_fof=%d", w_fof));
+    void'($value$plusargs("p_fof_edge=%d", p_fof_edge));
+    void'($value$plusargs("w_index=%d", w_index));
     void'($value$plusargs("p_badfrm=%d", p_badfrm));
     void'($value$plusargs("p_fpdata=%d", p_fpdata));
     void'($value$plusargs("p_nobox=%d", p_nobox));

@@ -44,6 +44,28 @@ class host_isa;
     };
   endfunction
 
+  // Strided or indexed load or store (RISC-V "V" Vector Extension 1.0, section 7.2): nf = 0 |
+  // mew = 0 | mop | vm | rs2 (stride register) or vs2 (index group) | rs1 | width | vd.
+  static function logic [31:0] mem_mop(bit store, logic [1:0] mop, bit vm, int rs2_vs2, int rs1,
+                                       logic [2:0] width, int vd);
+    return {
+      3'b000,
+      1'b0,
+      mop,
+      vm,
+      5'(rs2_vs2),
+      5'(rs1),
+      width,
+      5'(vd),
+      store ? pip_isa_pkg::OPC_STORE_FP : pip_isa_pkg::OPC_LOAD_FP
+    };
+  endfunction
+
+  // vlmul encoding of a log2 LMUL in -3 .. 3.
+  static function logic [2:0] lmul_enc(int l2);
+    return (l2 < 0) ? 3'(8 + l2) : 3'(l2);
+  endfunction
+
   // log2 of LMUL from the vlmul encoding (-3 .. 3); 4 (reserved) gives 0.
   static function int lmul_l2(logic [2:0] vlmul);
     return vlmul[2] ? int'(vlmul) - 8 : int'(vlmul);

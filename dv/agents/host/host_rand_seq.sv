@@ -5,7 +5,13 @@
 // (integer multiply, multiply-add, widening multiply, vsmul, divide/remainder, FP divide and
 // square root; FP add/sub/mul with min/max and sign injection, fused multiply-adds, widening
 // FP, compares with classify, merge and moves, conversions of every kind, vfrec7/vfrsqrt7)
-// in their .vv/.vx/.vf forms; scalar F, D and M instructions for the scalar arithmetic port
+// in their .vv/.vx/.vf forms; the permute and reduction unit's instructions (slides, gathers,
+// vcompress, integer and FP reductions, mask operations, scalar moves; w_perm with sub-weights),
+// some right after an instruction that writes their source so that they chain on it; strided,
+// fault-only-first and indexed loads and stores (w_stride, w_fof, w_index) with strides of
+// every kind, page-edge placements that make fault-only-first loads trim, and index values
+// written just before by VALU instructions (duplicates included); scalar F, D and M
+// instructions for the scalar arithmetic port
 // between them (w_sreq; the request itself is drawn by the port's driver with
 // host_sreq_gen); random vl, vstart, policies, vxrm and frm (p_badfrm percent
 // of the cluster's instructions get a reserved frm, which makes those that round illegal:
@@ -58,9 +64,22 @@ class host_rand_seq extends host_seq;
     G_FWIDE,
     G_FCMP,
     G_FCVT,
-    G_FEST
+    G_FEST,
+    // Permute and reduction unit (w_perm, shared out by the pw_* sub-weights)
+    G_PSLIDE,
+    G_PGATHER,
+    G_PCOMPRESS,
+    G_PRED,
+    G_PFRED,
+    G_PMASK,
+    G_PMOVE,
+    // Element and fault-only-first memory accesses
+    G_STRIDE,
+    G_FOF,
+    G_INDEX
   } grp_e;
-  localparam int unsigned NGRP = 12;
+  localparam int unsigned NCGRP = 12;  // groups of the shared cluster: G_IMUL .. G_FEST
+  localparam int unsigned NGRP = 22;
 
   typedef struct {
     string       name;
@@ -91,6 +110,10 @@ class host_rand_seq extends host_seq;
   int unsigned n_grp[NGRP];  // instructions generated per cluster group
   int unsigned n_sreq;  // scalar arithmetic instructions generated
   int unsigned n_badfrm;  // cluster instructions made illegal by a reserved frm
+  int unsigned n_perm_chain;  // PERM instructions right after a writer of their source
+  int unsigned n_idx_prep;  // index operands brought into range (gathers, indexed accesses)
+  int unsigned n_stride_kind[8];  // strided accesses per stride kind (stride_kind_e)
+  int unsigned n_fof_edge[2];  // fault-only-first loads with element 0 / k > 0 at a page start
   bit stalled;  // generation stopped: no candidate was legal for a long time
   int mh;  // model instance used as decoder (no state)
   int unsigned recent[$];  // recent destination registers
@@ -130,6 +153,7 @@ class host_rand_seq extends host_seq;
     mh  = model_handle;
     build_table();
     build_cluster_table();
+    build_perm_table();
   endfunction
 
   // Weight of a cluster group.
@@ -146,7 +170,25 @@ class host_rand_seq extends host_seq;
       G_FWIDE:  return cfg.w_fwide;
       G_FCMP:   return cfg.w_fcmp;
       G_FCVT:   return cfg.w_fcvt;
-      default:  return cfg.w_fest;
+      G_FEST:   return cfg.w_fest;
+      G_STRIDE: return cfg.w_stride;
+      G_FOF:    return cfg.w_fof;
+      G_INDEX:  return cfg.w_index;
+      default:  return (cfg.w_perm != 0) ? perm_sub_w(grp_e'(g)) : 0;
+    endcase
+  endfunction
+
+  // Sub-weight of a PERM group (its share of w_perm).
+  function int unsigned perm_sub_w(grp_e g);
+    case (g)
+      G_PSLIDE:    return cfg.pw_slide;
+      G_PGATHER:   return cfg.pw_gather;
+      G_PCOMPRESS: return cfg.pw_compress;
+      G_PRED:      return cfg.pw_red;
+      G_PFRED:     return cfg.pw_fred;
+      G_PMASK:     return cfg.pw_mask;
+      G_PMOVE:     return cfg.pw_move;
+      default:     return 0;
     endcase
   endfunction
 
@@ -163,13 +205,23 @@ class host_rand_seq extends host_seq;
       G_FWIDE:  return "widening FP";
       G_FCMP:   return "FP compare/classify/merge/move";
       G_FCVT:   return "FP conversion";
-      default:  return "FP estimate";
+      G_FEST:   return "FP estimate";
+      G_PSLIDE: return "PERM slide";
+      G_PGATHER: return "PERM gather";
+      G_PCOMPRESS: return "PERM vcompress";
+      G_PRED:   return "PERM integer reduction";
+      G_PFRED:  return "PERM FP reduction";
+      G_PMASK:  return "PERM mask operation";
+      G_PMOVE:  return "PERM scalar move";
+      G_STRIDE: return "strided load/store";
+      G_FOF:    return "fault-only-first load";
+      default:  return "indexed load/store";
     endcase
   endfunction
 
   function int unsigned cluster_w();
     int unsigned t = 0;
-    for (int unsigned g = 0; g < NGRP; g++) t += grp_w(g);
+    for (int unsigned g = 0; g < NCGRP; g++) t += grp_w(g);
     return t;
   endfunction
 
@@ -365,6 +417,45 @@ class host_rand_seq extends host_seq;
     cop("vfrec7", 6'b010011, F_FVV, G_FEST, 'b00101);
   endfunction
 
+  // The PERM instructions of doc/units/dec.rst (table PERM), RISC-V "V" Vector Extension 1.0,
+  // sections 14 (reductions), 15 (mask instructions) and 16 (permutations). vmv.s.x, vid.v
+  // and vmv<nr>r.v are ARITH0 instructions (VALU table), vfmv.s.f an ARITH2 one (G_FCMP).
+  local function void build_perm_table();
+    cop("vslideup", 6'b001110, F_VX | F_VI, G_PSLIDE);
+    cop("vslidedown", 6'b001111, F_VX | F_VI, G_PSLIDE);
+    cop("vslide1up", 6'b001110, F_MVX, G_PSLIDE);
+    cop("vslide1down", 6'b001111, F_MVX, G_PSLIDE);
+    cop("vfslide1up", 6'b001110, F_FVF, G_PSLIDE);
+    cop("vfslide1down", 6'b001111, F_FVF, G_PSLIDE);
+    cop("vrgather", 6'b001100, F_VV | F_VX | F_VI, G_PGATHER);
+    cop("vrgatherei16", 6'b001110, F_VV, G_PGATHER);
+    cop("vcompress", 6'b010111, F_MVV, G_PCOMPRESS, -1, 1);
+    cop("vredsum", 6'b000000, F_MVV, G_PRED);
+    cop("vredand", 6'b000001, F_MVV, G_PRED);
+    cop("vredor", 6'b000010, F_MVV, G_PRED);
+    cop("vredxor", 6'b000011, F_MVV, G_PRED);
+    cop("vredminu", 6'b000100, F_MVV, G_PRED);
+    cop("vredmin", 6'b000101, F_MVV, G_PRED);
+    cop("vredmaxu", 6'b000110, F_MVV, G_PRED);
+    cop("vredmax", 6'b000111, F_MVV, G_PRED);
+    cop("vwredsumu", 6'b110000, F_VV, G_PRED);
+    cop("vwredsum", 6'b110001, F_VV, G_PRED);
+    cop("vfredusum", 6'b000001, F_FVV, G_PFRED);
+    cop("vfredosum", 6'b000011, F_FVV, G_PFRED);
+    cop("vfredmin", 6'b000101, F_FVV, G_PFRED);
+    cop("vfredmax", 6'b000111, F_FVV, G_PFRED);
+    cop("vfwredusum", 6'b110001, F_FVV, G_PFRED);
+    cop("vfwredosum", 6'b110011, F_FVV, G_PFRED);
+    cop("vcpop.m", 6'b010000, F_MVV, G_PMASK, 'b10000);
+    cop("vfirst.m", 6'b010000, F_MVV, G_PMASK, 'b10001);
+    cop("vmsbf.m", 6'b010100, F_MVV, G_PMASK, 'b00001);
+    cop("vmsof.m", 6'b010100, F_MVV, G_PMASK, 'b00010);
+    cop("vmsif.m", 6'b010100, F_MVV, G_PMASK, 'b00011);
+    cop("viota.m", 6'b010100, F_MVV, G_PMASK, 'b10000);
+    cop("vmv.x.s", 6'b010000, F_MVV, G_PMOVE, 'b00000, 1);
+    cop("vfmv.f.s", 6'b010000, F_FVV, G_PMOVE, 'b00000, 1);
+  endfunction
+
   // ---- random helpers
   static function int unsigned urange(int unsigned lo, int unsigned hi);
     if (hi <= lo) return lo;
@@ -403,9 +494,9 @@ class host_rand_seq extends host_seq;
     vma  = 1'($urandom);
     vta  = 1'($urandom);
     vxrm = 2'($urandom);
-    // frm is drawn only for programs with cluster instructions, so that the random streams
-    // of the other programs do not change.
-    if (cluster_w() != 0) frm = 3'(urange(0, 4));
+    // frm is drawn only for programs with cluster or PERM instructions, so that the random
+    // streams of the other programs do not change.
+    if (cluster_w() != 0 || cfg.w_perm != 0) frm = 3'(urange(0, 4));
     case ($urandom % 10)
       0: vl = 0;
       1, 2, 3: vl = urange(1, host_isa::vlmax(sew, lmul));
@@ -554,6 +645,238 @@ class host_rand_seq extends host_seq;
           return it;
         end
       end
+    end
+    return null;
+  endfunction
+
+  // ---- permute and reduction unit (PERM)
+  function logic [2:0] form_f3(int unsigned form);
+    case (form)
+      F_VV: return pip_isa_pkg::F3_OPIVV;
+      F_VX: return pip_isa_pkg::F3_OPIVX;
+      F_VI: return pip_isa_pkg::F3_OPIVI;
+      F_MVV: return pip_isa_pkg::F3_OPMVV;
+      F_MVX: return pip_isa_pkg::F3_OPMVX;
+      F_FVV: return pip_isa_pkg::F3_OPFVV;
+      default: return pip_isa_pkg::F3_OPFVF;
+    endcase
+  endfunction
+
+  // Offset of vslideup/vslidedown.vx, or index of vrgather.vx: zero, one, small, whole EGs,
+  // around VLMAX (last element, first one past it), and huge values (the offset is an XLEN
+  // unsigned value: a slide by more than VLMAX moves nothing in, a gather index past VLMAX
+  // reads zero).
+  function logic [63:0] perm_xoffset();
+    int unsigned vlm = host_isa::vlmax(sew, lmul);
+    int unsigned epe = pip_pkg::DLEN_BYTES >> sew;
+    case ($urandom % 10)
+      0: return 64'd0;
+      1: return 64'd1;
+      2: return 64'(urange(2, 9));
+      3: return 64'(epe * urange(1, 4));
+      4: return 64'(vlm - 1);
+      5: return 64'(vlm + urange(0, 3));
+      6: return {$urandom, $urandom};
+      7: return 64'h8000_0000_0000_0000 | 64'(urange(0, 3));
+      default: return 64'(urange(0, vlm));
+    endcase
+  endfunction
+
+  // An instruction that writes register group r (g registers) right before a PERM instruction
+  // that reads it, so that the PERM instruction chains on it: a unit-stride load, a VALU or a
+  // multiply instruction at the current vtype; for a mask source a compare (VALU) or vlm.v.
+  // A single-element source (reductions' vs1, the scalar moves' vs2) is written at LMUL 1.
+  function void perm_producer(int unsigned r, bit mask, int unsigned g);
+    host_item it = null;
+    int unsigned esz = 1 << sew;
+    int unsigned src;
+    bit one = !mask && g != shape_regs(SH_S);
+    int unsigned nel = one ? host_isa::vlmax(sew, pip_isa_pkg::LMUL_1) : vl;
+    for (int t = 0; t < 8 && it == null; t++) begin
+      if (mask) begin
+        if (chance(70)) begin
+          // vmsltu.vx r, src, threshold: a mask of random density (sparse ones too)
+          src = pick_reg(shape_regs(SH_S), 0);
+          it = snap_item(
+              "vmsltu.vx",
+              host_isa::opv(
+                  6'b011010, pip_isa_pkg::F3_OPIVX, 1, src, 11, r
+              ),
+              {$urandom, $urandom} >> urange(
+                  0, 63
+              ),
+              0
+          );
+        end else begin
+          it = snap_item(
+              "vlm",
+              host_isa::mem(
+                  0, 0, 1, pip_isa_pkg::UMOP_MASK, 10, pip_isa_pkg::MW_E8, r
+              ),
+              pick_addr(
+                  (vl + 7) / 8, 1
+              ),
+              0
+          );
+        end
+      end else begin
+        case ($urandom % 3)
+          0:
+          it = snap_item(
+              $sformatf(
+                  "vle%0d", 8 * esz
+              ),
+              host_isa::mem(
+                  0, 0, 1, pip_isa_pkg::UMOP_UNIT, 10, host_isa::mem_width(esz), r
+              ),
+              pick_addr(
+                  nel * esz, esz
+              ),
+              0
+          );
+          1:
+          it = snap_item(
+              "vadd.vx",
+              host_isa::opv(
+                  6'b000000, pip_isa_pkg::F3_OPIVX, 1, r, 11, r
+              ),
+              rand_scalar(),
+              0
+          );
+          default:
+          it = snap_item(
+              "vmul.vx",
+              host_isa::opv(
+                  6'b100101, pip_isa_pkg::F3_OPMVX, 1, r, 11, r
+              ),
+              rand_scalar(),
+              0
+          );
+        endcase
+        if (one) begin
+          it.disp.vtype.vlmul = pip_isa_pkg::LMUL_1;
+          it.disp.vl = pip_pkg::pip_vl_t'(nel);
+        end
+      end
+      if (!legal(it)) it = null;
+    end
+    if (it == null) return;
+    push(it);
+    note_dest(r);
+    n_perm_chain++;
+  endfunction
+
+  // vand.vx that brings the index operand of a vector gather (g registers at index EEW 8 <<
+  // ieew) into [0, 2 * VLMAX): about half the indices select an element, the others read
+  // zero.
+  function void gather_index_prep(int unsigned r, int ieew_l2, int emul_l2);
+    host_item it;
+    int unsigned vlm = host_isa::vlmax(sew, lmul);
+    if (emul_l2 < -3 || emul_l2 > 3) return;
+    it = snap_item("vand.vx", host_isa::opv(6'b001001, pip_isa_pkg::F3_OPIVX, 1, r, 11, r),
+                   64'(2 * vlm - 1), 0);
+    it.disp.vtype.vsew = 3'(ieew_l2);
+    it.disp.vtype.vlmul = host_isa::lmul_enc(emul_l2);
+    if (!legal(it)) return;
+    push(it);
+    n_idx_prep++;
+  endfunction
+
+  // One PERM instruction of group g. As for the cluster, a probe with non-overlapping aligned
+  // operands asks the decoder whether the row is legal at this snapshot and for the operand
+  // shapes; registers are then drawn at those alignments and the candidate is checked again
+  // (overlap, v0 and vstart rules: a vstart the instruction does not allow is dropped).
+  function host_item gen_perm(grp_e g);
+    crow_t rows[$] = crows.find with (item.grp == g);
+    for (int attempt = 0; attempt < 32; attempt++) begin
+      crow_t o = rows[$urandom%rows.size()];
+      int unsigned forms[$];
+      int unsigned form;
+      logic [2:0] f3;
+      bit vm;
+      bit vv;
+      int unsigned gd, g2, g1;
+      bit vd_wr, vs2_mask;
+      int emul1, eew1;
+      host_item it;
+      forms.delete();
+      if (attempt % 8 == 7) new_vtype();
+      for (int b = 0; b < 7; b++) if (o.forms[b]) forms.push_back(1 << b);
+      form = forms[$urandom%forms.size()];
+      f3 = form_f3(form);
+      vv = (form == F_VV || form == F_MVV || form == F_FVV);
+      vm = (o.vm_fix >= 0) ? 1'(o.vm_fix) : !chance(cfg.p_masked);
+      it = snap_item(o.name, host_isa::opv(o.f6, f3, vm, 8, (o.vs1_fix >= 0) ? o.vs1_fix : 16, 24),
+                     0, 0);
+      if (!legal(it)) continue;
+      gd = dec_regs(pip_model_dpi_pkg::DEC_EMUL_VD, dec(pip_model_dpi_pkg::DEC_VD_MASK) != 0);
+      g2 = dec_regs(pip_model_dpi_pkg::DEC_EMUL_VS2, dec(pip_model_dpi_pkg::DEC_VS2_MASK) != 0);
+      g1 = dec_regs(pip_model_dpi_pkg::DEC_EMUL_VS1, dec(pip_model_dpi_pkg::DEC_VS1_MASK) != 0);
+      vd_wr = dec(pip_model_dpi_pkg::DEC_VD_WR) != 0;
+      vs2_mask = dec(pip_model_dpi_pkg::DEC_VS2_MASK) != 0;
+      emul1 = dec(pip_model_dpi_pkg::DEC_EMUL_VS1);
+      eew1 = dec(pip_model_dpi_pkg::DEC_EEW_VS1);
+      for (int r = 0; r < 16; r++) begin
+        int unsigned vd = pick_reg(gd, 1'($urandom));
+        int unsigned vs2 = pick_reg(g2);
+        int unsigned vs1;
+        logic [63:0] opa = '0;
+        if (o.vs1_fix >= 0) vs1 = o.vs1_fix;
+        else if (vv) vs1 = pick_reg(g1);
+        else vs1 = urange(0, 31);  // immediate (offset or index), or rs1 number (unused)
+        if (form == F_VX) opa = perm_xoffset();
+        if (form == F_MVX) opa = rand_scalar();
+        if (form == F_FVF) opa = rand_fscalar();
+        it = snap_item(o.name, host_isa::opv(o.f6, f3, vm, vs2, vs1, vd), opa, 0);
+        it.disp.vstart = pip_pkg::pip_vl_t'(pick_vstart(vl));
+        if (it.disp.vstart != 0 && !legal(it)) it.disp.vstart = '0;
+        if (legal(it)) begin
+          // Registers the instruction reads are written right before it (chaining).
+          if (o.grp == G_PGATHER && vv && chance(cfg.p_perm_idx)) begin
+            gather_index_prep(vs1, eew1, emul1);
+          end
+          if (chance(cfg.p_perm_chain)) perm_producer(vs2, vs2_mask, g2);
+          if (vd_wr) note_dest(vd);
+          n_grp[g]++;
+          // A reserved frm makes the FP sums illegal; min/max and the other PERM
+          // instructions do not round.
+          if (o.grp == G_PFRED && chance(cfg.p_badfrm)) begin
+            it.disp.frm = 3'(urange(5, 7));
+            if (!legal(it)) n_badfrm++;
+          end
+          return it;
+        end
+      end
+    end
+    return null;
+  endfunction
+
+  // A PERM instruction of a group drawn by the sub-weights: half the time at random, half
+  // the time the group furthest behind its share (fewest instructions per unit of weight),
+  // so that a small w_perm still reaches every group with a weight.
+  function host_item gen_perm_any();
+    int unsigned tot = 0;
+    int unsigned p;
+    int best = -1;
+    for (int g = G_PSLIDE; g <= G_PMOVE; g++) tot += perm_sub_w(grp_e'(g));
+    if (tot == 0) return null;
+    if (chance(50)) begin
+      for (int g = G_PSLIDE; g <= G_PMOVE; g++) begin
+        if (perm_sub_w(grp_e'(g)) == 0) continue;
+        if (best < 0 || longint'(n_grp[g]) * longint'(perm_sub_w(
+                grp_e'(best)
+            )) < longint'(n_grp[best]) * longint'(perm_sub_w(
+                grp_e'(g)
+            ))) begin
+          best = g;
+        end
+      end
+      return gen_perm(grp_e'(best));
+    end
+    p = $urandom % tot;
+    for (int g = G_PSLIDE; g <= G_PMOVE; g++) begin
+      if (p < perm_sub_w(grp_e'(g))) return gen_perm(grp_e'(g));
+      p -= perm_sub_w(grp_e'(g));
     end
     return null;
   endfunction
@@ -712,6 +1035,267 @@ class host_rand_seq extends host_seq;
     return null;
   endfunction
 
+  // ---- strided, fault-only-first and indexed accesses
+  // Stride kinds (counted per kind in n_stride_kind)
+  typedef enum int {
+    SK_ZERO,   // every element at the same address
+    SK_UNIT,   // stride = element size
+    SK_SMALL,  // a few elements apart, up or down
+    SK_BEAT,   // one element per AXI beat or further, up or down
+    SK_PAGE,   // about a page per element: a page crossing at every element
+    SK_LARGE,  // large multiples of the element size, up or down
+    SK_MIS,    // not a multiple of the element size (misaligned elements)
+    SK_RAND    // any multiple of the element size in [-1024, 1024]
+  } stride_kind_e;
+
+  function longint pick_stride(int unsigned eew, output stride_kind_e kind);
+    longint s;
+    bit neg = 1'($urandom);
+    if (eew > 1 && chance(cfg.p_stride_mis)) begin
+      kind = SK_MIS;
+      s = longint'(eew) * longint'(urange(0, 8)) + longint'(urange(1, eew - 1));
+    end else begin
+      kind = stride_kind_e'($urandom % 8);
+      if (kind == SK_MIS) kind = SK_RAND;
+      case (kind)
+        SK_ZERO:  s = 0;
+        SK_UNIT:  s = longint'(eew);
+        SK_SMALL: s = longint'(eew) * longint'(urange(2, 8));
+        SK_BEAT:  s = longint'(pip_pkg::DLEN_BYTES) * longint'(urange(1, 3));
+        SK_PAGE:  s = 4096 + longint'(eew) * longint'(urange(0, 4)) - (neg ? 0 : longint'(eew));
+        SK_LARGE: s = longint'(eew) * longint'(urange(9, 700));
+        default:  s = longint'(eew) * longint'(urange(0, 1024 / eew));
+      endcase
+    end
+    if (kind != SK_UNIT && kind != SK_ZERO && neg) s = -s;
+    return s;
+  endfunction
+
+  // Base of a strided access whose elements 0 .. nel-1 all lie in the data region; the stride
+  // is first reduced (to a multiple of the element size) when they would not fit.
+  function logic [63:0] stride_base(int unsigned eew, int unsigned nel, inout longint s);
+    longint unsigned lo = cfg.data_base;
+    longint unsigned rsz = longint'(cfg.data_pages) * 4096;
+    longint unsigned mag = (s < 0) ? longint'(-s) : longint'(s);
+    longint unsigned span;
+    longint unsigned room;
+    longint unsigned a;
+    if (nel > 1 && mag * (longint'(nel) - 1) + longint'(eew) > rsz) begin
+      mag = (rsz - longint'(eew)) / (longint'(nel) - 1);
+      mag = mag - (mag % longint'(eew));
+      s   = (s < 0) ? -longint'(mag) : longint'(mag);
+    end
+    span = ((nel > 1) ? mag * (longint'(nel) - 1) : 0) + longint'(eew);
+    room = (rsz - span) / longint'(eew);
+    a = lo + longint'(eew) * (64'({$urandom, $urandom}) % (room + 1));
+    if (s < 0 && nel > 1) a = a + mag * (longint'(nel) - 1);
+    if (eew > 1 && chance(cfg.p_misalign)) a = a + 1;
+    return a;
+  endfunction
+
+  function host_item gen_strided(bit store);
+    for (int attempt = 0; attempt < 32; attempt++) begin
+      int unsigned eew = 1 << urange(0, 3);
+      int emul = host_isa::lmul_l2(lmul) + $clog2(eew) - int'(sew);
+      int unsigned g;
+      int unsigned vd;
+      bit vm;
+      longint s;
+      stride_kind_e kind;
+      logic [63:0] base;
+      host_item it;
+      if (emul < -3 || emul > 3) continue;
+      g = host_isa::group_regs(emul);
+      vm = !chance(cfg.p_masked);
+      vd = store ? pick_reg(g) : pick_reg(g, 0);
+      s = pick_stride(eew, kind);
+      base = stride_base(eew, vl, s);
+      it = snap_item(
+          store ? $sformatf(
+              "vsse%0d", 8 * eew
+          ) : $sformatf(
+              "vlse%0d", 8 * eew
+          ),
+          host_isa::mem_mop(
+              store, pip_isa_pkg::MOP_STRIDED, vm, 11, 10, host_isa::mem_width(eew), vd
+          ),
+          base,
+          pick_vstart(
+              vl)
+      );
+      it.disp.opb = s;
+      if (legal(it)) begin
+        if (!store) note_dest(vd);
+        n_grp[G_STRIDE]++;
+        n_stride_kind[kind]++;
+        return it;
+      end
+    end
+    return null;
+  endfunction
+
+  // vle<eew>ff.v. With p_fof_edge percent the base puts element 0 (a third of them) or an
+  // element k in [1, vl) (the others) at the start of a page of the data region: on a page
+  // with a load fault (fault_pages) the first traps, the second trims vl to k; masked-off
+  // elements move the trap or trim point to the first active element at or after it.
+  function host_item gen_fof();
+    for (int attempt = 0; attempt < 32; attempt++) begin
+      int unsigned eew = 1 << urange(0, 3);
+      int emul = host_isa::lmul_l2(lmul) + $clog2(eew) - int'(sew);
+      int unsigned vd;
+      int edge_k = -1;
+      bit vm;
+      logic [63:0] base;
+      host_item it;
+      if (emul < -3 || emul > 3) continue;
+      vm   = !chance(cfg.p_masked);
+      vd   = pick_reg(host_isa::group_regs(emul), 0);
+      base = pick_addr(vl * eew, eew);
+      if (cfg.data_pages > 1 && vl != 0 && chance(cfg.p_fof_edge)) begin
+        longint unsigned pg = cfg.data_base + 4096 * longint'(urange(1, cfg.data_pages - 1));
+        edge_k = (vl > 1 && $urandom % 3 != 0) ? int'(urange(1, vl - 1)) : 0;
+        base   = pg - longint'(edge_k) * longint'(eew);
+        if (eew > 1 && chance(cfg.p_misalign)) base = base + 1;
+      end
+      it = snap_item(
+          $sformatf(
+              "vle%0dff", 8 * eew
+          ),
+          host_isa::mem(
+              0, 0, vm, pip_isa_pkg::UMOP_FOF, 10, host_isa::mem_width(eew), vd
+          ),
+          base,
+          pick_vstart(
+              vl)
+      );
+      if (legal(it)) begin
+        note_dest(vd);
+        n_grp[G_FOF]++;
+        if (edge_k >= 0) n_fof_edge[(edge_k==0)?0 : 1]++;
+        return it;
+      end
+    end
+    return null;
+  endfunction
+
+  // Indexed load or store (ordered or unordered), data at SEW, index EEW from the width
+  // field. The index group is written right before it, at the index EEW, by VALU
+  // instructions, so that every element address base + index lies in the data region:
+  // random offsets below a power-of-two range (small ranges give many duplicate indices),
+  // ascending offsets (vid.v, vsll.vi), one offset for all elements (vmv.v.x), or offsets
+  // made odd (misaligned elements).
+  function host_item gen_indexed(bit store);
+    for (int attempt = 0; attempt < 32; attempt++) begin
+      int unsigned ieew = 1 << urange(0, 3);
+      int unsigned esz = 1 << sew;
+      int emul_i = host_isa::lmul_l2(lmul) + $clog2(ieew) - int'(sew);
+      int unsigned gi;
+      int unsigned gd;
+      int unsigned vd;
+      int unsigned vs2;
+      bit vm;
+      bit ord;
+      longint unsigned rsz = longint'(cfg.data_pages) * 4096;
+      longint unsigned imax = (ieew == 8) ? 64'hFFFF_FFFF_FFFF_FFFF : (64'd1 << (8 * ieew)) - 1;
+      longint unsigned range;
+      longint unsigned mask;
+      longint unsigned top;
+      logic [63:0] base;
+      host_item it;
+      host_item prep[$];
+      int unsigned k = $urandom % 20;
+      prep.delete();
+      if (emul_i < -3 || emul_i > 3) continue;
+      gi = host_isa::group_regs(emul_i);
+      gd = shape_regs(SH_S);
+      vm = !chance(cfg.p_masked);
+      ord = 1'($urandom);
+      vd = store ? pick_reg(gd) : pick_reg(gd, 0);
+      vs2 = pick_reg(gi, 0);
+      range = 64'd1 << urange(3, 14);
+      if (range > rsz / 2) range = rsz / 2;
+      mask = (range - 1) & ~(longint'(esz) - 1) & imax;
+      it = snap_item(
+          $sformatf(
+              "%s%sxei%0d", store ? "vs" : "vl", ord ? "o" : "u", 8 * ieew
+          ),
+          host_isa::mem_mop(
+              store,
+              ord ? pip_isa_pkg::MOP_IDX_ORD : pip_isa_pkg::MOP_IDX_UNORD,
+              vm,
+              vs2,
+              10,
+              host_isa::mem_width(
+                  ieew
+              ),
+              vd
+          ),
+          0,
+          pick_vstart(
+              vl)
+      );
+      if (!legal(it)) continue;
+      // Index values: top is the largest one the preparation can write.
+      if (k < 10) begin
+        prep.push_back(idx_item(
+                       "vand.vx", 6'b001001, pip_isa_pkg::F3_OPIVX, vs2, vs2, mask, ieew, emul_i));
+        top = mask;
+      end else if (k < 14) begin
+        prep.push_back(
+            idx_item("vid.v", 6'b010100, pip_isa_pkg::F3_OPMVV, 0, vs2, 0, ieew, emul_i, 5'b10001));
+        prep.push_back(
+            idx_item(
+            "vsll.vi", 6'b100101, pip_isa_pkg::F3_OPIVI, vs2, vs2, 0, ieew, emul_i, 5'($clog2(esz))
+            ));
+        top = (longint'(vl) << $clog2(esz)) & imax;
+        if (top > rsz / 2) continue;
+      end else if (k < 18) begin
+        prep.push_back(idx_item(
+                       "vmv.v.x",
+                       6'b010111,
+                       pip_isa_pkg::F3_OPIVX,
+                       0,
+                       vs2,
+                       longint'({$urandom, $urandom}) & mask,
+                       ieew,
+                       emul_i
+                       ));
+        top = mask;
+      end else begin
+        prep.push_back(idx_item(
+                       "vand.vx", 6'b001001, pip_isa_pkg::F3_OPIVX, vs2, vs2, mask, ieew, emul_i));
+        prep.push_back(
+            idx_item("vor.vi", 6'b001010, pip_isa_pkg::F3_OPIVI, vs2, vs2, 0, ieew, emul_i, 5'd1));
+        top = mask | 1;
+      end
+      base = cfg.data_base + longint'(esz) * (64'({$urandom, $urandom}) %
+                                              ((rsz - top - longint'(esz)) / longint'(esz) + 1));
+      it.disp.opa = base;
+      begin
+        bit ok = 1;
+        foreach (prep[i]) if (prep[i] == null || !legal(prep[i])) ok = 0;
+        if (!ok) continue;
+      end
+      foreach (prep[i]) push(prep[i]);
+      n_idx_prep++;
+      if (!store) note_dest(vd);
+      n_grp[G_INDEX]++;
+      return it;
+    end
+    return null;
+  endfunction
+
+  // A VALU instruction that writes index values at EEW 8 << ieew_l2 (bytes ieew), EMUL
+  // 2^emul_l2, unmasked, over the current vl.
+  function host_item idx_item(string name, logic [5:0] f6, logic [2:0] f3, int unsigned vs2,
+                              int unsigned vd, logic [63:0] opa, int unsigned ieew, int emul_l2,
+                              logic [4:0] vs1 = 5'd11);
+    host_item it = snap_item(name, host_isa::opv(f6, f3, 1, vs2, int'(vs1), vd), opa, 0);
+    it.disp.vtype.vsew  = 3'($clog2(ieew));
+    it.disp.vtype.vlmul = host_isa::lmul_enc(emul_l2);
+    return it;
+  endfunction
+
   // ---- illegal instructions: each must resolve as an illegal-instruction trap
   function host_item gen_illegal();
     for (int attempt = 0; attempt < 16; attempt++) begin
@@ -752,15 +1336,41 @@ class host_rand_seq extends host_seq;
             0,
             0
         );
-        4:
-        it = snap_item(
-            "vslideup-not-built",
-            host_isa::opv(
-                6'b001110, pip_isa_pkg::F3_OPIVX, 1, pick_reg(8), pick_reg(8), 24
-            ),
-            0,
-            0
-        );
+        4: begin
+          // PERM encodings that break a PERM rule: vd overlapping vs2 of vslideup, a
+          // reduction with vstart != 0, a masked vcompress (decoder specification, "PERM")
+          int unsigned r = pick_reg(8);
+          case ($urandom % 3)
+            0:
+            it = snap_item(
+                "vslideup-overlap",
+                host_isa::opv(
+                    6'b001110, pip_isa_pkg::F3_OPIVX, 1, r, 5, r
+                ),
+                1,
+                0
+            );
+            1:
+            it = snap_item(
+                "vredsum-vstart",
+                host_isa::opv(
+                    6'b000000, pip_isa_pkg::F3_OPMVV, 1, 8, 16, 24
+                ),
+                0,
+                urange(
+                    1, 7)
+            );
+            default:
+            it = snap_item(
+                "vcompress-masked",
+                host_isa::opv(
+                    6'b010111, pip_isa_pkg::F3_OPMVV, 0, 8, 16, 24
+                ),
+                0,
+                0
+            );
+          endcase
+        end
         5:
         it = snap_item(
             "segment-load",
@@ -791,12 +1401,17 @@ class host_rand_seq extends host_seq;
 
   function void post_randomize();
     int unsigned total = w_valu + w_load + w_store + w_mask_ldst + w_whole + w_illegal + w_scalar +
-        cfg.w_sreq + cluster_w();
+        cfg.w_sreq + cluster_w() + cfg.w_perm + cfg.w_stride + cfg.w_fof + cfg.w_index;
     int unsigned n0;
     int unsigned misses = 0;
     items.delete();
     recent.delete();
     foreach (n_grp[g]) n_grp[g] = 0;
+    foreach (n_stride_kind[k]) n_stride_kind[k] = 0;
+    n_fof_edge[0] = 0;
+    n_fof_edge[1] = 0;
+    n_perm_chain = 0;
+    n_idx_prep = 0;
     n_sreq = 0;
     n_badfrm = 0;
     stalled = 0;
@@ -858,16 +1473,18 @@ class host_rand_seq extends host_seq;
         void'(add_sreq('0, "", 1));
         n_sreq++;
         continue;
-      end else begin
-        pick -= cfg.w_sreq;
-        for (int unsigned g = 0; g < NGRP; g++) begin
+      end else if ((pick -= cfg.w_sreq) < cluster_w()) begin
+        for (int unsigned g = 0; g < NCGRP; g++) begin
           if (pick < grp_w(g)) begin
             it = gen_cluster(grp_e'(g));
             break;
           end
           pick -= grp_w(g);
         end
-      end
+      end else if ((pick -= cluster_w()) < cfg.w_perm) it = gen_perm_any();
+      else if ((pick -= cfg.w_perm) < cfg.w_stride) it = gen_strided(1'($urandom));
+      else if ((pick -= cfg.w_stride) < cfg.w_fof) it = gen_fof();
+      else it = gen_indexed(1'($urandom));
       if (it != null) begin
         push(it);
         misses = 0;
@@ -876,6 +1493,28 @@ class host_rand_seq extends host_seq;
         stalled = 1;
         break;
       end
+    end
+    if (cfg.w_perm != 0 || cfg.w_stride != 0 || cfg.w_fof != 0 || cfg.w_index != 0) begin
+      tb_log::info($sformatf(
+                   {
+                     "program: %0d PERM instructions after a writer of their source, %0d index ",
+                     "operands prepared; strides zero/unit/small/beat/page/large/misaligned/",
+                     "random %0d/%0d/%0d/%0d/%0d/%0d/%0d/%0d; fault-only-first with element 0 ",
+                     "/ k > 0 at a page start %0d/%0d"
+                   },
+                   n_perm_chain,
+                   n_idx_prep,
+                   n_stride_kind[SK_ZERO],
+                   n_stride_kind[SK_UNIT],
+                   n_stride_kind[SK_SMALL],
+                   n_stride_kind[SK_BEAT],
+                   n_stride_kind[SK_PAGE],
+                   n_stride_kind[SK_LARGE],
+                   n_stride_kind[SK_MIS],
+                   n_stride_kind[SK_RAND],
+                   n_fof_edge[0],
+                   n_fof_edge[1]
+                   ));
     end
     // Postamble: every register to the dump area after the data region
     for (int r = 0; r < 32; r += 8) begin

@@ -13,6 +13,8 @@ dv/tb/tb_vrf_probe_if.sv
 dv/tb/tb_probe_pkg.sv
 dv/tb/tb_wb_probe.sv
 dv/tb/tb_vrf_probe.sv
+dv/tests/top_vpu/tb_lane_clk_pkg.sv
+dv/tests/top_vpu/tb_lane_clk_probe.sv
 dv/tb/tb_harness.sv
 dv/env/tb_log.sv
 dv/env/env_cfg.sv
@@ -47,7 +49,9 @@ dv/env/env.sv
 dv/tests/top_vpu/test_base.sv
 dv/tests/top_vpu/test_rand.sv
 dv/tests/top_vpu/test_directed.sv
+dv/tests/top_vpu/rd_lat_monitor.sv
 dv/tests/top_vpu/test_ctrl.sv
+dv/tests/top_vpu/test_clkgate.sv
 dv/tests/top_vpu/test_trace.sv
 dv/tests/top_vpu/test_bench.sv
 dv/tests/top_vpu/test_bench_vadd.sv
@@ -57,6 +61,8 @@ dv/tests/top_vpu/test_directed_fp.sv
 dv/tests/top_vpu/test_bench_vfmacc.sv
 dv/tests/top_vpu/test_bench_sfma.sv
 dv/tests/top_vpu/test_bench_bank.sv
+dv/tests/top_vpu/test_perm_ecc.sv
+dv/tests/top_vpu/test_rand_elem.sv
 dv/tests/top_vpu/test_factory.sv
 dv/tests/top_vpu/tb_top_vpu.sv
 dv/model/pip_model.cpp

@@ -12,7 +12,12 @@
 //   installs the corrupted word in the reference model before the reading instruction and
 //   the scoreboard expects the corrupted result; the word is then rewritten;
 // - QUIESCE.REQ: dispatch stops, QUIESCE.ACK reads 1, and after the clear the held program
-//   runs and ACK reads 0.
+//   runs and ACK reads 0;
+// - RD_LAT_HIST[0..7] = the bench's own histogram (rd_lat_monitor, from the AXI handshakes the
+//   slave agent sees) after the random program and after three phases of unit-stride loads
+//   whose slave latency is drawn from 1..40, 100..300 and 1030..1100 cycles (the last one
+//   checks the saturation at 1023: a wrapping latency would land in a low bucket). Every
+//   bucket must have been reached, or the check could not run.
 // The linter's usage analysis does not follow class members that are read or written through
 // object handles, nor arguments of pure virtual methods: its unused/undriven warnings are
 // waived for this class.
@@ -27,6 +32,7 @@ class test_ctrl extends test_base;
   localparam logic [11:0] A_INT_STATUS = 12'h020;
   localparam logic [11:0] A_INT_ENABLE = 12'h024;
   localparam logic [11:0] A_QUIESCE = 12'h030;
+  localparam logic [11:0] A_LANE_CG = 12'h034;
   localparam logic [11:0] A_EINJ = 12'h040;
   localparam logic [11:0] A_ECC_CE_LOG = 12'h050;
   localparam logic [11:0] A_ECC_UE_LOG = 12'h054;
@@ -34,10 +40,12 @@ class test_ctrl extends test_base;
   localparam logic [11:0] A_ECC_UE_CNT = 12'h05C;
   localparam logic [11:0] A_INSN_RETIRED = 12'h100;
   localparam logic [11:0] A_EG_WRITES = 12'h108;
+  localparam logic [11:0] A_RD_LAT_HIST = 12'h148;  // eight 64-bit counters, 8 bytes apart
 
-  host_rand_seq seq;
-  int unsigned  n_apb;
-  int unsigned  n_unmapped;
+  host_rand_seq  seq;
+  rd_lat_monitor lat_mon;
+  int unsigned   n_apb;
+  int unsigned   n_unmapped;
 
   function new();
     super.new();
@@ -53,6 +61,7 @@ class test_ctrl extends test_base;
   virtual function string prepare();
     e.init_data();
     e.init_system();
+    lat_mon = new(e.avif, e.cvif);
     seq = new(cfg, e.hdec);
     if (seq.randomize() == 0) return "host_rand_seq: randomize() failed";
     return "";
@@ -120,6 +129,7 @@ class test_ctrl extends test_base;
     expect32("INT_ENABLE after reset", A_INT_ENABLE, 32'h0);
     expect32("QUIESCE after reset", A_QUIESCE, 32'h0);
     expect32("EINJ after reset", A_EINJ, 32'h0);
+    expect32("LANE_CG after reset", A_LANE_CG, 32'h0);
   endtask
 
   // ---- unmapped addresses: every word address that the register map does not list
@@ -194,6 +204,56 @@ class test_ctrl extends test_base;
       tb_log::error($sformatf(
                     "%s: EG_WRITES %0d, scoreboard VRF EG writes %0d", when, egw, e.sb.n_wr));
     end
+  endtask
+
+  // ---- read-latency histogram against the bench's AXI observation
+  task automatic check_hist(string when);
+    longint unsigned v;
+    string line = "";
+    for (int unsigned b = 0; b < rd_lat_monitor::NBUCKETS; b++) begin
+      rd64(A_RD_LAT_HIST + 12'(8 * b), v);
+      line = {line, $sformatf(" %0d/%0d", v, lat_mon.counts[b])};
+      if (v != lat_mon.counts[b]) begin
+        tb_log::error(
+            $sformatf(
+            "%s: RD_LAT_HIST[%0d] %0d, bench AXI observation %0d", when, b, v, lat_mon.counts[b]));
+      end
+    end
+    tb_log::info($sformatf(
+                 "%s: RD_LAT_HIST (register/bench):%s; %0d bursts, latency %0d..%0d",
+                 when,
+                 line,
+                 lat_mon.n_samples,
+                 lat_mon.lat_min,
+                 lat_mon.lat_max
+                 ));
+  endtask
+
+  // Unit-stride vle32 loads at LMUL 8 from random 512-byte blocks of the data region, with the
+  // slave's latency drawn from [lmin, lmax].
+  task automatic lat_phase(int unsigned lmin, int unsigned lmax, int unsigned n);
+    host_seq s = new();
+    int unsigned blocks = cfg.data_pages * 4096 / 512;
+    int unsigned vl = host_isa::vlmax(pip_isa_pkg::SEW_32, pip_isa_pkg::LMUL_8);
+    for (int unsigned i = 0; i < n; i++) begin
+      int unsigned blk = $urandom % blocks;
+      longint unsigned a = cfg.data_base + 512 * longint'(blk);
+      int vd = 8 * (1 + int'(i % 3));
+      void'(s.add_vec(
+          "vle32",
+          host_isa::mem(
+              0, 0, 1, pip_isa_pkg::UMOP_UNIT, 10, host_isa::mem_width(4), vd
+          ),
+          a,
+          pip_isa_pkg::SEW_32,
+          pip_isa_pkg::LMUL_8,
+          vl
+      ));
+    end
+    e.cfg.lat_min = lmin;
+    e.cfg.lat_max = lmax;
+    run_prog(s);
+    check_hist($sformatf("after %0d loads at latency %0d..%0d", n, lmin, lmax));
   endtask
 
   // ---- directed programs
@@ -339,6 +399,9 @@ class test_ctrl extends test_base;
   endtask
 
   virtual task body();
+    fork
+      lat_mon.run();
+    join_none
     e.wait_cycles(20);
     check_id();
     check_unmapped();
@@ -346,12 +409,23 @@ class test_ctrl extends test_base;
     tb_log::info($sformatf("random program: %0d items", seq.items.size()));
     e.wait_idle();
     check_counters("after the random program");
+    check_hist("after the random program");
     expect32("INT_STATUS after the random program", A_INT_STATUS, 32'h0);
     wr32(A_INT_ENABLE, 32'h3);
     inject(0, 5, 17, 6);
     inject(1, 7, 18, 9);
     expect32("ECC_CE_CNT at the end", A_ECC_CE_CNT, 32'h1);
     check_quiesce();
+    lat_phase(1, 40, 12);
+    lat_phase(100, 300, 10);
+    lat_phase(1030, 1100, 4);
+    if (lat_mon.buckets_hit() != rd_lat_monitor::NBUCKETS) begin
+      tb_log::error($sformatf(
+                    "read latencies reached %0d of %0d buckets: the histogram check is incomplete",
+                    lat_mon.buckets_hit(),
+                    rd_lat_monitor::NBUCKETS
+                    ));
+    end
     check_counters("at the end");
   endtask
 

@@ -9,6 +9,7 @@ class test_factory;
     test_directed     t_dir;
     test_rand         t_rand;
     test_ctrl         t_ctrl;
+    test_clkgate      t_clkgate;
     test_trace        t_trace;
     test_bench_vadd   t_bvadd;
     test_bench_vle    t_bvle;
@@ -17,6 +18,8 @@ class test_factory;
     test_bench_vfmacc t_bvfmacc;
     test_bench_sfma   t_bsfma;
     test_bench_bank   t_bbank;
+    test_perm_ecc     t_permecc;
+    test_rand_elem    t_relem;
     case (name)
       "directed": begin
         t_dir = new();
@@ -29,6 +32,10 @@ class test_factory;
       "ctrl": begin
         t_ctrl = new();
         return t_ctrl;
+      end
+      "clkgate": begin
+        t_clkgate = new();
+        return t_clkgate;
       end
       "trace": begin
         t_trace = new();
@@ -61,6 +68,14 @@ class test_factory;
       "bench_bank": begin
         t_bbank = new();
         return t_bbank;
+      end
+      "rand_elem": begin
+        t_relem = new();
+        return t_relem;
+      end
+      "perm_ecc": begin
+        t_permecc = new();
+        return t_permecc;
       end
       default: return null;
     endcase
