@@ -1,7 +1,9 @@
 # Post-synthesis timing of the flow's netlist at the slow (WC) and fast (BC) corners, run by the
-# flow's "run" target (make synth). Prints the cell count and, per corner, the worst setup and
-# hold slack, the total negative setup slack and the worst setup paths (start, end, slack) as
-# lines starting with "synth:"; writes the full paths to $REPORTS_DIR/synth_timing_<corner>.rpt.
+# flow's "run" target (make synth). Prints the cell and flop counts and, per corner, the worst
+# setup and hold slack, the total negative setup slack, the worst path of each path class and
+# the worst setup paths (start, end, slack) as lines starting with "synth:"; writes the full
+# paths to $REPORTS_DIR/synth_timing_<corner>.rpt and the register-to-register ones to
+# $REPORTS_DIR/synth_timing_<corner>_reg.rpt.
 # Nothing is placed yet: delays are cell delays into pin loads, without wire parasitics.
 source $::env(SCRIPTS_DIR)/load.tcl
 load_design 1_synth.odb 1_synth.sdc
@@ -9,7 +11,9 @@ load_design 1_synth.odb 1_synth.sdc
 set npaths 10
 set cells [get_cells *]
 set nmacros [llength [get_cells -quiet -filter "ref_name =~ fake*"]]
-puts [format "synth: %s cells %d (macros %d)" $::env(DESIGN_NAME) [llength $cells] $nmacros]
+set nflops [llength [all_registers -edge_triggered]]
+puts [format "synth: %s cells %d (macros %d), flops %d" $::env(DESIGN_NAME) [llength $cells] \
+  $nmacros $nflops]
 report_design_area
 
 # Path classes: port paths carry the SDC's 40% external budget at each port, so a unit
@@ -23,6 +27,15 @@ proc class_slack { scene group } {
   if { $pe == "" } { return "none" }
   return [format "%.0f" [sta::time_sta_ui [$pe slack]]]
 }
+# The worst path of a class, start and end point, for the findings (port paths of a unit are
+# judged in pip_top, register-to-register paths are real).
+proc class_worst { scene group } {
+  set pe [lindex [find_timing_paths -path_delay max -scenes $scene -path_group $group] 0]
+  if { $pe == "" } { return "none" }
+  set start [get_full_name [get_property $pe startpoint]]
+  return [format "%.0f ps: %s -> %s" [sta::time_sta_ui [$pe slack]] $start \
+    [get_full_name [$pe pin]]]
+}
 
 foreach scene $::env(CORNERS) {
   set wns [sta::worst_slack -max -scene $scene]
@@ -33,11 +46,14 @@ foreach scene $::env(CORNERS) {
   puts [format "synth: %s %s by class: reg-reg %s, in-reg %s, reg-out %s, in-out %s" \
     $::env(DESIGN_NAME) $scene [class_slack $scene clk] [class_slack $scene in2reg] \
     [class_slack $scene reg2out] [class_slack $scene in2out]]
+  foreach {class group} { reg-reg clk in-reg in2reg reg-out reg2out in-out in2out } {
+    puts [format "synth: %s %s worst %s path slack %s" $::env(DESIGN_NAME) $scene $class \
+      [class_worst $scene $group]]
+  }
   set ends [find_timing_paths -path_delay max -scenes $scene -sort_by_slack \
     -group_path_count $npaths -endpoint_path_count 1 -unique_paths_to_endpoint]
   foreach pe [lrange $ends 0 [expr { $npaths - 1 }]] {
-    set path [$pe path]
-    set start [get_full_name [lindex [$path pins] end]]
+    set start [get_full_name [get_property $pe startpoint]]
     set end [get_full_name [$pe pin]]
     puts [format "synth: %s %s path slack %.0f ps: %s -> %s" $::env(DESIGN_NAME) $scene \
       [sta::time_sta_ui [$pe slack]] $start $end]
@@ -46,4 +62,8 @@ foreach scene $::env(CORNERS) {
   report_checks -path_delay max -scenes $scene -group_path_count $npaths \
     -endpoint_path_count 1 -unique_paths_to_endpoint -fields {fanout} -format full \
     > $rpt
+  # Register-to-register paths apart: at a unit's own top the port paths fill the list above.
+  report_checks -path_delay max -scenes $scene -path_group clk -group_path_count $npaths \
+    -endpoint_path_count 1 -unique_paths_to_endpoint -fields {fanout} -format full \
+    > $::env(REPORTS_DIR)/synth_timing_${scene}_reg.rpt
 }

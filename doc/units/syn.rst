@@ -44,14 +44,17 @@ How to run
 
 ``make synth [CONFIG=<config>]``
   Synthesizes pip_top of the configuration (default ``edge_dsp``), then times the netlist at
-  the slow and fast corners. It prints the cell count (and macros), per corner the worst setup
-  slack, TNS and worst hold slack, the worst setup slack of each path class (register to
-  register, input to register, register to output, input to output), and the ten worst setup
-  paths (start and end point). Full paths are in
+  the slow and fast corners. It prints the cell and flop counts (and macros), per corner the
+  worst setup slack, TNS and worst hold slack, the worst setup slack of each path class
+  (register to register, input to register, register to output, input to output), and the ten
+  worst setup paths (start and end point). Full paths are in
   ``build/syn/<config>/reports/asap7/<top>/base/synth_timing_{WC,BC}.rpt``, logs in
   ``build/syn/<config>/<top>.{synth,timing}.log``. The target fails when yosys, openroad or the
   flow is missing, when synthesis fails, or when the summary lacks a corner or the cell count.
   It does not fail on negative slack: it is a report, and sign-off timing is ``make pnr``'s.
+  Per corner it also prints the worst path of each class with its start and end point, and
+  writes the ten worst register-to-register paths to ``synth_timing_{WC,BC}_reg.rpt`` beside
+  the full report (at a unit's own top the port paths fill the ten worst overall).
 
 ``make synth SYN_TOP=<module>``
   The same for one unit as its own top, with the same settings and SDC. The SDC's port budget
@@ -80,32 +83,61 @@ RTL puts between them.
 Results
 -------
 
-Units as their own tops, Edge-DSP, post-synthesis, 2,000 ps. Worst setup slack (ps) overall and
-per path class; "--" where the unit has no path of that class. ``pip_hif`` and ``pip_wb`` were
-run with ``SYNTH_MEMORY_MAX_BITS=8192`` on the command line, as diagnosis only (see Findings).
+Units as their own tops, Edge-DSP, post-synthesis, 2,000 ps, measured on the RTL as it now
+stands (``make synth SYN_TOP=<unit>``, default configuration Edge-DSP). Worst setup slack (ps)
+overall and per path class; "--" where the unit has no path of that class. At a unit's own
+top every port carries the SDC's 40% budget, so the in-reg, reg-out and in-out columns are
+pessimistic and are judged in pip_top; the reg-reg column is real.
+
+================ ======= ======= ======= ======= ======= ======= ======= =======
+unit             cells   flops   WC      BC      WC      WC      WC      WC
+                                 worst   worst   reg-reg in-reg  reg-out in-out
+================ ======= ======= ======= ======= ======= ======= ======= =======
+pip_dec            1,975     192     524     851   1,182     524   1,037  --
+pip_valu_lane     10,665     349      74     635     764      74   1,013  --
+pip_wb           161,751  29,976     281     732     969     281     701  --
+pip_ctrl          12,681   2,487     294     322   1,216     671     466     294
+pip_perm         138,761  12,229    -108     554     481    -108     563  --
+pip_hif           60,415   7,683     219     707     890     219     558  --
+pip_cluster_lane  81,746   5,221    -240     488     292    -240     795  --
+================ ======= ======= ======= ======= ======= ======= ======= =======
+
+No register-to-register path fails in these units. Two input-to-register paths fail, both
+judged in pip_top, where their inputs leave flops: ``pip_perm`` from ``i_v0`` to the reduction
+accumulator (-108 ps at WC, +554 ps at BC; finding 13) and ``pip_cluster_lane`` from the scalar
+request ``i_s_unit`` into the first stages of lane 0's units (-240 ps at WC, TNS -129,581 ps,
++488 ps at BC; finding 15).
+
+Worst hold slack before CTS: 24 to 54 ps at WC and -12 to 2 ps at BC in the units above (ideal
+clocks; repaired after CTS). ``pip_cluster_top`` was not synthesized alone: it holds two
+``pip_seq`` instances (rtl/seq, timed as ``pip_seq`` below) besides the ARITH1 control and the
+host scalar port, and its datapath is ``pip_cluster_lane``.
+
+The same table from an earlier state of the RTL (before the shared cluster and the permute unit
+were integrated; ``pip_hif`` and ``pip_wb`` then ran with ``SYNTH_MEMORY_MAX_BITS=8192`` on the
+command line, see finding 8). These units have changed since and were not run again here:
 
 ================ ======= ======= ======= ======= ======= ======= =======================
 unit             cells   flops   WC      BC      WC      WC      WC in-out (port to port,
                                  worst   worst   reg-reg in-reg  judged in pip_top)
 ================ ======= ======= ======= ======= ======= ======= =======================
-pip_dec            1,972     189     546     863   1,141     546  --
-pip_hif           61,611   7,683     199     689     843     199  --
 pip_sched         18,410   1,390    -267      53   1,254     500  -267
 pip_seq (CH 0)    63,360  10,534     628     900   1,165     628  --
-pip_valu_lane     10,979     349     151     665     834     151  --
-pip_wb           156,046  28,689     210     695     770     210  --
 pip_vrf_ctrl      16,861     814    -409     -15   1,228     408  -409
 pip_vrf_slice     34,745   5,196     105     232   1,168     573  105
 pip_lane          45,642   5,545     108     233     863     145  108
 pip_lsu          128,559  16,368    -469     -36     372    -330  -469
 ================ ======= ======= ======= ======= ======= ======= =======================
 
-Worst hold slack before CTS: 45 to 54 ps at WC and -2 to 2 ps at BC in every unit (ideal clocks;
-repaired after CTS). ``pip_lsu`` holds the four fakeregfile_64x64 macros of the read data
-buffer.
+``pip_lsu`` holds the four fakeregfile_64x64 macros of the read data buffer. ``pip_lane`` was
+measured before it held ``pip_cluster_lane``. The cluster's units alone, on the same earlier
+RTL: ``pip_fma`` about 34,000 cells, +53 ps on its request inputs (in-reg), ``pip_imul`` about
+24,000 cells, +186 ps, ``pip_div`` about 16,500 cells, +524 ps, ``pip_fpmisc`` about 10,000
+cells, +344 ps.
 
-pip_top, post-synthesis, 2,000 ps (``make synth CONFIG=sensor_hub``; its largest inferred
-array has 2,960 bits, so the flow's limit does not bind):
+pip_top, post-synthesis, 2,000 ps. The only complete pip_top figures are those of the earlier
+RTL (``make synth CONFIG=sensor_hub``, before the shared cluster and the permute unit were
+integrated; its largest inferred array had 2,960 bits):
 
 ============ ======== ======= ======= ======= ======= ======= ======= ======= ========
 config       cells    flops   area    WC      BC      WC      WC      WC      WC
@@ -114,7 +146,7 @@ config       cells    flops   area    WC      BC      WC      WC      WC      WC
 Sensor-Hub   213,678  31,057  28,037  23      198     405     38      732     23
 ============ ======== ======= ======= ======= ======= ======= ======= ======= ========
 
-TNS is 0 at both corners. The worst setup paths at the slow corner:
+TNS was 0 at both corners. The worst setup paths at the slow corner:
 
 ============ ============================== ============================================= ======
 slack (ps)   start                          end                                           levels
@@ -127,12 +159,13 @@ slack (ps)   start                          end                                 
 407          ``u_lsu.u_xlate.xq_ptr_r[1]``  ``u_lsu.u_xlate.o_xreq_vpn[51]``              26
 ============ ============================== ============================================= ======
 
-Every path within 100 ps of the limit starts at a host or AXI input port, where the SDC leaves
+Every path within 100 ps of the limit started at a host or AXI input port, where the SDC leaves
 1,150 ps; they will fail once placement adds wire delay (findings 1, 5 and 10). The register
-paths inside the block keep about 400 ps. The VRF arbitration and hazard paths of findings 2
-and 3, which fail as unit ports, pass inside pip_top with more than 400 ps.
+paths inside the block kept about 400 ps. The VRF arbitration and hazard paths of findings 2
+and 3, which fail as unit ports, passed inside pip_top with more than 400 ps.
 
-Edge-DSP pip_top: see "What was not run".
+pip_top of the current RTL (with the shared cluster and the permute unit) has no figures yet at
+either configuration; see "What was run and what was not".
 
 Findings
 --------
@@ -187,11 +220,14 @@ RTL. Slack is at the slow corner before placement.
    macro is that wide), but yosys infers them as memories because they are written at a
    variable index. Fix in the RTL: write each entry of ``pip_fifo`` and of the IB arrays
    under its own decoded write enable in a generate loop (a register per entry), or split
-   the IB entry into arrays below 4,096 bits.
-9. Size: ``pip_wb`` has 156,046 cells, 26,440 of its 28,689 flops in the five result queues
-   (8 x 661 bits each); ``pip_seq`` 63,360 cells per channel; ``pip_vrf_slice`` 34,745 per
-   lane. Sensor-Hub pip_top has 213,678 cells and Edge-DSP several hundred thousand: far above
-   the 40,000 cells per partition that ``make pnr`` is to route.
+   the IB entry into arrays below 4,096 bits. Both are now per-entry registers; ``pip_wb``
+   synthesizes at Edge-DSP with the flow's limit (first units table).
+9. Size (Edge-DSP): ``pip_wb`` has 161,751 cells and 29,976 flops, most of them in the five
+   result queues (8 and 10 entries of about 660 bits); ``pip_perm`` 138,761, of which its
+   private ``pip_fma`` and ``pip_fpmisc`` are about 44,000; ``pip_seq`` 63,360 per channel
+   (earlier RTL); ``pip_vrf_slice`` 34,745 per lane (earlier RTL). Sensor-Hub pip_top had
+   213,678 cells before the shared cluster and the permute unit: far above the 40,000 cells per
+   partition that ``make pnr`` is to route (see "Cell counts and Sensor-Hub partitions").
 10. ``pip_hif``: ``i_commit_valid`` -> ``u_ctrl.o_mfe`` (+69 ps, 1,068 ps of logic in 25
     levels) and ``i_flush_tag`` -> ``u_ctrl.o_resol`` (+38 ps): host inputs that go through
     the commit/kill bookkeeping of the IB into the LSU front-end and resolution pointers in the
@@ -202,22 +238,162 @@ RTL. Slack is at the slow corner before placement.
     lookup of an R beat feeds the load issue queue in the same cycle; register the R channel
     (ID, data, last, response) once at the port, which costs a cycle of load latency but no
     throughput (RREADY stays high).
+    ``pip_hif`` alone on the current RTL: ``i_flush_tag`` -> ``u_ctrl.o_resol`` +261 ps,
+    ``i_commit_valid`` -> ``u_ctrl.o_resol`` +317 ps (host ports, so the same budget inside
+    pip_top), worst input ``i_decd_tag`` -> ``u_ctrl.o_resol`` +219 ps (a register of
+    ``pip_dec`` inside pip_top); register to register +890 ps (``u_ctrl.o_commit`` ->
+    ``u_ctrl.o_resol``).
+
+11. ``pip_wb``, the stage before the VRF write (queue head, age arbitration of the write
+    channel, one-hot select of the merged head, SECDED encode into ``wst_code_r``): +969 ps
+    register to register (``u_resq.o_head`` -> ``wst_code_r``, 967 ps of logic in 22
+    levels). From ``i_sb_head`` it is +281 ps as a unit; ``i_sb_head`` is a flop output of
+    ``pip_sched``, so inside pip_top it has about 800 ps more. The stage holds less than a
+    64-bit add's worth of logic; no change.
+12. ``pip_valu_lane`` stage 2 (rounding increment through the second partitioned adder, clip
+    detect and pack of the narrowing clips, result select): +764 ps register to register
+    (``s1_op_r`` -> ``rsp_r.data``, 1,186 ps from the clock in 24 levels). Stage 1 from
+    ``i_req`` (operation decode, extension, partitioned add, overflow) is +74 ps as a unit;
+    ``i_req`` is the register ``fu_req_r`` of ``pip_seq_align``, so about +870 ps inside
+    pip_top. No change.
+13. ``pip_perm``: +481 ps register to register, its tightest register path:
+    ``u_rdq.dl_r`` (step fields in the read delay line) -> ``u_red.a_x_r`` (first stage
+    of the integer reduction), 1,469 ps from the clock in 30 levels: the selection of the v0
+    bits of the step's EG in ``pip_perm``, the active-element mask and the first accumulation
+    step of ``pip_perm_red``. The same cone from ``i_v0`` fails as a unit (-108 ps, TNS
+    -5,759 ps over the accumulator bits, input to register); ``i_v0`` is the flop copy
+    ``v0_r`` of ``pip_vrf_ctrl``, so inside pip_top it has about +690 ps. If placement takes
+    the register slack, select the v0 bits (a multiplexer of up to VLEN/4 inputs on the step's
+    EG index ``vj`` and element width) one cycle earlier, from the delay line's previous stage,
+    and carry them in the line, so that only the mask and the add remain in D0.
+14. ``pip_ctrl``: ``u_regs.cpuif_addr`` -> ``o_apb_prdata``, +466 ps register to output: the
+    APB read-data multiplexer from the registered address to the port; the APB ports are
+    pip_top ports with the same budget, so this is the margin inside pip_top too.
+    ``i_mbist_en`` -> ``o_lane_clk_en``, +294 ps port to port: one OR gate; inside pip_top the
+    output drives the enable of each lane's ``pip_icg``, judged there.
+15. ``pip_cluster_lane``: ``i_s_unit`` -> ``u_fpmisc.u_cvt0.s1_r``, -240 ps as a unit (the
+    ten worst endpoints are in that converter's first stage), TNS -129,581 ps, input to
+    register. The scalar request's unit select decodes into the select between the vector
+    micro-op and lane 0's scalar request in front of every unit, with fanout over all operand
+    bits, and then runs into the unit's first stage (``pip_fpmisc`` alone: +344 ps on the same
+    stage). ``i_s_unit`` is the register ``slot_unit_r`` of ``pip_cluster_sport``, so inside
+    pip_top the path has about +560 ps before placement; judged in pip_top. If placement takes
+    it, decode the select in ``pip_cluster_sport`` into one registered valid per unit. Register
+    to register: +292 ps, ``u_div.u_round.r1_r`` -> ``r2_r`` (stage 2 of ``pip_div_round``: the
+    subnormal right shift with its sticky bit and the integer negation, 1,657 ps from the clock
+    in 26 levels), the tightest register path of the units run here; if placement takes it,
+    the clamp of the shift amount (``r2_sh``) can move into stage 1, beside the exponent.
+
+Cell counts and Sensor-Hub partitions
+-------------------------------------
+
+The requirements let ``make pnr`` take Sensor-Hub whole or in partitions of at most 40,000
+cells. Whole, it is far above that (earlier RTL: 213,678 cells before the shared cluster and the
+permute unit). Cells per unit (post-synthesis, ``make synth SYN_TOP=<unit>`` at each
+configuration):
+
+================== ============ ============ ================================================
+unit               Edge-DSP     Sensor-Hub   instances in Sensor-Hub pip_top
+================== ============ ============ ================================================
+pip_fma            ~34,000 e    = Edge-DSP   2 (one per lane) + 1 private in pip_perm_fred
+pip_imul           ~24,000 e    = Edge-DSP   2
+pip_div            ~16,500 e    = Edge-DSP   2
+pip_fpmisc         ~10,000 e    = Edge-DSP   2 + 1 private in pip_perm_fred
+pip_cluster_lane    81,746      = Edge-DSP   2 (the four units above and their glue)
+pip_valu_lane       10,665      = Edge-DSP   2
+pip_vrf_slice       34,745 e     22,383      2 (half the rows of Edge-DSP)
+pip_seq (CH 0)      63,360 e     37,540      3 (ARITH0, 1, 2: three parameter sets)
+pip_wb             161,751       73,862      1 (17,157 flops)
+pip_perm           138,761      not run      1
+pip_lsu            128,559 e    116,848      1 (read data buffer in flops, no macro)
+pip_hif             60,415       31,274      1 (IB of 8 entries instead of 16)
+pip_sched           18,410 e    not run      1
+pip_vrf_ctrl        16,861 e    not run      1
+pip_ctrl            12,681      not run      1
+pip_dec              1,975      = Edge-DSP   1
+================== ============ ============ ================================================
+
+"e": the earlier RTL of the second units table. "= Edge-DSP": the unit's datapath is one 64-bit
+lane or one instruction and has no parameter that differs between the configurations, so its
+netlist is the same. Sensor-Hub counts were measured with
+``make synth CONFIG=sensor_hub SYN_TOP=<unit>`` where given; the measured
+configuration-dependent units come to 46% (``pip_wb``) to 64% (``pip_vrf_slice``) of their
+Edge-DSP counts; ``pip_lsu`` has grown since its Edge-DSP run (strided and indexed paths)
+and has 116,848 cells at Sensor-Hub. With the units not measured at Sensor-Hub taken at about
+half their Edge-DSP counts, Sensor-Hub pip_top comes to about 700,000 cells (the two cluster
+lanes alone 163,000, the LSU 117,000): at least 18 partitions of 40,000 cells.
+
+Proposal (feasible with the stock flow, not built): the flow's hierarchical mode (``BLOCKS`` in
+the configuration's ``config.mk``, with one ``syn/sensor_hub/<block>/config.mk`` per block, or a
+shared ``block.mk``) hardens each block module on its own through route and abstract (LEF and
+Liberty timing models), and places the blocks as macros in pip_top, which keeps the rest as
+glue. A block is one module with one parameter set; several instances of it share one
+hardened macro. Every block and the remaining glue must stay at or below 40,000 cells:
+
+- Leaf blocks of the lanes: ``pip_fma`` (3 instances), ``pip_imul``, ``pip_div``,
+  ``pip_fpmisc`` (3), ``pip_valu_lane`` (2 each; all configuration-independent) and
+  ``pip_vrf_slice`` (2). This splits ``pip_cluster_lane``, which is above 40,000 cells
+  alone; ``pip_lane`` and ``pip_cluster_lane`` become glue (the ICG, the response delay
+  registers and the multiplexers of lane 0's scalar requests).
+- One block per control unit below 40,000 cells at Sensor-Hub: ``pip_hif``, ``pip_sched``,
+  ``pip_vrf_ctrl``, ``pip_ctrl``, with ``pip_dec`` in the glue.
+- ``pip_seq``: one block per channel; the three instances differ in parameters, so each needs
+  its own wrapper module (one per channel) to be hardened as a separate block. ARITH0 has
+  37,540 cells at Sensor-Hub, close to the limit; a channel above it gets its operand queues
+  (``pip_seq_opq``) as blocks.
+- ``pip_wb`` (73,862 cells at Sensor-Hub): its five result queues (``pip_wb_resq``, one
+  parameter set per queue depth: two block types) as blocks, the allocation, merge and
+  encode and ``pip_wb_retire`` in the glue or one more block.
+- ``pip_perm`` (138,761 at Edge-DSP, about 95,000 without its private ``pip_fma`` and
+  ``pip_fpmisc``; not measured at Sensor-Hub): with those two taken out as blocks, its
+  datapaths (``pip_perm_gather``, ``pip_perm_slide``, ``pip_perm_mask``, ``pip_perm_red``) as
+  blocks where the rest stays above 40,000. ``pip_lsu`` (116,848 cells at Sensor-Hub): its
+  front end, load path and store path (``pip_lsu_fe``, ``pip_lsu_ldp``, ``pip_lsu_stp``) and
+  its load issue queue (``pip_lsu_liq``) as blocks, split further where one stays above
+  40,000 (not measured).
+
+Conditions before it can run: (1) a per-block SDC whose input and output budgets add up to at
+most one period across every block boundary (the common 40%/40% SDC gives two blocks 1,200 ps
+each on a path that has 2,000 ps in all); (2) the port-to-port paths that fail as units today
+(findings 1, 2 and 3) registered first, because a path that crosses a block boundary twice
+inside one cycle cannot be budgeted; (3) the wrapper modules named above; (4) time: at about an
+hour per 30,000 cells routed, the more than 20 distinct blocks and the glue take about a day of
+sequential layout on one machine, far outside CI. Edge-DSP is only to be synthesized and timed
+(``make synth``), not laid out.
 
 What was run and what was not
 -----------------------------
 
-- ``make synth SYN_TOP=<unit>`` at Edge-DSP for every unit in the first table; ``pip_hif``
-  and ``pip_wb`` with ``SYNTH_MEMORY_MAX_BITS=8192`` on the command line (finding 8).
-- ``make synth CONFIG=sensor_hub``: pip_top, second table.
-- Edge-DSP pip_top: ``make synth`` stops at the memory check (finding 8). Run with
-  ``SYNTH_MEMORY_MAX_BITS=8192`` as diagnosis, its synthesis had not finished the flow's ABC
-  mapping after more than an hour; no Edge-DSP pip_top timing is reported here.
-- ``make pnr`` (Sensor-Hub pip_top) was not run: at 213,678 cells it needs partitions of at
-  most 40,000 cells, which the flow settings do not define yet. The target and
-  ``syn/pnr_check.tcl`` were exercised on ``make pnr SYN_TOP=pip_dec`` only (4,889 cells
-  after layout): no unrouted net, no router DRC violation, setup +409 ps (WC) and +822 ps
-  (BC), hold +51 ps (WC) and -0.4 ps (BC, ``o_dec[42]`` to itself), so the check failed as it
-  should. ``HOLD_SLACK_MARGIN`` was added after that run and has not been run yet.
+- ``make synth SYN_TOP=<unit>`` (Edge-DSP) on the current RTL for every unit of the first
+  units table, with the flow's default memory limit (``pip_wb`` now synthesizes without
+  ``SYNTH_MEMORY_MAX_BITS``: its queues are per-entry registers). The RTL of the other units
+  was changing while they ran; each figure is that of the RTL read at its start.
+- On the earlier RTL: ``make synth SYN_TOP=<unit>`` for the units of the second table and
+  the cluster's units, and ``make synth CONFIG=sensor_hub`` for pip_top (the pip_top table).
+- ``make synth CONFIG=sensor_hub`` on the current RTL did not complete: the machine's
+  out-of-memory killer stopped its yosys after 47 minutes (3.2 GB, still in the generic
+  optimization before mapping) while other builds held the rest of the machine's 23 GB.
+  A second run with ``SYNTH_HIERARCHICAL=1`` in the environment (the flow then keeps every
+  module above 1,000 NAND2 equivalents as its own module, so its statistics give the cells of
+  every unit as instantiated, and the netlist is still timed whole) was started once 7 GB of
+  memory were free and had not finished mapping when these figures were written: no current
+  Sensor-Hub pip_top figure exists.
+- ``make synth CONFIG=edge_dsp`` (pip_top) on the current RTL was started and stopped after
+  32 minutes, still in yosys's generic optimization, to leave memory and CPU to the Sensor-Hub
+  run (8 cores at a load of about 30, 5 GB of memory free). An earlier attempt had not finished
+  the flow's mapping after more than an hour. No Edge-DSP pip_top timing exists.
+- ``make synth CONFIG=sensor_hub SYN_TOP=<unit>`` on the current RTL for the units with a
+  Sensor-Hub count in the cell table; all passed setup at both corners (``pip_wb`` WC +252 ps,
+  register to register +943 ps; ``pip_hif`` +314 ps, +996 ps; ``pip_vrf_slice`` +105 ps port to
+  port on the MBIST read data, +1,172 ps; ``pip_seq`` with its default parameters (ARITH0)
+  +679 ps, +1,183 ps). ``pip_lsu`` at Sensor-Hub: -244 ps at WC (TNS -30,413 ps) from
+  ``i_commit_valid`` (the register ``commit_vld_r`` of ``pip_hif`` inside pip_top) into the
+  AR and load issue state, +262 ps at BC, register to register +409 ps
+  (``u_liq.snap_r`` -> ``u_liq.span_r``). The other Sensor-Hub units were not run.
+- ``make pnr`` (Sensor-Hub pip_top) was not run: it needs the partitions above, which the flow
+  settings do not define yet. The target and ``syn/pnr_check.tcl`` were exercised on
+  ``make pnr SYN_TOP=pip_dec`` only (4,889 cells after layout, earlier RTL): no unrouted net, no
+  router DRC violation, setup +409 ps (WC) and +822 ps (BC), hold +51 ps (WC) and -0.4 ps (BC,
+  ``o_dec[42]`` to itself), so the check failed as it should. ``HOLD_SLACK_MARGIN`` was added
+  after that run and has not been run yet.
 - No gate-level smoke test of a netlist has been run.
-- The numbers are those of the RTL at the time of the runs; the units were changing while
-  they ran, so ``make synth`` gives the current figures.
