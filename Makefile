@@ -1,6 +1,7 @@
 # Pipit-VPU checks. Every target runs on each configuration in CONFIG (default: both).
 #   make lint    Verilator -Wall and slang on pip_top, Verible format check of rtl/ and dv/
-#   make test    dv/run_tests.py: builds and runs every bench in dv/tests (BENCH=glob selects)
+#   make test    dv/run_tests.py: builds and runs every bench in dv/tests (BENCH=glob selects);
+#                with -jN it shares make's N job slots (.ci/run: make -k -j$(nproc))
 #   make elab    Yosys (read_slang): no unintended latch, combinational loop, undriven or
 #                multiply driven net, no asynchronous set or reset
 #   make format  rewrites rtl/ and dv/ SystemVerilog files with the project's Verible settings
@@ -55,9 +56,11 @@ lint-format:
 	@test -n "$(SV_FILES)" || { echo "lint-format: no .sv files under rtl/ or dv/"; exit 1; }
 	$(VERIBLE) --verify --inplace $(SV_FILES)
 
-# The spike_model bench reads the Spike traces of every program.
+# The spike_model bench reads the Spike traces of every program. The runner (+: it takes part
+# in make's jobserver) runs its Verilator runs, C++ compiles and tests in make's job slots, so
+# make -jN runs them beside the lint and elab jobs.
 test: traces
-	python3 dv/run_tests.py --build-dir $(BUILD) --timeout $(TIMEOUT) $(CONFIG:%=--config %) \
+	+python3 dv/run_tests.py --build-dir $(BUILD) --timeout $(TIMEOUT) $(CONFIG:%=--config %) \
 	  $(BENCH:%=--bench '%')
 
 # A wire left undriven is read as 'x by read_slang; after flatten it shows as a module-level

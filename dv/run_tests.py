@@ -7,16 +7,30 @@ A test passes when the simulation exits 0, prints `TEST PASSED` and prints no `T
 `%Error` or `%Fatal`. Failing tests listed in the "Failing tests" section of
 doc/known-issues.rst are expected failures. The last line is `<N> passed, <N> failed`; the exit
 status is non-zero on any unlisted failure or on a malformed bench, list or known-issues entry.
+
+Scheduling (doc/test-plan.rst, "CI run time"): every build is split into its Verilator run and
+its C++ compile; the Verilator runs, the compiles of both configurations and the test runs share
+one pool of job slots, the GNU make jobserver of the calling make (make -jN) or one of -j slots of its own.
+The longest work starts first (estimated from the size of the bench's sources), a bench's
+tests start as soon as its simulator is linked, the compilers' jobs take free slots as they
+come, two builds whose Verilator output is identical are compiled once, and objects compiled
+from outside the Verilator output (the Verilator run-time library, the reference model) are
+compiled once per distinct compiler command. Before its last line the runner prints `times:`
+lines: wall and CPU seconds per build and in total.
 """
 
 import argparse
-import concurrent.futures
 import fnmatch
+import hashlib
 import os
 import re
+import select
+import shlex
+import shutil
 import signal
 import subprocess
 import sys
+import threading
 import time
 from pathlib import Path
 
@@ -28,10 +42,20 @@ NAME_RE = r"[A-Za-z0-9_]+"
 ITEM_RE = re.compile(r"^[-*] ``(?P<id>[^`]+)`` -- (?P<reason>\S.*)$")
 ID_RE = re.compile(rf"^(?P<cfg>edge_dsp|sensor_hub|\*)/{NAME_RE}/{NAME_RE}$")
 BAD_OUTPUT_RE = re.compile(r"TEST FAILED|%Error|%Fatal|Assertion failed")
+# Verilator front end: C++ output for a --main executable; the runner runs its makefile itself.
+# --x-initial/--x-assign unique with +verilator+rand+reset+2 at run time give the random initial
+# state of every bench.
 VERILATOR_FLAGS = [
-    "--binary", "--timing", "--assert", "-Wall", "--x-initial", "unique", "--x-assign",
-    "unique", "-O3", "-MAKEFLAGS", "OPT_FAST=-O2", "-CFLAGS", f"-I{ROOT}", "--quiet-stats",
+    "--cc", "--exe", "--main", "--timing", "--assert", "-Wall", "--x-initial", "unique",
+    "--x-assign", "unique", "-O3", "-CFLAGS", f"-I{ROOT}", "--quiet-stats",
 ]
+# C++ optimization of the Verilator output (make variables of verilated.mk). A bench's own
+# -CFLAGS in its tb.f come later on the compiler's command line and take precedence.
+MAKE_VARS = ["OPT_FAST=-O2"]
+EXE = "sim"
+# Estimates for the order of work (seconds): a build takes about its bench's source bytes / 500
+# (both configurations alike), a test run RUN_GUESS.
+RUN_GUESS = 5.0
 
 
 class Bench:
@@ -128,46 +152,251 @@ def known_reason(known, tid):
     return known.get(tid, known.get(f"*/{rest}"))
 
 
-def build(bench, cfg, jobs, build_dir):
-    out = build_dir / cfg / bench.name
-    out.mkdir(parents=True, exist_ok=True)
-    tb_f = bench.path / "tb.f"
-    cmd = ["verilator", *VERILATOR_FLAGS, "-j", str(jobs), "--Mdir", str(out / "obj"),
-           "-o", "sim", "lint/verilator.vlt", "lint/verilator-test.vlt", "-f", f"rtl/{cfg}.f",
-           "-f", str(tb_f.relative_to(ROOT))]
-    if "--top-module" not in tb_f.read_text():
-        cmd += ["--top-module", f"tb_{bench.name}"]
-    log = out / "build.log"
+# ---------------------------------------------------------------------------------------------
+# Job slots
+# ---------------------------------------------------------------------------------------------
+class Slots:
+    """Job slots shared with every make the runner starts (GNU make jobserver protocol).
+
+    The runner holds one implicit slot, as any job of a make does; every further slot is one
+    byte read from the jobserver and written back when its job ends. Under make -jN the
+    jobserver is the calling make's, else the runner's own with -j slots.
+    """
+
+    def __init__(self, jobs):
+        self.lock = threading.Lock()
+        self.implicit_free = True
+        self.pass_fds = ()
+        flags = os.environ.get("MAKEFLAGS", "")
+        auth = re.search(r"--jobserver-auth=(\S+)", flags)
+        fds = auth and re.fullmatch(r"(\d+),(\d+)", auth[1])
+        self.rfd = self.wfd = None
+        if auth and auth[1].startswith("fifo:"):
+            fd = os.open(auth[1][5:], os.O_RDWR)
+            self.rfd = self.wfd = fd
+            self.auth = auth[1]
+        elif fds and all(self._fd_ok(int(x)) for x in fds.groups()):
+            self.rfd, self.wfd = int(fds[1]), int(fds[2])
+            self.auth = auth[1]
+            self.pass_fds = (self.rfd, self.wfd)
+        if self.rfd is not None:
+            jmatch = re.search(r"(?:^|\s)-j(\d+)", flags)
+            self.total = int(jmatch[1]) if jmatch else jobs
+            self.source = "make jobserver"
+        else:
+            self.rfd, self.wfd = os.pipe()
+            os.write(self.wfd, b"+" * (jobs - 1))
+            self.auth = f"{self.rfd},{self.wfd}"
+            self.pass_fds = (self.rfd, self.wfd)
+            self.total = jobs
+            self.source = "-j"
+
+    @staticmethod
+    def _fd_ok(fd):
+        try:
+            os.fstat(fd)
+            return True
+        except OSError:
+            return False
+
+    def acquire(self):
+        # The implicit slot can come free while the jobserver is empty (always so with one
+        # slot), so the wait polls both instead of blocking on the jobserver alone.
+        while True:
+            with self.lock:
+                if self.implicit_free:
+                    self.implicit_free = False
+                    return None
+            if not select.select([self.rfd], [], [], 0.2)[0]:
+                continue
+            try:
+                token = os.read(self.rfd, 1)
+            except (BlockingIOError, InterruptedError):
+                # A make that uses the same jobserver may have made it non-blocking, and
+                # another reader may have taken the byte.
+                continue
+            if token:
+                return token
+
+    def release(self, token):
+        if token is None:
+            with self.lock:
+                self.implicit_free = True
+        else:
+            os.write(self.wfd, token)
+
+    def make_env(self):
+        env = dict(os.environ)
+        # Only the jobserver is passed on: variables given to the calling make stay there.
+        env["MAKEFLAGS"] = f" -j{self.total} --jobserver-auth={self.auth}"
+        env.pop("MFLAGS", None)
+        env.pop("MAKELEVEL", None)
+        return env
+
+
+def run_proc(cmd, log, cwd, env=None, timeout=None, pass_fds=(), append=False):
+    """Runs cmd with its output in log. Returns (exit status or None on time-out, wall s, CPU s);
+    CPU is user + system time of the process and of every process it waited for."""
     start = time.monotonic()
-    with open(log, "w") as fh:
-        fh.write(" ".join(cmd) + "\n")
+    with open(log, "a" if append else "w") as fh:
+        fh.write(" ".join(shlex.quote(str(c)) for c in cmd) + "\n")
         fh.flush()
-        res = subprocess.run(cmd, cwd=ROOT, stdout=fh, stderr=subprocess.STDOUT)
-    ok = res.returncode == 0 and (out / "obj" / "sim").is_file()
-    return ok, time.monotonic() - start, log
+        proc = subprocess.Popen(cmd, cwd=cwd, stdout=fh, stderr=subprocess.STDOUT, env=env,
+                                start_new_session=True, pass_fds=pass_fds)
+        timer = None
+        expired = threading.Event()
+        if timeout:
+            def kill():
+                expired.set()
+                try:
+                    os.killpg(proc.pid, signal.SIGKILL)
+                except ProcessLookupError:
+                    pass
+            timer = threading.Timer(timeout, kill)
+            timer.start()
+        while True:
+            try:
+                _, status, usage = os.wait4(proc.pid, 0)
+                break
+            except InterruptedError:
+                continue
+        proc.returncode = os.waitstatus_to_exitcode(status)
+        if timer:
+            timer.cancel()
+    cpu = usage.ru_utime + usage.ru_stime
+    if expired.is_set():
+        return None, time.monotonic() - start, cpu
+    return proc.returncode, time.monotonic() - start, cpu
 
 
-def run_test(cfg, bench, test, plusargs, timeout, build_dir):
-    out = build_dir / cfg / bench.name
+# ---------------------------------------------------------------------------------------------
+# Builds
+# ---------------------------------------------------------------------------------------------
+class Build:
+    """One (bench, configuration): a Verilator run, then a C++ compile by make."""
+
+    def __init__(self, bench, cfg, build_dir):
+        self.bench = bench
+        self.cfg = cfg
+        self.name = f"{cfg}/{bench.name}"
+        self.out = build_dir / cfg / bench.name
+        self.obj = self.out / "obj"
+        self.log = self.out / "build.log"
+        self.ok = None
+        self.why = ""
+        self.prefix = None
+        self.digest = None
+        self.same_as = None  # a build with identical Verilator output, compiled once
+        self.shared = []  # (Shared, object name)
+        self.vtime = self.vcpu = self.ctime = self.ccpu = 0.0
+
+    def sim(self):
+        src = self.same_as if self.same_as else self
+        return src.obj / EXE
+
+    def verilate(self):
+        self.out.mkdir(parents=True, exist_ok=True)
+        tb_f = self.bench.path / "tb.f"
+        cmd = ["verilator", *VERILATOR_FLAGS, "--Mdir", str(self.obj), "-o", EXE,
+               "lint/verilator.vlt", "lint/verilator-test.vlt", "-f", f"rtl/{self.cfg}.f",
+               "-f", str(tb_f.relative_to(ROOT))]
+        words = tb_f.read_text().split()
+        if "--top-module" in words:
+            top = words[words.index("--top-module") + 1]
+        else:
+            top = f"tb_{self.bench.name}"
+            cmd += ["--top-module", top]
+        rc, self.vtime, self.vcpu = run_proc(cmd, self.log, ROOT)
+        self.prefix = f"V{top}"
+        if rc != 0 or not (self.obj / f"{self.prefix}_classes.mk").is_file():
+            self.ok, self.why = False, "Verilator failed"
+            return
+        # Identity of the Verilator output: every generated source and makefile.
+        digest = hashlib.sha256()
+        for path in sorted(self.obj.iterdir()):
+            if path.suffix in (".cpp", ".h", ".mk"):
+                digest.update(path.name.encode() + b"\0" + path.read_bytes() + b"\0")
+        self.digest = digest.hexdigest()
+
+    def make_cmd(self):
+        return ["make", "-C", str(self.obj), "-f", f"{self.prefix}.mk", *MAKE_VARS, EXE]
+
+    def dry_run(self):
+        """The compiler commands make would run, by object file."""
+        res = subprocess.run([*self.make_cmd(), "-n"], cwd=ROOT, capture_output=True, text=True,
+                             env={k: v for k, v in os.environ.items()
+                                  if k not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL")})
+        cmds = {}
+        for line in res.stdout.splitlines():
+            words = line.split()
+            if " -c " not in f" {line} " or "-o" not in words:
+                continue
+            obj = words[words.index("-o") + 1]
+            if obj.endswith(".o") and "/" not in obj:
+                cmds[obj] = line
+        return cmds
+
+    def compile(self, slots):
+        for shared, objname in self.shared:
+            if shared.path is not None:
+                dest = self.obj / objname
+                shutil.copyfile(shared.path, dest)
+                os.utime(dest)  # newer than the makefile it depends on
+        rc, self.ctime, self.ccpu = run_proc(self.make_cmd(), self.log, ROOT,
+                                             env=slots.make_env(), pass_fds=slots.pass_fds,
+                                             append=True)
+        self.ok = rc == 0 and (self.obj / EXE).is_file()
+        if not self.ok:
+            self.why = "compile failed"
+
+
+class Shared:
+    """One object compiled outside the Verilator output, shared by every build whose make would
+    run the same compiler command for it (in its own Verilator output folder)."""
+
+    def __init__(self, key, cmd, build, objname, cache):
+        self.key = key
+        self.cmd = cmd
+        self.build = build  # the build in whose folder it is compiled
+        self.objname = objname
+        self.cache = cache
+        self.path = None  # the shared copy, None until it compiled and proved shareable
+        self.time = self.cpu = 0.0
+
+    def compile(self):
+        log = self.cache / f"{self.key[:16]}.log"
+        rc, self.time, self.cpu = run_proc(["sh", "-c", self.cmd], log, self.build.obj)
+        if rc != 0:
+            return
+        # Shareable only if it read nothing from the Verilator output folder.
+        dep = self.build.obj / (self.objname[:-2] + ".d")
+        try:
+            words = dep.read_text().replace("\\\n", " ").split()[1:]
+        except OSError:
+            return
+        obj_dir = os.path.realpath(self.build.obj)
+        for word in words:
+            real = os.path.realpath(os.path.join(self.build.obj, word))
+            if real == obj_dir or real.startswith(obj_dir + os.sep):
+                return
+        dest = self.cache / f"{self.key[:16]}.o"
+        shutil.copyfile(self.build.obj / self.objname, dest)
+        self.path = dest
+
+
+# ---------------------------------------------------------------------------------------------
+# Tests
+# ---------------------------------------------------------------------------------------------
+def run_test(build, test, plusargs, timeout):
     seed = next((a.split("=", 1)[1] for a in plusargs if a.startswith("+seed=")), "1")
     args = ["+verilator+rand+reset+2"]
     if not any(a.startswith("+verilator+seed+") for a in plusargs):
         args.append(f"+verilator+seed+{seed}")
-    cmd = [str(out / "obj" / "sim"), *args, *plusargs]
-    log = out / f"{test}.log"
-    start = time.monotonic()
-    with open(log, "w") as fh:
-        fh.write(" ".join(cmd) + "\n")
-        fh.flush()
-        proc = subprocess.Popen(cmd, cwd=ROOT, stdout=fh, stderr=subprocess.STDOUT,
-                                start_new_session=True)
-        try:
-            rc = proc.wait(timeout=timeout)
-        except subprocess.TimeoutExpired:
-            os.killpg(proc.pid, signal.SIGKILL)
-            proc.wait()
-            return False, f"time-out after {timeout} s", time.monotonic() - start, log
-    elapsed = time.monotonic() - start
+    cmd = [str(build.sim()), *args, *plusargs]
+    log = build.out / f"{test}.log"
+    rc, elapsed, _ = run_proc(cmd, log, ROOT, timeout=timeout)
+    if rc is None:
+        return False, f"time-out after {timeout} s", elapsed, log
     text = log.read_text(errors="replace").splitlines()[1:]
     bad = next((line.strip() for line in text if BAD_OUTPUT_RE.search(line)), None)
     if bad:
@@ -187,6 +416,107 @@ def report(known, results, tid, ok, why, elapsed, log):
     print(f"{state} {tid} {elapsed:.1f} s{detail}", flush=True)
 
 
+# ---------------------------------------------------------------------------------------------
+# Scheduler
+# ---------------------------------------------------------------------------------------------
+class Task:
+    def __init__(self, kind, name, cost, fn):
+        self.kind = kind
+        self.name = name
+        self.cost = cost  # estimated seconds of this task
+        self.fn = fn
+        self.deps = set()
+        self.users = set()
+        self.done = False
+        self.started = False
+        self.priority = cost  # cost plus the longest chain of tasks waiting for it
+
+
+class Scheduler:
+    """Starts ready tasks, highest priority (longest remaining chain) first, one job slot each."""
+
+    def __init__(self, slots):
+        self.slots = slots
+        self.cond = threading.Condition()
+        self.tasks = []
+        self.running = 0
+        self.error = None
+
+    def add(self, task, deps=()):
+        with self.cond:
+            for dep in deps:
+                if not dep.done:
+                    task.deps.add(dep)
+                    dep.users.add(task)
+            self.tasks.append(task)
+            self._raise(task)
+            self.cond.notify_all()
+        return task
+
+    def _raise(self, task):
+        # Priority of a task: its cost plus the largest priority of the tasks that wait for it.
+        stack = [task]
+        while stack:
+            t = stack.pop()
+            for dep in t.deps:
+                if dep.priority < dep.cost + t.priority:
+                    dep.priority = dep.cost + t.priority
+                    stack.append(dep)
+
+    def _ready(self):
+        return [t for t in self.tasks if not t.started and not t.deps]
+
+    def run(self):
+        while True:
+            with self.cond:
+                while not self._ready() and (self.running or not self._all_done()):
+                    if self.error:
+                        break
+                    self.cond.wait()
+                if self.error:
+                    raise self.error
+                if not self._ready():
+                    return
+            token = self.slots.acquire()
+            with self.cond:
+                ready = self._ready()
+                if not ready:
+                    self.slots.release(token)
+                    continue
+                task = max(ready, key=lambda t: t.priority)
+                task.started = True
+                self.running += 1
+            threading.Thread(target=self._work, args=(task, token), daemon=True).start()
+
+    def _all_done(self):
+        return all(t.done for t in self.tasks)
+
+    def _work(self, task, token):
+        try:
+            task.fn()
+        except BaseException as exc:  # a runner bug: stop with its trace
+            with self.cond:
+                self.error = exc
+        finally:
+            self.slots.release(token)
+            with self.cond:
+                task.done = True
+                self.running -= 1
+                for user in task.users:
+                    user.deps.discard(task)
+                self.cond.notify_all()
+
+
+def source_bytes(bench):
+    """Size of the bench's own sources: the estimate of its build time without a previous run."""
+    total = 0
+    for word in (bench.path / "tb.f").read_text().split():
+        path = ROOT / word
+        if word.endswith((".sv", ".svh", ".v", ".cpp", ".c")) and path.is_file():
+            total += path.stat().st_size
+    return total
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     parser.add_argument("--config", action="append", choices=CONFIGS,
@@ -194,7 +524,8 @@ def main():
     parser.add_argument("--bench", action="append", help="bench name glob (repeatable)")
     parser.add_argument("--test", action="append", help="test id glob, e.g. '*/common_fifo/*'")
     parser.add_argument("--timeout", type=float, default=300, help="seconds per test")
-    parser.add_argument("-j", "--jobs", type=int, default=ncpu(), help="parallel jobs")
+    parser.add_argument("-j", "--jobs", type=int, default=ncpu(),
+                        help="job slots when not run by make -jN (default: all CPUs)")
     parser.add_argument("--build-dir", default="build", help="output folder (default: build)")
     parser.add_argument("--list", action="store_true", help="print the test ids and stop")
     opts = parser.parse_args()
@@ -218,36 +549,134 @@ def main():
     if not selected:
         print("ERROR no test selected")
 
-    # Build each (bench, config) once, then run the tests of the benches that built.
-    builds = sorted({(b.name, cfg): b for cfg, b, _, _ in selected}.items())
-    jobs = max(1, opts.jobs // max(1, len(builds)))
-    built = {}
-    with concurrent.futures.ThreadPoolExecutor(max(1, min(opts.jobs, len(builds)))) as pool:
-        futures = {pool.submit(build, b, cfg, jobs, build_dir): (name, cfg)
-                   for (name, cfg), b in builds}
-        for fut in concurrent.futures.as_completed(futures):
-            name, cfg = futures[fut]
-            ok, elapsed, log = fut.result()
-            built[(name, cfg)] = (ok, log)
-            first = "" if ok else next((": " + line.strip()[:120] for line in
-                                        log.read_text(errors="replace").splitlines()
-                                        if line.startswith("%")), "")
-            state = "built" if ok else "BUILD FAILED"
-            print(f"{state} {cfg}/{name} {elapsed:.1f} s{first} ({rel(log)})",
-                  flush=True)
+    build_dir.mkdir(parents=True, exist_ok=True)
+    cache = build_dir / "shared"
+    shutil.rmtree(cache, ignore_errors=True)
+    cache.mkdir()
 
+    slots = Slots(max(1, opts.jobs))
+    sched = Scheduler(slots)
+    lock = threading.Lock()
+    builds = {}
+    for cfg, b, _, _ in selected:
+        builds.setdefault((b.name, cfg), Build(b, cfg, build_dir))
+    by_digest = {}
+    shared = {}
     results = {}
-    with concurrent.futures.ThreadPoolExecutor(max(1, opts.jobs)) as pool:
-        futures = {}
-        for cfg, b, t, p in selected:
-            tid = f"{cfg}/{b.name}/{t}"
-            ok, log = built[(b.name, cfg)]
-            if ok:
-                futures[pool.submit(run_test, cfg, b, t, p, opts.timeout, build_dir)] = tid
+    test_times = {}
+    start = time.monotonic()
+
+    def finish_build(build):
+        if build.ok:
+            state, detail = "built", ""
+        else:
+            state = "BUILD FAILED"
+            first = next((line.strip()[:120] for line in
+                          build.log.read_text(errors="replace").splitlines()
+                          if line.startswith("%") or ": error" in line), build.why)
+            detail = f": {first}"
+        how = f"same Verilator output as {build.same_as.name}" if build.same_as else \
+            f"verilate {build.vtime:.1f} s, compile {build.ctime:.1f} s"
+        print(f"{state} {build.name} ({how}){detail} ({rel(build.log)})", flush=True)
+
+    def test_fn(build, tid, test, plusargs):
+        def fn():
+            if not build.ok:
+                res = (False, "bench did not build", 0.0, build.log)
             else:
-                report(known, results, tid, False, "bench did not build", 0.0, log)
-        for fut in concurrent.futures.as_completed(futures):
-            report(known, results, futures[fut], *fut.result())
+                res = run_test(build, test, plusargs, opts.timeout)
+            with lock:
+                test_times[tid] = res[2]
+                report(known, results, tid, *res)
+        return fn
+
+    tests_of = {}
+    for cfg, b, t, p in selected:
+        tests_of.setdefault((b.name, cfg), []).append((f"{cfg}/{b.name}/{t}", t, p))
+
+    def add_tests(build, deps):
+        for tid, test, plusargs in tests_of[(build.bench.name, build.cfg)]:
+            sched.add(Task("run", tid, RUN_GUESS,
+                           test_fn(build, tid, test, plusargs)), deps)
+
+    def compile_fn(build):
+        def fn():
+            build.compile(slots)
+            with lock:
+                finish_build(build)
+        return fn
+
+    def verilate_fn(build, cost):
+        def fn():
+            build.verilate()
+            cmds = build.dry_run() if build.ok is not False else {}
+            with lock:
+                if build.ok is False:
+                    finish_build(build)
+                    add_tests(build, ())
+                    return
+                twin = by_digest.get(build.digest)
+                if twin is not None:
+                    # Compiled once: its twin's simulator runs this build's tests.
+                    build.same_as = twin
+
+                    def copy_state(build=build, twin=twin):
+                        build.ok, build.why = twin.ok, twin.why
+                        with lock:
+                            finish_build(build)
+                    wait = sched.add(Task("link", build.name, 0.0, copy_state),
+                                     [twin.compile_task])
+                    add_tests(build, [wait])
+                    return
+                by_digest[build.digest] = build
+                deps = []
+                for objname, cmd in cmds.items():
+                    words = cmd.split()
+                    src = words[-1]
+                    if os.path.realpath(os.path.join(build.obj, src)).startswith(
+                            os.path.realpath(build.obj) + os.sep):
+                        continue
+                    norm = cmd.replace(src, os.path.realpath(os.path.join(build.obj, src)))
+                    key = hashlib.sha256(norm.encode()).hexdigest()
+                    if key not in shared:
+                        item = Shared(key, cmd, build, objname, cache)
+                        item.task = sched.add(Task("shared", objname, 10.0, item.compile))
+                        shared[key] = item
+                    build.shared.append((shared[key], objname))
+                    deps.append(shared[key].task)
+                build.compile_task = sched.add(Task("compile", build.name, cost * 0.7,
+                                                    compile_fn(build)), deps)
+                add_tests(build, [build.compile_task])
+        return fn
+
+    for (name, cfg), build in sorted(builds.items()):
+        guess = source_bytes(build.bench) / 500.0 + (1.0 if cfg == "edge_dsp" else 0.0)
+        task = Task("verilate", build.name, guess * 0.3, verilate_fn(build, guess))
+        # Until its compile and run tasks exist, the chain behind a Verilator run is estimated.
+        task.priority = guess + RUN_GUESS
+        sched.tasks.append(task)
+    with sched.cond:
+        sched.cond.notify_all()
+    sched.run()
+
+    # Figures of this run: per build and in total.
+    wall = time.monotonic() - start
+    print(f"times: {wall:.0f} s wall on {slots.total} job slots ({slots.source}); per build: "
+          f"verilate / compile wall s (CPU s), tests: count, sum of run s")
+    total_cpu = 0.0
+    for (name, cfg), build in sorted(builds.items(), key=lambda kv: -(kv[1].vcpu + kv[1].ccpu)):
+        runs = [test_times.get(tid, 0.0) for tid, _, _ in tests_of[(name, cfg)]]
+        total_cpu += build.vcpu + build.ccpu
+        shared_note = f" (same Verilator output as {build.same_as.name})" if build.same_as else ""
+        print(f"times: {build.name} {build.vtime:.1f} ({build.vcpu:.1f}) / {build.ctime:.1f} "
+              f"({build.ccpu:.1f}), tests {len(runs)}, {sum(runs):.1f}{shared_note}")
+    shared_cpu = sum(item.cpu for item in shared.values())
+    reused = sum(1 for b in builds.values() for item, _ in b.shared
+                 if item.path is not None and item.build is not b)
+    print(f"times: shared objects: {len(shared)} compiled ({shared_cpu:.1f} s CPU), "
+          f"{reused} copies used instead of compiles")
+    print(f"times: builds {total_cpu + shared_cpu:.0f} s CPU, "
+          f"tests {sum(test_times.values()):.0f} s")
 
     passed = failed = 0
     for tid in sorted(results):
