@@ -19,54 +19,68 @@ continuations of a reason, is an error.
 Failing tests
 -------------
 
+- ``*/dec/kill`` -- stimulus check: the test requires at least one RVV-legal instruction of a
+  class that is not built; since indexed accesses are built, only segment accesses are left and
+  its generator draws none, so it reports "stimulus too thin". The rule should apply only while
+  an unbuilt class is in its sweep; no decoder fault.
+- ``edge_dsp/perm/random_s1`` -- stimulus check: with the VRF read latency at 3 the random draws
+  of seed 1 shift and no vslideup at LMUL 8 is generated ("PERM_SLIDEUP never generated at
+  LMUL 2^3"); the generator does not force every operation x LMUL point. No mismatch.
+- ``sensor_hub/seq_cluster/a1_random_s1`` -- stimulus check: with the VRF read latency at 3 no
+  instruction of seed 1 sets vxsat ("coverage: no instruction sets vxsat"); the generator does
+  not force a saturating case. No mismatch.
+
 Missed targets
 --------------
 
-- ``pip_vrf_ctrl`` request to RAM row address and ``pip_sched`` hazard answer: a VRF grant
-  stage (``VRF_RD_LAT`` = 3) and a registered hazard answer were designed outside the suite; at
-  ``VRF_RD_LAT`` = 3 the requesters' queues need one more entry each (``pip_seq``
-  ``OPQ_DEPTH``, ``pip_lsu_st`` ``SDD``, ``pip_lsu_ld`` ``OLDD``) to keep the throughput
-  targets, and the vrf, seq and seq_cluster benches hard-code a read latency of 2. Not landed.
-- Timing at 500 MHz is not signed off. ``make synth`` (not part of CI) was run on the units and
-  on Sensor-Hub ``pip_top``, whose worst post-synthesis setup slack before placement is +23 ps
-  at the slow corner, on paths from host and AXI input ports. As units alone, three paths fail
-  (slow corner, before placement): ``pip_lsu`` ``i_ord_tag`` to ``o_ord_ready`` (-469 ps, port
-  to port), ``pip_vrf_ctrl`` request to RAM row address (-409 ps: bank arbitration and the RAM
-  read share one cycle), ``pip_sched`` hazard request to ``o_hz_ok`` (-267 ps).
-- ``make synth`` at Edge-DSP stopped at the flow's 4,096-bit memory limit (the IB entry array and
-  the writeback result queues). Both are now per-entry registers, but ``make synth`` has not
-  been run on ``pip_top`` since, at either configuration, nor with the shared cluster and the
-  permute unit. Units synthesized alone before placement (``make synth SYN_TOP=<unit>``):
-  ``pip_fma`` +53 ps at the slow corner on its request inputs (about 34,000 cells),
-  ``pip_fpmisc`` +344 ps, ``pip_imul`` +186 ps, ``pip_div`` +524 ps; ``pip_perm`` not run.
+- Timing at 500 MHz is not signed off: no current ``pip_top`` figure exists at either
+  configuration. ``make synth CONFIG=sensor_hub`` was stopped by the machine's out-of-memory
+  killer (other builds held most of its memory) and ``make synth CONFIG=edge_dsp`` did not
+  finish mapping in the time available. Units synthesized alone (``make synth
+  SYN_TOP=<unit>``, Edge-DSP, slow corner, before placement; 40% port delays on every port)
+  have no failing register-to-register path; failing port-to-port or port-to-register paths,
+  which become internal paths in ``pip_top``: ``pip_vrf_ctrl`` request to grant -184 ps (the
+  grant is combinational by protocol), ``pip_sched`` hazard request to ``o_hz_ok`` -241 ps,
+  ``pip_cluster_lane`` scalar request input -240 ps, ``pip_perm`` ``i_v0`` to the reduction
+  register -108 ps, ``pip_lsu`` ``i_commit_tag`` to the LSU queue's outstanding counters and the
+  read buffer tail -298 ps (the ordering-handshake path ``i_ord_tag`` to ``o_ord_ready`` is now
+  pipelined: +145 ps, measured before its last two fixes). Figures per unit in
+  doc/units/syn.rst.
+- ``make pnr`` on Sensor-Hub was not run: ``pip_top`` is estimated at about 700,000 cells at
+  Sensor-Hub, at least 18 partitions of the flow's 40,000 cells; a partitioning with the flow's
+  hierarchical mode is proposed in doc/units/syn.rst but not built (it needs per-block
+  constraints and wrapper modules).
 - CI time: ``.ci/run`` took 31 minutes on an 8-core machine that was also running other
-  builds (``make lint test elab`` on both configurations, 300 tests), against the aim of ten;
-  the Verilator builds of the top-level, LSU and cluster benches dominate.
-- ``make pnr`` on Sensor-Hub was not run: ``pip_top`` synthesized to about 214,000 cells before
-  the shared cluster (per lane about 34,000 cells of FMA, 24,000 of multiplier, 16,500 of
-  divider, 10,000 of FP miscellaneous unit) and the permute unit were added, far above the
-  40,000 cells per partition that the flow routes, and no partitioning is defined.
+  builds, against the aim of ten. The test runner now schedules Verilator runs, C++ compiles
+  and tests longest first in make's job slots and compiles shared objects once; the time of a
+  fresh run on an idle machine is given in doc/test-plan.rst "CI run time". The Verilator run
+  of the Edge-DSP top-level bench (about 6 minutes, most of it in one optimization pass over
+  the combinational vectors of ``pip_lzc``, ``pip_fma_csa`` and ``pip_popcount``) bounds it.
 
 Features not yet built
 ----------------------
 
-- Indexed loads and stores: their encodings resolve as illegal; the LSU's index read port is
-  idle.
+- Indexed accesses read their index register only once every older instruction has retired
+  (the condition of the masked fault scan), not once every older writer of the index register
+  has written it, so each indexed access first drains the older work; ordered and unordered
+  forms both run in element order, one narrow transfer per element.
 - FP reductions use a private FMA and FP miscellaneous unit inside the permute unit, not lane
   FMAs borrowed through the cluster arbiter (a deviation from the architecture's section 7,
   argued in doc/units/perm.rst "Deviation"); ordered and unordered sums both run in element
   order, about 6 cycles per active element (4 for min/max).
-- Permute unit throughput: slides and vcompress send at most 8 result tokens per 11 cycles,
-  because a PERM result credit returns 10 cycles after it is taken and ``RESQ_DEPTH`` is 8 for
-  PERM; vcompress with ``vta`` = 0 reads the old value of every destination word.
+- Permute unit throughput: slides and vcompress send at most 8 result tokens per 12 cycles,
+  because a PERM result credit returns 11 cycles after it is taken (VRF read latency 3) and
+  ``RESQ_DEPTH`` is 8 for PERM; vcompress with ``vta`` = 0 reads the old value of every
+  destination word.
 - Segment loads and stores: next release; their encodings resolve as illegal.
-- Per-lane clock gates: the control block's enable bits are stored, but no clock gate is
-  instantiated, so every lane is always clocked.
-- Read-latency histogram: the LSU has no read-latency output yet, so those counters stay zero.
-- The kernels fft, matrix, sigconv, variance and fft32 run on Spike and on the reference model
-  (``spike_model`` bench) but not yet on the RTL (no top-level trace test for them). The RTL runs
-  the fir, fir32, conv, ``int_arith`` and ``ldst_unit`` traces (``top_vpu/trace_*``).
-- Coverage, formal and mutant targets (later CI targets of the requirements) are not set up.
+- Per-lane clock gates close only while the block is quiesced and drained (doc/units/ctrl.rst,
+  "Not built"): gating an idle lane without a quiesce needs an IB-empty status that
+  ``pip_hif`` does not report. Scan and MBIST opening the gates are checked by the ICG bench
+  and by construction only (the top-level harness ties them off).
+- Coverage, formal and mutant targets: every feature of the first release now runs at the top
+  level, so the requirements add these three CI targets; they are not set up yet. Their
+  covergroups sample PERM as one bin and strided, indexed and fault-only-first accesses as
+  unit-stride ones.
 
 Waived or skipped checks
 ------------------------
@@ -88,25 +102,27 @@ Waived or skipped checks
 Weaknesses found by review, not yet fixed
 -----------------------------------------
 
-- ``pip_top`` (about 840 lines) exceeds the coding standard's guide of about 600 lines per
+- ``pip_top`` (about 850 lines) exceeds the coding standard's guide of about 600 lines per
   module; it is mostly port lists and instance connections.
 - The bus-error event's address is the errored beat's address for reads and the burst's AWADDR
   for writes, while the reference model reports the byte address of the first errored element;
   the top-level scoreboard does not compare the address yet.
-- The VRF read arbiter grants in two stages (logical port, then bank): a request that loses at
-  its port is not granted even when its bank is free.
+- The VRF read arbiter grants as in two stages (logical port, then bank; now computed in one
+  flat stage with the same grants): a request that loses at its port is not granted even when
+  its bank is free.
 - Instruction field positions in the decoder are literals.
-- The writeback's stage before the VRF write holds the queue read, byte merge, age arbitration
-  and SECDED encode; the VALU's stage 2 on the narrowing-clip path holds rounding, clip detect
-  and pack. Both are above one 64-bit add's worth of logic and need a timing check.
+- The writeback's stage before the VRF write (queue read, byte merge, age arbitration, SECDED
+  encode) and the VALU's narrowing-clip stage 2 hold more than one 64-bit add's worth of logic;
+  synthesized alone they meet timing before placement (+969 ps and +764 ps register to
+  register, doc/units/syn.rst), which placement has not confirmed.
 - Tags in flight are unique only while ``SB_DEPTH <= IB_DEPTH``; Sensor-Hub sits at that limit.
 - The ``duplicates`` tool finds repeated blocks beyond port lists: the EG stepping of
-  ``pip_lsu_ld`` and ``pip_lsu_st``, the flop arrays of ``pip_ram_1r1w`` and ``pip_ram_1rw``, the
-  result merge of ``pip_perm_fred`` and ``pip_perm_red``, the bench harnesses of ``tb_harness``
-  and ``tb_lsu``, and token checks copied from the ``seq`` bench into ``seq_cluster`` and
-  ``perm``; they are to be factored into shared modules and classes.
-- The verification sources (benches, agents, reference model: about 34,000 lines) are larger
-  than the RTL (about 30,000 lines).
+  ``pip_lsu_ld`` and ``pip_lsu_st``, the bench harnesses of ``tb_harness`` and ``tb_lsu``, the
+  directed-program scaffolding of the LSU bench's strided, fault-only-first and indexed tests,
+  and the address-pattern code of ``host_rand_seq`` and ``lsu_rand_seq``; they are to be factored
+  into shared modules and classes. ``host_rand_seq`` is one class of about 1,500 lines.
+- The verification sources (benches, agents, reference model, runner: about 38,000 lines) are
+  larger than the RTL (about 32,000 lines).
 - The FP units check an invalid ``frm`` (5 .. 7) and the FP16 operation shapes only by
   assertions; the decoder keeps both from reaching them.
 - The scalar port's divide latency (the wait behind the vector element in progress) is checked
@@ -114,3 +130,10 @@ Weaknesses found by review, not yet fixed
   own latency.
 - The sequencer-with-cluster bench (``seq_cluster``) answers hazard checks with an exact-word
   model (no WAR), and its ARITH1 lane responses have no element-level reference.
+- The top-level host driver commits a fault-only-first load after its TRIM without flushing
+  the younger instructions dispatched with the old vl (doc/host-interface.rst "Resolution");
+  every snapshot is self-consistent, so the RTL and the model agree, but that host rule is not
+  exercised at the top level.
+- ``o_quiesce_ack`` could rise for one cycle while a dispatch accepted in the request's first
+  cycle entered the IB; fixed in ``pip_hif`` and its bench's reference, but no test makes that
+  cycle on purpose.

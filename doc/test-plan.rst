@@ -259,22 +259,33 @@ rand_cluster_mix every cluster group, scalar requests, AXI ready backpressure an
                  instructions)
 rand_cluster\_   three resets under cluster and scalar-port traffic (requests outstanding at a
 reset            reset must never be answered)
-trace_ldst_unit, Spike traces of ldst_unit and int_arith (``make traces`` first); instructions of
-trace_int_arith  classes not built resolve as illegal in the RTL and the model alike and are
-                 dropped by the host
-trace_fir,       Spike traces of the kernels that need only the classes built (ARITH0, ARITH1,
-trace_fir32,     ARITH2 and unit-stride memory): Q15 FIR (vwmul.vx, vwmacc.vx, vnclip.wi), FP32
-trace_conv       FIR (vfmul.vf, vfmacc.vf at LMUL 4) and the 3 x 3 convolution (vmul.vx,
-                 vmacc.vx, vsra.vi, vmax.vx); matrix (strided store), fft and fft32 (indexed),
-                 sigconv, variance and fp_arith (reductions, slides, vfmv.f.s) need units not
-                 built
+rand_perm,       permute and reduction instructions (every PERM operation, SEW, LMUL, masks,
+rand_perm_mix    vstart, policies; producers placed right before to chain into PERM); the mix
+                 adds memory, cluster work, flushes and AXI backpressure
+perm_ecc         a chained slide reading a group still being written, with a single-bit error
+                 injected on that operand: result against the model (corrected data), ECC
+                 counters, log and interrupt
+rand_stride,     strided (strides 0, +-EEW multiples, page per element, large, misaligned),
+rand_fof,        fault-only-first (faults at element 0 and at k > 0) and indexed (index
+rand_index,      patterns with duplicates, misaligned) loads and stores; rand_elem_mix adds xlate
+rand_elem_mix    faults, AXI errors, latency 40..200 and flushes and fails if a configured trap or
+                 trim never happened
+clkgate          per-lane clock gates while quiesced: gated edges counted per lane, dispatch
+                 held, VRF contents kept, scalar requests open lane 0 only
+trace_<program>  Spike traces of every program of dv/tests/cases (``make traces`` first): the
+                 kernels fir, fir32, conv, matrix, fft, fft32, sigconv, variance and the programs
+                 ldst_unit, ldst_fof, ldst_stride_index, int_arith, fp_arith, perm; every VRF write
+                 against the model, the final memory against the model and Spike's image, a
+                 traced instruction of a class not built fails the test; each prints its cycle
+                 count
 bench_vadd       Edge-DSP only: back-to-back independent vadd.vv, SEW 32, LMUL 4, operands
                  resident: EG micro-ops per cycle in steady state, target 1.0
 bench_vle        Edge-DSP only: back-to-back vle32.v at LMUL 8, fixed 40-cycle memory: R busy
                  cycles / cycles in steady state, target >= 0.85
-bench_chain      Edge-DSP only: chained vle32.v/vadd.vv/vse32.v loop at LMUL 8, 40-cycle memory:
+bench_chain,     Edge-DSP only: chained vle32.v/vfmul.vf/vse32.v loop (bench_chain_vadd:
+bench_chain_vadd vadd.vx in place of vfmul.vf) at LMUL 8, 40-cycle memory:
                  loaded EGs per cycle over the port bound (one EG per cycle and direction), target
-                 >= 0.75; cycles from the load's first EG write to the dependent vadd's first
+                 >= 0.75; cycles from the load's first EG write to the dependent instruction's first
                  operand read request of that EG (VRF read-request probe), target <= 3
 bench_vfmacc     Edge-DSP only: back-to-back independent vfmacc.vv, FP32, LMUL 4, operands
                  resident, every operand group starting in bank 0: FP32 FMAs per cycle in steady
@@ -358,18 +369,19 @@ With the extra seeds above added, ARITH2 operation x SEW reaches 96, operation x
 Not covered at the top level yet
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-- Indexed and segment accesses (not built): their instructions are only checked to resolve as
-  illegal.
-- Permute and reduction instructions (PERM): no top-level random program or trace draws them
-  yet; they are checked by the ``perm`` unit bench.
+- Segment accesses (not built): their instructions are only checked to resolve as illegal.
+- The host's flush of younger instructions after a fault-only-first TRIM (the host driver
+  commits the trimmed load without it).
 - Shared cluster: the softfloat corner-vector file (requirements, use case 3) is not used at
   the top level; the FP operands there are drawn special values and random bit patterns. The
   bounded wait of a scalar divide behind the vector element in progress is checked only
   against ``sreq_timeout``, not against a cycle bound; the order in which the host merges
   scalar and vector fflags is the host's and is not modelled. The benchmarks are measured at
   Edge-DSP only.
-- Control block: the stall and read-latency counters, CNT_CTRL, counter wrap, the bus-error log,
-  LANE_CG, APB write strobes, and ECC injection under traffic; MBIST and the scan enable. The
+- Control block: the stall counters, CNT_CTRL, counter wrap, the bus-error log, APB write
+  strobes; MBIST and the scan enable (tied off by the harness). The read-latency histogram is
+  checked by ``ctrl`` against the bench's own count of AXI handshakes, LANE_CG by
+  ``clkgate``, ECC injection under traffic by ``perm_ecc``. The
   bank-conflict counter is checked only by ``bench_bank`` (single streams, against the
   probe's count).
 - Bus errors are placed on address ranges chosen at random at the start of a test, not drawn
@@ -413,6 +425,98 @@ saturates                  rand_mul        from the model (5 errors); directed_f
 
 The three cluster faults were built once in one copy of the design, each enabled by its own
 plusarg, under ``/tmp`` rather than ``build/``.
+
+CI run time
+-----------
+
+CI (``.ci/run``) runs ``make -k -j$(nproc) lint test elab`` on both configurations. The
+requirements aim at ten minutes; the figures below say where the time goes and what was done
+about it. Every test of every ``tests.list`` still runs, from random initial state
+(``--x-initial unique --x-assign unique``, ``+verilator+rand+reset+2``) with assertions on.
+
+How the runner spends the machine (``dv/run_tests.py``). Each bench build is a Verilator run
+followed by a C++ compile of its output by make. The Verilator runs, the compiles of both
+configurations and the test runs share one pool of job slots: make's jobserver under ``make
+-jN`` (the test recipe takes part in it, so lint, traces and elab jobs use the same slots), or
+``-j`` slots when the runner is called directly; a compile's make takes further slots for its
+parallel jobs as they free up. Work starts longest first (a bench's estimate is the size of the
+sources its ``tb.f`` lists, which puts ``top_vpu``, ``lsu``, ``seq_cluster`` and ``perm`` first),
+and a bench's tests start as soon as its simulator is linked. Objects compiled from outside the
+Verilator output (the Verilator run-time library, the reference model, the coverage helper) are
+compiled once per distinct compiler command and copied into the other builds; an object is
+shared only if its dependency list names nothing in the Verilator output folder. Two builds
+whose Verilator output is identical (today the Edge-DSP and Sensor-Hub builds of
+``common_icg``, ``common_secded`` and ``common_skid``, whose benches do not read the
+configuration package) are compiled once and both run their tests on that simulator. No two
+benches have the same top module and file list, so no build is shared between benches.
+
+Figures. The runner prints, before its ``N passed, N failed`` line, one ``times:`` line per
+build (Verilator run and compile: wall seconds and CPU seconds of the process and all it
+waited for; number of tests and the sum of their run times) and totals; ``make test`` prints the
+same lines.
+
+- Before (CI run of ``.ci/run`` on an 8-core machine that also ran other builds, the runner
+  then in use: builds in name order, eight at a time with one compile job each, tests only after
+  the last build): 31 minutes, 87 CPU minutes (user). The 50 builds add up to 5,768 s of build time,
+  the 300 tests to 310 s of run time; the longest test takes 17 s (``trace_int_arith`` at
+  Edge-DSP). Shares of the build time: ``top_vpu`` 25 % (Edge-DSP 932 s, Sensor-Hub 489 s),
+  ``seq_cluster`` 12 %, ``lsu`` 9 %, ``perm`` 7 %, the eight ``common_*`` benches 15 %, the other
+  13 benches 33 %. The Edge-DSP ``top_vpu`` build started among the last and compiled with one
+  job, so it set the length of the run.
+- Fixed cost of every build: the Verilator run-time library (``verilated.cpp``,
+  ``verilated_timing.cpp``, ``verilated_threads.cpp``) took 16 s CPU per build, about 800 CPU
+  seconds over the 50 builds; the reference model's sources (about 24 s CPU) were compiled again
+  by each of the 30 builds that link them.
+- ``top_vpu`` at Edge-DSP (measured alone, ``-j 3``): the Verilator run takes 375 s CPU on one
+  thread and writes 230 C++ files, 98 MB, half of it (48 MB in 147 files) ``__Slow`` code
+  (construction and initial values). Every bench whose ``tb.f`` passes ``-CFLAGS -O2`` (14 of
+  25, ``top_vpu`` among them) compiles that code at ``-O2`` too, instead of Verilator's
+  unoptimized default for it, because ``-CFLAGS`` comes after the optimization level on the
+  compiler's command line.
+
+Measured with the runner as it is now (``python3 dv/run_tests.py -j 3 --bench common_ram
+--bench perm --bench top_vpu``, on a machine shared with other builds at a load of about 30 on 8
+cores, so wall times are about four times those of an idle machine and CPU seconds are the
+figures to compare; 86 tests passed, 0 failed):
+
+======================= ============== ============ =========================
+build                   Verilator run  C++ compile  tests (sum of run times)
+======================= ============== ============ =========================
+Edge-DSP ``top_vpu``    359 s CPU      1,280 s CPU  35 (115 s)
+Sensor-Hub ``top_vpu``  59 s CPU       970 s CPU    29 (59 s)
+Edge-DSP ``perm``       26 s CPU       213 s CPU    8 (35 s)
+Sensor-Hub ``perm``     17 s CPU       186 s CPU    8 (16 s)
+``common_ram`` (each)   2 s CPU        12 s CPU     3 (2 s)
+======================= ============== ============ =========================
+
+The 28 objects from outside the Verilator output took 109 s CPU once and were copied 28 times
+instead of compiled. The eight ``common_*`` benches at both configurations (16 builds, three of
+them sharing their twin's compile; 42 tests) took 180 s CPU of builds in all (164 s for the
+builds, 16.5 s for the one shared run-time library); with the earlier runner each of these
+builds compiled the 16 s of run-time library again. The Edge-DSP
+``top_vpu`` build is the longest chain of the run: its Verilator run is one thread of 359 s
+CPU (six times that of Sensor-Hub) and its compile cannot start before it ends.
+
+C++ optimization level, one file each of the Sensor-Hub ``top_vpu`` output compiled alone:
+``__Slow`` code (1.3 MB) 9.6 s CPU at ``-O2`` (what the benches' ``-CFLAGS -O2`` gives now),
+6.5 s at ``-O1``, 5.7 s at ``-O0`` (Verilator's default for that code); other code (1.3 MB)
+23.8 s at ``-O2``, 12.8 s at ``-O1``, 18.0 s at ``-Os``. The whole Sensor-Hub ``top_vpu``
+output compiled with ``OPT_FAST=-O1``, ``OPT_SLOW=-O0`` and without the bench's ``-O2`` (make
+``-j2`` in a copy of the output folder): 603 s CPU, against 970 s for the compile at the current
+levels without the objects it shared; its 29 tests, run one after another on that simulator,
+all passed, in 63 s against 59 s. Not applied: the benches' ``-CFLAGS -O2`` in their ``tb.f``
+files overrides the runner's levels.
+
+Profile of the Edge-DSP ``top_vpu`` Verilator run (``--stats``, same options): of 962 s wall
+(296 s CPU), 753 s are one stage, ``dfg-breakCycles`` (the data-flow-graph optimizer's breaking
+of combinational cycles); every other stage takes under 18 s. At Sensor-Hub the whole run takes
+59 s CPU. With ``-fno-dfg`` the run takes 72 s CPU but stops on eight UNOPTFLAT warnings
+(circular logic through single vectors whose bits feed each other) in ``pip_lzc``,
+``pip_fma_csa`` and ``pip_popcount``: the cycles that stage breaks.
+
+Not done: a full ``.ci/run`` with this runner (so no new figure for the whole run); a change of
+the C++ optimization level or of Verilator's optimizations (``-fno-dfg``); a shorter test (none
+is long: the tests are about 5 % of the CPU time, the longest 17 s).
 
 Units
 -----
@@ -542,7 +646,8 @@ random_s1/s2  3,000 / 6,000 instructions, grant, issue and hazard-pass rates cha
               instructions, 1,035 masked, 1,033 with 0 < vstart < vl
 latency       one instruction at a time into an idle sequencer with no stall: issue to
               first hazard request 2 cycles, hazard check to first token 7 cycles (5
-              without a vector read) for NORM instructions (282 checked)
+              without a vector read) for NORM instructions (282 checked; measured at
+              ``VRF_RD_LAT`` = 2, not rerun at 3)
 throughput    300 independent vmseq.vv at LMUL 2..8 back to back with no stall: 2,692
               micro-ops in 2,692 hazard-stage cycles (one per cycle across instruction
               boundaries)
