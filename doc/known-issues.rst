@@ -23,6 +23,12 @@ Failing tests
   class that is not built; since indexed accesses are built, only segment accesses are left and
   its generator draws none, so it reports "stimulus too thin". The rule should apply only while
   an unbuilt class is in its sweep; no decoder fault.
+- ``edge_dsp/top_vpu/bench_chain`` -- chain latency not measured for the requirements'
+  vle32/vfmul.vf/vse32 loop: in all 32 iterations the vfmul.vf is issued only after its load's
+  first EG write (also with a 200-cycle memory), so no iteration has a consumer waiting for
+  the load; the vadd.vx loop (``bench_chain_vadd``) is issued before and starts 2 cycles after
+  the first EG. The port fraction of the vfmul loop is 0.94 (target 0.75). Cause not traced
+  (an issue or unit-ready condition of ARITH2 instructions behind an older load).
 - ``edge_dsp/perm/random_s1`` -- stimulus check: with the VRF read latency at 3 the random draws
   of seed 1 shift and no vslideup at LMUL 8 is generated ("PERM_SLIDEUP never generated at
   LMUL 2^3"); the generator does not force every operation x LMUL point. No mismatch.
@@ -32,6 +38,10 @@ Failing tests
 
 Missed targets
 --------------
+
+- Chained vle32/vfmul/vse32 loop at Edge-DSP: the dependent-start figure (target at most 3
+  cycles) is not measured, see the ``bench_chain`` item above; with vadd.vx as the consumer it
+  is 2 cycles (``make test``, ``top_vpu/bench_chain_vadd``).
 
 - Timing at 500 MHz is not signed off: no current ``pip_top`` figure exists at either
   configuration. ``make synth CONFIG=sensor_hub`` was stopped by the machine's out-of-memory
@@ -50,10 +60,10 @@ Missed targets
   Sensor-Hub, at least 18 partitions of the flow's 40,000 cells; a partitioning with the flow's
   hierarchical mode is proposed in doc/units/syn.rst but not built (it needs per-block
   constraints and wrapper modules).
-- CI time: ``.ci/run`` took 31 minutes on an 8-core machine that was also running other
-  builds, against the aim of ten. The test runner now schedules Verilator runs, C++ compiles
-  and tests longest first in make's job slots and compiles shared objects once; the time of a
-  fresh run on an idle machine is given in doc/test-plan.rst "CI run time". The Verilator run
+- CI time: ``.ci/run`` in a fresh clone took 17 minutes on 8 cores with no other builds (405
+  tests), against the aim of ten (31 minutes before, on a loaded machine). The test runner
+  schedules Verilator runs, C++ compiles and tests longest first in make's job slots and
+  compiles shared objects once (doc/test-plan.rst "CI run time"). The Verilator run
   of the Edge-DSP top-level bench (about 6 minutes, most of it in one optimization pass over
   the combinational vectors of ``pip_lzc``, ``pip_fma_csa`` and ``pip_popcount``) bounds it.
 

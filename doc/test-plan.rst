@@ -514,9 +514,14 @@ of combinational cycles); every other stage takes under 18 s. At Sensor-Hub the 
 (circular logic through single vectors whose bits feed each other) in ``pip_lzc``,
 ``pip_fma_csa`` and ``pip_popcount``: the cycles that stage breaks.
 
-Not done: a full ``.ci/run`` with this runner (so no new figure for the whole run); a change of
-the C++ optimization level or of Verilator's optimizations (``-fno-dfg``); a shorter test (none
-is long: the tests are about 5 % of the CPU time, the longest 17 s).
+After: ``.ci/run`` in a fresh clone (empty HOME, 8 cores, no other builds running), with the
+suite grown to 405 tests: 17 min 2 s wall; the runner's totals: 6,255 s CPU of builds, 891 s of
+tests, 50 shared objects compiled once (172 s CPU) and copied 316 times. The aim of ten minutes
+is missed (listed in doc/known-issues.rst).
+
+Not done: a change of the C++ optimization level or of Verilator's optimizations
+(``-fno-dfg``); a shorter test (none is long: the tests are about 5 % of the CPU time, the
+longest 17 s at the earlier measurement).
 
 Units
 -----

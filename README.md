@@ -90,8 +90,9 @@ against the targets of the requirements; missed targets are in the known-issues 
 |---|---|---|
 | independent vadd.vv, LMUL=4, operands resident (`bench_vadd`) | 1.00 EG micro-ops per cycle | 1.0 |
 | back-to-back vle32.v, LMUL=8, 40-cycle memory (`bench_vle`) | R channel busy 100% | at least 85% |
-| chained vle32/vadd.vx/vse32 loop, LMUL=8 (`bench_chain`) | 0.94 of the port bound | at least 0.75 |
-| same loop: load's first EG write to the dependent's first read request (`bench_chain`) | 2 cycles | at most 3 |
+| chained vle32/vfmul.vf/vse32 loop, LMUL=8 (`bench_chain`) | 0.94 of the port bound | at least 0.75 |
+| same loop: load's first EG write to the dependent's first read request (`bench_chain`) | not measured: the vfmul issues after that write (listed) | at most 3 |
+| the loop with vadd.vx as the consumer (`bench_chain_vadd`) | 0.94 of the port bound, 2 cycles | (as above) |
 | independent FP32 vfmacc.vv, LMUL=4, operands resident (`bench_vfmacc`) | 8.0 FMAs per cycle | at least 7 |
 | scalar fmadd.d under full vector FMA load (`bench_sfma`) | 8 cycles (largest) | at most 9 |
 | three-operand vmacc.vv / vfmacc.vv streams starting in one bank (`bench_bank`) | 3 conflict cycles per 384 micro-ops, 1.00 micro-ops per cycle | start-up skew only |
