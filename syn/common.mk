@@ -32,6 +32,12 @@ export SYNTH_HDL_FRONTEND = slang
 export VERILOG_DEFINES = -D SYNTHESIS -D PIP_ASAP7_CELLS
 export SYNTH_ARGS = -noabc
 export ADDER_MAP_FILE =
+# Hierarchical synthesis: modules above SYNTH_MINIMUM_KEEP_SIZE NAND2 equivalents stay modules,
+# so the report of syn/synth_timing.tcl gives cells, flops and area per unit instance, and the
+# flow's ABC runs work on one module at a time instead of the flat netlist. The netlist is still
+# timed whole.
+export SYNTH_HIERARCHICAL ?= 1
+export SYNTH_MINIMUM_KEEP_SIZE ?= 2000
 
 # Corners: map at the slow corner, time at the slow (WC) and fast (BC) corners. The macro
 # libraries have one corner and are read at both.

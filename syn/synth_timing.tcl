@@ -16,6 +16,39 @@ puts [format "synth: %s cells %d (macros %d), flops %d" $::env(DESIGN_NAME) [lle
   $nmacros $nflops]
 report_design_area
 
+# Cells, flops and standard-cell area per unit instance. With the unit modules kept
+# (SYNTH_KEEP_MODULES, syn/common.mk) every cell is named by the path of the kept instance it sits
+# in; a cell counts towards its first path component (a unit of pip_top) and, inside a unit
+# instance that itself keeps children, towards its first two components. Macros count apart.
+proc lib_area { ref } {
+  global lib_area_cache
+  if { ![info exists lib_area_cache($ref)] } {
+    set lc [lindex [get_lib_cells -quiet */$ref] 0]
+    set lib_area_cache($ref) [expr { $lc == "" ? 0.0 : [get_property $lc area] }]
+  }
+  return $lib_area_cache($ref)
+}
+foreach r [all_registers -edge_triggered] { set is_flop([get_full_name $r]) 1 }
+foreach c $cells {
+  set name [get_full_name $c]
+  set ref [get_property $c ref_name]
+  set parts [split $name /]
+  set keys [list [expr { [llength $parts] > 1 ? [lindex $parts 0] : "(top level)" }]]
+  if { [llength $parts] > 2 } { lappend keys [join [lrange $parts 0 1] /] }
+  foreach k $keys {
+    if { ![info exists u_cells($k)] } { set u_cells($k) 0; set u_flops($k) 0; set u_area($k) 0.0
+      set u_macros($k) 0 }
+    if { [string match fake* $ref] } { incr u_macros($k); continue }
+    incr u_cells($k)
+    if { [info exists is_flop($name)] } { incr u_flops($k) }
+    set u_area($k) [expr { $u_area($k) + [lib_area $ref] }]
+  }
+}
+foreach k [lsort [array names u_cells]] {
+  puts [format "synth: %s unit %s cells %d flops %d area %.0f um^2 macros %d" \
+    $::env(DESIGN_NAME) $k $u_cells($k) $u_flops($k) $u_area($k) $u_macros($k)]
+}
+
 # Path classes: port paths carry the SDC's 40% external budget at each port, so a unit
 # synthesized as its own top sees them tighter than inside pip_top.
 set regs [all_registers]
