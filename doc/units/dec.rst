@@ -309,8 +309,10 @@ rule follows the RISC-V "V" Vector Extension 1.0 (sections 3.4, 5.2, 5.3, 7, 11 
    vmsof also not when masked.
 7. **Encoding**: the vm, vs1 and vs2 values that a table fixes (vm = 0 only, vm = 1 only, field
    = 0); reserved funct6/funct3 combinations and sub-codes are not recognized.
-8. **Segments**: recognized and checked (nf + 1 groups fit in 8 registers: (nf + 1) x max(1,
-   EMUL) <= 8), but not built in this release (class SEGMENT).
+8. **Segments** (section 7.8): recognized and checked: the nf + 1 field groups fit in 8
+   registers ((nf + 1) x max(1, EMUL) <= 8) and end at or below v31; an indexed segment load's
+   field groups do not overlap its index group at all; mask loads and stores have no segment
+   form. Not built in this release (class SEGMENT): they resolve as illegal (rule 9).
 9. **Built classes**: the class of the instruction is in the built set.
 10. **Rounding mode**: an FP instruction that rounds with the dynamic rounding mode (FMA-class
     operations, vfdiv, vfrdiv, vfsqrt, vfrec7, the rounding conversions, the FP sum

@@ -768,6 +768,76 @@ while idle, by one owner; credits within ``IXQ_DEPTH``; reads in flight within `
 request stable until granted; an index taken only while shown; every index EG arrives with a read
 in flight; a generator takes indices only in indexed mode.
 
+Segment accesses (specified, not built)
+---------------------------------------
+
+Segment loads and stores (RISC-V "V" Vector Extension 1.0, section 7.8) are the first feature
+of the next release. Their decode, legality and reference-model behaviour are specified (see
+:doc:`dec`, rule 8, and :doc:`model`); the decoder's built set does not hold their class yet, so
+they resolve as illegal-instruction traps. This section is the microarchitecture they are to be
+built with.
+
+Semantics (as the model executes them). An access with NF = nf + 1 fields of EEW bytes moves,
+for each segment (element) i of ``[vstart, vl)`` that is active, field f at the segment's address
+plus ``f * EEW``, to or from element i of field group f, the register group ``vd + f * EMUL``
+(one register per field for a fractional EMUL). The segment's address is ``base + i * NF * EEW``
+(unit-stride), ``base + i * stride`` (strided) or ``base + index[i]`` (indexed). vstart, the trap
+element and a trimmed vl count segments: a fault in any field of segment k traps at k; segments
+``[vstart, k)`` are written in all their fields; nothing of segment k or later changes (no field
+of the faulting segment is accessed); fault-only-first trims vl to k > 0 whole segments. Mask,
+tail and prestart policies apply per field group, exactly as for a one-field access of that
+group.
+
+Unit-stride segments are span accesses. The span is ``[vs * NF * EEW, evl * NF * EEW)`` of the
+image, one contiguous range; ``evl * NF * EEW`` is at most 8 registers (``8 * VLEN / 8`` bytes,
+512 at Edge-DSP), so the span touches at most two pages, as every other span access: the front
+end (span, translation, resolution), the run-ahead reads, the read table and the read data buffer
+treat it unchanged, and the memory port runs at the unit-stride rate.
+
+- **Load deinterleave.** The aligned beat stream is cut into *blocks* of NF consecutive aligned
+  EGs of memory (NF * DB bytes): block j holds exactly the segments of EG j of every field group
+  (``DB / EEW`` segments). A block register of NF * DB bytes collects a block; when it is full the
+  deinterleaver emits NF EGs, field 0 to NF - 1, one per cycle: byte b of element e of field f is
+  byte ``(e * NF + f) * EEW + b`` of the block, a fixed byte selection per (NF, EEW) pair (28
+  pairs), i.e. one multiplexer of at most 28 inputs per output byte. Two block registers
+  alternate (one filling, one emptying), so one EG leaves per cycle while beats arrive at one
+  per cycle. Storage: ``2 * 8 * DLEN`` bits at NF = 8 (4,096 flops at Edge-DSP, 2,048 at
+  Sensor-Hub), in the load aligner behind the span rotation.
+- **Load EG order.** The EG stepper steps j = j0 .. j1 and, inside each j, the fields f = 0 ..
+  NF - 1: the op of (f, j) writes word ``(vd + f * EMUL) * EGS_PER_REG + j`` (for EMUL > 1, j runs
+  over all EGs of the field group). Per-byte body, tail, mask and ``needs_old`` are those of the
+  one-field case for element range of EG j. So a load makes ``NF * n_eg`` tokens, in the order
+  (j, f).
+- **Store interleave.** The inverse: the data reads step (j, f) as above and read EG j of every
+  field group; a block register collects the NF EGs of block j and the interleaver emits NF beats
+  of the span, WSTRB from the segment's mask bit and the body bounds (per byte, the segment's
+  element i = ``(byte offset in the block) / (NF * EEW)``: with NF not a power of two this is a
+  constant table of segment boundaries per (NF, EEW), not a divider). Two block registers, as for
+  loads; then the span store aligner's rotation and the bursts as for vse.
+- **Chaining.** The scoreboard entry of a segment access holds the whole destination or source
+  range (NF field groups, ``NF * EMUL`` registers) and a field-group size G = ``EMUL *
+  EGS_PER_REG`` words (a power of two). Write progress counts blocks: after block j every field's
+  EG j is written. A consumer's EG at word w of the range waits for progress > ``(w - base) mod
+  G`` (a mask of the low bits): chaining works per field group and waits at most NF - 1 cycles
+  longer than for a one-field access. Read progress of a segment store counts blocks likewise
+  (WAR).
+
+Strided and indexed segments are element accesses whose element is a whole segment of
+``NF * EEW`` bytes (at most 64). The element address generator steps segments; the check walk,
+the translation cache, device-page rules, the ordering of overlapping stores and the precise
+trap rules count segments. A segment that lies in one aligned beat travels as one transfer
+carrying all its fields (AxSIZE covering the segment where it is a power of two and aligned,
+otherwise a full-width beat with WSTRB on the segment's bytes for writes and the segment's bytes
+taken from the beat for reads); a segment that crosses a beat boundary is split into one transfer
+per beat (at most ``ceil(64 / DB) + 1``). The load aligner scatters the segment's fields into NF
+EG accumulators (one per field group) and emits them, in (j, f) order, when EG j of every field
+is complete; the store splitter gathers field f of segment i from the data EG of field group f.
+
+Benchmarks the design is to meet at Edge-DSP with a fixed 40-cycle memory: ``vlseg4e32.v`` at
+LMUL 1 keeps the R channel busy at least 85% of cycles in steady state, and ``vsseg2e32.v`` at
+LMUL 2 reaches at least 75% of the write port bound (requirements, throughput targets of the
+next release).
+
 Not built yet
 -------------
 
@@ -780,7 +850,8 @@ Not built yet
   memory instructions resolve behind it.
 - Unordered indexed accesses run in element order like ordered ones (no reordering of elements
   by page).
-- Segment accesses (next release).
+- Segment accesses (next release): specified in "Segment accesses (specified, not built)";
+  their class is not in the decoder's built set, so they resolve as illegal instructions.
 - Masked span loads of device pages read the inactive elements of the beats they fetch (whole
   beats), and a partial span load whose page 0 faults still reads its ok device page 1 after
   commit (elements at or past the trap element): span accesses do not consult v0 or the trap

@@ -153,10 +153,16 @@ Illegal instructions
 The legality rules are those of :doc:`dec` ("Legality"), rules 1 to 8. Rule 9, the decoder's
 built-class set, is ``Config::built_classes`` (``set_built_classes``, DPI
 ``pip_model_set_built_classes``), a mask with the class numbering of :doc:`dec` (``InsnClass``);
-its default holds every class but segments, so the model executes every RVV-legal instruction.
+its default holds every class, so the model executes every RVV-legal instruction.
 A testbench of an RTL release step sets the RTL's ``CLS_BUILT`` so that the model traps where
 the RTL does. ``Decoded::rvv_legal`` gives the legality before rule 9 and ``iclass`` the class.
-Segment accesses are always illegal in this release. An illegal instruction traps with cause 2,
+Segment accesses are executed as section 7.8 of the vector specification defines them, with the
+project's trap rule: field f of segment i is at the segment's address + f x EEW in group vd + f x
+EMUL (one register per field for a fractional EMUL); all fields of a segment are checked
+(alignment, then the page's fault) before any of them is accessed, so a trap at segment k leaves
+all of segment k unwritten; vstart, the trap element and a trimmed vl count segments (see
+:doc:`lsu`, "Segment accesses"). The RTL's built set does not hold the segment class yet, so
+the testbenches of the RTL make the model treat them as illegal. An illegal instruction traps with cause 2,
 tval = the bits, elem = vstart, and changes nothing.
 
 Decode and operand shape

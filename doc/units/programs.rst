@@ -135,6 +135,21 @@ ldst_stride_index sections 7.5 and 7.6: vlse/vsse with positive, negative and ze
 ldst_fof          section 7.7: vle8ff/16ff/32ff/64ff against the end of memory: no
                   trimming, trimming at element k > 0 (masked and unmasked), elements past
                   the end masked off or past vl. Self-check: the resulting vl.
+ldst_seg          section 7.8: segment loads and stores at every NF (2 .. 8) and EEW at LMUL 1,
+                  at fractional LMUL and at LMUL 2 and 4 where EMUL x NF <= 8: unit-stride,
+                  strided, indexed unordered and ordered, fault-only-first, masked and with
+                  vstart = 1; every store writes a region of its own. No self-check: checked by
+                  the comparisons (model against Spike; RTL against the model once built).
+seg_cfir          complex FP32 FIR filter (8 taps, 64 outputs) over interleaved (re, im) samples:
+                  vlseg2e32.v into a real and an imaginary group at LMUL 2, vfmul/vfmacc/
+                  vfnmsac.vf, vsseg2e32.v of the outputs. Self-check: a scalar version with the
+                  same operations in the same order (bit-exact, frm = rne).
+seg_luma          RGB-to-luma conversion of 200 packed 8-bit pixels (Y = (77 R + 150 G + 29 B +
+                  128) >> 8): vlseg3e8.v, widening multiply-adds, vnsrl, vse8.v of the luma
+                  plane and vsseg3e8.v of the grey image. Self-check: scalar version.
+seg_transpose     4 x 4 FP32 matrix transpose: vsseg4e32.v of four row registers writes the
+                  transpose; vlseg4e32.v reads it back into columns; vlsseg2e32.v reads two
+                  columns with a 16-byte stride. Self-check: scalar transpose.
 perm              sections 14.1, 14.2, 15.2 to 15.9 and 16: integer reductions (single-width and
                   widening), vcpop.m, vfirst.m, vmsbf/vmsif/vmsof, viota.m, vmv.x.s, slides (vx, vi,
                   slide1), vrgather (vv, vx, vi), vrgatherei16, vcompress, whole-register moves;
@@ -310,10 +325,14 @@ fir32                   260 / 1040            512                   17408 / 1740
 fp_arith                1567 / 1567           0                     44713 / 11631
 int_arith               5051 / 5051           0                     347158 / 85435
 ldst_fof                7 / 7                 32                    48 / 48
+ldst_seg                545 / 545             0                     91527 / 21501
 ldst_stride_index       1175 / 1175           0                     93420 / 23450
 ldst_unit               785 / 785             0                     63383 / 16096
 matrix                  504 / 1008            1152                  13824 / 13824
 perm                    2291 / 2291           0                     135228 / 33117
+seg_cfir                82 / 328              128                   3584 / 3584
+seg_luma                44 / 143              800                   3000 / 3000
+seg_transpose           13 / 13               24                    200 / 200
 sigconv                 448 / 1428            2904                  25284 / 25424
 variance                53 / 186              608                   2422 / 2478
 ======================= ===================== ===================== ====================
@@ -351,4 +370,5 @@ ran without their indexed accesses, so their figures do not count. At Sensor-Hub
 fir32 16147, conv 9294, matrix 16175, sigconv 20425, variance 1866.
 
 Not covered here: vector arithmetic with vstart != 0 and trapping vector instructions
-(Spike limits above), FP16, and segment accesses (next release).
+(Spike limits above) and FP16. Segment programs run on Spike and the model only: their class
+is not built in the RTL yet.

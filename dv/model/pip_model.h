@@ -23,9 +23,9 @@ struct Config {
   unsigned vlen = 512;       // bits per vector register: 128 or 512 (any power of 2 >= DLEN)
   unsigned lanes = 4;        // 64-bit lanes: DLEN = 64 * lanes
   unsigned axi_bytes = 32;   // AXI data width in bytes: granularity of errored read beats
-  // Instruction classes treated as legal (bit n: class n, InsnClass). Default: every class
-  // but segments. Set the decoder's built set to mirror a release step of the RTL.
-  uint32_t built_classes = 0x7fff;
+  // Instruction classes treated as legal (bit n: class n, InsnClass). Default: every class.
+  // Set the decoder's built set to mirror a release step of the RTL.
+  uint32_t built_classes = 0xffff;
 };
 
 // Instruction classes of the decoder's built set (doc/units/dec.rst, "Built classes").

@@ -3,7 +3,7 @@
 // Source of the rules: RISC-V "V" Vector Extension 1.0, sections 3.4 (vtype), 5.2 (register
 // group overlap), 5.3 (masking), 6 (vstart), 7 (loads and stores), 11 to 17 (instruction
 // formats and constraints) and the funct6 tables of section 19, plus the project's
-// documented choices (segment accesses and vset* are illegal; FP only at SEW 32 and 64).
+// documented choices (vset* are illegal; FP only at SEW 32 and 64).
 #include "pip_model_int.h"
 
 namespace pip_model {
@@ -591,10 +591,9 @@ Decoded Model::Impl::decode_rvv(uint32_t bits, const Snapshot& s) const {
       return d;
     }
     if (!vt_ok || s.vl > vlmax_of(sew_l, lmul_l)) legal = false;
-    if (nf != 0) legal = false;  // segment accesses: next release
     if (mop == 0 && vs2f == 0x0b) {
-      // mask load / store
-      if (width != 0 || !d.vm) legal = false;
+      // mask load / store (no segment form)
+      if (width != 0 || !d.vm || nf != 0) legal = false;
       d.emul_vd = 0;
       d.evl = (s.vl + 7) / 8;
       if (s.vstart >= vlenb) legal = false;
@@ -614,10 +613,16 @@ Decoded Model::Impl::decode_rvv(uint32_t bits, const Snapshot& s) const {
       d.vs2_rd = true;
       d.nonseq_vs2 = true;
       if (ix_emul > 0 && (vs2f % (1u << ix_emul))) legal = false;
-      if (!st && vt_ok) {
+      if (!st && vt_ok && nf == 0) {
         Range rd{d.vd, data_emul > 0 ? 1 << data_emul : 1, 8 << data_eew, data_emul};
         Range rs{(int)vs2f, ix_emul > 0 ? 1 << ix_emul : 1, 8 << eew_l, ix_emul};
         if (!overlap_ok(rd, rs)) legal = false;
+      }
+      if (!st && vt_ok && nf != 0) {
+        // Indexed segment load: no field group may overlap the index group (section 7.8.3).
+        const int dn = (int)(nf + 1) * (data_emul > 0 ? 1 << data_emul : 1);
+        const int xn = ix_emul > 0 ? 1 << ix_emul : 1;
+        if ((int)d.vd < (int)vs2f + xn && (int)vs2f < (int)d.vd + dn) legal = false;
       }
     } else {
       data_emul = lmul_l + eew_l - sew_l;
@@ -626,6 +631,12 @@ Decoded Model::Impl::decode_rvv(uint32_t bits, const Snapshot& s) const {
     d.eew_vd = (uint8_t)data_eew;
     d.emul_vd = (int8_t)data_emul;
     if (data_emul > 0 && (d.vd % (1u << data_emul))) legal = false;
+    if (nf != 0) {
+      // Segment: NF field groups of EMUL registers each (a fractional EMUL takes one
+      // register), EMUL x NF <= 8, all of them inside v0..v31 (section 7.8).
+      const unsigned fregs = data_emul > 0 ? 1u << data_emul : 1;
+      if ((nf + 1) * fregs > 8 || d.vd + (nf + 1) * fregs > 32) legal = false;
+    }
     if (!st && !d.vm && d.vd == 0) legal = false;
     if (vt_ok && s.vstart >= vlmax_of(data_eew, data_emul)) legal = false;
     d.legal = legal && vt_ok;

@@ -74,6 +74,10 @@ class Checker {
   void process(TraceInsn& t);
   void compare_vd(const TraceInsn& t, const Decoded& d, const std::vector<uint8_t>& v0_old,
                   const std::vector<uint8_t>& vs1_old, const pip_model::Result& r);
+  void compare_group(const TraceInsn& t, unsigned vd, unsigned nregs, unsigned eew_bytes,
+                     bool mask_dest, bool all_active, bool tail_cares, uint64_t vl,
+                     uint64_t body_end, uint64_t spurious_end,
+                     const std::vector<uint8_t>& v0_old);
   bool load_image(const std::string& path, std::map<uint64_t, uint64_t>* image);
   std::vector<uint8_t> parse_vreg(const std::string& hex) const;
 
@@ -155,10 +159,12 @@ void Checker::compare_vd(const TraceInsn& t, const Decoded& d,
   unsigned eew_bytes = 1u << d.eew_vd;
   int emul = d.emul_vd;
   uint64_t body_end = vl;
+  unsigned nfields = 1;  // segment loads: NF groups of EMUL registers from vd on
 
   if (opcode == 0x07) {
     const unsigned mop = (bits >> 26) & 3;
     const unsigned lumop = (bits >> 20) & 31;
+    if (!(mop == 0 && lumop == 8)) nfields = ((bits >> 29) & 7) + 1;
     if (mop == 0 && lumop == 8) {  // whole-register load: every byte is body
       const unsigned nreg = ((bits >> 29) & 7) + 1;
       eew_bytes = 1u << d.eew_vd;
@@ -205,16 +211,28 @@ void Checker::compare_vd(const TraceInsn& t, const Decoded& d,
     }
   }
   const unsigned nregs = emul > 0 ? 1u << emul : 1;
-  if (vd + nregs > 32) {
+  if (vd + nfields * nregs > 32) {
     report(t, "destination group past v31 in the model's decode");
     return;
   }
-  // Registers the model wrote outside the destination group
+  // Registers the model wrote outside the destination groups
   for (const auto& w : r.writes) {
-    if (w.reg < vd || w.reg >= vd + nregs) {
+    if (w.reg < vd || w.reg >= vd + nfields * nregs) {
       report(t, "model wrote v" + std::to_string(w.reg) + " outside the destination group");
     }
   }
+  for (unsigned f = 0; f < nfields; ++f) {
+    compare_group(t, vd + f * nregs, nregs, eew_bytes, mask_dest, all_active, tail_cares, vl,
+                  body_end, spurious_end, v0_old);
+  }
+}
+
+// Compares one destination group (vd, nregs registers) of the model with Spike's.
+void Checker::compare_group(const TraceInsn& t, unsigned vd, unsigned nregs, unsigned eew_bytes,
+                            bool mask_dest, bool all_active, bool tail_cares, uint64_t vl,
+                            uint64_t body_end, uint64_t spurious_end,
+                            const std::vector<uint8_t>& v0_old) {
+  const auto& snap = t.insn.snap;
   auto spike_byte = [&](unsigned byte) {
     return spike_vrf_[vd + byte / vlenb_][byte % vlenb_];
   };

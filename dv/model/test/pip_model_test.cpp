@@ -555,9 +555,9 @@ void test_mem() {
     fill_reg(m, 7, 0x00);
     m.execute(mk(vmem(false, 0, 0, 1, 11, W8, 7), snap(0, 0, 12), 0x8008));
     check_eq<uint64_t>(m.vreg_word(7, 0, 0), 0xffffffffffff1111ULL, "vlm.v tail agnostic");
-    // segment load (nf=1) is illegal in this release
-    const Result& sg = m.execute(mk(vmem(false, 1, 0, 1, 0, W8, 4), snap(0, 0, 4), 0x8000));
-    check(sg.trap && sg.cause == CAUSE_ILLEGAL_INSN, "segment load illegal");
+    // vlm.v has no segment form (nf != 0 is reserved)
+    const Result& sg = m.execute(mk(vmem(false, 1, 0, 1, 11, W8, 4), snap(0, 0, 4), 0x8000));
+    check(sg.trap && sg.cause == CAUSE_ILLEGAL_INSN, "vlm.v with nf != 0 illegal");
   }
   {
     // bus error (Sensor-Hub: 16-byte beats): an error at 0xa01f makes the whole beat
@@ -592,6 +592,120 @@ void test_mem() {
 // ------------------------------------------------------------------------------------------
 // Illegal encodings and decode shapes (sections 3.4, 5.2, 5.3, 7.3, 11.2, 16.6)
 // ------------------------------------------------------------------------------------------
+// ------------------------------------------------------------------------------------------
+// Segment accesses, section 7.8: field f of segment i at the segment address + f * EEW bytes,
+// in register group vd + f * EMUL; vstart, trap element and trimmed vl count segments.
+// ------------------------------------------------------------------------------------------
+void test_segment() {
+  {
+    // vlseg2e32.v, VLEN 128, SEW 32, LMUL 1, vl 4: word w of memory holds 0x100 + w
+    Model m(hub());
+    for (unsigned w = 0; w < 8; w += 2)
+      m.mem_write64(0x8000 + 4 * w, ((uint64_t)(0x101 + w) << 32) | (0x100 + w));
+    const Result& r = m.execute(mk(vmem(false, 1, 0, 1, 0, W32, 4), snap(2, 0, 4), 0x8000));
+    check(!r.trap, "vlseg2e32 no trap");
+    for (unsigned i = 0; i < 4; i++) {
+      check_eq<uint64_t>(elem(m, 4, i, 4), 0x100 + 2 * i, "vlseg2e32 field 0 in v4");
+      check_eq<uint64_t>(elem(m, 5, i, 4), 0x101 + 2 * i, "vlseg2e32 field 1 in v5");
+    }
+  }
+  {
+    // vsseg3e8.v, LMUL 1, vl 5: bytes r, g, b of pixel i from v8, v9, v10
+    Model m(hub());
+    for (unsigned i = 0; i < 16; i++) {
+      set_elem(m, 8, i, 1, 0x10 + i);
+      set_elem(m, 9, i, 1, 0x40 + i);
+      set_elem(m, 10, i, 1, 0x80 + i);
+    }
+    const Result& r = m.execute(mk(vmem(true, 2, 0, 1, 0, W8, 8), snap(0, 0, 5), 0x6000));
+    check(!r.trap && r.writes.empty(), "vsseg3e8 no trap, no VRF write");
+    for (unsigned i = 0; i < 5; i++) {
+      check_eq<uint64_t>(m.mem_read8(0x6000 + 3 * i), 0x10 + i, "vsseg3e8 field 0");
+      check_eq<uint64_t>(m.mem_read8(0x6001 + 3 * i), 0x40 + i, "vsseg3e8 field 1");
+      check_eq<uint64_t>(m.mem_read8(0x6002 + 3 * i), 0x80 + i, "vsseg3e8 field 2");
+    }
+    check_eq<uint64_t>(m.mem_read8(0x600f), 0, "vsseg3e8 stops after segment vl-1");
+  }
+  {
+    // vlseg2e16.v at LMUL 2 (Edge-DSP): field 1 lands in the group v6..v7
+    Model m(edge());
+    for (unsigned i = 0; i < 64; i++) {
+      m.mem_write8(0x4000 + 4 * i, (uint8_t)i);
+      m.mem_write8(0x4001 + 4 * i, 0x00);
+      m.mem_write8(0x4002 + 4 * i, (uint8_t)(0x80 + i));
+      m.mem_write8(0x4003 + 4 * i, 0x01);
+    }
+    m.execute(mk(vmem(false, 1, 0, 1, 0, W16, 4), snap(1, 1, 64), 0x4000));
+    check_eq<uint64_t>(elem(m, 4, 63, 2), 63, "vlseg2e16 LMUL 2 field 0 element 63");
+    check_eq<uint64_t>(elem(m, 6, 40, 2), 0x0180 + 40, "vlseg2e16 LMUL 2 field 1 in v6 group");
+  }
+  {
+    // strided vlsseg2e32.v, stride 16 B, and indexed vluxseg2e32.v with byte offsets in v12
+    Model m(hub());
+    for (unsigned w = 0; w < 16; w++) m.mem_write8(0x5000 + 4 * w, (uint8_t)(0x20 + w));
+    m.execute(mk(vmem(false, 1, 2, 1, 11, W32, 4), snap(2, 0, 3), 0x5000, 16));
+    check_eq<uint64_t>(elem(m, 4, 2, 4) & 0xff, 0x28, "vlsseg2e32 field 0 of segment 2");
+    check_eq<uint64_t>(elem(m, 5, 2, 4) & 0xff, 0x29, "vlsseg2e32 field 1 of segment 2");
+    set_elem(m, 12, 0, 4, 0x20);
+    set_elem(m, 12, 1, 4, 0x04);
+    m.execute(mk(vmem(false, 1, 1, 1, 12, W32, 6), snap(2, 0, 2), 0x5000));
+    check_eq<uint64_t>(elem(m, 6, 0, 4) & 0xff, 0x28, "vluxseg2e32 field 0 of segment 0");
+    check_eq<uint64_t>(elem(m, 7, 0, 4) & 0xff, 0x29, "vluxseg2e32 field 1 of segment 0");
+    check_eq<uint64_t>(elem(m, 7, 1, 4) & 0xff, 0x22, "vluxseg2e32 field 1 of segment 1");
+  }
+  {
+    // a page fault in field 1 of segment 1: trap at segment 1, segment 0 written, nothing of
+    // segment 1 (field 0 included) or later changes
+    Model m(hub());
+    m.set_page_fault(0x9000, FAULT_PAGE, FAULT_PAGE);
+    m.mem_write64(0x8ff0, 0x0000000200000001ULL);
+    m.mem_write64(0x8ff8, 0x0000000400000003ULL);
+    fill_reg(m, 4, 0x55);
+    fill_reg(m, 5, 0x55);
+    const Result& r = m.execute(mk(vmem(false, 1, 0, 1, 0, W32, 4), snap(2, 0, 4), 0x8ff4));
+    check(r.trap && r.cause == CAUSE_LOAD_PAGE_FAULT && r.elem == 1 && r.partial &&
+              r.tval == 0x9000,
+          "vlseg2e32 fault in segment 1 field 1");
+    check_eq<uint64_t>(elem(m, 4, 0, 4), 2, "segment 0 field 0 written");
+    check_eq<uint64_t>(elem(m, 5, 0, 4), 3, "segment 0 field 1 written");
+    check_eq<uint64_t>(elem(m, 4, 1, 4), 0x55555555, "segment 1 field 0 not written");
+    check_eq<uint64_t>(elem(m, 5, 3, 4), 0x55555555, "tail of field 1 not written");
+    // the same as fault-only-first: vl trimmed to 1 segment, no trap
+    const Result& f = m.execute(mk(vmem(false, 1, 0, 1, 0x10, W32, 8), snap(2, 0, 4), 0x8ff4));
+    check(!f.trap && f.vl_trimmed && f.new_vl == 1, "vlseg2e32ff trims vl to 1 segment");
+    // restart with vstart = 1 after the fault is repaired: segments 1..3 only
+    m.set_page_fault(0x9000, FAULT_NONE, FAULT_NONE);
+    m.mem_write64(0x9000, 0x0000000600000005ULL);
+    m.mem_write64(0x9008, 0x0000000800000007ULL);
+    m.execute(mk(vmem(false, 1, 0, 1, 0, W32, 4), snap(2, 0, 4, 1), 0x8ff4));
+    check_eq<uint64_t>(elem(m, 4, 1, 4), 4, "restart: segment 1 field 0");
+    check_eq<uint64_t>(elem(m, 5, 3, 4), 0, "restart: segment 3 field 1 (unwritten memory)");
+    check_eq<uint64_t>(elem(m, 4, 3, 4), 8, "restart: segment 3 field 0");
+  }
+  {
+    // legality: EMUL x NF <= 8, groups inside v0..v31, indexed segment load vs. index group
+    Model m(hub());
+    check(m.execute(mk(vmem(false, 2, 0, 1, 0, W32, 4), snap(2, 2, 4), 0x8000)).trap,
+          "vlseg3e32 at LMUL 4 (EMUL x NF = 12) illegal");
+    check(!m.execute(mk(vmem(false, 1, 0, 1, 0, W32, 8), snap(2, 2, 4), 0x8000)).trap,
+          "vlseg2e32 at LMUL 4 (EMUL x NF = 8) legal");
+    check(m.execute(mk(vmem(false, 3, 0, 1, 0, W32, 30), snap(2, 0, 4), 0x8000)).trap,
+          "vlseg4e32 at v30 (past v31) illegal");
+    check(!m.execute(mk(vmem(false, 7, 0, 1, 0, W8, 24), snap(0, 7, 2), 0x8000)).trap,
+          "vlseg8e8 at fractional EMUL into v24..v31 legal");
+    set_elem(m, 13, 0, 4, 0);
+    set_elem(m, 13, 1, 4, 8);
+    check(m.execute(mk(vmem(false, 1, 1, 1, 13, W32, 12), snap(2, 0, 2), 0x8000)).trap,
+          "vluxseg2e32 with v13 (field 1) = index group illegal");
+    check(!m.execute(mk(vmem(true, 1, 1, 1, 13, W32, 12), snap(2, 0, 2), 0x8000)).trap,
+          "vsuxseg2e32 reading v13 as data and index legal");
+    Model b(hub());
+    b.set_built_classes(0x7fff);
+    check(b.execute(mk(vmem(false, 1, 0, 1, 0, W32, 4), snap(2, 0, 4), 0x8000)).trap,
+          "segment load illegal when the segment class is not built");
+  }
+}
+
 void test_decode() {
   Model m(edge());
   auto illegal = [&](uint32_t bits, const Snapshot& s) { return !m.decode(bits, s).legal; };
@@ -782,6 +896,7 @@ int run_all() {
   test_int();
   test_mask_perm();
   test_mem();
+  test_segment();
   test_decode();
   test_fp();
   std::printf("model self-test: %d checks, %d failed\n", g_checks, g_fail);
