@@ -423,8 +423,9 @@ pip_popcount
 ------------
 
 Parameters: ``WIDTH`` (default 64, >= 1). Ports: ``i_data[WIDTH-1:0]``,
-``o_count[$clog2(WIDTH+1)-1:0]`` = number of one bits. Combinational, a balanced adder tree
-(recursive halving, the upper half gets the extra bit when WIDTH is odd).
+``o_count[$clog2(WIDTH+1)-1:0]`` = number of one bits. Combinational: the input is padded
+with zeros to a power of two and summed by a balanced binary adder tree; level l adds pairs of
+l-bit counts into (l+1)-bit counts.
 
 pip_lzc
 -------
@@ -439,4 +440,21 @@ Ports: ``i_data[WIDTH-1:0]``, ``o_count[CNT_W-1:0]``, ``o_zero``.
 - ``TRAILING = 1``: ``o_count`` = number of zero bits below the least significant one
   (``i_data[0]`` set gives 0).
 - ``i_data == 0``: ``o_zero = 1`` and ``o_count = 0``. Otherwise ``o_zero = 0``.
-- Combinational, a binary tree of log2 levels over the input padded to a power of two.
+- Combinational, a binary tree of log2 levels over the input padded to a power of two; each
+  node takes the upper half's count, or the lower half's with the upper half's zeros added as
+  the top bit.
+
+Structure of pip_lzc, pip_popcount and pip_fma_csa
+--------------------------------------------------
+
+These three cells are trees written with generate loops. Each tree level has its own node
+vector, declared inside that level's generate block and sized to that level, and reads the
+level below by name (``gen_level[l-1]``). They once kept every level in one array indexed by
+level: to Verilator each such array is one variable whose bits feed other bits of itself, a
+combinational cycle that its data-flow optimizer (the ``dfg-breakCycles`` stage) had to break
+bit by bit. Verilating one ``pip_lzc`` at ``WIDTH = 512`` (the LSU front end's mask count at
+Edge-DSP) took 482 s with the one array and 4.9 s with the per-level vectors, one
+``pip_popcount`` at ``WIDTH = 512`` 758 s and 2.2 s (``verilator --cc -O3 -Wall`` of the cell
+alone, on a shared machine at a load of about 25 on 8 cores). The function is unchanged:
+``make eqy`` proves the cells equivalent to their one-array versions at the parameter sets the
+design uses (the test plan, "Formal").

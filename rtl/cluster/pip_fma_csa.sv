@@ -51,52 +51,47 @@ module pip_fma_csa #(
     $error("pip_fma_csa: NOUT must be at least 2, NIN and WIDTH at least 1 and 2");
   end
 
-  // Row arrays of every level, sized for the widest (first) level; rows past a level's count
-  // are zero.
-  logic [LEVELS:0][NIN-1:0][WIDTH-1:0] lv;
-
-  assign lv[0] = i_rows;
-
-  for (genvar l = 0; l < LEVELS; l++) begin : gen_level
+  // Level l has its own row vector of exactly f_rows(NIN, l) rows (the simulator's build time
+  // grows with the size of a vector that is assigned in many parts); level 0 is the input.
+  for (genvar l = 0; l <= LEVELS; l++) begin : gen_level
     localparam int unsigned NI = f_rows(NIN, l);
-    localparam int unsigned NG = NI / 3;
-    localparam int unsigned NR = NI % 3;
-    localparam int unsigned NO = f_rows(NIN, l + 1);
+    logic [NI-1:0][WIDTH-1:0] rows;
 
-    for (genvar g = 0; g < NG; g++) begin : gen_csa
-      logic [WIDTH-1:0] x;
-      logic [WIDTH-1:0] y;
-      logic [WIDTH-1:0] z;
-      logic [WIDTH-1:0] maj;
-      assign x              = lv[l][3*g];
-      assign y              = lv[l][3*g+1];
-      assign z              = lv[l][3*g+2];
-      assign maj            = (x & y) | (x & z) | (y & z);
-      assign lv[l+1][2*g]   = x ^ y ^ z;
-      assign lv[l+1][2*g+1] = {maj[WIDTH-2:0], 1'b0};
-      // Carry out of the top bit: dropped (modulo 2^WIDTH).
-      logic unused_carry;
-      assign unused_carry = maj[WIDTH-1];
-    end
-    for (genvar k = 0; k < NR; k++) begin : gen_pass
-      assign lv[l+1][2*NG+k] = lv[l][3*NG+k];
-    end
-    for (genvar k = NO; k < NIN; k++) begin : gen_zero
-      assign lv[l+1][k] = '0;
+    if (l == 0) begin : gen_in
+      assign rows = i_rows;
+    end else begin : gen_csa_level
+      localparam int unsigned NP = f_rows(NIN, l - 1);  // rows of the level below
+      localparam int unsigned NG = NP / 3;
+      localparam int unsigned NR = NP % 3;
+
+      for (genvar g = 0; g < NG; g++) begin : gen_csa
+        logic [WIDTH-1:0] x;
+        logic [WIDTH-1:0] y;
+        logic [WIDTH-1:0] z;
+        logic [WIDTH-1:0] maj;
+        assign x           = gen_level[l-1].rows[3*g];
+        assign y           = gen_level[l-1].rows[3*g+1];
+        assign z           = gen_level[l-1].rows[3*g+2];
+        assign maj         = (x & y) | (x & z) | (y & z);
+        assign rows[2*g]   = x ^ y ^ z;
+        assign rows[2*g+1] = {maj[WIDTH-2:0], 1'b0};
+        // Carry out of the top bit: dropped (modulo 2^WIDTH).
+        logic unused_carry;
+        assign unused_carry = maj[WIDTH-1];
+      end
+      for (genvar k = 0; k < NR; k++) begin : gen_pass
+        assign rows[2*NG+k] = gen_level[l-1].rows[3*NG+k];
+      end
     end
   end
 
   for (genvar k = 0; k < NOUT; k++) begin : gen_out
     if (k < NFINAL) begin : gen_row
-      assign o_rows[k] = lv[LEVELS][k];
+      assign o_rows[k] = gen_level[LEVELS].rows[k];
     end else begin : gen_empty
       assign o_rows[k] = '0;
     end
   end
-
-  // Rows past each level's count (zero) and the last level's rows past NOUT (none).
-  logic unused_rows;
-  assign unused_rows = ^lv;
 
 `ifndef SYNTHESIS
   // Immediate check, true for any input: the output rows keep the sum modulo 2^WIDTH.

@@ -4,7 +4,9 @@
 //   the least significant one. i_data == 0 gives o_zero = 1 and o_count = 0.
 // Latency: combinational. Structure: the input (bit-reversed for TRAILING = 1) is padded with
 //   zeros at the low end to a power of two and counted by a binary tree of log2 levels; each
-//   node selects the upper half's count when the upper half is non-zero.
+//   node selects the upper half's count when the upper half is non-zero. Every level has its
+//   own node vectors, sized to that level (the simulator's build time grows with the size of a
+//   vector that is assigned in many parts).
 module pip_lzc #(
     parameter  int unsigned WIDTH    = 64,
     parameter  bit          TRAILING = 1'b0,
@@ -49,43 +51,37 @@ module pip_lzc #(
     assign o_zero  = !data_pad[0];
     assign o_count = '0;
   end else begin : gen_tree
-    // Level l has PAD_W >> l nodes, each counting 2**l input bits with an l-bit count; node
-    // arrays are sized for the widest level.
-    logic [LEVELS:0][PAD_W-1:0]             zero;
-    logic [LEVELS:0][PAD_W-1:0][LEVELS-1:0] count;
+    // Level l has PAD_W >> l nodes, each covering 2**l input bits: an all-zero flag and, from
+    // level 1, an l-bit count. Level 0 is the input bits.
+    for (genvar l = 0; l <= LEVELS; l++) begin : gen_level
+      localparam int unsigned NODES = PAD_W >> l;
+      logic [NODES-1:0] zero;
 
-    for (genvar n = 0; n < PAD_W; n++) begin : gen_leaf
-      assign zero[0][n]  = !data_pad[n];
-      assign count[0][n] = '0;
-    end
-
-    for (genvar l = 1; l <= LEVELS; l++) begin : gen_level
-      for (genvar n = 0; n < (PAD_W >> l); n++) begin : gen_node
+      if (l == 0) begin : gen_leaf
+        assign zero = ~data_pad;
+      end else begin : gen_node
         // Child 2n+1 is the upper (more significant) half: its count is used unless it is all
-        // zero, in which case the lower half's count gets the upper half's 2**(l-1) zeros added
-        // as the new top bit.
-        logic hi_zero;
-        assign hi_zero    = zero[l-1][2*n+1];
-        assign zero[l][n] = hi_zero && zero[l-1][2*n];
-        if (l == 1) begin : gen_first
-          assign count[l][n] = LEVELS'(hi_zero);
-        end else begin : gen_upper
-          logic [l-2:0] sub_count;
-          assign sub_count   = hi_zero ? count[l-1][2*n][l-2:0] : count[l-1][2*n+1][l-2:0];
-          assign count[l][n] = LEVELS'({hi_zero, sub_count});
+        // zero, in which case the lower half's count gets the upper half's 2**(l-1) zeros
+        // added as the new top bit.
+        logic [NODES-1:0][l-1:0] count;
+        for (genvar n = 0; n < NODES; n++) begin : gen_pair
+          logic hi_zero;
+          assign hi_zero = gen_level[l-1].zero[2*n+1];
+          assign zero[n] = hi_zero && gen_level[l-1].zero[2*n];
+          if (l == 1) begin : gen_first
+            assign count[n] = hi_zero;
+          end else begin : gen_upper
+            assign count[n] = {
+              hi_zero,
+              hi_zero ? gen_level[l-1].gen_node.count[2*n] : gen_level[l-1].gen_node.count[2*n+1]
+            };
+          end
         end
       end
-      for (genvar n = (PAD_W >> l); n < PAD_W; n++) begin : gen_unused_node
-        assign zero[l][n]  = 1'b1;
-        assign count[l][n] = '0;
-      end
     end
 
-    logic unused_nodes;
-    assign unused_nodes = ^{zero[LEVELS][PAD_W-1:1], count[LEVELS][PAD_W-1:1]};
-
-    assign o_zero = zero[LEVELS][0];
-    assign o_count = o_zero ? '0 : CNT_W'(count[LEVELS][0]);
+    assign o_zero  = gen_level[LEVELS].zero[0];
+    assign o_count = o_zero ? '0 : CNT_W'(gen_level[LEVELS].gen_node.count[0]);
   end
 
 endmodule
