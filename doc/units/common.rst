@@ -122,8 +122,13 @@ Behaviour
 
 Assertions: no push handshake while full and no pop of a stored entry while empty
 (internal overflow/underflow), ``o_count <= DEPTH``, ``o_full``/``o_empty`` consistent with
-``o_count``; with ``CHECK_PUSH``: ``!(i_push_valid && o_full)``; with ``CHECK_POP``:
-``!(i_pop_ready && !o_pop_valid)``; controls are never X after reset.
+``o_count``, the write pointer ``o_count`` entries after the read pointer (modulo DEPTH),
+``o_pop_valid`` exactly when an entry is stored or (fall-through) pushed; a watched entry (the
+next stored one whenever none is watched; any one in the formal proof) stays stored with its
+data until it leaves, and leaves after exactly the entries ahead of it with its data (order, no
+loss, no duplication); with ``CHECK_PUSH``: ``!(i_push_valid && o_full)``; with ``CHECK_POP``:
+``!(i_pop_ready && !o_pop_valid)``; controls are never X after reset (simulation only). Each is
+one expression, proved by k-induction (the test plan, "Formal").
 
 Elaboration checks: ``DEPTH >= 1``, ``WIDTH >= 1``.
 
@@ -160,8 +165,12 @@ Behaviour
 - Order is preserved; no entry is lost or duplicated. After reset both registers are empty
   (``o_valid = 0``, ``o_ready = 1``).
 
-Assertions: output valid stays high and data stable until taken; never an input
-handshake while the skid register is full (internal); controls never X after reset.
+Assertions: output valid stays high and data stable until taken; the skid register holds an
+entry only behind an output entry; a watched entry (the next accepted one whenever none is
+watched; any one in the formal proof) stays in the output or the skid register with its data
+and leaves after exactly the entries ahead of it (order, no loss, no duplication); controls never
+X after reset (simulation only). Each is one expression, proved by k-induction (the test plan,
+"Formal").
 
 pip_credit_cnt
 --------------
@@ -192,7 +201,10 @@ Behaviour
 - Underflow (``i_take`` while ``o_count == 0``) and overflow (next count > ``CREDITS``) are
   design errors caught by assertions; the count after such an error is unspecified.
 
-Assertions: no underflow, no overflow, ``o_count <= CREDITS``, inputs never X after reset.
+Assertions: no underflow, no overflow, ``o_count <= CREDITS``, ``o_avail == (o_count != 0)``,
+conservation (``o_count`` plus the credits taken and not returned, counted separately, equals
+``CREDITS``), inputs never X after reset (simulation only). Each is one expression, proved by
+k-induction (the test plan, "Formal").
 
 pip_arb_rr
 ----------
@@ -226,7 +238,11 @@ Behaviour
 - Fairness: a requester that keeps requesting is granted within N advancing cycles.
 
 Assertions: ``o_grant`` is one-hot or zero, zero exactly when ``i_req`` is zero, and a
-subset of ``i_req``; ``o_grant_idx`` matches ``o_grant``.
+subset of ``i_req``; ``o_grant_idx`` matches ``o_grant``; the mask is a pointer (ones from P
+up); after an advancing grant to g the pointer is g+1 (0 after N-1); no requester before the
+granted one in the order P, P+1, ..., P-1 requests; a requester that keeps requesting loses at
+most N-1 advancing cycles (with the remaining distance to the pointer, the bound is inductive).
+Each is one expression, proved by k-induction (the test plan, "Formal").
 
 pip_arb_age
 -----------
@@ -261,7 +277,9 @@ Behaviour
 - No state: purely combinational.
 
 Assertions: ``o_grant`` one-hot or zero, zero exactly when ``i_req`` is zero, subset of
-``i_req``; ``o_grant_idx`` matches ``o_grant``.
+``i_req``; ``o_grant_idx`` matches ``o_grant``; no requester that is older than the granted one,
+or as old with a lower index, requests. Each is one expression, proved for N = 5 and 8 (the test
+plan, "Formal").
 
 RAM wrappers: pip_ram_1r1w and pip_ram_1rw
 ------------------------------------------

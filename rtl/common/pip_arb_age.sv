@@ -66,8 +66,10 @@ module pip_arb_age #(
   end
 
 `ifndef SYNTHESIS
+  // Every check is one expression, so the formal proof (dv/formal, the test plan's "Formal")
+  // proves these same assertions.
   a_grant_onehot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_grant))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_grant & (o_grant - 1'b1)) == '0)
   else $error("pip_arb_age: grant not one-hot");
   a_grant_subset :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_grant & ~i_req) == '0)
@@ -78,9 +80,25 @@ module pip_arb_age #(
   a_idx_match :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_grant == '0) || o_grant[o_grant_idx])
   else $error("pip_arb_age: grant index does not match grant");
+
+  // Oldest first: no requester j is older than the granted one, or as old with a lower index.
+  for (genvar i = 0; i < N; i++) begin : gen_oldest_check
+    logic [N-1:0] chk_before;  // requesters that must win over i
+    for (genvar j = 0; j < N; j++) begin : gen_before
+      assign chk_before[j] = (i_age[j] < i_age[i]) || ((i_age[j] == i_age[i]) && (j < i));
+    end
+    a_oldest :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !o_grant[i] || ((i_req & chk_before) == '0))
+    else $error("pip_arb_age: grant to %0d while an older requester waits", i);
+  end
+
+`ifndef FORMAL
+  // X check: the formal model is two-valued.
   a_req_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(i_req))
   else $error("pip_arb_age: request unknown");
+`endif
 `endif
 
 endmodule

@@ -55,11 +55,23 @@ module pip_credit_cnt #(
   assign o_avail = avail_r;
 
 `ifndef SYNTHESIS
+  // Every check is one expression, so the formal proof (dv/formal, the test plan's "Formal")
+  // proves these same assertions.
+  // Credits held downstream, counted independently of the counter: takes minus gives.
+  logic [SUM_W-1:0] chk_out_r;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      chk_out_r <= '0;
+    end else begin
+      chk_out_r <= chk_out_r + SUM_W'(i_take) - SUM_W'(i_give);
+    end
+  end
+
   a_no_underflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_take |-> avail_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_take || avail_r)
   else $error("pip_credit_cnt: credit taken with none available");
   a_no_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_take && !avail_r) |-> sum <= SUM_MAX)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_take && !avail_r) || (sum <= SUM_MAX))
   else $error("pip_credit_cnt: more credits returned than issued");
   // Only meaningful when the counter can represent values above CREDITS.
   if (CREDITS < (2 ** CNT_W) - 1) begin : gen_count_range
@@ -70,9 +82,16 @@ module pip_credit_cnt #(
   a_avail_consistent :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) avail_r == (count_r != '0))
   else $error("pip_credit_cnt: avail flag inconsistent with count");
+  // Conservation: available and outstanding credits add up to CREDITS.
+  a_conservation :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (SUM_W'(count_r) + chk_out_r) == SUM_MAX)
+  else $error("pip_credit_cnt: available plus outstanding credits differ from CREDITS");
+`ifndef FORMAL
+  // X check: the formal model is two-valued.
   a_ctrl_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown({i_take, i_give}))
   else $error("pip_credit_cnt: control input unknown");
+`endif
 `endif
 
 endmodule

@@ -139,6 +139,65 @@ module pip_fifo #(
   assign o_empty = empty_r;
 
 `ifndef SYNTHESIS
+  // Every check is one expression, so the formal proof (dv/formal, the test plan's "Formal")
+  // proves these same assertions.
+  localparam logic [PTR_W:0] PTR_END = (PTR_W + 1)'(DEPTH);
+
+  // Pointer distance: the write pointer is count entries after the read pointer, modulo DEPTH.
+  logic [PTR_W:0] chk_wr_ptr;
+  always_comb begin
+    chk_wr_ptr = {1'b0, rd_ptr_r} + (PTR_W + 1)'(count_r);
+    if (chk_wr_ptr >= PTR_END) begin
+      chk_wr_ptr = chk_wr_ptr - PTR_END;
+    end
+  end
+
+  // Watched entry: a checker that follows one stored entry from its push to its pop. chk_pos_r
+  // counts the stored entries ahead of it. In simulation the next stored entry is watched
+  // whenever none is; in the formal proof chk_start is free, so every entry can be the watched
+  // one, which makes the order check complete.
+  logic             chk_start;
+  logic             chk_trk_r;
+  logic [CNT_W-1:0] chk_pos_r;
+  T                 chk_data_r;
+  logic             chk_head;  // the watched entry leaves in this cycle
+  logic [  PTR_W:0] chk_slot;  // storage slot of the watched entry
+  T                 chk_slot_data;
+`ifdef FORMAL
+  (* anyseq *) logic chk_free;
+  assign chk_start = chk_free;
+`else
+  assign chk_start = 1'b1;
+`endif
+  assign chk_head = chk_trk_r && unstore && (chk_pos_r == '0);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      chk_trk_r <= 1'b0;
+      chk_pos_r <= '0;
+    end else if (!chk_trk_r) begin
+      chk_trk_r <= store && chk_start;
+      chk_pos_r <= count_r - CNT_W'(unstore);
+    end else begin
+      chk_trk_r <= !chk_head;
+      chk_pos_r <= chk_pos_r - CNT_W'(unstore);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!chk_trk_r && store) begin
+      chk_data_r <= i_push_data;
+    end
+  end
+
+  always_comb begin
+    chk_slot = {1'b0, rd_ptr_r} + (PTR_W + 1)'(chk_pos_r);
+    if (chk_slot >= PTR_END) begin
+      chk_slot = chk_slot - PTR_END;
+    end
+    chk_slot_data = mem_r[chk_slot[PTR_W-1:0]];
+  end
+
   a_no_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(store && full_r))
   else $error("pip_fifo: push into a full FIFO");
@@ -155,11 +214,23 @@ module pip_fifo #(
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (full_r == (count_r == CNT_FULL)) && (empty_r == (count_r == '0)))
   else $error("pip_fifo: full/empty flags inconsistent with count");
-  a_ctrl_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
-      {i_push_valid, i_pop_ready, i_flush}
-  ))
-  else $error("pip_fifo: control input unknown");
+  a_pointers :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ({1'b0, rd_ptr_r} < PTR_END) && (chk_wr_ptr[PTR_W-1:0] == wr_ptr_r))
+  else $error("pip_fifo: pointers inconsistent with count");
+  a_pop_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_pop_valid == (!empty_r || (FALL_THROUGH && i_push_valid)))
+  else $error("pip_fifo: pop side valid without an entry");
+  // The watched entry is still stored (not lost), in its slot, with its data.
+  a_watch_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !chk_trk_r || ((chk_pos_r < count_r) && (chk_slot_data == chk_data_r)))
+  else $error("pip_fifo: watched entry lost or changed");
+  // First in, first out: the watched entry leaves after exactly the entries ahead of it.
+  a_data_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !chk_head || (o_pop_data == chk_data_r))
+  else $error("pip_fifo: entry popped out of order or changed");
   if (CHECK_PUSH) begin : gen_check_push
     a_push_when_full :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_push_valid && full_r))
@@ -170,6 +241,14 @@ module pip_fifo #(
     assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_pop_ready && !o_pop_valid))
     else $error("pip_fifo: pop while empty (credit error)");
   end
+`ifndef FORMAL
+  // X check: the formal model is two-valued.
+  a_ctrl_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
+      {i_push_valid, i_pop_ready, i_flush}
+  ))
+  else $error("pip_fifo: control input unknown");
+`endif
 `endif
 
 endmodule

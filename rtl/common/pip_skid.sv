@@ -98,18 +98,89 @@ module pip_skid #(
   assign o_data  = out_data_r;
 
 `ifndef SYNTHESIS
+  // Every check is one expression, so the formal proof (dv/formal, the test plan's "Formal")
+  // proves these same assertions.
+  logic in_hs;
+  logic out_hs;
+  assign in_hs  = i_valid && o_ready;
+  assign out_hs = o_valid && i_ready;
+
+  // Output entry of a stalled cycle, for the hold check in the next cycle.
+  logic chk_stall_r;
+  T     chk_held_r;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      chk_stall_r <= 1'b0;
+    end else begin
+      chk_stall_r <= o_valid && !i_ready;
+    end
+  end
+  always_ff @(posedge i_clk) begin
+    if (o_valid && !i_ready) begin
+      chk_held_r <= o_data;
+    end
+  end
+
+  // Watched entry: a checker that follows one accepted entry to its output handshake;
+  // chk_pos_r is 1 while an older entry is ahead of it. In simulation the next accepted entry is
+  // watched whenever none is; in the formal proof chk_start is free, so every entry can be the
+  // watched one, which makes the order check complete.
+  logic chk_start;
+  logic chk_trk_r;
+  logic chk_pos_r;
+  T     chk_data_r;
+  logic chk_head;  // the watched entry is taken in this cycle
+`ifdef FORMAL
+  (* anyseq *) logic chk_free;
+  assign chk_start = chk_free;
+`else
+  assign chk_start = 1'b1;
+`endif
+  assign chk_head = chk_trk_r && out_hs && !chk_pos_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      chk_trk_r <= 1'b0;
+      chk_pos_r <= 1'b0;
+    end else if (!chk_trk_r) begin
+      chk_trk_r <= in_hs && chk_start;
+      chk_pos_r <= out_valid_r && !i_ready;
+    end else begin
+      chk_trk_r <= !chk_head;
+      chk_pos_r <= chk_pos_r && !out_hs;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!chk_trk_r && in_hs) begin
+      chk_data_r <= i_data;
+    end
+  end
+
   a_out_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (o_valid && !i_ready) |=> (o_valid && $stable(
-      o_data
-  )))
+    !chk_stall_r || (o_valid && (o_data == chk_held_r)))
   else $error("pip_skid: output entry dropped or changed while stalled");
   a_skid_only_when_stalled :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) skid_valid_r |-> out_valid_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !skid_valid_r || out_valid_r)
   else $error("pip_skid: skid register full while output register empty");
+  // The watched entry is held in the output register, or in the skid register behind the
+  // output entry, with its data: it is neither lost nor changed.
+  a_watch_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !chk_trk_r || (chk_pos_r ? (skid_valid_r && (skid_data_r == chk_data_r)) :
+    (out_valid_r && (out_data_r == chk_data_r))))
+  else $error("pip_skid: watched entry lost or changed");
+  // In order: the watched entry leaves after exactly the entries ahead of it.
+  a_data_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !chk_head || (o_data == chk_data_r))
+  else $error("pip_skid: entry delivered out of order or changed");
+`ifndef FORMAL
+  // X check: the formal model is two-valued.
   a_ctrl_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown({i_valid, i_ready}))
   else $error("pip_skid: control input unknown");
+`endif
 `endif
 
 endmodule
