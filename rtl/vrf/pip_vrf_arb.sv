@@ -109,10 +109,10 @@ module pip_vrf_arb
   end
 
 `ifndef SYNTHESIS
-  // Reference: the two-stage arbitration written with the common age arbiter, over ages from
-  // the subtract; the grants must be the same.
-  localparam int unsigned IDX_W = $clog2(NRQ);
-
+  // Reference, written from the specification and checked pair by pair: ages from the
+  // subtract (sb_id - head) mod SB_DEPTH, the port stage and the bank stage. Every check is one
+  // expression, so the formal proof (dv/formal, the test plan's "Formal") proves these same
+  // assertions.
   function automatic logic [NRQ-1:0] port_members(int unsigned p);
     logic [NRQ-1:0] mask;
     for (int unsigned rq = 0; rq < NRQ; rq++) begin
@@ -121,113 +121,102 @@ module pip_vrf_arb
     return mask;
   endfunction
 
-  logic [    NRQ-1:0][SB_IDX_W-1:0] ref_age;
-  logic [NRPORTS-1:0][     NRQ-1:0] ref_port_grant;
-  logic [    NRQ-1:0]               ref_port_win;
-  logic [ NBANKS-1:0][     NRQ-1:0] ref_bank_req;
-  logic [ NBANKS-1:0][     NRQ-1:0] ref_bank_grant;
-  logic [    NRQ-1:0]               ref_grant;
-  logic [    NRQ-1:0]               oldest;
-  logic [  IDX_W-1:0]               unused_oldest_idx;
-  logic                             unused_oldest_valid;
+  pip_sbid_t [   NRQ-1:0]          ref_age;
+  logic      [   NRQ-1:0][NRQ-1:0] ref_before;  // ref_before[j][i]: j is served before i
+  logic      [NBANKS-1:0][NRQ-1:0] ref_in_bank;
+  logic      [   NRQ-1:0]          ref_port_win;
+  logic      [   NRQ-1:0]          ref_grant;
+  logic      [   NRQ-1:0]          ref_oldest;
 
   for (genvar i = 0; i < NRQ; i++) begin : gen_ref_age
     assign ref_age[i] = i_rreq[i].sb_id - i_sb_head;
-  end
-
-  for (genvar p = 0; p < NRPORTS; p++) begin : gen_ref_port
-    localparam logic [NRQ-1:0] MEMBERS = port_members(p);
-    logic [IDX_W-1:0] unused_idx;
-    logic             unused_valid;
-
-    pip_arb_age #(
-        .N    (NRQ),
-        .AGE_W(SB_IDX_W)
-    ) u_port_arb (
-        .i_clk      (i_clk),
-        .i_rst_n    (i_rst_n),
-        .i_req      (req & MEMBERS),
-        .i_age      (ref_age),
-        .o_grant    (ref_port_grant[p]),
-        .o_grant_idx(unused_idx),
-        .o_valid    (unused_valid)
-    );
+    for (genvar j = 0; j < NRQ; j++) begin : gen_ref_before
+      assign ref_before[j][i] = (ref_age[j] < ref_age[i]) ||
+          ((ref_age[j] == ref_age[i]) && (j < i));
+    end
+    for (genvar b = 0; b < NBANKS; b++) begin : gen_ref_bank
+      assign ref_in_bank[b][i] = (i_rreq[i].word[BANK_W-1:0] == BANK_W'(b));
+    end
   end
 
   always_comb begin
-    ref_port_win = '0;
-    for (int unsigned p = 0; p < NRPORTS; p++) begin
-      ref_port_win |= ref_port_grant[p];
+    for (int unsigned i = 0; i < NRQ; i++) begin
+      ref_port_win[i] = req[i];
+      ref_oldest[i]   = req[i];
+      for (int unsigned j = 0; j < NRQ; j++) begin
+        if (req[j] && ref_before[j][i]) begin
+          ref_oldest[i] = 1'b0;
+          if (rq_port(j) == rq_port(i)) begin
+            ref_port_win[i] = 1'b0;
+          end
+        end
+      end
     end
-  end
-
-  for (genvar b = 0; b < NBANKS; b++) begin : gen_ref_bank
-    logic [IDX_W-1:0] unused_idx;
-    logic             unused_valid;
-
-    for (genvar i = 0; i < NRQ; i++) begin : gen_bank_req
-      assign ref_bank_req[b][i] = ref_port_win[i] && (i_rreq[i].word[BANK_W-1:0] == BANK_W'(b));
-    end
-
-    pip_arb_age #(
-        .N    (NRQ),
-        .AGE_W(SB_IDX_W)
-    ) u_bank_arb (
-        .i_clk      (i_clk),
-        .i_rst_n    (i_rst_n),
-        .i_req      (ref_bank_req[b]),
-        .i_age      (ref_age),
-        .o_grant    (ref_bank_grant[b]),
-        .o_grant_idx(unused_idx),
-        .o_valid    (unused_valid)
-    );
   end
 
   always_comb begin
-    ref_grant = '0;
-    for (int unsigned b = 0; b < NBANKS; b++) begin
-      ref_grant |= ref_bank_grant[b];
+    for (int unsigned i = 0; i < NRQ; i++) begin
+      ref_grant[i] = ref_port_win[i];
+      for (int unsigned j = 0; j < NRQ; j++) begin
+        if ((rq_port(
+                j
+            ) != rq_port(
+                i
+            )) && ref_port_win[j] && ref_before[j][i] &&
+                (i_rreq[j].word[BANK_W-1:0] == i_rreq[i].word[BANK_W-1:0])) begin
+          ref_grant[i] = 1'b0;
+        end
+      end
     end
   end
 
-  pip_arb_age #(
-      .N    (NRQ),
-      .AGE_W(SB_IDX_W)
-  ) u_oldest (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_req      (req),
-      .i_age      (ref_age),
-      .o_grant    (oldest),
-      .o_grant_idx(unused_oldest_idx),
-      .o_valid    (unused_oldest_valid)
-  );
-
-  a_same_as_reference :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (o_grant == ref_grant) && (port_win == ref_port_win))
-  else $error("pip_vrf_arb: grants differ from the two-stage reference arbitration");
-
+  a_port_stage :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) port_win == ref_port_win)
+  else $error("pip_vrf_arb: port winners differ from the oldest request of each port");
+  a_bank_stage :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_grant == ref_grant)
+  else $error("pip_vrf_arb: grants differ from the oldest port winner of each bank");
+  a_conflict :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_conflict == (ref_port_win & ~o_grant))
+  else $error("pip_vrf_arb: conflict flags differ from the port winners not granted");
   a_oldest_granted :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (oldest & ~o_grant) == '0)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (ref_oldest & ~o_grant) == '0)
   else $error("pip_vrf_arb: the oldest active request is not granted");
+  a_grant_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_grant & ~req) == '0)
+  else $error("pip_vrf_arb: grant without an active request");
 
   for (genvar p = 0; p < NRPORTS; p++) begin : gen_port_check
     localparam logic [NRQ-1:0] MEMBERS = port_members(p);
+    logic [NRQ-1:0] chk_port_grant;
+    assign chk_port_grant = o_grant & MEMBERS;
     a_one_per_port :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_grant & MEMBERS))
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (chk_port_grant & (chk_port_grant - 1'b1)) == '0)
     else $error("pip_vrf_arb: two grants on logical port %0d", p);
   end
 
   for (genvar b = 0; b < NBANKS; b++) begin : gen_bank_check
+    logic      [NRQ-1:0] chk_bank_grant;
+    pip_word_t           chk_word;
+    assign chk_bank_grant = o_grant & ref_in_bank[b];
+    always_comb begin
+      chk_word = '0;
+      for (int unsigned i = 0; i < NRQ; i++) begin
+        if (chk_bank_grant[i]) begin
+          chk_word = i_rreq[i].word;
+        end
+      end
+    end
     a_one_per_bank :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(ref_bank_grant[b]))
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (chk_bank_grant & (chk_bank_grant - 1'b1)) == '0)
     else $error("pip_vrf_arb: two grants on bank %0d", b);
+    a_bank_read :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_bank_re[b] == (chk_bank_grant != '0)) && (!o_bank_re[b] || (o_bank_word[b] == chk_word)))
+    else $error("pip_vrf_arb: bank %0d read enable or word differs from its grant", b);
   end
-
-  a_grant_valid :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_grant & ~req) == '0)
-  else $error("pip_vrf_arb: grant without an active request");
 `endif
 
 endmodule
