@@ -248,33 +248,177 @@ module pip_wb
   // ---------------------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------------------
+  // pip_wb's checks also run in the formal proof of the allocation and credits (dv/formal), which
+  // reads the design as synthesized (SYNTHESIS defined) with FORMAL defined.
 `ifndef SYNTHESIS
+  `define PIP_WB_CHECKS
+`elsif FORMAL
+  `define PIP_WB_CHECKS
+`endif
+`ifdef PIP_WB_CHECKS
+  // Every check is one expression, so the formal proof takes these same assertions.
+  localparam int unsigned OCC_W = $clog2(RESQ_DEPTH_MAX + 1) + 1;
+
   for (genvar s = 0; s < NRES; s++) begin : gen_src_check
-    a_no_overflow :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_res[s].valid && q_full[s]))
-    else $error("pip_wb: source %0d pushed into a full result queue (credit error)", s);
-    a_push_known :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(i_res[s].valid))
-    else $error("pip_wb: source %0d valid unknown", s);
-    a_head_stored :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) head_valid[s] |-> head[s].valid)
-    else $error("pip_wb: queue %0d head without its valid bit", s);
+    localparam logic [OCC_W-1:0] DEPTH_S = OCC_W'(resq_depth(s));
+
+    // Per-source copies of the unpacked arrays (the formal reader takes no array element in an
+    // assertion).
+    logic chk_push;
+    logic chk_head_stored;
+    logic chk_credit;
+    assign chk_push        = i_res[s].valid;
+    assign chk_head_stored = head[s].valid;
+    assign chk_credit      = o_res_credit[s];
+
+    // Tokens in the queue (pushes minus pops) and tokens whose credit has not returned.
+    logic [OCC_W-1:0] chk_occ_r;
+    logic [OCC_W-1:0] chk_held;
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        chk_occ_r <= '0;
+      end else begin
+        chk_occ_r <= chk_occ_r + OCC_W'(chk_push) - OCC_W'(pop[s]);
+      end
+    end
+    assign chk_held = chk_occ_r + OCC_W'(credit_r[s]);
+
     // A queue head is taken by at most one write channel (the one of its bank).
     logic [NWCH-1:0] src_gnt;
     for (genvar c = 0; c < NWCH; c++) begin : gen_src_gnt
       assign src_gnt[c] = ch_gnt[c][s];
     end
+
+    // Heads of the same bank that must be taken before this one: older, or as old with a lower
+    // source index.
+    logic [NRES-1:0] chk_before;
+    for (genvar j = 0; j < NRES; j++) begin : gen_before
+      assign chk_before[j] = head_valid[j] &&
+          (head[j].word[BANK_W-1:0] == head[s].word[BANK_W-1:0]) &&
+          ((age[j] < age[s]) || ((age[j] == age[s]) && (j < s)));
+    end
+
+    // Watched token: a checker that follows one token of this source from its push to its
+    // write cycle; chk_pos_r counts the tokens ahead of it in the queue. In simulation the next
+    // token is watched whenever none is; in the formal proof chk_start is free, so every token
+    // can be the watched one.
+    logic                   chk_start;
+    logic                   chk_trk_r;
+    logic       [OCC_W-1:0] chk_pos_r;
+    pip_sbid_t              chk_sb_r;
+    pip_word_t              chk_word_r;
+    logic                   chk_last_r;
+    logic                   chk_we_r;
+    logic                   chk_head;  // the watched token is taken in this cycle
+    logic                   chk_wcyc_r;  // the watched token's write cycle
+    pip_wprog_t             chk_wprog;
+`ifdef FORMAL
+    (* anyseq *) logic chk_free;
+    assign chk_start = chk_free;
+`else
+    assign chk_start = 1'b1;
+`endif
+    assign chk_head = chk_trk_r && pop[s] && (chk_pos_r == '0);
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        chk_trk_r  <= 1'b0;
+        chk_pos_r  <= '0;
+        chk_wcyc_r <= 1'b0;
+      end else begin
+        chk_wcyc_r <= chk_head;
+        if (!chk_trk_r) begin
+          chk_trk_r <= chk_push && chk_start;
+          chk_pos_r <= chk_occ_r - OCC_W'(pop[s]);
+        end else begin
+          chk_trk_r <= !chk_head;
+          chk_pos_r <= chk_pos_r - OCC_W'(pop[s]);
+        end
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (!chk_trk_r && chk_push) begin
+        chk_sb_r   <= i_res[s].sb_id;
+        chk_word_r <= i_res[s].word;
+        chk_last_r <= i_res[s].last;
+        chk_we_r   <= (i_res[s].lane_we != '0);
+      end
+    end
+
+    always_comb begin
+      chk_wprog = o_wprog[0];
+      for (int unsigned c = 0; c < NWCH; c++) begin
+        if (chk_word_r[BANK_W-1:0] == BANK_W'(c)) begin
+          chk_wprog = o_wprog[c];
+        end
+      end
+    end
+
+    a_no_overflow :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !(chk_push && q_full[s]))
+    else $error("pip_wb: source %0d pushed into a full result queue (credit error)", s);
+    a_head_stored :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !head_valid[s] || chk_head_stored)
+    else $error("pip_wb: queue %0d head without its valid bit", s);
+    // The queue's status follows its token count.
+    a_occupancy :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (chk_occ_r <= DEPTH_S) && (head_valid[s] == (chk_occ_r != '0)) &&
+      (q_full[s] == (chk_occ_r == DEPTH_S)))
+    else $error("pip_wb: queue %0d status differs from its token count", s);
+    // Credit conservation: the source holds resq_depth(s) minus the tokens in the queue and the
+    // credits on their way back, so these never exceed the queue depth.
+    a_credit_held :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) chk_held <= DEPTH_S)
+    else $error("pip_wb: source %0d has more tokens and credits out than its queue depth", s);
+    a_pop_head :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !pop[s] || head_valid[s])
+    else $error("pip_wb: queue %0d popped while empty", s);
     a_one_channel_per_source :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(src_gnt))
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) (src_gnt & (src_gnt - 1'b1)) == '0)
     else $error("pip_wb: queue %0d head granted to more than one write channel", s);
+    // Oldest first: a head that no other head of its bank must precede is taken.
+    a_oldest_taken :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !head_valid[s] || (chk_before != '0) || pop[s])
+    else $error("pip_wb: queue %0d holds the oldest head of its bank and is not served", s);
+    // No token lost: the watched one is still in the queue behind chk_pos_r tokens.
+    a_watch_kept :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !chk_trk_r || (chk_pos_r < chk_occ_r))
+    else $error("pip_wb: watched token of source %0d lost", s);
+    // In order, once: the watched token is written on its bank's channel, with its instruction,
+    // word, write enable and last flag, and its credit returns, in the cycle after it leaves
+    // the queue.
+    a_token_written :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !chk_wcyc_r || (chk_wprog.valid && (chk_wprog.sb_id == chk_sb_r) &&
+      (chk_wprog.word == chk_word_r) && (chk_wprog.last == chk_last_r) &&
+      (chk_wprog.we == chk_we_r) && chk_credit))
+    else $error("pip_wb: token of source %0d not written in order on its channel", s);
+`ifndef FORMAL
+    // X check: the formal model is two-valued.
+    a_push_known :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(chk_push))
+    else $error("pip_wb: source %0d valid unknown", s);
+`endif
   end
 
   for (genvar c = 0; c < NWCH; c++) begin : gen_ch_check
+    logic [BANK_W-1:0] chk_wst_bank;
+    assign chk_wst_bank = wst_word_r[c][BANK_W-1:0];
+    a_one_grant_per_channel :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) (ch_gnt[c] & (ch_gnt[c] - 1'b1)) == '0)
+    else $error("pip_wb: channel %0d granted to two queue heads", c);
+    a_grant_of_bank :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) (ch_gnt[c] & ~ch_req[c]) == '0)
+    else $error("pip_wb: channel %0d granted to a head of another bank", c);
     a_bank_of_channel :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      wst_valid_r[c] |-> (wst_word_r[c][BANK_W-1:0] == BANK_W'(c)))
+      !wst_valid_r[c] || (chk_wst_bank == BANK_W'(c)))
     else $error("pip_wb: channel %0d writes another bank", c);
   end
+  `undef PIP_WB_CHECKS
 `endif
 
 endmodule
