@@ -290,12 +290,17 @@ module pip_wb
     end
 
     // Heads of the same bank that must be taken before this one: older, or as old with a lower
-    // source index.
+    // source index. Ages are computed here again, so that a fault in the allocation's ages
+    // shows.
     logic [NRES-1:0] chk_before;
     for (genvar j = 0; j < NRES; j++) begin : gen_before
+      pip_sbid_t chk_age_j;
+      pip_sbid_t chk_age_s;
+      assign chk_age_j = head[j].sb_id - i_sb_head;
+      assign chk_age_s = head[s].sb_id - i_sb_head;
       assign chk_before[j] = head_valid[j] &&
           (head[j].word[BANK_W-1:0] == head[s].word[BANK_W-1:0]) &&
-          ((age[j] < age[s]) || ((age[j] == age[s]) && (j < s)));
+          ((chk_age_j < chk_age_s) || ((chk_age_j == chk_age_s) && (j < s)));
     end
 
     // Watched token: a checker that follows one token of this source from its push to its
