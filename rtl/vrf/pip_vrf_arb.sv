@@ -121,6 +121,7 @@ module pip_vrf_arb
     return mask;
   endfunction
 
+  logic      [   NRQ-1:0]          ref_req;  // active requests, formed again here
   pip_sbid_t [   NRQ-1:0]          ref_age;
   logic      [   NRQ-1:0][NRQ-1:0] ref_before;  // ref_before[j][i]: j is served before i
   logic      [NBANKS-1:0][NRQ-1:0] ref_in_bank;
@@ -129,6 +130,7 @@ module pip_vrf_arb
   logic      [   NRQ-1:0]          ref_oldest;
 
   for (genvar i = 0; i < NRQ; i++) begin : gen_ref_age
+    assign ref_req[i] = i_en && i_rreq[i].valid;
     assign ref_age[i] = i_rreq[i].sb_id - i_sb_head;
     for (genvar j = 0; j < NRQ; j++) begin : gen_ref_before
       assign ref_before[j][i] = (ref_age[j] < ref_age[i]) ||
@@ -141,10 +143,10 @@ module pip_vrf_arb
 
   always_comb begin
     for (int unsigned i = 0; i < NRQ; i++) begin
-      ref_port_win[i] = req[i];
-      ref_oldest[i]   = req[i];
+      ref_port_win[i] = ref_req[i];
+      ref_oldest[i]   = ref_req[i];
       for (int unsigned j = 0; j < NRQ; j++) begin
-        if (req[j] && ref_before[j][i]) begin
+        if (ref_req[j] && ref_before[j][i]) begin
           ref_oldest[i] = 1'b0;
           if (rq_port(j) == rq_port(i)) begin
             ref_port_win[i] = 1'b0;
@@ -183,7 +185,7 @@ module pip_vrf_arb
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (ref_oldest & ~o_grant) == '0)
   else $error("pip_vrf_arb: the oldest active request is not granted");
   a_grant_valid :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_grant & ~req) == '0)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_grant & ~ref_req) == '0)
   else $error("pip_vrf_arb: grant without an active request");
 
   for (genvar p = 0; p < NRPORTS; p++) begin : gen_port_check
