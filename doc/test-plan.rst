@@ -523,6 +523,160 @@ Not done: a change of the C++ optimization level or of Verilator's optimizations
 (``-fno-dfg``); a shorter test (none is long: the tests are about 5 % of the CPU time, the
 longest 17 s at the earlier measurement).
 
+Formal
+------
+
+``make formal`` (``dv/formal/formal.mk``) proves the assertions at the end of seven RTL modules
+with SymbiYosys. A proof file ``dv/formal/<block>.sby`` reads the module and its harness
+``dv/formal/fv_<block>.sv`` with ``read_slang``; the harness drives every input of the module
+freely, except the constraints stated below, and starts in a reset cycle (reset stays free
+afterwards, so reset under traffic is covered). The proved properties are the module's own
+concurrent assertions, which the Verilator tests also run: each is one expression
+(``assert property (@(posedge i_clk) disable iff (!i_rst_n) <expression>)``), since the formal
+reader takes neither implications nor sequences, ``$onehot0``, ``$isunknown`` or array elements
+in an assertion. X checks are left out of the formal model (``ifndef FORMAL``; it is
+two-valued). Order and loss properties use a watched entry: a checker that follows one entry
+from its push to its pop, with a count of the entries ahead of it; in simulation it watches the
+next entry whenever it watches none, in the proof the choice is free (``anyseq``, under
+``ifdef FORMAL``), so every entry can be the watched one. Every proof script counts the
+assertions that reached the model (``select -assert-count``) and stops if one is missing: the
+reader defines ``SYNTHESIS`` by default, which would drop the assertion sections silently, so
+the common cells and ``pip_vrf_arb`` are read with ``-U SYNTHESIS``.
+
+The common cells import no configuration package, so they are proved once, at small
+parameters; ``pip_vrf_arb`` (word width from the configuration) and ``pip_wb`` (lane count, word
+width) are proved per configuration in ``CONFIG``. A proof that fails, is undecided (induction
+fails while the base case passes) or exceeds its ``timeout`` fails the target; the target
+prints one line per proof with its method and time.
+
+=================== ======= ====================== ========================================= ==========
+block               asserts engine                 method                                    time (s)
+=================== ======= ====================== ========================================= ==========
+pip_arb_rr          14, 16  smtbmc yices           k-induction, depth 4; N = 4 advancing     17, 23
+                                                   on every grant, N = 5 on accept
+pip_arb_age         9, 12   smtbmc yices           k-induction, depth 3 (combinational);     18, 91
+                                                   N = 5 and 8, 3-bit ages
+pip_fifo            7 or 8  smtbmc yices           k-induction, depth 6; DEPTH 1, 3, 4,      33 to 56
+                                                   each with and without fall-through,
+                                                   4-bit data (six proofs)
+pip_skid            4       smtbmc yices           k-induction, depth 6; 4-bit data          10
+pip_credit_cnt      5, 4    smtbmc yices           k-induction, depth 4; 5 credits with      13, 17
+                                                   returns of 0 to 3, 3 credits with
+                                                   returns of 0 or 1
+pip_vrf_arb         21      smtbmc bitwuzla        k-induction, depth 1 (combinational);     154, 131
+                                                   the configurations' 13 requesters, 8
+                                                   ports, 4 banks, 8 scoreboard entries
+pip_wb              57      abc bmc3               bounded, depth 14 (argued below)          386, 311
+=================== ======= ====================== ========================================= ==========
+
+Times: wall seconds from the start of each proof file's run to the end of the proof, as
+``make -j4 formal`` printed them (both configurations; Edge-DSP first where two figures; the
+tasks of one file run in parallel), on an 8-core machine shared with other builds at a load of
+about 25, so about four times those of an idle machine. The whole target took 7 min 35 s wall
+(98 s CPU of the make and sby processes; the solvers' time is in the wall figures); the
+``pip_wb`` proofs set that length. Yices did not decide ``pip_vrf_arb`` within 5 minutes, nor ``pip_arb_age`` at N = 13
+within 10 (the property that some requester is granted needs a transitivity argument over all
+requesters); bitwuzla proves ``pip_arb_age`` at N = 13 in 60 s, which is not in the target
+(N = 13 occurs only in the reference logic that the VRF arbiter's assertions used before).
+
+Properties, by block:
+
+- ``pip_arb_rr``: grant one-hot, a subset of the requests, present exactly when a request is,
+  index matching the grant; the priority mask is a pointer; after an advancing grant to g the
+  pointer is g + 1; no requester before the granted one in round-robin order from the pointer
+  requests; a requester that keeps requesting loses at most N - 1 advancing cycles (the bound
+  is stated with the remaining distance to the pointer, which makes it inductive).
+- ``pip_arb_age``: one-hot, subset, present exactly when a request is, index; no requester that
+  is older than the granted one, or as old with a lower index, requests.
+- ``pip_fifo``: no store while full, no pop of a stored entry while empty, count range, flags
+  consistent with the count, write pointer count entries after the read pointer, pop valid
+  exactly when an entry is stored or passes through; watched entry kept in its slot with its
+  data, and popped with its data after exactly the entries ahead of it (order, no loss, no
+  duplication). Harness: push, pop, flush and data free (``CHECK_PUSH`` and ``CHECK_POP`` off;
+  they only add assertions on the environment).
+- ``pip_skid``: output held and stable while stalled, skid entry only behind an output entry,
+  watched entry kept with its data and delivered after exactly the entries ahead of it.
+- ``pip_credit_cnt``: no take without a credit, no return beyond ``CREDITS``, count range,
+  ``o_avail`` consistent, conservation (count plus credits taken and not returned, counted
+  separately, equals ``CREDITS``). Harness: the downstream resource takes only while
+  ``o_avail`` and returns at most the credits it holds, in any grouping.
+- ``pip_vrf_arb``: the port winners equal the oldest active request of each logical port, and
+  the grants the oldest port winner of each bank, against a reference written from the
+  specification with ages from the subtract ``(sb_id - head) mod SB_DEPTH`` (the design orders
+  without it); conflict flags are the port winners not granted; the oldest active request is
+  granted; no grant without an active request; at most one grant per logical port and per bank;
+  each bank's read enable and word are those of its grant. All request fields, the head and the
+  enable are free. The registered grant stage of ``pip_vrf_ctrl`` is not proved: it is one
+  register of the grant inside a 583-line module with the slices, init, ECC logging and MBIST,
+  whose assertion section is not part of this work.
+- ``pip_wb``, allocation and credits: per source, no push into a full queue; the queue's head
+  valid and full flags follow its token count (pushes minus pops, counted in the assertion
+  section); the tokens in the queue plus the credits on their way back never exceed the queue
+  depth (conservation with the source's counter); no pop of an empty queue; a head taken by at
+  most one channel; the oldest head of each bank (ties to the lower source) is taken; a watched
+  token stays in its queue until it leaves and, in the next cycle, is written on its bank's
+  channel with its instruction, word, write enable and last flag, with its credit pulse (order,
+  no loss, no duplication); per channel, at most one grant, only to a head of its bank, and the
+  channel register holds a word of its bank. Harness: each source's credit counter (resets to
+  ``resq_depth(s)``, a push takes one, ``o_res_credit`` returns one, no push without a credit);
+  token control fields (instruction, word, lane enables, last), the allocation and the head
+  free; data, old destination, byte enables, flags and scalar result zero (no property reads
+  them; the merge and the encoder are checked by the ``wb`` bench). The proof reads the design
+  as synthesized (``SYNTHESIS`` defined) with ``FORMAL`` defined, which keeps ``pip_wb``'s checks
+  and leaves out those of ``pip_wb_resq`` and ``pip_wb_retire`` (they use implications).
+  k-induction does not close: the token count is kept in the assertion section, and without the
+  queue's own occupancy, which ``pip_wb_resq`` does not show, an unreachable state with a
+  different count in the queue satisfies every assertion for any number of cycles. Depth 14:
+  a clocked assertion is checked one step after the cycle it samples, so the proof checks the
+  cycles 0 to 12: the reset cycle, ten pushes of one source that fill the deepest queue
+  (``RESQ_DEPTH_A2`` = 10) while its bank's channel serves older heads, then a cycle with the
+  full queue, a push attempt and its pop, then the credit pulse; every occupancy of the other
+  queues is reachable within the same cycles, as each queue gains at most one token per cycle.
+  A watched token is followed to its write only when that happens within these cycles. Depth
+  15 was not run (each further step doubles the solver time).
+
+Planted faults. Each proof was shown to fail: one fault per block, put into a private copy of
+the repository under ``/tmp`` and proved with the same proof file (no switch in the product):
+
+=================== ========================================================= ===========================
+block               fault                                                     result
+=================== ========================================================= ===========================
+pip_arb_rr          the mask after a grant keeps the granted requester        FAIL ``a_ptr_update``,
+                    (``~(grant - 1)`` for ``~(grant | grant - 1)``)           step 3
+pip_arb_age         ties go to the higher index (``<`` for ``<=``)            FAIL ``a_oldest``, step 2
+pip_fifo            entries written at the read pointer                       FAIL ``a_watch_kept``,
+                                                                              step 4
+pip_skid            the output register loads the input over a parked entry   FAIL ``a_watch_kept``,
+                                                                              step 5
+pip_credit_cnt      takes not subtracted                                      FAIL ``a_conservation``,
+                                                                              step 3
+pip_vrf_arb         a request loses to every other port's same-bank winner    undecided: induction
+                    (the age condition of the bank stage dropped)             fails on ``a_bank_stage``
+pip_wb              a credit pulse for every valid head, popped or not        FAIL ``a_credit_held``,
+                                                                              step 10
+pip_wb              ages reversed (``head - sb_id``): youngest first          FAIL ``a_oldest_taken``, step 3
+=================== ========================================================= ===========================
+
+The two ``pip_wb`` faults are one each in the credit return and in the allocation. The ages
+fault first passed the proof: the oldest-first check used the allocation's own age signals, so
+the fault changed the check with the design; the check now computes the ages itself, and the
+same fault fails. The ``pip_vrf_arb`` proof has depth 1, whose base case sees only the reset
+cycle, so its fault shows as a failed induction step (undecided, which fails the target), not
+as a trace from reset.
+
+Equivalence (``make eqy``, not part of ``make formal``): ``pip_lzc``, ``pip_popcount`` and
+``pip_fma_csa`` were rewritten with per-level vectors (:doc:`units/common`, "Structure of
+pip_lzc, pip_popcount and pip_fma_csa"). ``make eqy`` takes their version at ``EQY_BASE``
+(default the commit before the rewrite) from the repository history and proves each
+equivalent to the current file with eqy (``dv/formal/cell.eqy``: internal names purged, one
+partition per output, SAT) at the parameter sets the design instantiates at both
+configurations and a few small odd ones (21 runs, listed in ``formal.mk``). Result: all 21 equivalent to the version at ``b90e3eb``,
+3 min 46 s wall for the target (same machine and load). ``dv/formal/cell.eqy`` groups all
+outputs into one partition proved by sby with abc pdr; with per-bit partitions and eqy's SAT
+strategy the 108-bit, 28-row carry-save tree did not finish within ten minutes. A planted
+difference (a subtract for an add in ``pip_popcount``, in a copy) fails: ``Failed to prove
+equivalence of partition pip_popcount.o_count``.
+
 Units
 -----
 

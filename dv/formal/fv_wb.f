@@ -1,0 +1,10 @@
+pip_cfg_pkg.sv
+pip_isa_pkg.sv
+pip_pkg.sv
+pip_secded_pkg.sv
+pip_secded_enc.sv
+pip_arb_age.sv
+pip_wb_resq.sv
+pip_wb_retire.sv
+pip_wb.sv
+fv_wb.sv
