@@ -196,9 +196,9 @@ the head, or both below it: the smaller sb_id is older; otherwise the one at or 
 is older), which equals the order of the ages without the subtract; i is a port winner when no
 active member of its port has priority over it; i is granted when it is a port winner and no
 port winner of another port reads the same bank (``word[1:0]``, compared pairwise) with
-priority over it. In simulation (without ``SYNTHESIS``) the module also builds the two stages with
-``pip_arb_age`` over the subtracted ages and asserts that both give the same port winners and
-grants.
+priority over it. In simulation (without ``SYNTHESIS``) the module also forms, pair by pair, a
+reference of both stages over the subtracted ages and asserts that it gives the same port
+winners and grants.
 
 Example: requests of ``RQ_A0_VS2`` (age 1, bank 2), ``RQ_A2_VS2`` (age 0, bank 2),
 ``RQ_A1_VD`` (age 0, bank 3) and ``RQ_A2_VD`` (age 0, bank 1). Port 6 has two requests of equal
@@ -357,8 +357,11 @@ pip_vrf_ctrl: a request not granted stays valid with the same payload in the nex
 grant only to a valid request; at most one grant per bank and per logical port; the highest
 priority active request is granted; at most one write per bank per cycle; no request or write
 during init; ``i_sb_head``, request valids and write valids never unknown after reset.
-``pip_vrf_arb`` checks the grant rules themselves and that its grants equal those of the
-two-stage reference arbitration; pip_vrf_ctrl also checks that at most one
+``pip_vrf_arb`` checks the grant rules themselves (oldest active request granted, no grant
+without a request, at most one grant per logical port and per bank, conflict flags, each bank's
+read enable and word) and that its port winners and grants equal those of the two-stage
+reference; each check is one expression, proved by k-induction at both configurations (the test
+plan, "Formal"); pip_vrf_ctrl also checks that at most one
 (lane, bank) write takes the injected error and that the MBIST select decodes to at most one
 RAM. pip_vrf_slice: read, write, MBIST and scan enables never unknown after reset; no bank read
 flagged both single and double.
