@@ -475,4 +475,17 @@ Edge-DSP) took 482 s with the one array and 4.9 s with the per-level vectors, on
 ``pip_popcount`` at ``WIDTH = 512`` 758 s and 2.2 s (``verilator --cc -O3 -Wall`` of the cell
 alone, on a shared machine at a load of about 25 on 8 cores). The function is unchanged:
 ``make eqy`` proves the cells equivalent to their one-array versions at the parameter sets the
-design uses (the test plan, "Formal").
+design uses (the test plan, "Formal"), and so is the logic: Yosys ``synth -flatten`` with
+``abc`` to simple gates gives 1,717 and 1,716 cells at 23 levels for ``pip_lzc`` (512,
+trailing), 17,406 and 17,398 cells at 17 levels for ``pip_fma_csa`` (108 bits, 28 rows to 4)
+and 316 cells at 27 levels for ``pip_popcount`` (64), one-array and per-level versions.
+
+Effect on the Edge-DSP top-level bench (``top_vpu``, the runner's Verilator options, on the
+same shared machine at a load of about 25 on 8 cores): ``python3 dv/run_tests.py --bench
+top_vpu --config edge_dsp --test '*/directed' -j 2`` printed ``verilate 269.6 s`` (250.0 s CPU)
+with the one-array cells and ``verilate 151.6 s`` (76.2 s CPU) with the per-level ones; the
+directed test passed with both. A ``--stats`` run after the change: 85 s CPU, no stage above
+57 s wall (the largest is the C++ output), ``dfg-breakCycles`` no longer among the large ones.
+The wall figure is above two minutes on this shared machine; no idle-machine figure was taken.
+Other Edge-DSP benches after the change, Verilator run alone: ``seq_cluster`` 32 s CPU (82 s
+wall), ``perm`` 24 s (64 s), ``lsu`` 11 s (29 s); Sensor-Hub ``top_vpu`` 44 s (93 s).
