@@ -122,8 +122,13 @@ Behaviour
 
 Assertions: no push handshake while full and no pop of a stored entry while empty
 (internal overflow/underflow), ``o_count <= DEPTH``, ``o_full``/``o_empty`` consistent with
-``o_count``; with ``CHECK_PUSH``: ``!(i_push_valid && o_full)``; with ``CHECK_POP``:
-``!(i_pop_ready && !o_pop_valid)``; controls are never X after reset.
+``o_count``, the write pointer ``o_count`` entries after the read pointer (modulo DEPTH),
+``o_pop_valid`` exactly when an entry is stored or (fall-through) pushed; a watched entry (the
+next stored one whenever none is watched; any one in the formal proof) stays stored with its
+data until it leaves, and leaves after exactly the entries ahead of it with its data (order, no
+loss, no duplication); with ``CHECK_PUSH``: ``!(i_push_valid && o_full)``; with ``CHECK_POP``:
+``!(i_pop_ready && !o_pop_valid)``; controls are never X after reset (simulation only). Each is
+one expression, proved by k-induction (the test plan, "Formal").
 
 Elaboration checks: ``DEPTH >= 1``, ``WIDTH >= 1``.
 
@@ -160,8 +165,12 @@ Behaviour
 - Order is preserved; no entry is lost or duplicated. After reset both registers are empty
   (``o_valid = 0``, ``o_ready = 1``).
 
-Assertions: output valid stays high and data stable until taken; never an input
-handshake while the skid register is full (internal); controls never X after reset.
+Assertions: output valid stays high and data stable until taken; the skid register holds an
+entry only behind an output entry; a watched entry (the next accepted one whenever none is
+watched; any one in the formal proof) stays in the output or the skid register with its data
+and leaves after exactly the entries ahead of it (order, no loss, no duplication); controls never
+X after reset (simulation only). Each is one expression, proved by k-induction (the test plan,
+"Formal").
 
 pip_credit_cnt
 --------------
@@ -192,7 +201,10 @@ Behaviour
 - Underflow (``i_take`` while ``o_count == 0``) and overflow (next count > ``CREDITS``) are
   design errors caught by assertions; the count after such an error is unspecified.
 
-Assertions: no underflow, no overflow, ``o_count <= CREDITS``, inputs never X after reset.
+Assertions: no underflow, no overflow, ``o_count <= CREDITS``, ``o_avail == (o_count != 0)``,
+conservation (``o_count`` plus the credits taken and not returned, counted separately, equals
+``CREDITS``), inputs never X after reset (simulation only). Each is one expression, proved by
+k-induction (the test plan, "Formal").
 
 pip_arb_rr
 ----------
@@ -226,7 +238,11 @@ Behaviour
 - Fairness: a requester that keeps requesting is granted within N advancing cycles.
 
 Assertions: ``o_grant`` is one-hot or zero, zero exactly when ``i_req`` is zero, and a
-subset of ``i_req``; ``o_grant_idx`` matches ``o_grant``.
+subset of ``i_req``; ``o_grant_idx`` matches ``o_grant``; the mask is a pointer (ones from P
+up); after an advancing grant to g the pointer is g+1 (0 after N-1); no requester before the
+granted one in the order P, P+1, ..., P-1 requests; a requester that keeps requesting loses at
+most N-1 advancing cycles (with the remaining distance to the pointer, the bound is inductive).
+Each is one expression, proved by k-induction (the test plan, "Formal").
 
 pip_arb_age
 -----------
@@ -261,7 +277,9 @@ Behaviour
 - No state: purely combinational.
 
 Assertions: ``o_grant`` one-hot or zero, zero exactly when ``i_req`` is zero, subset of
-``i_req``; ``o_grant_idx`` matches ``o_grant``.
+``i_req``; ``o_grant_idx`` matches ``o_grant``; no requester that is older than the granted one,
+or as old with a lower index, requests. Each is one expression, proved for N = 5 and 8 (the test
+plan, "Formal").
 
 RAM wrappers: pip_ram_1r1w and pip_ram_1rw
 ------------------------------------------
@@ -423,8 +441,9 @@ pip_popcount
 ------------
 
 Parameters: ``WIDTH`` (default 64, >= 1). Ports: ``i_data[WIDTH-1:0]``,
-``o_count[$clog2(WIDTH+1)-1:0]`` = number of one bits. Combinational, a balanced adder tree
-(recursive halving, the upper half gets the extra bit when WIDTH is odd).
+``o_count[$clog2(WIDTH+1)-1:0]`` = number of one bits. Combinational: the input is padded
+with zeros to a power of two and summed by a balanced binary adder tree; level l adds pairs of
+l-bit counts into (l+1)-bit counts.
 
 pip_lzc
 -------
@@ -439,4 +458,34 @@ Ports: ``i_data[WIDTH-1:0]``, ``o_count[CNT_W-1:0]``, ``o_zero``.
 - ``TRAILING = 1``: ``o_count`` = number of zero bits below the least significant one
   (``i_data[0]`` set gives 0).
 - ``i_data == 0``: ``o_zero = 1`` and ``o_count = 0``. Otherwise ``o_zero = 0``.
-- Combinational, a binary tree of log2 levels over the input padded to a power of two.
+- Combinational, a binary tree of log2 levels over the input padded to a power of two; each
+  node takes the upper half's count, or the lower half's with the upper half's zeros added as
+  the top bit.
+
+Structure of pip_lzc, pip_popcount and pip_fma_csa
+--------------------------------------------------
+
+These three cells are trees written with generate loops. Each tree level has its own node
+vector, declared inside that level's generate block and sized to that level, and reads the
+level below by name (``gen_level[l-1]``). They once kept every level in one array indexed by
+level: to Verilator each such array is one variable whose bits feed other bits of itself, a
+combinational cycle that its data-flow optimizer (the ``dfg-breakCycles`` stage) had to break
+bit by bit. Verilating one ``pip_lzc`` at ``WIDTH = 512`` (the LSU front end's mask count at
+Edge-DSP) took 482 s with the one array and 4.9 s with the per-level vectors, one
+``pip_popcount`` at ``WIDTH = 512`` 758 s and 2.2 s (``verilator --cc -O3 -Wall`` of the cell
+alone, on a shared machine at a load of about 25 on 8 cores). The function is unchanged:
+``make eqy`` proves the cells equivalent to their one-array versions at the parameter sets the
+design uses (the test plan, "Formal"), and so is the logic: Yosys ``synth -flatten`` with
+``abc`` to simple gates gives 1,717 and 1,716 cells at 23 levels for ``pip_lzc`` (512,
+trailing), 17,406 and 17,398 cells at 17 levels for ``pip_fma_csa`` (108 bits, 28 rows to 4)
+and 316 cells at 27 levels for ``pip_popcount`` (64), one-array and per-level versions.
+
+Effect on the Edge-DSP top-level bench (``top_vpu``, the runner's Verilator options, on the
+same shared machine at a load of about 25 on 8 cores): ``python3 dv/run_tests.py --bench
+top_vpu --config edge_dsp --test '*/directed' -j 2`` printed ``verilate 269.6 s`` (250.0 s CPU)
+with the one-array cells and ``verilate 151.6 s`` (76.2 s CPU) with the per-level ones; the
+directed test passed with both. A ``--stats`` run after the change: 85 s CPU, no stage above
+57 s wall (the largest is the C++ output), ``dfg-breakCycles`` no longer among the large ones.
+The wall figure is above two minutes on this shared machine; no idle-machine figure was taken.
+Other Edge-DSP benches after the change, Verilator run alone: ``seq_cluster`` 32 s CPU (82 s
+wall), ``perm`` 24 s (64 s), ``lsu`` 11 s (29 s); Sensor-Hub ``top_vpu`` 44 s (93 s).
