@@ -53,6 +53,16 @@ VERILATOR_FLAGS = [
 # -CFLAGS in its tb.f come later on the compiler's command line and take precedence.
 MAKE_VARS = ["OPT_FAST=-O2"]
 EXE = "sim"
+# Line and branch coverage (doc/test-plan.rst, "Coverage"): every build is instrumented with
+# --coverage-line, restricted by dv/coverage/coverage.vlt (the target's one exclusion file),
+# and every test writes its own data file <build>/<config>/<bench>/<test>.cov.dat, which
+# make coverage merges (dv/coverage/cov_report.py).
+COV_FLAGS = ["--coverage-line"]
+COV_VLT = "dv/coverage/coverage.vlt"
+COV_SUFFIX = ".cov.dat"
+# Ids of the coverage target's checks, <config>/coverage/<unit>: they may be listed under
+# "Failing tests" like test ids, but are not tests of this runner.
+COV_BENCH = "coverage"
 # Estimates for the order of work (seconds): a build takes about its bench's source bytes / 500
 # (both configurations alike), a test run RUN_GUESS.
 RUN_GUESS = 5.0
@@ -104,13 +114,16 @@ def read_benches(errors):
     return benches
 
 
-def read_known_issues(errors):
-    """Returns {test id pattern: reason} from the "Failing tests" section."""
+def read_known_issues(errors, path=KNOWN_ISSUES, section=KNOWN_SECTION, id_re=ID_RE,
+                      id_form="<config|*>/<bench>/<test>"):
+    """Returns {test id pattern: reason} from the "Failing tests" section. The coverage target
+    reads its list of cover-point bins not hit (doc/test-plan.rst) with it too: the same item
+    format in another file, section and id form."""
     known = {}
     try:
-        lines = KNOWN_ISSUES.read_text().splitlines()
+        lines = path.read_text().splitlines()
     except OSError as exc:
-        errors.append(f"cannot read {KNOWN_ISSUES.relative_to(ROOT)}: {exc}")
+        errors.append(f"cannot read {path.relative_to(ROOT)}: {exc}")
         return known
 
     def is_title(i):
@@ -118,19 +131,19 @@ def read_known_issues(errors):
                 re.fullmatch(r"([=\-~^\"'`#*+])\1+", lines[i + 1]) is not None and
                 len(lines[i + 1]) >= len(lines[i].rstrip()))
 
-    starts = [i for i in range(len(lines)) if is_title(i) and lines[i].strip() == KNOWN_SECTION]
+    starts = [i for i in range(len(lines)) if is_title(i) and lines[i].strip() == section]
     if len(starts) != 1:
-        errors.append(f"{KNOWN_ISSUES.relative_to(ROOT)}: needs one section '{KNOWN_SECTION}'")
+        errors.append(f"{path.relative_to(ROOT)}: needs one section '{section}'")
         return known
     last = None
     i = starts[0] + 2
     while i < len(lines) and not is_title(i):
-        line, where = lines[i], f"{KNOWN_ISSUES.relative_to(ROOT)}:{i + 1}"
+        line, where = lines[i], f"{path.relative_to(ROOT)}:{i + 1}"
         item = ITEM_RE.match(line)
         if item:
             tid = item["id"]
-            if not ID_RE.match(tid):
-                errors.append(f"{where}: `{tid}` is not <config|*>/<bench>/<test>")
+            if not id_re.match(tid):
+                errors.append(f"{where}: `{tid}` is not {id_form}")
             elif tid in known:
                 errors.append(f"{where}: `{tid}` listed twice")
             else:
@@ -139,7 +152,7 @@ def read_known_issues(errors):
         elif line.strip() and line[0].isspace() and last is not None:
             known[last] += " " + line.strip()
         elif line.strip() and not line.startswith(".."):
-            errors.append(f"{where}: cannot parse; expected - ``<cfg>/<bench>/<test>`` -- reason")
+            errors.append(f"{where}: cannot parse; expected - ``{id_form}`` -- reason")
             last = None
         elif not line.strip():
             last = None
@@ -297,8 +310,9 @@ class Build:
     def verilate(self):
         self.out.mkdir(parents=True, exist_ok=True)
         tb_f = self.bench.path / "tb.f"
-        cmd = ["verilator", *VERILATOR_FLAGS, "--Mdir", str(self.obj), "-o", EXE,
-               "lint/verilator.vlt", "lint/verilator-test.vlt", "-f", f"rtl/{self.cfg}.f",
+        cmd = ["verilator", *VERILATOR_FLAGS, *COV_FLAGS, "--Mdir", str(self.obj), "-o", EXE,
+               "lint/verilator.vlt", "lint/verilator-test.vlt", COV_VLT,
+               "-f", f"rtl/{self.cfg}.f",
                "-f", str(tb_f.relative_to(ROOT))]
         words = tb_f.read_text().split()
         if "--top-module" in words:
@@ -392,6 +406,9 @@ def run_test(build, test, plusargs, timeout):
     args = ["+verilator+rand+reset+2"]
     if not any(a.startswith("+verilator+seed+") for a in plusargs):
         args.append(f"+verilator+seed+{seed}")
+    cov = build.out / f"{test}{COV_SUFFIX}"
+    cov.unlink(missing_ok=True)  # a test that writes no data leaves none from an older run
+    args.append(f"+verilator+coverage+file+{cov}")
     cmd = [str(build.sim()), *args, *plusargs]
     log = build.out / f"{test}.log"
     rc, elapsed, _ = run_proc(cmd, log, ROOT, timeout=timeout)
@@ -692,6 +709,8 @@ def main():
             failed += 1
     all_ids = {f"{cfg}/{b.name}/{t}" for cfg, b, t, _ in universe}
     for pattern in sorted(known):
+        if pattern.split("/")[1] == COV_BENCH:
+            continue  # a coverage check (make coverage reports it)
         if not any(fnmatch.fnmatchcase(tid, pattern) for tid in all_ids):
             print(f"listed in known issues but no such test: {pattern}")
     print(f"{passed} passed, {failed} failed")
