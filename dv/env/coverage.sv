@@ -1,5 +1,6 @@
 // coverage: functional coverage of the committed instruction stream (test plan, top level):
-// operation (VALU, memory, ARITH1, ARITH2), SEW, LMUL, mask and tail policy, masking,
+// operation (VALU, memory access kind, ARITH1, ARITH2, PERM), SEW, LMUL, mask and tail policy,
+// masking,
 // vstart != 0, and the hazard distance to the nearest older instruction that writes one of
 // its sources or its destination. Plain crosses only (Verilator --coverage-user); results
 // are read from the coverage database.
@@ -9,17 +10,27 @@
 /* verilator lint_off UNUSEDSIGNAL */
 /* verilator lint_off UNDRIVEN */
 class coverage;
-  // Operation class: ARITH0 op code 0..56; memory accesses from 64; ARITH1 op codes from
-  // 128 (pip_mul_op_e), ARITH2 op codes from 160 (pip_fp_op_e)
-  localparam int unsigned OP_VLE = 64;
-  localparam int unsigned OP_VSE = 65;
-  localparam int unsigned OP_VLM = 66;
-  localparam int unsigned OP_VSM = 67;
-  localparam int unsigned OP_VLR = 68;
-  localparam int unsigned OP_VSR = 69;
+  // Operation: ARITH0 op code 0..56; memory access kinds from 64; ARITH1 op codes from 128
+  // (pip_mul_op_e), ARITH2 op codes from 160 (pip_fp_op_e), PERM op codes from 224
+  // (pip_perm_op_e, 0..32)
+  localparam int unsigned OP_VLE = 64;  // unit-stride load
+  localparam int unsigned OP_VSE = 65;  // unit-stride store
+  localparam int unsigned OP_VLM = 66;  // mask load
+  localparam int unsigned OP_VSM = 67;  // mask store
+  localparam int unsigned OP_VLR = 68;  // whole-register load
+  localparam int unsigned OP_VSR = 69;  // whole-register store
+  localparam int unsigned OP_VLSE = 70;  // strided load
+  localparam int unsigned OP_VSSE = 71;  // strided store
+  localparam int unsigned OP_VLUXEI = 72;  // indexed-unordered load
+  localparam int unsigned OP_VSUXEI = 73;  // indexed-unordered store
+  localparam int unsigned OP_VLOXEI = 74;  // indexed-ordered load
+  localparam int unsigned OP_VSOXEI = 75;  // indexed-ordered store
+  localparam int unsigned OP_VLEFF = 76;  // fault-only-first load
   localparam int unsigned OP_OTHER = 100;
   localparam int unsigned OP_A1 = 128;
   localparam int unsigned OP_A2 = 160;
+  localparam int unsigned OP_PERM = 224;
+  localparam int unsigned N_PERM_OPS = 33;
 
   int unsigned op;
   int unsigned sew;
@@ -36,9 +47,10 @@ class coverage;
   covergroup cg_insn;
     cp_op: coverpoint op {
       bins valu[] = {[0 : 56]};
-      bins mem[] = {[OP_VLE : OP_VSR]};
+      bins mem[] = {[OP_VLE : OP_VLEFF]};
       bins a1[] = {[OP_A1 : OP_A1 + 22]};
       bins a2[] = {[OP_A2 : OP_A2 + 55]};
+      bins perm[] = {[OP_PERM : OP_PERM + N_PERM_OPS - 1]};
     }
     cp_sew: coverpoint sew {bins s[] = {[0 : 3]};}
     cp_lmul: coverpoint lmul {bins l[] = {0, 1, 2, 3, 5, 6, 7};}
@@ -68,6 +80,24 @@ class coverage;
     return m;
   endfunction
 
+  // Memory access kind of the decoded instruction (mop, then umop of unit-stride accesses).
+  static function int unsigned mem_kind(int mh);
+    bit st = pip_model_dpi_pkg::pip_model_dec(mh, pip_model_dpi_pkg::DEC_MEM_STORE) != 0;
+    logic [1:0] mop = 2'(pip_model_dpi_pkg::pip_model_dec(mh, pip_model_dpi_pkg::DEC_MEM_MOP));
+    logic [4:0] um = 5'(pip_model_dpi_pkg::pip_model_dec(mh, pip_model_dpi_pkg::DEC_MEM_UMOP));
+    case (mop)
+      pip_isa_pkg::MOP_STRIDED:   return st ? OP_VSSE : OP_VLSE;
+      pip_isa_pkg::MOP_IDX_UNORD: return st ? OP_VSUXEI : OP_VLUXEI;
+      pip_isa_pkg::MOP_IDX_ORD:   return st ? OP_VSOXEI : OP_VLOXEI;
+      default: begin
+        if (um == pip_isa_pkg::UMOP_MASK) return st ? OP_VSM : OP_VLM;
+        if (um == pip_isa_pkg::UMOP_WHOLE) return st ? OP_VSR : OP_VLR;
+        if (um == pip_isa_pkg::UMOP_FOF) return OP_VLEFF;
+        return st ? OP_VSE : OP_VLE;
+      end
+    endcase
+  endfunction
+
   // Samples one committed instruction; mh is a model handle used as decoder.
   function void sample (int mh, pip_pkg::pip_disp_t d);
     bit [31:0] wr = '0;
@@ -84,12 +114,10 @@ class coverage;
       op = OP_A1 + int'(pip_model_dpi_pkg::pip_model_dec(mh, pip_model_dpi_pkg::DEC_OP));
     end else if (unit == int'(pip_pkg::UNIT_ARITH2)) begin
       op = OP_A2 + int'(pip_model_dpi_pkg::pip_model_dec(mh, pip_model_dpi_pkg::DEC_OP));
+    end else if (unit == int'(pip_pkg::UNIT_PERM)) begin
+      op = OP_PERM + int'(pip_model_dpi_pkg::pip_model_dec(mh, pip_model_dpi_pkg::DEC_OP));
     end else if (unit == int'(pip_pkg::UNIT_LSU)) begin
-      bit st = pip_model_dpi_pkg::pip_model_dec(mh, pip_model_dpi_pkg::DEC_MEM_STORE) != 0;
-      int unsigned um = int'(pip_model_dpi_pkg::pip_model_dec(mh, pip_model_dpi_pkg::DEC_MEM_UMOP));
-      if (um == int'(pip_isa_pkg::UMOP_MASK)) op = st ? OP_VSM : OP_VLM;
-      else if (um == int'(pip_isa_pkg::UMOP_WHOLE)) op = st ? OP_VSR : OP_VLR;
-      else op = st ? OP_VSE : OP_VLE;
+      op = mem_kind(mh);
     end else begin
       op = OP_OTHER;
     end
