@@ -145,3 +145,47 @@ that the lanes see it.
 The control block's RD_LAT_HIST counters measure each AXI read burst from its AR handshake to
 its first R beat, as seen on the memory port (any interconnect latency between the port and
 memory is included).
+
+Boundary checker
+----------------
+
+``rtl/top/pip_top_checker.sv`` is a simulation-only checker of the ``pip_top`` boundary,
+shipped for integrators. It has only inputs, named like the ``pip_top`` ports it observes, and
+holds concurrent assertions of the rules of this document and of :doc:`host-interface`:
+
+- AXI4: ``AxVALID`` held until ``AxREADY`` with stable payload on AR and AW, ``WVALID`` held
+  with stable ``WDATA``, ``WSTRB`` and ``WLAST``; INCR bursts of at most 16 beats, full-width
+  or narrow, never across a 4 KiB boundary; a W beat only for an AW already accepted (the VPU
+  sends W after its AW); ``WLAST`` on the last beat of the burst and on no other; at most 8
+  write bursts outstanding; one read burst per ARID at a time; ``RREADY`` and ``BREADY`` high;
+  from the memory side, R and B only for outstanding bursts (B after the burst's last W beat)
+  and ``RLAST`` on the last beat; no X on any valid or ready after reset.
+- Host ports: ``o_disp_tag`` is 0 after reset, counts dispatch handshakes and rewinds to the
+  flushed tag; no ``o_disp_ready`` in the cycle after ``i_quiesce_req`` and never with
+  ``o_quiesce_ack``; one resolution per dispatched instruction, in tag order, with the field
+  values its kind defines; a commit only of a resolved, uncommitted instruction that is not an
+  illegal-instruction trap; a flush only of an uncommitted tag (or ``o_disp_tag``) and not of
+  the one committed in the same cycle; completions in order and only of committed
+  instructions; scalar request ids unique while outstanding and responses only for outstanding
+  ids; an ordering request held stable while it waits; ``o_mem_idle`` low in the cycle after
+  the dispatch of a vector memory instruction; no X on valids and readies.
+- Translation port: request held until ready with stable payload, at most
+  ``XLATE_OUTSTANDING`` outstanding, a response only for an outstanding request.
+- APB4: ``PENABLE`` only with ``PSEL``, one setup cycle before the access phase, address,
+  control and data stable through it, ``PENABLE`` low after the cycle with ``PREADY``; the
+  VPU answers every access phase with ``PREADY`` (zero wait states).
+
+The rules the host, the memory system or the APB requester must keep are checked as well as
+the VPU's own, so that a violation points at the side that broke it (:doc:`test-plan`,
+"Boundary assertions", lists them). Compile ``rtl/top/pip_top_checker.f`` after the
+configuration's file list and bind the checker to every ``pip_top`` instance, for example in
+the testbench's top module::
+
+    bind pip_top pip_top_checker u_pip_top_checker (.*);
+
+The ports connect by name to the ``pip_top`` ports of the same names. A violation is reported
+with ``$error`` naming the rule (``pip_top_checker: R_AR_HOLD violated``); the parameter
+``COUNT_ONLY`` = 1 counts violations in ``n_fail[]`` and prints them without ``$error`` (the
+checker's own bench uses it). The X rules can fire only in a four-state simulator. The checker
+is in no synthesis file list; ``make lint`` checks it with Verilator ``-Wall`` and slang at
+both configurations, and the project's top-level harness binds it in every top-level test.

@@ -2,7 +2,7 @@
 // bench interfaces and one pip_top, connected by name to the ports of doc/integration.rst.
 // Reset is driven by the test through u_clk_if; the DFT inputs are held inactive (scan and
 // MBIST have their own tests). Internal probes are attached by bind (tb_wb_probe,
-// tb_vrf_probe).
+// tb_vrf_probe), and so is the boundary checker pip_top_checker.
 module tb_harness;
   import pip_pkg::*;
 
@@ -162,5 +162,10 @@ module tb_harness;
   );
   // The effective quiesce request (pin OR control-block bit) for the monitor's checks.
   assign u_host_if.quiesce_req_eff = u_dut.quiesce_req;
+
+  // Boundary checker shipped for integrators (doc/integration.rst, "Boundary checker"): the
+  // assertions of the AXI4, host, translation and APB4 rules run in every top-level test. Its
+  // ports are connected to the pip_top ports of the same names.
+  bind pip_top pip_top_checker u_pip_top_checker (.*);
 
 endmodule : tb_harness
