@@ -160,6 +160,7 @@ module pip_top_checker
   localparam int unsigned WCNT_W = $clog2(WQ_DEPTH + 1);
   localparam int unsigned XCNT_W = $clog2(XLATE_OUTSTANDING + 2);
   localparam int unsigned N_SIDS = 1 << SCALAR_ID_W;
+  localparam int unsigned DUE_W = IB_TAG_W + 1;  // committed, not completed: 0..2^IB_TAG_W
   localparam logic [1:0] BURST_INCR = 2'b01;
   localparam logic [6:0] OPC_LOAD_FP = 7'b0000111;
   localparam logic [6:0] OPC_STORE_FP = 7'b0100111;
@@ -300,6 +301,9 @@ module pip_top_checker
   pip_tag_t resol_p_r;
   pip_tag_t commit_p_r;
   pip_tag_t cpl_p_r;
+  // Committed instructions not completed: up to IB_DEPTH in the IB plus SB_DEPTH executing,
+  // which can fill the whole tag circle, so it is counted rather than taken from the pointers.
+  logic [DUE_W-1:0] cpl_due_r;
   logic [(1 << IB_TAG_W)-1:0] illegal_r;  // per tag: resolved as an illegal-instruction trap
 
   assign disp_hs = i_disp_valid && o_disp_ready;
@@ -334,9 +338,11 @@ module pip_top_checker
     if (!i_rst_n) begin
       commit_p_r <= '0;
       cpl_p_r    <= '0;
+      cpl_due_r  <= '0;
     end else begin
       if (i_commit_valid) commit_p_r <= commit_p_r + 1'b1;
       if (o_cpl_valid) cpl_p_r <= o_cpl_tag + 1'b1;
+      cpl_due_r <= cpl_due_r + DUE_W'(i_commit_valid) - DUE_W'(o_cpl_valid && (cpl_due_r != '0));
     end
   end
 
@@ -493,7 +499,7 @@ module pip_top_checker
   else fail(R_FLUSH);
   a_cpl_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_cpl_valid |-> ((o_cpl_tag == cpl_p_r) && (cpl_p_r != commit_p_r)))
+    o_cpl_valid |-> ((o_cpl_tag == cpl_p_r) && (cpl_due_r != '0)))
   else fail(R_CPL_ORDER);
   a_sreq_id :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

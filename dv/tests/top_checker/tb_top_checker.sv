@@ -331,7 +331,23 @@ module tb_top_checker;
     cpl_tag = 0;
     step();
     cpl_valid = 0;
-    mem_idle = 1;
+    mem_idle  = 1;
+    // Every tag committed and not completed (IB and scoreboard full), then completed in order
+    for (int unsigned i = 0; i < 2 * IB_DEPTH; i++) begin
+      dispatch(INSN_VADD);
+      resol_valid = 1;
+      resol_tag = disp_tag - 1'b1;
+      commit_valid = 1;
+      step();
+      resol_valid  = 0;
+      commit_valid = 0;
+    end
+    for (int unsigned i = 0; i < 2 * IB_DEPTH; i++) begin
+      cpl_valid = 1;
+      cpl_tag   = IB_TAG_W'(1 + i);
+      step();
+    end
+    cpl_valid = 0;
     // Scalar request and response; ordering request that waits, then proceeds
     sreq_valid = 1;
     sreq_id = 5;
