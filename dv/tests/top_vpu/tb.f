@@ -1,6 +1,5 @@
 --top-module tb_top_vpu
 --coverage-user
--CFLAGS -O2
 dv/model/pip_model_dpi_pkg.sv
 dv/model/pip_model_scalar_pkg.sv
 dv/tb/tb_clk_if.sv
