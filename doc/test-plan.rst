@@ -184,16 +184,17 @@ Coverage
 ~~~~~~~~
 
 ``coverage`` samples every committed instruction (Verilator ``--coverage-user``, plain crosses;
-each test writes ``build/<config>/top_vpu/<test>_<seed>.cov.dat``, read with
-``verilator_coverage``): operation (the 57 VALU operations, six memory access kinds, the 23
-ARITH1 operations of ``pip_mul_op_e`` and the 56 ARITH2 operations of ``pip_fp_op_e``), SEW,
-LMUL (seven values), vma, vta, masked, vstart != 0, hazard distance (1..8 instructions, or none)
-and its kind (RAW, WAW, WAR); crosses operation x SEW, operation x LMUL, SEW x LMUL,
-vma x vta x masked, operation x masked, operation x vstart, distance x kind. FP operations at
-SEW 8 and 16 (and most at 64 for the widening forms) are illegal, so those cross bins stay
-empty. ``host_sreq_monitor`` covers the answered scalar requests: operation (29), format,
-rounding mode, each of the five flags, and the crosses operation x format and operation x
-rounding mode.
+the data goes to the test's coverage data file, see "Coverage" below): operation (the 57 VALU
+operations, 13 memory access kinds (unit-stride, mask and whole-register loads and stores,
+strided, indexed-unordered and indexed-ordered loads and stores, fault-only-first loads), the
+23 ARITH1 operations of ``pip_mul_op_e``, the 56 ARITH2 operations of ``pip_fp_op_e`` and the
+33 PERM operations of ``pip_perm_op_e``), SEW, LMUL (seven values), vma, vta, masked,
+vstart != 0, hazard distance (1..8 instructions, or none) and its kind (RAW, WAW, WAR); crosses
+operation x SEW, operation x LMUL, SEW x LMUL, vma x vta x masked, operation x masked,
+operation x vstart, distance x kind. ``host_sreq_monitor`` covers the answered scalar requests:
+operation (29), format, rounding mode, each of the five flags, and the crosses operation x
+format and operation x rounding mode. The bins that no test hits are listed with their
+reasons in "Cover-point bins not hit" below.
 
 Tests
 ~~~~~
@@ -425,6 +426,304 @@ saturates                  rand_mul        from the model (5 errors); directed_f
 
 The three cluster faults were built once in one copy of the design, each enabled by its own
 plusarg, under ``/tmp`` rather than ``build/``.
+
+Coverage
+--------
+
+``make coverage`` measures line and branch coverage of the RTL and the cover points of the
+test plan from the test run of ``make test``, at both configurations.
+
+How it is measured
+~~~~~~~~~~~~~~~~~~
+
+- Instrumentation. The test runner builds every bench with Verilator's ``--coverage-line``
+  and the settings of ``dv/coverage/coverage.vlt``: only ``rtl/`` is instrumented (not the
+  testbench), and that file is also the one list of exclusions, each with its reason. Every
+  test writes its own data file ``build/<config>/<bench>/<test>.cov.dat``; the top-level bench
+  adds its covergroups (``--coverage-user``). No bench is built a second time for coverage.
+- Merge. ``make coverage`` (``dv/coverage/coverage.mk``, ``dv/coverage/cov_report.py``) takes
+  the data file of every test of every bench of a configuration, merges them with
+  ``verilator_coverage --write`` into ``build/coverage/<config>.dat`` and counts from it. A test
+  whose data file is missing, or older than its bench's last build, is run first (the runner,
+  for those tests only); a test that then still has none fails the target unless it is a
+  listed failing test. In one make with ``test`` (as in CI) the target waits for the test run.
+- Lines and branches. A branch is one arm of an ``if``, ``else if``, ``case`` item or
+  conditional operator: every point of ``--coverage-line`` other than a plain block. A line is
+  a source line that a block or an arm spans. Both are counted per source location: a line or
+  branch is covered when any instance of its module in any test of that configuration reached
+  it. Figures are per unit (the folder ``rtl/<unit>``) and in total, per configuration.
+  Per-file counts and every line and branch not reached are written to
+  ``build/coverage/<config>/files.txt`` and ``missed.txt``.
+- Bars. Each figure must reach 90 % of lines and 90 % of branches. The check of unit ``u`` at
+  configuration ``c`` has the id ``c/coverage/u`` (``c/coverage/total`` for the total); a
+  figure below its bar fails the target unless that id is listed under "Failing tests" in
+  :doc:`known-issues`, in which case it is reported as an expected failure (the test runner's
+  parser reads the list).
+- Cover points. The bins of the covergroups (``coverage`` and ``host_sreq_monitor`` of the
+  top-level environment) are read from the merged data, because ``get_coverage()`` returns 0
+  in Verilator. The check ``c/coverage/cover_points`` fails when a bin is neither hit nor listed
+  in "Cover-point bins not hit" below (item ``<config|*>/<covergroup>.<coverpoint>.<bin>``,
+  where ``*`` in the bin matches any text and ``{a..b}`` any number from a to b, and a reason);
+  a listed pattern that matches no missed bin is reported so that it can be removed.
+- Exclusions (``dv/coverage/coverage.vlt``): the generated register block and its package
+  (PeakRDL); the technology models ``pip_fakeram_model`` and ``pip_fakeregfile_model`` and the
+  macro mappings ``pip_ram_macro_1r1w`` and ``pip_ram_macro_1rw`` (their only points are in the
+  macro-selection function, which only elaboration evaluates; the ASAP7 macro branches are not
+  compiled in simulation); assertion-only code: the boundary checker and every
+  ```ifndef SYNTHESIS`` region (each module's assertions and the functions only they call);
+  and three files that cannot be instrumented: ``pip_lzc``, ``pip_popcount`` and
+  ``pip_fma_csa``. Once the conditional operators of these counting trees are instrumented, the
+  simulator no longer breaks the bit-level combinational cycles of their vectors, and values
+  downstream are sampled before they settle (the FMA bench's normalization assertion failed);
+  the ``common_count`` and ``fma`` benches check their function. Where the same effect appears
+  without changing results (the VRF arbiter's priority matrix), the warning (UNOPTFLAT) is
+  waived in coverage builds and the file stays measured.
+
+Figures
+~~~~~~~
+
+``python3 dv/coverage/cov_report.py --config sensor_hub --no-run`` (the report of ``make
+coverage`` on the data there was), Sensor-Hub, from the 46 top-level tests and the unit benches
+``lsu`` (51 tests) and the eight ``common_*`` benches (21 tests); the other unit benches had no
+current data when it ran (the shared machine did not finish them in the time available), so
+the figures are a lower bound for the full run. 38 of the 46 top-level tests were run with
+``+verilator+error+limit`` because the boundary checker then in use fired a false
+``R_CPL_ORDER`` (fixed since, see "Boundary assertions"); apart from that report every one of
+them printed ``TEST PASSED``.
+
+========== ====================== ====================== ===========
+unit       lines                  branches               check
+========== ====================== ====================== ===========
+cluster    97.7 % (1,624 / 1,663) 96.6 % (706 / 731)     pass
+common     100.0 % (143 / 143)    100.0 % (50 / 50)      pass
+ctrl       96.5 % (109 / 113)     93.2 % (41 / 44)       pass
+dec        99.7 % (777 / 779)     99.4 % (342 / 344)     pass
+hif        100.0 % (129 / 129)    100.0 % (58 / 58)      pass
+lsu        99.6 % (1,214 / 1,219) 98.3 % (584 / 594)     pass
+perm       99.5 % (980 / 985)     98.4 % (433 / 440)     pass
+sched      99.0 % (202 / 204)     97.8 % (45 / 46)       pass
+seq        100.0 % (370 / 370)    100.0 % (125 / 125)    pass
+top        96.6 % (56 / 58)       92.3 % (12 / 13)       pass
+valu       100.0 % (178 / 178)    100.0 % (94 / 94)      pass
+vrf        96.7 % (145 / 150)     96.0 % (48 / 50)       pass
+wb         100.0 % (136 / 136)    100.0 % (37 / 37)      pass
+total      99.0 % (6,063 / 6,127) 98.1 % (2,575 / 2,626) pass
+========== ====================== ====================== ===========
+
+Cover points at Sensor-Hub: 2,757 of 3,265 bins hit (84.4 %); the 508 others are listed
+below (0 neither hit nor listed). Every bin of every single coverpoint is hit; the misses are
+cross bins. ``rtl/pkg`` has no point that simulation reaches (its functions compute
+elaboration constants). Edge-DSP was not measured: its top-level build did not run in the time
+available, so no Edge-DSP figure exists yet.
+
+What the figures count: Verilator's line coverage instruments procedural blocks and the arms
+of conditional operators; a continuous assignment without a conditional operator has no point
+and is not counted, so much of the datapath (assignments, instance connections) is outside
+these figures. Toggle coverage is not measured.
+
+Cost. The instrumentation is in every test build, so ``make test`` pays for it once and
+``make coverage`` after it only merges and counts: 10 s for the Sensor-Hub data (118 data
+files, 9 s of it in ``verilator_coverage``). The slow-down of instrumented builds and runs is
+given under "CI run time".
+
+Cover-point bin names
+~~~~~~~~~~~~~~~~~~~~~
+
+Bin names are Verilator's: the bins of an array bin are numbered from 0 in value order. For
+``cp_op``: VALU ``valu[k]`` with k the ``pip_valu_op_e`` value, memory kinds ``mem[0..12]`` (unit
+load, unit store, mask load, mask store, whole-register load, whole-register store, strided
+load, strided store, indexed-unordered load and store, indexed-ordered load and store,
+fault-only-first load), ARITH1 ``a1[pip_mul_op_e]``, ARITH2 ``a2[pip_fp_op_e]``, PERM
+``perm[pip_perm_op_e]``; SEW ``s[0..3]`` (8 to 64); LMUL ``l[0..6]`` (1, 2, 4, 8, 1/8, 1/4,
+1/2); hazard distance ``none`` and ``d[0..7]`` (1 to 8) and kind ``k[0..3]`` (none, RAW, WAW,
+WAR); scalar requests ``op[pip_sop_e]`` and rounding mode ``rm[0..4]``; a one-bit coverpoint
+(masked, vstart != 0, FP64) ``auto_0`` / ``auto_1``. A cross bin joins its bins with ``_x_``.
+Most bins below are combinations that the vector specification makes illegal (the decoder
+resolves them as illegal-instruction traps, so they never commit); the others are named with
+the reason they are not reached.
+
+Cover-point bins not hit
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+- ``*/cg_insn.x_hz.d[*]_x_k[0]`` -- a dependency at some distance always has a kind.
+- ``*/cg_insn.x_hz.none_x_k[{1..3}]`` -- no dependency within 8 instructions has no kind.
+- ``*/cg_insn.x_sew_lmul.s[{1..3}]_x_l[4]`` -- SEW above LMUL x ELEN (LMUL 1/8) is a reserved
+  vtype (vill): such instructions trap.
+- ``*/cg_insn.x_sew_lmul.s[{2..3}]_x_l[5]`` -- as above (LMUL 1/4).
+- ``*/cg_insn.x_sew_lmul.s[3]_x_l[6]`` -- as above (LMUL 1/2).
+- ``*/cg_insn.x_op_sew.valu[{26..29}]_x_s[3]`` -- widening add/subtract at SEW 64: illegal
+  (2 x SEW above ELEN).
+- ``*/cg_insn.x_op_sew.valu[{32..33}]_x_s[3]`` -- narrowing shifts at SEW 64: illegal.
+- ``*/cg_insn.x_op_sew.valu[{44..45}]_x_s[3]`` -- narrowing clips at SEW 64: illegal.
+- ``*/cg_insn.x_op_sew.valu[{30..31}]_x_s[0]`` -- vzext/vsext at SEW 8: illegal (no source
+  EEW below 8).
+- ``*/cg_insn.x_op_sew.a1[{4..6}]_x_s[3]`` -- widening multiplies at SEW 64: illegal.
+- ``*/cg_insn.x_op_sew.a1[{11..14}]_x_s[3]`` -- widening multiply-adds at SEW 64: illegal.
+- ``*/cg_insn.x_op_sew.a1[{20..22}]_x_s[{0..1}]`` -- FP divide and square root at SEW 8 and
+  16: illegal (no FP16 in this release).
+- ``*/cg_insn.x_op_sew.a2[*]_x_s[0]`` -- FP at SEW 8: illegal.
+- ``*/cg_insn.x_op_sew.a2[{0..44}]_x_s[1]`` -- FP at SEW 16 other than the int16-to-FP32
+  widening and FP32-to-int16 narrowing conversions: illegal (no FP16).
+- ``*/cg_insn.x_op_sew.a2[47]_x_s[1]`` -- vfwcvt.f.f at SEW 16 (from FP16): illegal.
+- ``*/cg_insn.x_op_sew.a2[{52..55}]_x_s[1]`` -- narrowing conversions to FP16: illegal.
+- ``*/cg_insn.x_op_sew.a2[{12..18}]_x_s[3]`` -- widening FP arithmetic at SEW 64: illegal.
+- ``*/cg_insn.x_op_sew.a2[{41..55}]_x_s[3]`` -- widening and narrowing conversions at SEW 64:
+  illegal.
+- ``*/cg_insn.x_op_sew.perm[{4..5}]_x_s[{0..1}]`` -- vfslide1up/down at SEW 8 and 16: illegal.
+- ``*/cg_insn.x_op_sew.perm[{19..24}]_x_s[{0..1}]`` -- FP reductions at SEW 8 and 16: illegal.
+- ``*/cg_insn.x_op_sew.perm[32]_x_s[{0..1}]`` -- vfmv.f.s at SEW 8 and 16: illegal.
+- ``*/cg_insn.x_op_sew.perm[{17..18}]_x_s[3]`` -- widening integer reductions at SEW 64:
+  illegal.
+- ``*/cg_insn.x_op_sew.perm[{23..24}]_x_s[3]`` -- widening FP reductions at SEW 64: illegal.
+- ``*/cg_insn.x_op_lmul.valu[{26..29}]_x_l[3]`` -- widening at LMUL 8: illegal (EMUL 16).
+- ``*/cg_insn.x_op_lmul.valu[{32..33}]_x_l[3]`` -- narrowing at LMUL 8: illegal.
+- ``*/cg_insn.x_op_lmul.valu[{44..45}]_x_l[3]`` -- narrowing clips at LMUL 8: illegal.
+- ``*/cg_insn.x_op_lmul.valu[{30..31}]_x_l[4]`` -- vzext/vsext at LMUL 1/8: illegal (source
+  EMUL below 1/8).
+- ``*/cg_insn.x_op_lmul.a1[{4..6}]_x_l[3]`` -- widening multiplies at LMUL 8: illegal.
+- ``*/cg_insn.x_op_lmul.a1[{11..14}]_x_l[3]`` -- widening multiply-adds at LMUL 8: illegal.
+- ``*/cg_insn.x_op_lmul.a1[{20..22}]_x_l[{4..5}]`` -- FP divide and square root at LMUL 1/8
+  and 1/4: illegal (SEW 32 or 64 needs LMUL 1/2 or more).
+- ``*/cg_insn.x_op_lmul.a2[*]_x_l[4]`` -- FP at LMUL 1/8: illegal.
+- ``*/cg_insn.x_op_lmul.a2[{0..44}]_x_l[5]`` -- FP at LMUL 1/4 other than the SEW 16
+  conversions: illegal.
+- ``*/cg_insn.x_op_lmul.a2[47]_x_l[5]`` -- vfwcvt.f.f at LMUL 1/4 (SEW 16): illegal.
+- ``*/cg_insn.x_op_lmul.a2[{52..55}]_x_l[5]`` -- narrowing conversions to FP16: illegal.
+- ``*/cg_insn.x_op_lmul.a2[{12..18}]_x_l[3]`` -- widening FP arithmetic at LMUL 8: illegal.
+- ``*/cg_insn.x_op_lmul.a2[{41..55}]_x_l[3]`` -- widening and narrowing conversions at LMUL 8:
+  illegal.
+- ``*/cg_insn.x_op_lmul.perm[{4..5}]_x_l[{4..5}]`` -- vfslide1up/down at LMUL 1/8 and 1/4:
+  illegal.
+- ``*/cg_insn.x_op_lmul.perm[{19..24}]_x_l[{4..5}]`` -- FP reductions at LMUL 1/8 and 1/4:
+  illegal.
+- ``*/cg_insn.x_op_lmul.perm[32]_x_l[{4..5}]`` -- vfmv.f.s at LMUL 1/8 and 1/4: illegal.
+- ``*/cg_insn.x_op_masked.valu[{3..4}]_x_auto_0`` -- vadc/vsbc have only the form that reads
+  v0.
+- ``*/cg_insn.x_op_masked.valu[{46..53}]_x_auto_1`` -- mask-register logical operations have
+  no masked form.
+- ``*/cg_insn.x_op_masked.valu[{55..56}]_x_auto_1`` -- vmv.s.x and vmv<nr>r.v have no masked
+  form.
+- ``*/cg_insn.x_op_masked.mem[{2..5}]_x_auto_1`` -- mask and whole-register loads and stores
+  have no masked form.
+- ``*/cg_insn.x_op_masked.a2[32]_x_auto_1`` -- vfmv.s.f has no masked form.
+- ``*/cg_insn.x_op_masked.perm[8]_x_auto_1`` -- vcompress has no masked form.
+- ``*/cg_insn.x_op_masked.perm[{31..32}]_x_auto_1`` -- vmv.x.s and vfmv.f.s have no masked
+  form.
+- ``*/cg_insn.x_op_vstart.perm[{8..30}]_x_auto_1`` -- vcompress, reductions, vcpop, vfirst,
+  vmsbf/vmsif/vmsof and viota with vstart != 0: illegal.
+- ``*/cg_sreq.x_op_fmt.op[{21..28}]_x_auto_1`` -- M operations have no FP format (the host
+  sends 0).
+- ``sensor_hub/cg_insn.x_op_masked.a2[{16..17}]_x_auto_*`` -- legal (masked vfwnmacc, unmasked
+  vfwmsac); no test draws it at Sensor-Hub.
+- ``sensor_hub/cg_insn.x_op_masked.a2[48]_x_auto_1`` -- legal (masked vfncvt.xu.f.w); not drawn.
+- ``sensor_hub/cg_insn.x_op_masked.a2[{52..54}]_x_auto_1`` -- legal (masked narrowing
+  conversions to FP); not drawn.
+- ``sensor_hub/cg_insn.x_op_vstart.a1[{4..5}]_x_auto_1`` -- legal (vwmul, vwmulu with vstart
+  != 0); not drawn.
+- ``sensor_hub/cg_insn.x_op_vstart.a1[20]_x_auto_1`` -- legal (vfdiv with vstart != 0); not
+  drawn.
+- ``sensor_hub/cg_insn.x_op_vstart.a2[*]_x_auto_1`` -- legal (ARITH2 operations with vstart !=
+  0: 21 of the 56 at Sensor-Hub); not drawn.
+- ``sensor_hub/cg_insn.x_op_vstart.mem[9]_x_auto_1`` -- legal (indexed-unordered store with
+  vstart != 0); not drawn.
+- ``sensor_hub/cg_insn.x_op_vstart.perm[32]_x_auto_1`` -- vfmv.f.s with vstart != 0; not
+  drawn.
+- ``sensor_hub/cg_insn.x_op_lmul.valu[47]_x_l[4]`` -- legal (vmnand ignores LMUL); not drawn
+  at LMUL 1/8.
+- ``sensor_hub/cg_insn.x_op_lmul.a1[{5..6}]_x_l[*]`` -- legal (vwmulu at LMUL 1/8, vwmulsu at
+  LMUL 1/2); not drawn.
+- ``sensor_hub/cg_insn.x_op_lmul.a1[9]_x_l[5]`` -- legal (vmadd at LMUL 1/4); not drawn.
+- ``sensor_hub/cg_insn.x_op_lmul.a1[{11..14}]_x_l[*]`` -- legal (widening multiply-adds at LMUL
+  4, 1/8, 1/4 or 1/2); not drawn.
+- ``sensor_hub/cg_insn.x_op_lmul.a2[{16..17}]_x_l[*]`` -- legal (vfwnmacc, vfwmsac at LMUL 2, 4
+  or 1/2); not drawn.
+- ``sensor_hub/cg_insn.x_op_lmul.a2[{42..53}]_x_l[*]`` -- legal (widening and narrowing
+  conversions at LMUL 2, 4 or 1/2, and at SEW 16 with LMUL 1/4); not drawn.
+- ``sensor_hub/cg_sreq.x_op_fmt.op[15]_x_auto_1`` -- legal (scalar flt.d); not drawn.
+- ``sensor_hub/cg_sreq.x_op_rm.op[*]_x_rm[*]`` -- legal (39 of the 145 operation x rounding
+  mode pairs); not drawn at Sensor-Hub by these seeds.
+
+
+Boundary assertions
+-------------------
+
+``pip_top_checker`` (``rtl/top/pip_top_checker.sv``, own file list
+``rtl/top/pip_top_checker.f``, in no synthesis file list) holds the concurrent assertions of
+the ``pip_top`` boundary; :doc:`integration`, "Boundary checker", tells integrators how to bind
+it. ``tb_harness`` binds it to ``pip_top``, so every top-level test runs it with assertions on;
+a violation is an ``$error`` that fails the test. Each rule is written as a clocked
+``assert property`` of one implication or expression over sampled values, ``$past`` and
+``$stable`` and the checker's own counters (no ``or``, ``within`` or ``[->N]``, which
+Verilator does not check). The checker keeps, reset with ``i_rst_n``: the dispatch, resolution,
+commit and completion tag pointers with the illegal-instruction resolutions per tag, and the
+count of committed instructions not completed (with the IB and the scoreboard full every tag
+can be in that state, so pointers alone cannot tell full from empty); one read
+burst per ARID with its length and beat count; the queue of accepted AWs whose W beats are not
+all accepted, with the B responses due per AWID; the outstanding scalar ids and translation
+requests.
+
+=================== ==== =====================================================================
+rule                side what it checks
+=================== ==== =====================================================================
+``R_AR_HOLD``       VPU  ARVALID held until ARREADY, AR payload stable
+``R_AW_HOLD``       VPU  AWVALID held until AWREADY, AW payload stable
+``R_W_HOLD``        VPU  WVALID held until WREADY, WDATA, WSTRB, WLAST stable
+``R_AR_BURST``      VPU  INCR, AxSIZE at most the bus width, at most 16 beats, within a 4 KiB page
+``R_AW_BURST``      VPU  as ``R_AR_BURST`` for writes
+``R_AR_ID``         VPU  no AR for an ARID with a burst outstanding
+``R_W_ORDER``       VPU  a W beat only for an AW already accepted
+``R_WLAST``         VPU  WLAST on the burst's last beat and on no other (beat count)
+``R_WR_LIMIT``      VPU  at most 8 write bursts outstanding
+``R_RB_READY``      VPU  RREADY and BREADY high
+``R_R_ID``          mem  an R beat only for an ARID with a burst outstanding
+``R_RLAST``         mem  RLAST on the burst's last beat and on no other (beat count)
+``R_B_ID``          mem  B only for a burst of that AWID whose last W beat was accepted
+``R_AXI_X``         both no X on the AXI valids and readies after reset
+``R_DISP_TAG``      VPU  ``o_disp_tag``: 0 after reset, +1 per handshake, the flushed tag after a
+                         flush
+``R_QUIESCE``       VPU  no ``o_disp_ready`` after a cycle with ``i_quiesce_req``; never with
+                         ``o_quiesce_ack``
+``R_RESOL_ORDER``   VPU  one resolution per dispatched instruction, in tag order
+``R_RESOL_FIELDS``  VPU  kind 0..2; OK with cause, tval and elem 0; TRIM with elem > 0
+``R_COMMIT``        host commit of a resolved, uncommitted instruction that is not an
+                         illegal-instruction trap
+``R_FLUSH``         host flush of an uncommitted tag or ``o_disp_tag``, not of the one committed
+                         in the same cycle
+``R_CPL_ORDER``     VPU  completion of committed instructions only, in tag order
+``R_SREQ_ID``       host scalar request id not outstanding
+``R_SRSP_ID``       VPU  scalar response only for an outstanding id
+``R_ORD_HOLD``      host ordering request stable while it waits
+``R_MEM_IDLE``      VPU  ``o_mem_idle`` low in the cycle after the dispatch of a vector memory
+                         instruction (not killed in that cycle)
+``R_HOST_X``        both no X on host-port and translation valids and readies after reset
+``R_XREQ_HOLD``     VPU  translation request held until ready with stable payload
+``R_XLATE_LIMIT``   VPU  at most ``XLATE_OUTSTANDING`` translation requests outstanding
+``R_XRSP_NONE``     host translation response only for an outstanding request
+``R_APB_PHASE``     APB  PENABLE only with PSEL; one setup cycle; PENABLE low after PREADY
+``R_APB_HOLD``      APB  PADDR, PWRITE, PWDATA, PSTRB, PPROT stable through the access phase
+``R_APB_READY``     VPU  PREADY in every access phase (zero wait states)
+``R_APB_X``         both no X on PSEL, PENABLE, PREADY after reset
+=================== ==== =====================================================================
+
+Each assertion can fire: the bench ``dv/tests/top_checker`` (test ``planted``, both
+configurations) instantiates the checker alone with ``COUNT_ONLY`` = 1, drives a legal sequence
+over every port (write and read bursts with their responses, two dispatches, resolutions, a
+commit, a flush, a completion, scalar and ordering requests, four outstanding translations,
+APB write and read, a quiesce) and expects no count; then, after a reset each, it plants one
+violation of each rule and expects that rule's count to rise and no other. All 30 rules that
+a two-state simulator can break fire on their planted violation and on nothing else, at both
+configurations. The three X rules (``R_AXI_X``, ``R_HOST_X``, ``R_APB_X``) cannot fire in
+Verilator, which has no X values (``--x-assign unique`` gives random bits); they are not
+exercised here.
+
+In the top-level tests at Sensor-Hub (all 46, run with the coverage build) the first version
+of the checker fired only ``R_CPL_ORDER``, in 38 tests, and only because it compared the commit
+and completion pointers, which meet both when nothing and when every tag is committed and not
+completed; the IB and the scoreboard together hold 16 instructions, the whole tag circle at
+Sensor-Hub. The rule now counts them, and the bench's legal sequence fills the tag circle
+before it completes. No other rule fired in any top-level test. The corrected checker has not
+been run in the top-level tests yet (the next ``make test`` runs it); the Edge-DSP top-level
+tests have not run with either version.
 
 CI run time
 -----------

@@ -22,7 +22,7 @@ test writes <build>/<config>/<bench>/<test>.cov.dat. For each configuration this
   in Verilator, so the figure comes from the data): check <config>/coverage/cover_points
   fails when a bin is neither hit nor listed, with its reason, under "Cover-point bins not
   hit" in doc/test-plan.rst (items ``<config|*>/<covergroup>.<coverpoint>.<bin>`` -- reason,
-  where * in the bin matches any text).
+  where * in the bin matches any text and {a..b} any number from a to b).
 
 Details per file and every missed line, branch and bin go to <build>/coverage/<config>/. The
 last line is `coverage: <N> checks passed, <N> failed, <N> expected failures`; the exit status
@@ -172,13 +172,24 @@ def pct(hit, total):
     return 100.0 * hit / total if total else 100.0
 
 
+def bin_regex(pattern):
+    """Regex of a listed bin: * matches any text, {a..b} any number from a to b."""
+    out = ""
+    for part in re.split(r"(\*|\{\d+\.\.\d+\})", pattern):
+        if part == "*":
+            out += ".*"
+        elif re.fullmatch(r"\{\d+\.\.\d+\}", part):
+            lo, hi = (int(x) for x in part[1:-1].split(".."))
+            out += "(?:" + "|".join(str(n) for n in range(lo, hi + 1)) + ")"
+        else:
+            out += re.escape(part)
+    return re.compile(out)
+
+
 def bin_listed(listed, cfg, name):
     for pattern, reason in listed.items():
         pcfg, _, pbin = pattern.partition("/")
-        if pcfg not in ("*", cfg):
-            continue
-        regex = ".*".join(re.escape(x) for x in pbin.split("*"))
-        if re.fullmatch(regex, name):
+        if pcfg in ("*", cfg) and bin_regex(pbin).fullmatch(name):
             return pattern, reason
     return None, None
 
