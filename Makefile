@@ -80,6 +80,7 @@ format:
 	$(VERIBLE) --inplace $(SV_FILES)
 
 include dv/spike/programs.mk
+include dv/coverage/coverage.mk
 include dv/formal/formal.mk
 
 # ---------------------------------------------------------------------------------------------

@@ -1,6 +1,5 @@
 --top-module tb_top_vpu
 --coverage-user
--CFLAGS -O2
 dv/model/pip_model_dpi_pkg.sv
 dv/model/pip_model_scalar_pkg.sv
 dv/tb/tb_clk_if.sv
@@ -15,6 +14,7 @@ dv/tb/tb_wb_probe.sv
 dv/tb/tb_vrf_probe.sv
 dv/tests/top_vpu/tb_lane_clk_pkg.sv
 dv/tests/top_vpu/tb_lane_clk_probe.sv
+-f rtl/top/pip_top_checker.f
 dv/tb/tb_harness.sv
 dv/env/tb_log.sv
 dv/env/env_cfg.sv
