@@ -80,6 +80,7 @@ format:
 	$(VERIBLE) --inplace $(SV_FILES)
 
 include dv/spike/programs.mk
+include dv/mutants/mutants.mk
 
 # ---------------------------------------------------------------------------------------------
 # Synthesis and layout: the OpenROAD flow ($FLOW_HOME, ASAP7) with the settings in syn/

@@ -17,6 +17,11 @@ come, two builds whose Verilator output is identical are compiled once, and obje
 from outside the Verilator output (the Verilator run-time library, the reference model) are
 compiled once per distinct compiler command. Before its last line the runner prints `times:`
 lines: wall and CPU seconds per build and in total.
+
+Mutant runs (dv/mutants/run.py, doc/test-plan.rst "Mutants") add four options: --src-root runs
+Verilator in a copy of the tree with a planted fault, --quick-compile compiles at -O1,
+--shared-from reuses the shared objects of an earlier run, --stop-on-failure ends at the first
+failing test.
 """
 
 import argparse
@@ -53,6 +58,10 @@ VERILATOR_FLAGS = [
 # -CFLAGS in its tb.f come later on the compiler's command line and take precedence.
 MAKE_VARS = ["OPT_FAST=-O2"]
 EXE = "sim"
+# Mutant runs (dv/mutants/run.py; set by the options of that group in main()): the folder where
+# Verilator runs (a copy of the tree whose rtl/ holds one planted fault), the C++ level appended
+# after the benches' own flags, and a folder of shared objects compiled by an earlier run.
+MUTANT = {"src_root": ROOT, "cflags": [], "shared_from": None}
 # Estimates for the order of work (seconds): a build takes about its bench's source bytes / 500
 # (both configurations alike), a test run RUN_GUESS.
 RUN_GUESS = 5.0
@@ -299,14 +308,14 @@ class Build:
         tb_f = self.bench.path / "tb.f"
         cmd = ["verilator", *VERILATOR_FLAGS, "--Mdir", str(self.obj), "-o", EXE,
                "lint/verilator.vlt", "lint/verilator-test.vlt", "-f", f"rtl/{self.cfg}.f",
-               "-f", str(tb_f.relative_to(ROOT))]
+               "-f", str(tb_f.relative_to(ROOT)), *MUTANT["cflags"]]
         words = tb_f.read_text().split()
         if "--top-module" in words:
             top = words[words.index("--top-module") + 1]
         else:
             top = f"tb_{self.bench.name}"
             cmd += ["--top-module", top]
-        rc, self.vtime, self.vcpu = run_proc(cmd, self.log, ROOT)
+        rc, self.vtime, self.vcpu = run_proc(cmd, self.log, MUTANT["src_root"])
         self.prefix = f"V{top}"
         if rc != 0 or not (self.obj / f"{self.prefix}_classes.mk").is_file():
             self.ok, self.why = False, "Verilator failed"
@@ -364,6 +373,11 @@ class Shared:
         self.time = self.cpu = 0.0
 
     def compile(self):
+        earlier = MUTANT["shared_from"] and MUTANT["shared_from"] / f"{self.key[:16]}.o"
+        if earlier and earlier.is_file():
+            self.path = self.cache / earlier.name
+            shutil.copyfile(earlier, self.path)
+            return
         log = self.cache / f"{self.key[:16]}.log"
         rc, self.time, self.cpu = run_proc(["sh", "-c", self.cmd], log, self.build.obj)
         if rc != 0:
@@ -528,7 +542,23 @@ def main():
                         help="job slots when not run by make -jN (default: all CPUs)")
     parser.add_argument("--build-dir", default="build", help="output folder (default: build)")
     parser.add_argument("--list", action="store_true", help="print the test ids and stop")
+    mut = parser.add_argument_group("mutant runs (dv/mutants/run.py)")
+    mut.add_argument("--src-root", help="run Verilator in this copy of the tree (its rtl/ holds "
+                     "a planted fault; dv/ and lint/ link to the repository)")
+    mut.add_argument("--quick-compile", action="store_true",
+                     help="compile all C++ at -O1 (builds that run their tests once)")
+    mut.add_argument("--shared-from", help="copy shared objects from this folder of an earlier "
+                     "run (its <build-dir>/shared) instead of compiling them")
+    mut.add_argument("--stop-on-failure", action="store_true",
+                     help="after a test fails (not by time-out), start no further test")
     opts = parser.parse_args()
+    if opts.src_root:
+        MUTANT["src_root"] = Path(opts.src_root).resolve()
+    if opts.quick_compile:
+        MUTANT["cflags"] = ["-CFLAGS", "-O1"]
+    if opts.shared_from:
+        MUTANT["shared_from"] = Path(opts.shared_from).resolve()
+    stop = threading.Event()
     build_dir = (ROOT / opts.build_dir).resolve()
     configs = opts.config or list(CONFIGS)
 
@@ -581,10 +611,15 @@ def main():
 
     def test_fn(build, tid, test, plusargs):
         def fn():
+            if opts.stop_on_failure and stop.is_set():
+                print(f"SKIP {tid}: an earlier test failed", flush=True)
+                return
             if not build.ok:
                 res = (False, "bench did not build", 0.0, build.log)
             else:
                 res = run_test(build, test, plusargs, opts.timeout)
+            if not res[0] and not res[1].startswith("time-out"):
+                stop.set()
             with lock:
                 test_times[tid] = res[2]
                 report(known, results, tid, *res)

@@ -1,0 +1,354 @@
+#!/usr/bin/env python3
+"""Runs the mutants of dv/mutants/mutants.tsv (doc/test-plan.rst, "Mutants"); `make mutants`.
+
+  run.py check        parse the table, find every original line exactly as recorded
+  run.py list         <id>:<bench> of every mutant, most expensive bench first (for make)
+  run.py base BENCH   the bench's selected tests on the unmutated tree: they must pass; their
+                      run times give the mutants' time-out
+  run.py one ID       the mutant in a copy of the tree (build/mutants/ID/src: rtl/ copied with
+                      the fault, dv/ and lint/ linked), its bench built once, its tests run
+                      until the first failure
+  run.py summary      the table with this run's outcomes (build/mutants/mutants.tsv), the
+                      survivors and `mutants: N killed, N survived, N equivalent, N waived`;
+                      fails on a survivor neither proved equivalent nor waived, on more than
+                      two waivers, on a missing result or a build failure
+  run.py summary --record   also writes the outcomes into dv/mutants/mutants.tsv
+
+Killed: some test fails. A time-out (5 times the bench's longest test on the unmutated tree,
+at least 60 s) is not a kill. Builds and tests go through dv/run_tests.py at CONFIG with the
+mutant options; under make -jN it takes part in make's jobserver.
+"""
+
+import argparse
+import json
+import os
+import re
+import shutil
+import subprocess
+import sys
+from pathlib import Path
+
+HERE = Path(__file__).resolve().parent
+ROOT = HERE.parent.parent
+sys.path.insert(0, str(HERE))
+sys.path.insert(0, str(ROOT / "dv"))
+import draw  # noqa: E402  (table format)
+import run_tests  # noqa: E402  (benches and tests lists)
+
+CONFIG = draw.CONFIG
+TIMEOUT_FACTOR = 5
+TIMEOUT_MIN = 60.0
+MAX_WAIVED = 2
+RESULT_RE = re.compile(r"^(PASS|FAIL|XPASS|XFAIL) (\S+) ([\d.]+) s(?:: (.*))?$")
+
+
+def fail(msg):
+    print(f"mutants: {msg}", flush=True)
+    sys.exit(1)
+
+
+def read_rows():
+    """The table's rows; every malformed line is an error."""
+    errors = []
+    rows = []
+    ids = set()
+    try:
+        lines = draw.TABLE.read_text().splitlines()
+    except OSError as exc:
+        fail(f"cannot read {draw.TABLE}: {exc}")
+    header = False
+    for num, line in enumerate(lines, 1):
+        where = f"{draw.TABLE.relative_to(ROOT)}:{num}"
+        if line.startswith("#"):
+            continue
+        fields = line.split("\t")
+        if fields == draw.COLUMNS:
+            header = True
+            continue
+        if len(fields) != len(draw.COLUMNS) or not header:
+            errors.append(f"{where}: cannot parse (expected the header, then "
+                          f"{len(draw.COLUMNS)} tab-separated fields)")
+            continue
+        row = dict(zip(draw.COLUMNS, fields))
+        bad = []
+        if not re.fullmatch(r"M\d\d", row["id"]) or row["id"] in ids:
+            bad.append("id")
+        if row["class"] not in ("control", "datapath"):
+            bad.append("class")
+        if not re.fullmatch(r"(\d+)/(\d+)", row["occurrence"]):
+            bad.append("occurrence")
+        if not row["file"].startswith("rtl/") or row["file"] in draw.EXCLUDED:
+            bad.append("file")
+        if row["original"] == row["faulty"]:
+            bad.append("faulty (same as original)")
+        if not re.fullmatch(r"all(-[\w,]+)?|[\w,]+", row["tests"]):
+            bad.append("tests")
+        if not re.fullmatch(r"-|test .+|equivalent: \S+\.eqy|waived: .+", row["resolution"]):
+            bad.append("resolution")
+        if bad:
+            errors.append(f"{where}: bad field(s): {', '.join(bad)}")
+            continue
+        ids.add(row["id"])
+        rows.append(row)
+    if not rows and not errors:
+        errors.append(f"{draw.TABLE.relative_to(ROOT)}: no mutant")
+    for err in errors:
+        print(f"ERROR {err}")
+    if errors:
+        fail(f"{len(errors)} table error(s)")
+    return rows
+
+
+def locate(row, root):
+    """Line index of the mutant's original line in root's copy of its file, or an error."""
+    path = root / row["file"]
+    if not path.is_file():
+        return None, f"{row['id']}: {row['file']} not found"
+    lines = path.read_text().splitlines()
+    k, n = (int(x) for x in row["occurrence"].split("/"))
+    hits = [i for i, text in enumerate(lines) if text == row["original"]]
+    if len(hits) != n or not 1 <= k <= n:
+        return None, (f"{row['id']}: original line found {len(hits)} times in {row['file']}, "
+                      f"recorded {n} (draw a replacement: dv/mutants/draw.py --redraw "
+                      f"{row['id']})")
+    return hits[k - 1], None
+
+
+def selected_tests(row):
+    """Test ids of the mutant's bench at CONFIG."""
+    errors = []
+    benches = {b.name: b for b in run_tests.read_benches(errors)}
+    if row["bench"] not in benches:
+        fail(f"{row['id']}: no bench {row['bench']}")
+    names = [t for t, cfgs, _ in benches[row["bench"]].tests if CONFIG in cfgs]
+    spec = row["tests"]
+    if spec == "all" or spec.startswith("all-"):
+        skip = spec[4:].split(",") if spec.startswith("all-") else []
+        missing = [t for t in skip if t not in names]
+        chosen = [t for t in names if t not in skip]
+    else:
+        missing = [t for t in spec.split(",") if t not in names]
+        chosen = [t for t in spec.split(",") if t in names]
+    if missing:
+        fail(f"{row['id']}: no test {', '.join(missing)} in {row['bench']} at {CONFIG}")
+    return [f"{CONFIG}/{row['bench']}/{t}" for t in chosen]
+
+
+def runner(build_dir, tests, extra, log):
+    """dv/run_tests.py on the given tests; returns {test id: (state, seconds, detail)}."""
+    cmd = [sys.executable, str(ROOT / "dv" / "run_tests.py"), "--config", CONFIG,
+           "--build-dir", str(build_dir), "--quick-compile", *extra]
+    for tid in tests:
+        cmd += ["--test", tid]
+    # Under make the jobserver decides (its pipe descriptors, if any, are passed on); outside
+    # make two slots of its own.
+    auth = re.search(r"--jobserver-auth=(\d+),(\d+)", os.environ.get("MAKEFLAGS", ""))
+    fds = tuple(int(x) for x in auth.groups()) if auth else ()
+    if "--jobserver-auth" not in os.environ.get("MAKEFLAGS", ""):
+        cmd += ["-j", "2"]
+    with open(log, "w") as fh:
+        proc = subprocess.run(cmd, cwd=ROOT, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                              text=True, pass_fds=fds)
+        fh.write(proc.stdout)
+    results = {}
+    build_failed = None
+    for line in proc.stdout.splitlines():
+        m = RESULT_RE.match(line)
+        if m:
+            results[m[2]] = (m[1], float(m[3]), m[4] or "")
+        elif line.startswith("SKIP "):
+            results[line.split()[1].rstrip(":")] = ("SKIP", 0.0, "")
+        elif line.startswith("BUILD FAILED"):
+            build_failed = line
+        elif line.startswith("ERROR"):
+            fail(f"runner: {line} ({log})")
+    return results, build_failed
+
+
+def cmd_check(_opts):
+    rows = read_rows()
+    errors = [err for row in rows for err in [locate(row, ROOT)[1]] if err]
+    for err in errors:
+        print(f"ERROR {err}")
+    if errors:
+        fail(f"{len(errors)} mutant(s) not found as recorded in the tree")
+    for row in rows:
+        selected_tests(row)
+    print(f"mutants: table of {len(rows)} mutants parsed, every original line found")
+
+
+def bench_cost(bench):
+    return run_tests.source_bytes(run_tests.Bench(bench, ROOT / "dv" / "tests" / bench))
+
+
+def cmd_list(_opts):
+    rows = read_rows()
+    rows.sort(key=lambda r: (-bench_cost(r["bench"]), r["id"]))
+    print(" ".join(f"{r['id']}:{r['bench']}" for r in rows))
+
+
+def cmd_base(opts):
+    rows = [r for r in read_rows() if r["bench"] == opts.name]
+    if not rows:
+        fail(f"no mutant of bench {opts.name}")
+    tests = sorted({t for r in rows for t in selected_tests(r)})
+    out = opts.dir / "base" / opts.name
+    out.mkdir(parents=True, exist_ok=True)
+    results, build_failed = runner(out / "build", tests, ["--timeout", "600"], out / "run.log")
+    bad = [t for t in tests if results.get(t, ("none",))[0] != "PASS"]
+    if build_failed or bad:
+        fail(f"unmutated {opts.name} at {CONFIG}: {build_failed or ''} tests not passing: "
+             f"{', '.join(bad)} ({out / 'run.log'})")
+    times = {t: results[t][1] for t in tests}
+    (out / "times.json").write_text(json.dumps(times, indent=1))
+    print(f"mutants: unmutated {opts.name}: {len(tests)} tests passed, longest "
+          f"{max(times.values()):.1f} s")
+
+
+def cmd_one(opts):
+    rows = {r["id"]: r for r in read_rows()}
+    row = rows.get(opts.name)
+    if row is None:
+        fail(f"no mutant {opts.name}")
+    tests = selected_tests(row)
+    base = opts.dir / "base" / row["bench"]
+    times = json.loads((base / "times.json").read_text())
+    timeout = max(TIMEOUT_MIN, TIMEOUT_FACTOR * max(times[t] for t in tests))
+    out = opts.dir / row["id"]
+    shutil.rmtree(out, ignore_errors=True)
+    src = out / "src"
+    src.mkdir(parents=True)
+    shutil.copytree(ROOT / "rtl", src / "rtl")
+    for name in ("dv", "lint"):
+        (src / name).symlink_to(ROOT / name)
+    idx, err = locate(row, src)
+    if err:
+        fail(err)
+    path = src / row["file"]
+    lines = path.read_text().splitlines(keepends=True)
+    lines[idx] = row["faulty"] + "\n"
+    path.write_text("".join(lines))
+    results, build_failed = runner(
+        out / "build", tests,
+        ["--src-root", str(src), "--shared-from", str(base / "build" / "shared"),
+         "--stop-on-failure", "--timeout", f"{timeout:.0f}"], out / "run.log")
+    res = {"id": row["id"], "tests": len(tests), "timeout": round(timeout)}
+    fails = [t for t in tests if results.get(t, ("",))[0] == "FAIL" and
+             not results[t][2].startswith("time-out")]
+    touts = [t for t in tests if results.get(t, ("",))[0] == "FAIL" and
+             results[t][2].startswith("time-out")]
+    if build_failed:
+        log = (out / "build" / CONFIG / row["bench"] / "build.log").read_text(errors="replace")
+        own = re.search(rf"%Error: [^\n]*{re.escape(row['file'])}:{idx + 1}:", log)
+        res["outcome"] = "invalid" if own else "build failed"
+        res["detail"] = build_failed
+    elif fails:
+        first = fails[0]
+        res["outcome"] = "killed"
+        res["detail"] = f"{first.split('/')[-1]}: {results[first][2]}"
+    else:
+        res["outcome"] = "survived"
+        missing = [t for t in tests if t not in results]
+        res["detail"] = (f"time-out: {', '.join(t.split('/')[-1] for t in touts)}"
+                         if touts else f"{len(tests) - len(missing)} tests passed")
+        if missing:
+            res["detail"] += f"; no result: {', '.join(missing)}"
+    (opts.dir / f"{row['id']}.json").write_text(json.dumps(res))
+    print(f"mutants: {row['id']} {row['bench']} {res['outcome']}: {res['detail']}", flush=True)
+    if res["outcome"] == "build failed":
+        fail(f"{row['id']}: the mutated copy does not build ({out / 'run.log'})")
+
+
+def eqy_proved(row, opts):
+    """Runs the eqy proof named in the resolution; True when it passes."""
+    cfg = HERE / row["resolution"].split(":", 1)[1].strip()
+    if not cfg.is_file():
+        print(f"ERROR {row['id']}: {cfg.relative_to(ROOT)} not found")
+        return False
+    out = opts.dir / "eqy" / row["id"]
+    shutil.rmtree(out, ignore_errors=True)
+    out.parent.mkdir(parents=True, exist_ok=True)
+    env = dict(os.environ, TMPDIR="/tmp", TERM="xterm", PIP_ROOT=str(ROOT),
+               PIP_MUTANT_SRC=str(opts.dir / row["id"] / "src"))
+    proc = subprocess.run(["eqy", "-d", str(out), str(cfg)], cwd=ROOT, env=env,
+                          capture_output=True, text=True)
+    ok = proc.returncode == 0 and "PASS" in proc.stdout.splitlines()[-1:][0] \
+        if proc.stdout else False
+    if not ok:
+        print(f"ERROR {row['id']}: eqy proof did not pass ({out})")
+    return ok
+
+
+def cmd_summary(opts):
+    rows = read_rows()
+    counts = {"killed": 0, "survived": 0, "equivalent": 0, "waived": 0}
+    errors = []
+    table = []
+    for row in rows:
+        path = opts.dir / f"{row['id']}.json"
+        if not path.is_file():
+            errors.append(f"{row['id']}: no result (run.py one {row['id']})")
+            continue
+        res = json.loads(path.read_text())
+        outcome = res["outcome"]
+        if outcome == "killed":
+            counts["killed"] += 1
+            row["outcome"] = f"killed by {res['detail']}"[:150]
+        elif outcome == "survived":
+            reso = row["resolution"]
+            row["outcome"] = f"survived ({res['detail']})"
+            if reso.startswith("equivalent:") and eqy_proved(row, opts):
+                counts["equivalent"] += 1
+            elif reso.startswith("waived:"):
+                counts["waived"] += 1
+            else:
+                counts["survived"] += 1
+                errors.append(f"{row['id']}: survived and is neither proved equivalent nor "
+                              f"waived: {row['file']}: {row['faulty'].strip()}")
+        else:
+            errors.append(f"{row['id']}: {outcome}: {res['detail']}")
+            row["outcome"] = outcome
+        table.append(row)
+        print(f"{row['id']} {row['class']:8} {row['bench']:12} {row['outcome']}")
+    with open(opts.dir / "mutants.tsv", "w") as fh:
+        fh.write("\t".join(draw.COLUMNS) + "\n")
+        for row in table:
+            fh.write("\t".join(row[c] for c in draw.COLUMNS) + "\n")
+    if counts["waived"] > MAX_WAIVED:
+        errors.append(f"{counts['waived']} waived, at most {MAX_WAIVED}")
+    for err in errors:
+        print(f"ERROR {err}")
+    print(f"mutants: {counts['killed']} killed, {counts['survived']} survived, "
+          f"{counts['equivalent']} equivalent, {counts['waived']} waived")
+    if opts.record and not errors:
+        text = draw.TABLE.read_text().splitlines(keepends=True)
+        by_id = {r["id"]: r for r in table}
+        with open(draw.TABLE, "w") as fh:
+            for line in text:
+                fields = line.rstrip("\n").split("\t")
+                if len(fields) == len(draw.COLUMNS) and fields[0] in by_id:
+                    line = "\t".join(by_id[fields[0]][c] for c in draw.COLUMNS) + "\n"
+                fh.write(line)
+    if errors:
+        sys.exit(1)
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    parser.add_argument("command", choices=("check", "list", "base", "one", "summary"))
+    parser.add_argument("name", nargs="?", help="bench (base) or mutant id (one)")
+    parser.add_argument("--dir", default="build/mutants", help="output folder")
+    parser.add_argument("--record", action="store_true",
+                        help="summary: write the outcomes into dv/mutants/mutants.tsv")
+    opts = parser.parse_args()
+    opts.dir = (ROOT / opts.dir).resolve()
+    opts.dir.mkdir(parents=True, exist_ok=True)
+    if opts.command in ("base", "one") and not opts.name:
+        parser.error(f"{opts.command} needs a name")
+    {"check": cmd_check, "list": cmd_list, "base": cmd_base, "one": cmd_one,
+     "summary": cmd_summary}[opts.command](opts)
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
