@@ -1,6 +1,6 @@
 // Unit test of the VRF (doc/units/vrf.rst): pip_vrf_ctrl with one pip_vrf_slice per lane,
 // connected as in pip_top, against a port-level model (vrf_test, vrf_model, secded_model).
-// Plusargs: +seed=<n>, +mode=random|conflict|ecc|mbist, +cycles=<n> (conflict: patterns).
+// Plusargs: +seed=<n>, +mode=random|conflict|ecc|mbist|reset, +cycles=<n> (conflict: patterns).
 module tb_vrf;
   import pip_cfg_pkg::*;
   import pip_pkg::*;
@@ -107,13 +107,29 @@ module tb_vrf;
     if (!$value$plusargs("cycles=%d", cycles)) cycles = 20000;
     void'($urandom(seed));
     $display("tb_vrf: seed %0d, mode %s, %0d cycles", seed, mode, cycles);
-    t_vrf = new(if_vrf, mode);
-    t_vrf.run(cycles);
-    if (t_vrf.errors == 0 && t_vrf.n_reads_checked > 0) begin
-      $display("TEST PASSED");
-      $finish;
+    if (mode == "reset") begin : reset_mode
+      // vrf_reset_test: rounds of random traffic, each followed by a reset
+      vrf_reset_test t_rst;
+      t_vrf = new(if_vrf, "random");
+      t_rst = new(if_vrf);
+      t_rst.run(t_vrf, 4, cycles);
+      if (t_rst.errors == 0 && t_rst.n_checked > 0 && t_vrf.errors == 0 &&
+          t_vrf.n_reads_checked > 0) begin
+        $display("TEST PASSED");
+        $finish;
+      end else begin
+        $fatal(1, "TEST FAILED: %0d errors after reset, %0d against the VRF model", t_rst.errors,
+               t_vrf.errors);
+      end
     end else begin
-      $fatal(1, "TEST FAILED: %0d mismatches against the VRF model", t_vrf.errors);
+      t_vrf = new(if_vrf, mode);
+      t_vrf.run(cycles);
+      if (t_vrf.errors == 0 && t_vrf.n_reads_checked > 0) begin
+        $display("TEST PASSED");
+        $finish;
+      end else begin
+        $fatal(1, "TEST FAILED: %0d mismatches against the VRF model", t_vrf.errors);
+      end
     end
   end
 
