@@ -1080,3 +1080,67 @@ through the memory image and later loads, not beat by beat; device accesses are 
 for commit, not for element order; the read data buffer is checked through the beats of live
 loads outstanding, not slot by slot; MBIST and scan of the read data buffer; coverage is not
 collected by this bench.
+
+Mutants
+-------
+
+``make mutants`` (``dv/mutants/mutants.mk``, ``dv/mutants/run.py``) measures whether the unit
+tests catch faults: 30 one-line faults in the RTL, drawn once at random, each planted in a copy
+of the tree and run against its unit's tests. They are deliberate test faults; none is ever
+written into ``rtl/``.
+
+Draw (``dv/mutants/draw.py``, its docstring gives the procedure in full). Seed 20261219, drawn
+once on the tree of commit b90e3eb. Candidates are the code lines of every ``rtl/<unit>/*.sv``
+except ``rtl/pkg`` (shared definitions and the configuration packages), the generated register
+block (``pip_ctrl_regs``, ``pip_ctrl_regs_pkg``) and the technology models
+(``pip_fakeram_model``, ``pip_fakeregfile_model`` and the behavioural clock-gate latch
+``pip_icg``); comments, assertion and cell-instance regions, declarations, loop headers and
+generate conditions are left out. A fault is one operator or constant of the line replaced so
+that the syntax and every width stay as they were (``==``/``!=``, ``<``/``<=``, ``>``/``>=``,
+``&&``/``||``, ``&``/``|``, ``^`` to ``&``, ``+``/``-``, ``<<``/``>>``, ``~`` dropped,
+``1'b0``/``1'b1``, ``'0``/``'1``). A line is control logic when it assigns a register that its
+file resets (the coding standard resets control state and no datapath register) or its
+``_nxt`` signal, or when the signal it assigns, the condition it tests or the one-bit condition
+it computes has a name part such as valid, ready, state, cnt, ptr, credit, grant, req, hazard,
+kill, full or pop (``CONTROL_WORDS``); every other line is datapath. 1,261 control and 1,524
+datapath lines were candidates; 15 of each class were drawn, every line of the class equally
+likely, then one fault site of the line. A fault that adds a message to Verilator's ``-Wall``
+lint of its module would not build, so it is put aside and another line drawn (none was).
+
+Table: ``dv/mutants/mutants.tsv``, one row per mutant with its id, unit, file, line number at
+the draw, occurrence, class, original and faulty line, bench, tests, draw, outcome and
+resolution. A mutant is located by its file and the exact text of its original line, with its
+occurrence among identical lines of the file (``k/n``), never by line number: ``run.py check``
+fails when the line is not found exactly as recorded, as happens when a unit is rewritten after
+the draw. ``draw.py --redraw <id>`` then draws a replacement in the same unit and class with
+``random.Random("20261219:<id>:<n>")`` (n counts the redraws of that id) and records the commit
+and the redraw in the row.
+
+Run. One configuration is enough: every drawn line is the same RTL at both, and Sensor-Hub's
+builds are the smallest (``top_vpu`` at Sensor-Hub takes a sixth of the Edge-DSP Verilator
+time), so the mutants run at Sensor-Hub. A drawn line that only Edge-DSP elaborates would have
+to move to Edge-DSP with a reason in its row; none of the 30 is such a line. Each mutant's
+tests are those of the bench in ``dv/tests/<bench>`` that instantiates the mutated module (the
+cluster's files go to ``fma``, ``fpmisc``, ``div``, ``imul`` or ``seq_cluster``, ``rtl/common``
+files to their ``common_*`` bench); ``rtl/ctrl``, ``rtl/top`` and the cluster's scalar port
+``pip_cluster_sport``, which only ``pip_top`` instantiates, run nine top-level tests at
+Sensor-Hub (``directed``, ``rand_s1``, ``rand_mem``, ``axi_errors``,
+``ordering``, ``quiesce``, ``ctrl``, ``clkgate``, ``rand_cluster_mix``). Tests that fail on the
+unmutated tree (``dec/kill``, ``seq_cluster/a1_random_s1``, listed in the known issues) are left
+out. For every bench with mutants, ``run.py base`` first builds the unmutated bench and runs the
+tests; they must pass, and the longest run time gives the mutants' time-out (5 times that, at
+least 60 s). ``run.py one <id>`` copies ``rtl/`` to ``build/mutants/<id>/src`` (``dv/`` and
+``lint/`` linked), plants the fault, builds the bench once through ``dv/run_tests.py
+--src-root`` and runs the tests until the first failure (``--stop-on-failure``). Killed means a
+test failed; a time-out is not a kill. Builds compile at ``-O1`` (``--quick-compile``) and take
+the objects compiled outside the Verilator output from the unmutated build
+(``--shared-from``). Make runs the mutants in its job slots, the most expensive bench first, and
+the test runner takes further slots from make's jobserver. ``run.py summary`` prints the table
+with this run's outcomes (``build/mutants/mutants.tsv``) and ``mutants: N killed, N survived, N
+equivalent, N waived``, and fails on a survivor that is neither proved equivalent nor waived
+(at most two, each with a reason in its row), on a missing result and on a build failure that
+is not an error at the fault's own line. A survivor's row names its resolution: a new test
+(``test <bench>/<test>``), a proof (``equivalent: <module>``: the summary builds a Yosys miter of
+that module from the repository and from the mutant's copy, ``dv/mutants/proofs/equiv.sby.in``,
+and sby with abc pdr must prove every output equal in every cycle from the same initial state
+under any inputs, resets included), or a waiver with its reason.

@@ -278,11 +278,12 @@ def lint_ok(cand, faulty):
         shutil.rmtree(tmp, ignore_errors=True)
 
 
-# Bench of each unit (file name prefix -> bench; "" is the unit's default). A unit without a
-# bench of its own runs TOP_TESTS of top_vpu.
+# Bench of each unit (file name prefix -> bench; "" is the unit's default): the bench that
+# instantiates the file's module. A module that only pip_top instantiates (rtl/ctrl, rtl/top,
+# the cluster's scalar port) runs TOP_TESTS of top_vpu.
 BENCHES = {
     "cluster": {"pip_fma": "fma", "pip_div": "div", "pip_fpmisc": "fpmisc", "pip_imul": "imul",
-                "": "seq_cluster"},
+                "pip_cluster_sport": "top_vpu", "": "seq_cluster"},
     "common": {"pip_arb": "common_arb", "pip_lzc": "common_count",
                "pip_popcount": "common_count", "pip_credit": "common_credit",
                "pip_fifo": "common_fifo", "pip_ram": "common_ram",

@@ -12,7 +12,7 @@
                       survivors and `mutants: N killed, N survived, N equivalent, N waived`;
                       fails on a survivor neither proved equivalent nor waived, on more than
                       two waivers, on a missing result or a build failure
-  run.py summary --record   also writes the outcomes into dv/mutants/mutants.tsv
+  run.py summary --record   also writes this run's outcomes into dv/mutants/mutants.tsv
 
 Killed: some test fails. A time-out (5 times the bench's longest test on the unmutated tree,
 at least 60 s) is not a kill. Builds and tests go through dv/run_tests.py at CONFIG with the
@@ -83,7 +83,7 @@ def read_rows():
             bad.append("faulty (same as original)")
         if not re.fullmatch(r"all(-[\w,]+)?|[\w,]+", row["tests"]):
             bad.append("tests")
-        if not re.fullmatch(r"-|test .+|equivalent: \S+\.eqy|waived: .+", row["resolution"]):
+        if not re.fullmatch(r"-|test .+|equivalent: \w+|waived: .+", row["resolution"]):
             bad.append("resolution")
         if bad:
             errors.append(f"{where}: bad field(s): {', '.join(bad)}")
@@ -141,11 +141,11 @@ def runner(build_dir, tests, extra, log):
     for tid in tests:
         cmd += ["--test", tid]
     # Under make the jobserver decides (its pipe descriptors, if any, are passed on); outside
-    # make two slots of its own.
+    # make one slot of its own.
     auth = re.search(r"--jobserver-auth=(\d+),(\d+)", os.environ.get("MAKEFLAGS", ""))
     fds = tuple(int(x) for x in auth.groups()) if auth else ()
     if "--jobserver-auth" not in os.environ.get("MAKEFLAGS", ""):
-        cmd += ["-j", "2"]
+        cmd += ["-j", "1"]
     with open(log, "w") as fh:
         proc = subprocess.run(cmd, cwd=ROOT, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
                               text=True, pass_fds=fds)
@@ -259,23 +259,50 @@ def cmd_one(opts):
         fail(f"{row['id']}: the mutated copy does not build ({out / 'run.log'})")
 
 
-def eqy_proved(row, opts):
-    """Runs the eqy proof named in the resolution; True when it passes."""
-    cfg = HERE / row["resolution"].split(":", 1)[1].strip()
-    if not cfg.is_file():
-        print(f"ERROR {row['id']}: {cfg.relative_to(ROOT)} not found")
+def flat_files(tree, flist):
+    """Source files of a file list (and the lists it includes) as absolute paths in tree."""
+    files = []
+    words = [w for line in (tree / flist).read_text().splitlines()
+             for w in re.split(r"//|#", line, 1)[0].split()]
+    i = 0
+    while i < len(words):
+        if words[i] == "-f":
+            files += flat_files(tree, words[i + 1])
+            i += 2
+            continue
+        if not words[i].startswith(("-", "+")):
+            files.append(str(tree / words[i]))
+        i += 1
+    return files
+
+
+def proved(row, opts):
+    """Runs the equivalence proof of a survivor (resolution `equivalent: <module>`: a miter of
+    that module from the repository and from the mutant's copy, dv/mutants/proofs/equiv.sby.in);
+    True when sby proves it."""
+    top = row["resolution"].split(":", 1)[1].strip()
+    src = opts.dir / row["id"] / "src"
+    if not (src / row["file"]).is_file():
+        print(f"ERROR {row['id']}: no mutated copy {src} (run.py one {row['id']})")
         return False
-    out = opts.dir / "eqy" / row["id"]
+    out = opts.dir / "proofs" / row["id"]
     shutil.rmtree(out, ignore_errors=True)
-    out.parent.mkdir(parents=True, exist_ok=True)
-    env = dict(os.environ, TMPDIR="/tmp", TERM="xterm", PIP_ROOT=str(ROOT),
-               PIP_MUTANT_SRC=str(opts.dir / row["id"] / "src"))
-    proc = subprocess.run(["eqy", "-d", str(out), str(cfg)], cwd=ROOT, env=env,
+    out.mkdir(parents=True)
+    text = (HERE / "proofs" / "equiv.sby.in").read_text()
+    for key, tree in (("@GOLD@", ROOT), ("@GATE@", src)):
+        flist = out / f"{key.strip('@').lower()}.f"
+        flist.write_text("\n".join(flat_files(tree, f"rtl/{CONFIG}.f")) + "\n")
+        text = text.replace(key, str(flist))
+    text = text.replace("@TOP@", top)
+    cfg = out / f"{row['id']}.sby"
+    cfg.write_text(text)
+    env = dict(os.environ, TMPDIR="/tmp", TERM="xterm")
+    proc = subprocess.run(["sby", "-f", "-d", str(out / "work"), str(cfg)], cwd=out, env=env,
                           capture_output=True, text=True)
-    ok = proc.returncode == 0 and "PASS" in proc.stdout.splitlines()[-1:][0] \
-        if proc.stdout else False
-    if not ok:
-        print(f"ERROR {row['id']}: eqy proof did not pass ({out})")
+    (out / "sby.log").write_text(proc.stdout + proc.stderr)
+    ok = proc.returncode == 0 and re.search(r"DONE \(PASS", proc.stdout) is not None
+    print(f"{row['id']}: equivalence of {top} with the mutant "
+          f"{'proved' if ok else 'NOT proved'} ({out / 'sby.log'})")
     return ok
 
 
@@ -288,6 +315,9 @@ def cmd_summary(opts):
         path = opts.dir / f"{row['id']}.json"
         if not path.is_file():
             errors.append(f"{row['id']}: no result (run.py one {row['id']})")
+            row["outcome"] = "not run"
+            table.append(row)
+            print(f"{row['id']} {row['class']:8} {row['bench']:12} not run")
             continue
         res = json.loads(path.read_text())
         outcome = res["outcome"]
@@ -297,7 +327,7 @@ def cmd_summary(opts):
         elif outcome == "survived":
             reso = row["resolution"]
             row["outcome"] = f"survived ({res['detail']})"
-            if reso.startswith("equivalent:") and eqy_proved(row, opts):
+            if reso.startswith("equivalent:") and proved(row, opts):
                 counts["equivalent"] += 1
             elif reso.startswith("waived:"):
                 counts["waived"] += 1
@@ -320,7 +350,7 @@ def cmd_summary(opts):
         print(f"ERROR {err}")
     print(f"mutants: {counts['killed']} killed, {counts['survived']} survived, "
           f"{counts['equivalent']} equivalent, {counts['waived']} waived")
-    if opts.record and not errors:
+    if opts.record:
         text = draw.TABLE.read_text().splitlines(keepends=True)
         by_id = {r["id"]: r for r in table}
         with open(draw.TABLE, "w") as fh:
