@@ -82,6 +82,7 @@ format:
 include dv/spike/programs.mk
 include dv/coverage/coverage.mk
 include dv/formal/formal.mk
+include dv/mutants/mutants.mk
 
 # ---------------------------------------------------------------------------------------------
 # Synthesis and layout: the OpenROAD flow ($FLOW_HOME, ASAP7) with the settings in syn/
