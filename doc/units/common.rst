@@ -479,6 +479,12 @@ design uses (the test plan, "Formal"), and so is the logic: Yosys ``synth -flatt
 ``abc`` to simple gates gives 1,717 and 1,716 cells at 23 levels for ``pip_lzc`` (512,
 trailing), 17,406 and 17,398 cells at 17 levels for ``pip_fma_csa`` (108 bits, 28 rows to 4)
 and 316 cells at 27 levels for ``pip_popcount`` (64), one-array and per-level versions.
+``flock /tmp/pip-synth.lock make synth CONFIG=sensor_hub SYN_TOP=pip_fma BUILD=build-syn``
+(both carry-save trees and the normalization count) with the per-level cells: 33,559 cells,
+1,893 flip-flops; slow corner worst setup slack +127 ps (input to register), +812 ps register
+to register, +915 ps register to output; fast corner hold -2 ps before repair. The figures of
+the one-array cells in :doc:`fma` ("Status", earlier FMA RTL) are 33,756 cells, +53 ps, +781 ps
+and +915 ps: no path is worse.
 
 Effect on the Edge-DSP top-level bench (``top_vpu``, the runner's Verilator options, on the
 same shared machine at a load of about 25 on 8 cores): ``python3 dv/run_tests.py --bench
