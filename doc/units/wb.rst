@@ -54,24 +54,65 @@ o_cpl               out   pip_cpl_t        tag, partial, fflags, vxsat, xres_val
 Result queues and credits
 -------------------------
 
-- Each source s has a queue of ``pip_pkg::resq_depth(s)`` tokens: ``RESQ_DEPTH`` = 8 for
-  ARITH0, ARITH1, PERM and the LSU, ``RESQ_DEPTH_A2`` = 10 for ARITH2. A credit comes back
-  ``L + 5`` cycles after it is taken (functional-unit latency L; see :doc:`seq`, "Credits and
-  completion"), so one token per cycle needs 7 entries behind the 2-cycle VALU, 8 behind the
-  3-cycle multiplier and 10 behind the 5-cycle FMA. A token is pushed in every cycle where
-  ``i_res[s].valid`` is high; there is no ready.
-- Queue structure (``pip_wb_resq``): one register per entry; occupied entries are 0 .. n-1,
-  oldest in entry 0, and shift down by one entry on a pop, so the head is a register and the
-  allocation and merge of cycle a start from flops. A push goes to the lowest free entry (to
-  the old tail's entry when the same cycle pops). The queues hold no memory array (the
-  synthesis flow refuses memories over 4,096 bits; a queue holds up to 10 tokens of about 660
-  bits at Edge-DSP).
-- Credits: source s starts with ``resq_depth(s)`` credits (its own ``pip_credit_cnt``; the
-  sequencers' ``RES_CREDITS`` default to it), spends one when it launches a micro-op that will
-  produce a token, and gets one back for every pulse of ``o_res_credit[s]``. A push into a full
-  queue is a design error (assertion); the token is then lost.
-- A token pushed in cycle t is a queue head from cycle t+1. Only the head of a queue can be
-  written, so the tokens of a source are written in push order.
+Each source s has a queue of ``pip_pkg::resq_depth(s)`` tokens and holds that many credits (its
+own ``pip_credit_cnt``; the sequencers' and PERM's ``RES_CREDITS`` default to it). A source
+spends one credit for every token it will push, and gets one back for every pulse of
+``o_res_credit[s]``. A token is pushed in every cycle where ``i_res[s].valid`` is high; there is
+no ready. A push into a full queue is a design error (assertion); the token is then lost.
+
+**Depth = credit loop.** A credit taken in cycle x comes back as follows: the token is pushed in
+x + d(s) (d: the source's delay from taking the credit to ``i_res[s].valid``), is a queue head
+and is granted in x + d + 1 when no older head waits on its bank, ``o_res_credit[s]`` pulses in
+x + d + 2 and the source's counter shows it from x + d + 3. The loop is T(s) = d(s) + 3 cycles,
+and C credits sustain min(1, C / T) tokens per cycle. Every queue is sized to its loop, so each
+source can send one token per cycle:
+
+========== =========================================================== ===== =========
+source     d(s): credit taken to push (the source's specification)     T(s)  depth
+========== =========================================================== ===== =========
+ARITH0     credit at the alignment stage a, token a + 2 + L, L = 2      7     7
+ARITH1     as ARITH0, L = 3 (multiplier; the iterative divider holds    8     8
+           its channel, so its loop does not limit)
+ARITH2     as ARITH0, L = 5 (FMA, FP misc)                              10    10
+PERM       credit at launch h, token h + 1 + ``VRF_RD_LAT`` + 5         12    12
+           (slides and vcompress; gathers h + 1 + ``VRF_RD_LAT`` + 2)
+LSU        credit in c, token registered into ``o_res`` in c + 1        4     4
+========== =========================================================== ===== =========
+
+The constants are ``RESQ_DEPTH_A0`` = 7, ``RESQ_DEPTH_A1`` = 8, ``RESQ_DEPTH_A2`` = 10,
+``RESQ_DEPTH_PERM`` = ``VRF_RD_LAT`` + 9 = 12 and ``RESQ_DEPTH_LSU`` = 4 in ``pip_pkg``, the same
+at both configurations (the loops do not depend on the lane count). PERM's 12 credits cover its
+12-cycle loop, so a slide or vcompress step stream is not limited by credits (one token per
+cycle, above the 0.9 EG per cycle the architecture asks for at LMUL 8); with the former 8 it
+sent at most 8 tokens per 12 cycles. A token that waits w cycles for its write channel (older
+heads on its bank) lengthens that credit's loop by w; those cycles are write-port cycles the
+older instructions use, so no depth above the loop buys bandwidth that the banks have.
+
+**What a queue stores.** The merge rule is applied at the push (below), so a queue entry holds
+a ``pip_wb_tok_t``: ``sb_id``, ``word``, ``lane_we``, the merged lane words, ``last``, and
+``fflags``/``vxsat`` only for the sources that set them (``pip_pkg::res_has_fflags``: ARITH1,
+ARITH2, PERM; ``res_has_vxsat``: ARITH0, ARITH1). The other sources must send those fields as
+zero (assertion). ``old``, ``be_new`` and ``be_one`` are not stored. ``xres`` travels in lane 0
+of the data of a token without lane writes (vmv.x.s, vfmv.f.s, vcpop.m and vfirst.m write no
+vector register); a token with a lane write must have ``xres`` = 0 (assertion). Stored bits
+per token, without and with both flag fields: 139 and 145 at Sensor-Hub, 270 and 276 at
+Edge-DSP (the former queues stored 370 and 661).
+
+**Queue structure** (``pip_wb_resq``): a head and a body of ``depth - 1`` words in the two-port
+RAM wrapper ``pip_ram_1r1w`` (a flop array at these sizes: the largest body, PERM's at Edge-DSP,
+is 11 x 275 = 3,025 bits, below the wrapper's 4,096-bit macro threshold; elaboration stops if a
+body exceeds it, because this unit does not route MBIST). A token pushed while the queue is
+empty, or while its only token leaves, is loaded into a bypass register and is the head in the
+next cycle; any other push writes the body. When the head leaves and the body holds tokens, the
+oldest body word is read into the wrapper's read register, which is the head in the next cycle.
+The head is thus the bypass register or the RAM read register behind one 2:1 select, and there
+is no multiplexer or shift path per entry. A push and a pop in the same cycle are both served,
+also when the queue is full (the body reads the oldest word in the cycle it writes the newest
+to the same address, and the wrapper returns the old word). Reset clears the control state
+(head valid, head source, pointers, body count); the bypass register and the body have none.
+
+A token pushed in cycle t is a queue head from cycle t+1. Only the head of a queue can be
+written, so the tokens of a source are written in push order.
 
 Write-channel allocation (cycle a)
 ----------------------------------
@@ -87,17 +128,26 @@ Write-channel allocation (cycle a)
 - A completion token (``lane_we`` all zero) occupies its channel in cycle a like a write, so
   a younger head of the same bank waits; it writes nothing.
 
-Merge and encode (cycle a, registered to a+1)
----------------------------------------------
+Merge (at the push) and encode (cycle a, registered to a+1)
+-----------------------------------------------------------
 
-For every byte j of lane L of the granted head:
+For every byte j of lane L of a pushed token:
 
 ``new[L][j] = be_new[L][j] ? data[L][j] : (be_one[L][j] ? 8'hFF : old[L][j])``
 
-and each lane word is encoded by ``pip_secded_enc`` (data in [63:0], check bits in [71:64]).
-The producer computes the byte enables (see the architecture, "Writeback"); the writeback
-applies them as given. Lanes whose ``lane_we`` is clear are not written (their codeword is
-don't-care).
+The merge is applied when the token enters its queue (the source's token register, two select
+levels, the queue's write port), not after the write-channel allocation: the result is the same,
+since a token's fields do not change in the queue, and the queue stores one lane word instead of
+data, old word and two byte-enable sets. The producer computes the byte enables (see the
+architecture, "Writeback"); the writeback applies them as given. Lanes whose ``lane_we`` is
+clear are not written (their codeword is don't-care).
+
+In cycle a the granted head's lane words are encoded by ``pip_secded_enc`` (data in [63:0],
+check bits in [71:64]) into the channel register. The stage before the VRF write thus holds:
+the head select (2:1), the bank compare and the age subtraction, ``pip_arb_age`` (one
+``SB_IDX_W``-bit compare and a log2(NRES) AND tree), the one-hot select of up to NRES heads and
+the SECDED encode (an XOR tree of about 30 inputs per check bit); its synthesized slack is in
+:doc:`syn`.
 
 Write cycle (a+1)
 -----------------

@@ -13,7 +13,7 @@
 //   matrix among vector accesses; pip_lsu_cpl holds the result port and the scalar ordering
 //   handshake.
 // o_res is registered (one token per cycle, a store completion before a load token), with
-//   RESQ_DEPTH credits; o_buserr and o_idle are registered. Specification: doc/units/lsu.rst.
+//   resq_depth(LSU) credits; o_buserr and o_idle are registered. Specification: doc/units/lsu.rst.
 module pip_lsu
   import pip_cfg_pkg::*;
   import pip_pkg::*;

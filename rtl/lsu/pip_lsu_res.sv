@@ -1,4 +1,4 @@
-// pip_lsu_res: LSU result port and bus-error event. Holds the RESQ_DEPTH result credits
+// pip_lsu_res: LSU result port and bus-error event. Holds the resq_depth(LSU) result credits
 // (pip_credit_cnt). A store completion (i_cpl_valid) takes a credit when one is available and
 // has priority over a load token; a load token is offered only when o_ld_ok is high (credit
 // available, no store completion). The chosen token is registered into o_res (one per cycle,
@@ -28,7 +28,7 @@ module pip_lsu_res
     output pip_buserr_t o_buserr
 );
 
-  localparam int unsigned CR_W = $clog2(RESQ_DEPTH + 1);
+  localparam int unsigned CR_W = $clog2(resq_depth(32'(UNIT_LSU)) + 1);
 
   logic                cr_avail;
   logic                cr_take;
@@ -41,7 +41,7 @@ module pip_lsu_res
   assign cr_take    = o_cpl_take || i_ld_tok.valid;
 
   pip_credit_cnt #(
-      .CREDITS(RESQ_DEPTH)
+      .CREDITS(resq_depth(32'(UNIT_LSU)))
   ) u_credit (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),

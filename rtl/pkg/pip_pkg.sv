@@ -598,14 +598,46 @@ package pip_pkg;
     logic                vxsat;
     logic [XLEN-1:0]     xres;
   } pip_res_t;
-  // Result queue entries per source: a credit returns FU latency + 5 cycles after it is taken
-  // (VALU 2: 7, multiplier 3: 8, FMA 5: 10), so one micro-op per cycle needs that many.
-  localparam int unsigned RESQ_DEPTH = 8;  // ARITH0, ARITH1, PERM, LSU
-  localparam int unsigned RESQ_DEPTH_A2 = 10;  // ARITH2 (5-cycle FMA)
-  localparam int unsigned RESQ_DEPTH_MAX = RESQ_DEPTH_A2;
+  // Result queue entries (= result credits) per source, each the length of the source's credit
+  // loop (the writeback specification, "Result queues and credits"): a credit taken in cycle t
+  // is usable again in t + loop. Sequencers: FU latency + 5 (VALU 2, multiplier 3, FMA 5); PERM:
+  // VRF_RD_LAT + 9 for slides and vcompress; LSU: 4 (token registered after its credit).
+  localparam int unsigned RESQ_DEPTH_A0 = 7;  // ARITH0: VALU
+  localparam int unsigned RESQ_DEPTH_A1 = 8;  // ARITH1: 3-cycle multiplier
+  localparam int unsigned RESQ_DEPTH_A2 = 10;  // ARITH2: 5-cycle FMA and FP misc
+  localparam int unsigned RESQ_DEPTH_PERM = VRF_RD_LAT + 9;  // PERM: slides, vcompress
+  localparam int unsigned RESQ_DEPTH_LSU = 4;  // LSU
+  localparam int unsigned RESQ_DEPTH_MAX = RESQ_DEPTH_PERM;
   function automatic int unsigned resq_depth(int unsigned src);
-    return (src == 32'(UNIT_ARITH2)) ? RESQ_DEPTH_A2 : RESQ_DEPTH;
+    case (src)
+      32'(UNIT_ARITH0): return RESQ_DEPTH_A0;
+      32'(UNIT_ARITH1): return RESQ_DEPTH_A1;
+      32'(UNIT_ARITH2): return RESQ_DEPTH_A2;
+      32'(UNIT_PERM):   return RESQ_DEPTH_PERM;
+      default:          return RESQ_DEPTH_LSU;
+    endcase
   endfunction
+  // Token fields a source can set: fflags (FP: ARITH1 divide/square root, ARITH2, PERM FP
+  // reductions) and vxsat (fixed point: ARITH0, ARITH1 vsmul). The writeback stores a field only
+  // for the sources that set it; a source outside the list must send it as zero.
+  function automatic bit res_has_fflags(int unsigned src);
+    return (src == 32'(UNIT_ARITH1)) || (src == 32'(UNIT_ARITH2)) || (src == 32'(UNIT_PERM));
+  endfunction
+  function automatic bit res_has_vxsat(int unsigned src);
+    return (src == 32'(UNIT_ARITH0)) || (src == 32'(UNIT_ARITH1));
+  endfunction
+  // A result token as the writeback stores it: merged data (the merge rule applied at the push)
+  // and only the fields the write stage and the retirement table read. A token without lane
+  // writes carries xres in lane 0 of data.
+  typedef struct packed {
+    pip_sbid_t           sb_id;
+    pip_word_t           word;
+    logic [NLANES-1:0]   lane_we;
+    pip_eg_t             data;
+    logic                last;
+    logic [FFLAGS_W-1:0] fflags;
+    logic                vxsat;
+  } pip_wb_tok_t;
 
   // Write progress (writeback to scoreboard), one per write channel and cycle.
   typedef struct packed {

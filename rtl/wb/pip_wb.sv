@@ -1,13 +1,12 @@
-// pip_wb: writeback. Result queues of the NRES sources, write-channel allocation, merge, SECDED
+// pip_wb: writeback. Result queues of the NRES sources, write-channel allocation, SECDED
 // encode, write progress and in-order retirement (pip_wb_retire).
-// Sources push i_res[s] without ready into a resq_depth(s)-entry queue (pip_wb_resq, head in
-//   a register); each source holds that many credits and gets one back per o_res_credit[s]
-//   pulse.
+// Sources push i_res[s] without ready into a resq_depth(s)-entry queue (pip_wb_resq), which
+//   applies the merge (be_new ? data : be_one ? 8'hFF : old) at the push and stores the merged
+//   token; each source holds that many credits and gets one back per o_res_credit[s] pulse.
 // Allocation (cycle a): channel c serves bank c; among the queue heads whose word[1:0] is c,
 //   the oldest instruction (age = (sb_id - i_sb_head) mod SB_DEPTH, ties to the lower source
 //   index) is taken. Completion tokens (no lane enabled) take their channel like a write.
-//   In the same cycle each granted head is merged per byte (be_new ? data : be_one ? 8'hFF :
-//   old) and encoded (pip_secded_enc) into the channel register.
+//   In the same cycle the granted head is encoded (pip_secded_enc) into the channel register.
 // Write cycle (a+1): o_vrf_wr[c] (valid only when a lane is written), o_wprog[c] (every token),
 //   o_res_credit[s]; the retirement table takes the token's flags at the end of a+1.
 // Retirement: o_retire_* from a+2 at the earliest, o_cpl_* one cycle after the retirement.
@@ -43,24 +42,25 @@ module pip_wb
     $error("pip_wb: SB_DEPTH must be a power of two (age is taken modulo 2**SB_IDX_W)");
   end
   for (genvar s = 0; s < NRES; s++) begin : gen_resq_check
-    if (resq_depth(s) < 2) begin : gen_depth
-      $error("pip_wb: every result queue needs at least 2 entries for one token per cycle");
+    if (resq_depth(s) < 3) begin : gen_depth
+      $error("pip_wb: every result queue needs at least 3 entries (head and a 2-word body)");
     end
   end
 
   // ---------------------------------------------------------------------------------------
   // Result queues
   // ---------------------------------------------------------------------------------------
-  pip_res_t                          head       [NRES];
-  logic     [NRES-1:0]               head_valid;
-  logic     [NRES-1:0]               pop;
-  logic     [NRES-1:0]               q_full;
-  logic     [NRES-1:0][SB_IDX_W-1:0] age;
-  pip_eg_t                           merged     [NRES];
+  pip_wb_tok_t                          head       [NRES];
+  logic        [NRES-1:0]               head_valid;
+  logic        [NRES-1:0]               pop;
+  logic        [NRES-1:0]               q_full;
+  logic        [NRES-1:0][SB_IDX_W-1:0] age;
 
   for (genvar s = 0; s < NRES; s++) begin : gen_src
     pip_wb_resq #(
-        .DEPTH(resq_depth(s))
+        .DEPTH     (resq_depth(s)),
+        .HAS_FFLAGS(res_has_fflags(s)),
+        .HAS_VXSAT (res_has_vxsat(s))
     ) u_resq (
         .i_clk       (i_clk),
         .i_rst_n     (i_rst_n),
@@ -72,21 +72,6 @@ module pip_wb
     );
 
     assign age[s] = head[s].sb_id - i_sb_head;
-
-    // Merge of the head, in parallel with the allocation.
-    always_comb begin
-      for (int unsigned l = 0; l < NLANES; l++) begin
-        for (int unsigned j = 0; j < LANE_BYTES; j++) begin
-          if (head[s].be_new[l][j]) begin
-            merged[s][l][8*j+:8] = head[s].data[l][8*j+:8];
-          end else if (head[s].be_one[l][j]) begin
-            merged[s][l][8*j+:8] = 8'hFF;
-          end else begin
-            merged[s][l][8*j+:8] = head[s].old[l][8*j+:8];
-          end
-        end
-      end
-    end
   end
 
   // ---------------------------------------------------------------------------------------
@@ -113,7 +98,7 @@ module pip_wb
   logic        [    NWCH-1:0] wst_last_r;
   logic        [FFLAGS_W-1:0] wst_fflags_r [NWCH];
   logic        [    NWCH-1:0] wst_vxsat_r;
-  logic        [    XLEN-1:0] wst_xres_r   [NWCH];
+  logic        [    XLEN-1:0] wst_xres     [NWCH];
 
   for (genvar c = 0; c < NWCH; c++) begin : gen_ch
     logic        [SRC_IDX_W-1:0] unused_idx;
@@ -124,7 +109,6 @@ module pip_wb
     logic                        sel_last;
     logic        [ FFLAGS_W-1:0] sel_fflags;
     logic                        sel_vxsat;
-    logic        [     XLEN-1:0] sel_xres;
     pip_eg_ecc_t                 sel_code;
 
     for (genvar s = 0; s < NRES; s++) begin : gen_req
@@ -153,16 +137,14 @@ module pip_wb
       sel_last    = 1'b0;
       sel_fflags  = '0;
       sel_vxsat   = 1'b0;
-      sel_xres    = '0;
       for (int unsigned s = 0; s < NRES; s++) begin
         sel_sb |= ch_gnt[c][s] ? head[s].sb_id : '0;
         sel_word |= ch_gnt[c][s] ? head[s].word : '0;
         sel_lane_we |= ch_gnt[c][s] ? head[s].lane_we : '0;
-        sel_data |= ch_gnt[c][s] ? merged[s] : '0;
+        sel_data |= ch_gnt[c][s] ? head[s].data : '0;
         sel_last |= ch_gnt[c][s] && head[s].last;
         sel_fflags |= ch_gnt[c][s] ? head[s].fflags : '0;
         sel_vxsat |= ch_gnt[c][s] && head[s].vxsat;
-        sel_xres |= ch_gnt[c][s] ? head[s].xres : '0;
       end
     end
 
@@ -192,9 +174,12 @@ module pip_wb
         wst_last_r[c]    <= sel_last;
         wst_fflags_r[c]  <= sel_fflags;
         wst_vxsat_r[c]   <= sel_vxsat;
-        wst_xres_r[c]    <= sel_xres;
       end
     end
+
+    // A token without lane writes carries its scalar result in lane 0 (data bits of the
+    // codeword); a token with lane writes has no scalar result.
+    assign wst_xres[c] = wst_we_r[c] ? '0 : XLEN'(wst_code_r[c][0][LANE_W-1:0]);
 
     // Write cycle outputs
     always_comb begin
@@ -238,7 +223,7 @@ module pip_wb
       .i_wprog       (o_wprog),
       .i_fflags      (wst_fflags_r),
       .i_vxsat       (wst_vxsat_r),
-      .i_xres        (wst_xres_r),
+      .i_xres        (wst_xres),
       .o_retire_valid(o_retire_valid),
       .o_retire_sb   (o_retire_sb),
       .o_cpl_valid   (o_cpl_valid),
@@ -256,9 +241,6 @@ module pip_wb
     a_push_known :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(i_res[s].valid))
     else $error("pip_wb: source %0d valid unknown", s);
-    a_head_stored :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) head_valid[s] |-> head[s].valid)
-    else $error("pip_wb: queue %0d head without its valid bit", s);
     // A queue head is taken by at most one write channel (the one of its bank).
     logic [NWCH-1:0] src_gnt;
     for (genvar c = 0; c < NWCH; c++) begin : gen_src_gnt

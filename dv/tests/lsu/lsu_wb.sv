@@ -1,7 +1,7 @@
 // lsu_wb: the LSU's result queue in the writeback (doc/units/wb.rst, "Result queues and
 // credits"). Tokens are pushed without ready; the queue head is written at random from the
 // cycle after its push and each written token returns its credit after a random delay. The
-// source must never have more than RESQ_DEPTH tokens without credit. Every token is checked:
+// source must never have more than resq_depth(LSU) tokens without credit. Every token is checked:
 // - a load writes the words of its body in order, each after its hazard check passed;
 //   lane_we, be_new and be_one are those the architecture's write policy gives (mask, vstart,
 //   vl, policies, partial), data equals the reference model's register contents on every
@@ -44,7 +44,7 @@ class lsu_wb;
     pip_pkg::pip_res_t t = ctx.vif.res;
     if (t.valid) begin
       qent_t e;
-      if (outstanding >= pip_pkg::RESQ_DEPTH) begin
+      if (outstanding >= pip_pkg::resq_depth(32'(pip_pkg::UNIT_LSU))) begin
         tb_log::error($sformatf("lsu: result token with no credit (%0d outstanding)", outstanding));
       end
       outstanding++;

@@ -318,6 +318,7 @@ class perm_plan;
     end
     cur.n_old = n_old;
     fixed_lat = !(op == pip_pkg::PERM_COMPRESS || is_red(op)) || empty;
-    steady = fixed_lat && n_old <= 4 && n_emit <= int'(pip_pkg::RESQ_DEPTH);
+    steady = fixed_lat && n_old <= 4 &&
+        n_emit <= int'(pip_pkg::resq_depth(32'(pip_pkg::UNIT_PERM)));
   endfunction
 endclass

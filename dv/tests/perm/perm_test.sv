@@ -33,7 +33,7 @@ class perm_test;
   localparam int EGS = int'(pip_pkg::EGS_PER_REG);
   localparam int unsigned NW = pip_pkg::VRF_WORDS;
   localparam int unsigned SBD = pip_cfg_pkg::SB_DEPTH;
-  localparam int unsigned CRED = pip_pkg::RESQ_DEPTH;
+  localparam int unsigned CRED = pip_pkg::resq_depth(32'(pip_pkg::UNIT_PERM));
   localparam int unsigned RDL = pip_pkg::VRF_RD_LAT;
   localparam int unsigned SLIDE_SPAN = RDL + 9;
 

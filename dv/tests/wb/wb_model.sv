@@ -1,4 +1,4 @@
-// wb_model: cycle model of pip_wb written from doc/units/wb.rst: one RESQ_DEPTH queue per
+// wb_model: cycle model of pip_wb written from doc/units/wb.rst: one resq_depth(s) queue per
 // source (a token pushed in cycle t is a head from t+1), channel c takes the head with
 // word[1:0] == c of the smallest age (sb_id - head mod SB_DEPTH, ties to the lower source),
 // granted heads are written in the next cycle (o_vrf_wr, o_wprog, o_res_credit), the

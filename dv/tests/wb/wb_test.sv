@@ -123,9 +123,10 @@ class wb_test;
         t.be_one[l] = rand_be();
       end
       t.last   = k == ntok - 1;
-      t.fflags = ($urandom_range(3) == 0) ? 5'($urandom()) : '0;
-      t.vxsat  = $urandom_range(5) == 0;
-      t.xres   = {$urandom(), $urandom()};
+      // Fields only where the specification lets source s set them.
+      t.fflags = (pip_pkg::res_has_fflags(32'(s)) && $urandom_range(3) == 0) ? 5'($urandom()) : '0;
+      t.vxsat  = pip_pkg::res_has_vxsat(32'(s)) && $urandom_range(5) == 0;
+      t.xres   = (t.lane_we == '0) ? {$urandom(), $urandom()} : '0;
       src_tok[s].push_back(t);
       src_ready_cyc[s].push_back(cyc + 1);  // the first token can follow the allocation
     end
@@ -277,7 +278,7 @@ class wb_test;
     n_out = 0;
     exp_tags.delete();
     foreach (credits[s]) begin
-      credits[s] = pip_pkg::RESQ_DEPTH;
+      credits[s] = int'(pip_pkg::resq_depth(s));
       src_tok[s].delete();
       src_ready_cyc[s].delete();
     end
