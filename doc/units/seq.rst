@@ -25,9 +25,10 @@ Parameters
 name            default                      meaning
 =============== ============================ =================================================
 CH              0                            channel: 0 ARITH0, 1 ARITH1, 2 ARITH2 (< 3)
-OPQ_DEPTH       ``VRF_RD_LAT + 4``           entries (credits) per operand stream, >= 3
-                                             (7 with ``VRF_RD_LAT`` = 3); also the
-                                             micro-op queue's depth
+OPQ_DEPTH       ``VRF_RD_LAT + 4``           entries (credits) of the vs2 stream and of the
+                                             micro-op queue, >= 4 (7 with ``VRF_RD_LAT`` =
+                                             3); the vs1 and vd streams have
+                                             ``OPQ_DEPTH - 1`` (see "Operand streams")
 FU_LAT          2 / 3 / 5 for CH 0 / 1 / 2   largest fixed functional-unit latency; sizes
                                              the metadata queue to ``FU_LAT + 2`` entries
 RES_CREDITS     ``pip_pkg::resq_depth(CH)``  result-queue credits held at reset, >= 1: 8 for
@@ -35,7 +36,7 @@ RES_CREDITS     ``pip_pkg::resq_depth(CH)``  result-queue credits held at reset,
                                              writeback's queue depth of that source)
 =============== ============================ =================================================
 
-Elaboration stops (``$error``) if CH > 2, OPQ_DEPTH < 3, FU_LAT < 1, RES_CREDITS < 1,
+Elaboration stops (``$error``) if CH > 2, OPQ_DEPTH < 4, FU_LAT < 1, RES_CREDITS < 1,
 NLANES is not a power of two >= 2 or EGS_PER_REG is not a power of two.
 
 Ports
@@ -261,20 +262,39 @@ keeps it stable for the instruction.
 Operand streams
 ---------------
 
-Each role has a stream (``pip_seq_opq``): a credit counter of ``OPQ_DEPTH``, a request queue
-and a data queue of ``OPQ_DEPTH`` entries each. A launch takes one credit per stream it reads
-and pushes the request; ``o_rreq`` shows the oldest request (``valid``, ``sb_id``, ``role``,
-``word``) until ``i_rgnt``; ``i_rrsp.valid`` ``VRF_RD_LAT`` cycles after each grant pushes the
-data; the alignment stage pops it (fall-through: data can be used in its arrival cycle) and
-returns the credit. A credit taken at a launch in cycle l is free again for a launch in
-l + ``VRF_RD_LAT`` + 2 (request visible and granted in l+1 at the earliest, data in
-l+1+``VRF_RD_LAT``, popped on arrival, the credit counted back at the end of that cycle), so
-``OPQ_DEPTH = VRF_RD_LAT + 2 + s`` sustains one read per cycle when the stream's data waits up
-to s cycles for another stream (bank skew). The default ``VRF_RD_LAT + 4`` covers s = 2: three
-streams that start in the same bank (6 entries at ``VRF_RD_LAT`` = 2, 7 at 3). The micro-op
-queue, pushed at launch and popped at the alignment stage, has the same loop and the same
-depth. Data without an outstanding grant, a push into a full queue and a credit underflow are
+Each role has a stream (``pip_seq_opq``): a credit counter, a request queue and a data queue of
+D(role) entries each. A launch takes one credit per stream it reads and pushes the request;
+``o_rreq`` shows the oldest request (``valid``, ``sb_id``, ``role``, ``word``) until
+``i_rgnt``; ``i_rrsp.valid`` ``VRF_RD_LAT`` cycles after each grant pushes the data; the
+alignment stage pops it (fall-through: data can be used in its arrival cycle) and returns the
+credit. Data without an outstanding grant, a push into a full queue and a credit underflow are
 assertion errors.
+
+**Depth = read loop plus skew.** A credit taken at a launch in cycle l is free again for a launch
+in l + ``VRF_RD_LAT`` + 2 (request visible and granted in l+1 at the earliest, data in
+l+1+``VRF_RD_LAT``, popped on arrival, the credit counted back at the end of that cycle), so
+``D = VRF_RD_LAT + 2 + s`` sustains one read per cycle when the stream's data waits up to s
+cycles at its queue head for the other operands of its micro-op. That wait comes from streams
+of one micro-op that start in the same bank: the VRF arbiter grants one read per bank and
+cycle and breaks equal ages by requester index, vs2 before vs1 before vd (:doc:`vrf`), so the
+streams then run skewed by one cycle per conflict and conflict-free after that (consecutive
+EGs rotate through the banks). Cases, with g the first grant:
+
+================================== ============= ==================================
+banks of vs2, vs1, vd              grants        data wait (vs2, vs1, vd)
+================================== ============= ==================================
+all three in one bank              g, g+1, g+2   2, 1, 0
+vs2 and vs1 in one bank, vd apart  g, g+1, g     1, 0, 1
+vs2 and vd in one bank, vs1 apart  g, g, g+1     1, 1, 0
+vs1 and vd in one bank, vs2 apart  g, g, g+1     1, 1, 0
+================================== ============= ==================================
+
+So s = 2 for vs2 and s = 1 for vs1 and vd: ``D(vs2) = OPQ_DEPTH = VRF_RD_LAT + 4`` = 7 and
+``D(vs1) = D(vd) = OPQ_DEPTH - 1`` = 6 with ``VRF_RD_LAT`` = 3 (the streams had 7 each before).
+The micro-op queue, pushed at launch and popped at the alignment stage, waits as long as the
+last operand of its micro-op: it has the vs2 stream's depth. A wait caused by an older
+instruction of another channel on the same bank or on the shared vd port delays every stream of
+the micro-op; it costs throughput at any depth, as the bank or port is busy with older work.
 
 Alignment stage
 ---------------
@@ -323,6 +343,12 @@ tail            ones if vta,   1 (always tail-agnostic)
   sequencer merges the word bit by bit (with old) and sends it with ``be_new`` all ones.
 * MLOGIC: the lane words are the result bits; bits below vstart are old, bits at or above vl
   are 1; merged as for MASKD.
+* The sequencer applies the merge rule itself, per byte for NORM and NARROW (``be_new`` byte:
+  the result, ``be_one`` byte: ones, else the old destination) and per bit for MASKD and
+  MLOGIC, and sends the merged word with ``be_new`` all ones, ``be_one = 0`` and ``old = 0``.
+  The writeback's merge then takes every byte from ``data``; the output register holds only
+  the merged word, ``sb_id``, ``word``, one write flag, ``last`` and the flags (no register
+  for the old word or the byte enables).
 * ``lane_we`` is all ones for every written word (whole-word writes, as the reference model
   makes them; a word whose bytes all stay old is still written). A completion token has
   ``lane_we = 0``, ``be_new = be_one = 0``.

@@ -4,8 +4,9 @@
 //   pops the micro-op's metadata and forms its part of the destination word: NORM lane words
 //   with byte enables; NARROW 32-bit lane results placed in half (k mod 2) of the word; MASKD
 //   per-element bits packed at their position in the mask word; MLOGIC words merged bit by bit.
-//   NARROW and MASKD accumulate until the emitting micro-op of the word. Mask words are merged
-//   with the old destination here and sent with be_new all ones.
+//   NARROW and MASKD accumulate until the emitting micro-op of the word. Every word is merged
+//   with the old destination here (per byte, mask words per bit) and sent with be_new all
+//   ones, be_one and old zero.
 // Output: o_res, registered: valid in the cycle after the emitting micro-op's response. A
 //   credit was taken for it before the micro-op entered the functional unit.
 module pip_seq_res
@@ -31,55 +32,65 @@ module pip_seq_res
   localparam int unsigned HALF_W = DLEN / 2;
   localparam int unsigned HALF_B = DLEN_BYTES / 2;
 
-  logic                                      rsp_v;
-  pip_eg_t                                   rdata;
-  logic     [    HALF_W-1:0]                 nres;  // narrow lane results, lane 0 lowest
-  logic     [           3:0][DLEN_BYTES-1:0] cmp_s;
-  logic     [DLEN_BYTES-1:0]                 cmp_bits;  // MASKD result bits of the micro-op
-  logic                                      cur_vx;
-  logic     [  FFLAGS_W-1:0]                 cur_ff;
-  logic                                      half;
+  logic                                       rsp_v;
+  pip_eg_t                                    rdata;
+  logic      [    HALF_W-1:0]                 nres;  // narrow lane results, lane 0 lowest
+  logic      [           3:0][DLEN_BYTES-1:0] cmp_s;
+  logic      [DLEN_BYTES-1:0]                 cmp_bits;  // MASKD result bits of the micro-op
+  logic                                       cur_vx;
+  logic      [  FFLAGS_W-1:0]                 cur_ff;
+  logic                                       half;
   // NORM byte enables
-  logic     [DLEN_BYTES-1:0]                 nb_new;
-  logic     [DLEN_BYTES-1:0]                 nb_one;
+  logic      [DLEN_BYTES-1:0]                 nb_new;
+  logic      [DLEN_BYTES-1:0]                 nb_one;
   // NARROW
-  logic     [    HALF_B-1:0]                 hb_new;
-  logic     [    HALF_B-1:0]                 hb_one;
-  logic     [      DLEN-1:0]                 nw_base_d;
-  logic     [DLEN_BYTES-1:0]                 nw_base_n;
-  logic     [DLEN_BYTES-1:0]                 nw_base_o;
-  logic     [      DLEN-1:0]                 nw_d;
-  logic     [DLEN_BYTES-1:0]                 nw_n;
-  logic     [DLEN_BYTES-1:0]                 nw_o;
+  logic      [    HALF_B-1:0]                 hb_new;
+  logic      [    HALF_B-1:0]                 hb_one;
+  logic      [      DLEN-1:0]                 nw_base_d;
+  logic      [DLEN_BYTES-1:0]                 nw_base_n;
+  logic      [DLEN_BYTES-1:0]                 nw_base_o;
+  logic      [      DLEN-1:0]                 nw_d;
+  logic      [DLEN_BYTES-1:0]                 nw_n;
+  logic      [DLEN_BYTES-1:0]                 nw_o;
   // MASKD and MLOGIC
-  logic     [   DLEN_L2-1:0]                 off;
-  logic     [DLEN_BYTES-1:0]                 slot;
-  logic     [      DLEN-1:0]                 pos_msk;
-  logic     [      DLEN-1:0]                 mk_base_v;
-  logic     [      DLEN-1:0]                 mk_base_n;
-  logic     [      DLEN-1:0]                 mk_base_o;
-  logic     [      DLEN-1:0]                 mk_v;
-  logic     [      DLEN-1:0]                 mk_n;
-  logic     [      DLEN-1:0]                 mk_o;
-  logic     [      DLEN-1:0]                 ml_n;
-  logic     [      DLEN-1:0]                 ml_o;
-  logic     [      DLEN-1:0]                 bit_v;
-  logic     [      DLEN-1:0]                 bit_n;
-  logic     [      DLEN-1:0]                 bit_o;
-  logic     [      DLEN-1:0]                 bit_merged;
+  logic      [   DLEN_L2-1:0]                 off;
+  logic      [DLEN_BYTES-1:0]                 slot;
+  logic      [      DLEN-1:0]                 pos_msk;
+  logic      [      DLEN-1:0]                 mk_base_v;
+  logic      [      DLEN-1:0]                 mk_base_n;
+  logic      [      DLEN-1:0]                 mk_base_o;
+  logic      [      DLEN-1:0]                 mk_v;
+  logic      [      DLEN-1:0]                 mk_n;
+  logic      [      DLEN-1:0]                 mk_o;
+  logic      [      DLEN-1:0]                 ml_n;
+  logic      [      DLEN-1:0]                 ml_o;
+  logic      [      DLEN-1:0]                 bit_v;
+  logic      [      DLEN-1:0]                 bit_n;
+  logic      [      DLEN-1:0]                 bit_o;
+  logic      [      DLEN-1:0]                 bit_merged;
   // Accumulators
-  logic     [      DLEN-1:0]                 acc_d_r;
-  logic     [      DLEN-1:0]                 acc_bn_r;
-  logic     [      DLEN-1:0]                 acc_bo_r;
-  logic     [DLEN_BYTES-1:0]                 acc_nn_r;
-  logic     [DLEN_BYTES-1:0]                 acc_no_r;
-  logic                                      vx_pend_r;
-  logic     [  FFLAGS_W-1:0]                 ff_pend_r;
+  logic      [      DLEN-1:0]                 acc_d_r;
+  logic      [      DLEN-1:0]                 acc_bn_r;
+  logic      [      DLEN-1:0]                 acc_bo_r;
+  logic      [DLEN_BYTES-1:0]                 acc_nn_r;
+  logic      [DLEN_BYTES-1:0]                 acc_no_r;
+  logic                                       vx_pend_r;
+  logic      [  FFLAGS_W-1:0]                 ff_pend_r;
   // Token
-  pip_res_t                                  tok;
-  logic                                      tok_v;
-  logic                                      res_valid_r;
-  pip_res_t                                  res_r;
+  logic      [      DLEN-1:0]                 tok_d;
+  logic      [DLEN_BYTES-1:0]                 tok_n;
+  logic      [DLEN_BYTES-1:0]                 tok_o;
+  logic      [      DLEN-1:0]                 byte_merged;
+  logic      [      DLEN-1:0]                 old_flat;
+  logic                                       tok_v;
+  logic                                       res_valid_r;
+  pip_sbid_t                                  res_sb_r;
+  pip_word_t                                  res_word_r;
+  logic                                       res_we_r;
+  logic      [      DLEN-1:0]                 res_data_r;
+  logic                                       res_last_r;
+  logic                                       res_vxsat_r;
+  logic      [  FFLAGS_W-1:0]                 res_fflags_r;
 
   assign rsp_v    = i_fu_rsp[0].valid;
   assign o_md_pop = rsp_v;
@@ -221,43 +232,44 @@ module pip_seq_res
   // ---------------------------------------------------------------------------------------
   // Token
   // ---------------------------------------------------------------------------------------
+  // NORM and NARROW words are merged with the old destination per byte here, so the token
+  // leaves with be_new set for every byte of a written word and no old word or ones enables
+  // (constant fields: no register behind them). Mask words are merged bit by bit above.
+  assign old_flat = i_md.old;
+
   always_comb begin
-    tok        = '0;
-    tok.valid  = 1'b1;
-    tok.sb_id  = i_md.sb_id;
-    tok.word   = i_md.wd;
-    tok.old    = i_md.old;
-    tok.last   = i_md.last;
-    tok.vxsat  = vx_pend_r | cur_vx;
-    tok.fflags = ff_pend_r | cur_ff;
     case (i_md.mode)
       SEQ_NORM: begin
-        tok.data   = rdata;
-        tok.be_new = nb_new;
-        tok.be_one = nb_one;
+        tok_d = rdata;
+        tok_n = nb_new;
+        tok_o = nb_one;
       end
       SEQ_NARROW: begin
-        tok.data   = nw_d;
-        tok.be_new = nw_n;
-        tok.be_one = nw_o;
+        tok_d = nw_d;
+        tok_n = nw_n;
+        tok_o = nw_o;
       end
       default: begin
-        tok.data   = bit_merged;
-        tok.be_new = '1;
-        tok.be_one = '0;
+        tok_d = bit_merged;
+        tok_n = '1;
+        tok_o = '0;
       end
     endcase
-    // Every written word is written whole (old bytes merged), as the reference model does.
-    tok.lane_we = '1;
-    if (i_md.empty) begin
-      tok.lane_we = '0;
-      tok.be_new  = '0;
-      tok.be_one  = '0;
+    for (int b = 0; b < DLEN_BYTES; b++) begin
+      if (tok_n[b]) begin
+        byte_merged[8*b+:8] = tok_d[8*b+:8];
+      end else if (tok_o[b]) begin
+        byte_merged[8*b+:8] = 8'hFF;
+      end else begin
+        byte_merged[8*b+:8] = old_flat[8*b+:8];
+      end
     end
   end
 
   assign tok_v = rsp_v && i_md.emit;
 
+  // Output register: only the fields that vary (a written word has every lane and byte enabled,
+  // a completion token none; old, be_one and xres are zero).
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       res_valid_r <= 1'b0;
@@ -268,13 +280,27 @@ module pip_seq_res
 
   always_ff @(posedge i_clk) begin
     if (tok_v) begin
-      res_r <= tok;
+      res_sb_r     <= i_md.sb_id;
+      res_word_r   <= i_md.wd;
+      res_we_r     <= !i_md.empty;
+      res_data_r   <= byte_merged;
+      res_last_r   <= i_md.last;
+      res_vxsat_r  <= vx_pend_r | cur_vx;
+      res_fflags_r <= ff_pend_r | cur_ff;
     end
   end
 
   always_comb begin
-    o_res       = res_r;
-    o_res.valid = res_valid_r;
+    o_res         = '0;
+    o_res.valid   = res_valid_r;
+    o_res.sb_id   = res_sb_r;
+    o_res.word    = res_word_r;
+    o_res.lane_we = {NLANES{res_we_r}};
+    o_res.data    = res_data_r;
+    o_res.be_new  = {(NLANES * LANE_BYTES) {res_we_r}};
+    o_res.last    = res_last_r;
+    o_res.fflags  = res_fflags_r;
+    o_res.vxsat   = res_vxsat_r;
   end
   assign o_busy = res_valid_r;
 
