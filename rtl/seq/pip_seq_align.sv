@@ -137,12 +137,13 @@ module pip_seq_align
       req[l].b_ext = i_uop.r1;
       req[l].a     = a_r[i_uop.r2];
       req[l].b     = i_uop.b_scalar ? i_uop.scalar : b_vec;
-      req[l].c     = d3[l];
+      // The VALU (ARITH0) reads neither an accumulator nor a rounding mode.
+      req[l].c     = (CH == 0) ? '0 : d3[l];
       req[l].ebit  = bit_ls[i_uop.eew][l];
       req[l].eact  = act_ls[i_uop.eew][l];
       req[l].ebase = i_uop.ebase | (pip_vl_t'(l) << (2'd3 - i_uop.eew));
       req[l].vxrm  = i_uop.vxrm;
-      req[l].frm   = i_uop.frm;
+      req[l].frm   = (CH == 0) ? '0 : i_uop.frm;
     end
   end
 

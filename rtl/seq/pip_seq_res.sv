@@ -13,7 +13,9 @@ module pip_seq_res
   import pip_cfg_pkg::*;
   import pip_pkg::*;
   import pip_valu_pkg::*;
-(
+#(
+    parameter int unsigned CH = 0
+) (
     // Clock and reset
     input  logic        i_clk,
     input  logic        i_rst_n,
@@ -285,8 +287,9 @@ module pip_seq_res
       res_we_r     <= !i_md.empty;
       res_data_r   <= byte_merged;
       res_last_r   <= i_md.last;
-      res_vxsat_r  <= vx_pend_r | cur_vx;
-      res_fflags_r <= ff_pend_r | cur_ff;
+      // Flags only where the channel's units set them (the writeback stores no others).
+      res_vxsat_r  <= res_has_vxsat(CH) && (vx_pend_r | cur_vx);
+      res_fflags_r <= res_has_fflags(CH) ? (ff_pend_r | cur_ff) : '0;
     end
   end
 
