@@ -17,10 +17,9 @@ module pip_seq
   import pip_valu_pkg::*;
 #(
     parameter int unsigned CH          = 0,
-    // Credits of the vs2 stream and the micro-op queue: a credit comes back VRF_RD_LAT + 2
-    // cycles after its launch, plus the cycles its data waits for the later-granted streams of
-    // the same micro-op (2 for vs2, granted first when three streams start in one bank). The
-    // vs1 and vd streams wait at most 1 (OPQ_DEPTH - 1 entries each).
+    // Launch credits of each operand stream and the micro-op queue's depth: a credit comes back
+    // VRF_RD_LAT + 2 cycles after its launch plus up to 2 cycles of skew behind the other
+    // streams (three streams starting in one bank). The data queues are smaller (see gen_opq).
     parameter int unsigned OPQ_DEPTH   = VRF_RD_LAT + 4,
     parameter int unsigned FU_LAT      = (CH == 0) ? 2 : ((CH == 1) ? 3 : 5),
     parameter int unsigned RES_CREDITS = resq_depth(CH)
@@ -59,8 +58,8 @@ module pip_seq
   if (CH > 2) begin : gen_ch_check
     $error("pip_seq: CH must be 0, 1 or 2");
   end
-  if (OPQ_DEPTH < 4) begin : gen_opq_check
-    $error("pip_seq: OPQ_DEPTH must be at least 4 (vs1 and vd streams: OPQ_DEPTH - 1 >= 3)");
+  if (OPQ_DEPTH < 3) begin : gen_opq_check
+    $error("pip_seq: OPQ_DEPTH must be at least 3");
   end
   if (FU_LAT < 1) begin : gen_lat_check
     $error("pip_seq: FU_LAT must be at least 1");
@@ -132,11 +131,14 @@ module pip_seq
   // Operand streams
   // ---------------------------------------------------------------------------------------
   for (genvar r = 0; r < NROLES; r++) begin : gen_opq
-    // Equal ages go to the lower requester index in the VRF arbiter (vs2, vs1, vd), so only
-    // the vs2 data can wait two cycles for the other operands of its micro-op.
+    // Data queue: a data credit taken at the grant returns VRF_RD_LAT + 1 + w cycles later, w
+    // the cycles the data waits at the head for the other operands. Equal ages go to the lower
+    // requester index in the VRF arbiter (vs2, vs1, vd), so w <= 2 for vs2 and w <= 1 for vs1
+    // and vd; a stream granted later waits as a request instead, under its launch credit.
     pip_seq_opq #(
-        .DEPTH((r == 0) ? OPQ_DEPTH : OPQ_DEPTH - 1),
-        .ROLE (pip_role_e'(r))
+        .DEPTH     (OPQ_DEPTH),
+        .DATA_DEPTH(VRF_RD_LAT + ((r == 0) ? 3 : 2)),
+        .ROLE      (pip_role_e'(r))
     ) u_opq (
         .i_clk  (i_clk),
         .i_rst_n(i_rst_n),

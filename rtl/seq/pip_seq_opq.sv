@@ -1,18 +1,23 @@
 // pip_seq_opq: one operand stream of the arithmetic sequencer (the sequencer specification,
-// section "Operand streams"): credit counter, request queue and data queue of DEPTH entries each.
-// Launch: i_push takes a credit (legal only with o_avail) and queues the read of i_word.
-// VRF: o_rreq shows the oldest queued read until i_rgnt; data arrives on i_rrsp VRF_RD_LAT
-//   cycles after each grant and enters the data queue.
+// section "Operand streams"): launch credits and a request queue of DEPTH entries, data credits
+// and a data queue of DATA_DEPTH entries.
+// Launch: i_push takes a launch credit (legal only with o_avail) and queues the read of i_word.
+// VRF: o_rreq shows the oldest queued read while a data credit is held, until i_rgnt; the grant
+//   takes the data credit; data arrives on i_rrsp VRF_RD_LAT cycles after each grant and enters
+//   the data queue.
 // Consumer: o_valid/o_data show the oldest data, in its arrival cycle when the queue is empty
-//   (fall-through); i_pop (only with o_valid) removes it and returns the credit.
-// A credit is usable again VRF_RD_LAT + 2 cycles after it is taken when data is popped on arrival.
+//   (fall-through); i_pop (only with o_valid) removes it and returns both credits.
+// Loops: a launch credit is usable again VRF_RD_LAT + 2 + w cycles after it is taken, a data
+//   credit VRF_RD_LAT + 1 + w cycles after its grant, where w is the cycles the data waits at
+//   the head (or the request waits behind older requests of the stream).
 module pip_seq_opq
   import pip_cfg_pkg::*;
   import pip_pkg::*;
   import pip_valu_pkg::*;
 #(
-    parameter int unsigned DEPTH = VRF_RD_LAT + 4,
-    parameter pip_role_e   ROLE  = ROLE_VS2
+    parameter int unsigned DEPTH      = VRF_RD_LAT + 4,
+    parameter int unsigned DATA_DEPTH = VRF_RD_LAT + 3,
+    parameter pip_role_e   ROLE       = ROLE_VS2
 ) (
     // Clock and reset
     input  logic          i_clk,
@@ -35,9 +40,13 @@ module pip_seq_opq
 );
 
   localparam int unsigned CNT_W = $clog2(DEPTH + 1);
+  localparam int unsigned DCNT_W = $clog2(DATA_DEPTH + 1);
 
   if (DEPTH < 3) begin : gen_depth_check
     $error("pip_seq_opq: DEPTH must be at least 3");
+  end
+  if ((DATA_DEPTH < 2) || (DATA_DEPTH > DEPTH)) begin : gen_data_depth_check
+    $error("pip_seq_opq: DATA_DEPTH must be at least 2 and at most DEPTH");
   end
   if (VRF_RD_LAT < 2) begin : gen_lat_check
     $error("pip_seq_opq: VRF_RD_LAT must be at least 2");
@@ -53,8 +62,11 @@ module pip_seq_opq
   logic        [     CNT_W-1:0] rq_count;
   logic                         rq_full;
   logic                         rq_empty;
+  logic                         dcredit_avail;
+  logic        [    DCNT_W-1:0] dcredit_count;
+  logic                         rreq_valid;
   logic                         dq_push_ready;
-  logic        [     CNT_W-1:0] dq_count;
+  logic        [    DCNT_W-1:0] dq_count;
   logic                         dq_full;
   logic                         dq_empty;
 
@@ -71,6 +83,20 @@ module pip_seq_opq
       .i_give (i_pop),
       .o_avail(o_avail),
       .o_count(credit_count)
+  );
+
+  // Data credits: a request is shown only with room for its data, so the data queue holds
+  // DATA_DEPTH entries although DEPTH reads may be launched (the later ones wait as requests).
+  pip_credit_cnt #(
+      .CREDITS(DATA_DEPTH),
+      .GIVE_W (1)
+  ) u_dcredit (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_take (i_rgnt),
+      .i_give (i_pop),
+      .o_avail(dcredit_avail),
+      .o_count(dcredit_count)
   );
 
   // Requests: never full, as every entry holds a credit.
@@ -95,17 +121,19 @@ module pip_seq_opq
       .o_empty     (rq_empty)
   );
 
+  assign rreq_valid = rq_valid && dcredit_avail;
+
   always_comb begin
     o_rreq       = '0;
-    o_rreq.valid = rq_valid;
+    o_rreq.valid = rreq_valid;
     o_rreq.sb_id = rq_head.sb_id;
     o_rreq.role  = ROLE;
     o_rreq.word  = rq_head.word;
   end
 
-  // Data: never full, as every entry holds a credit.
+  // Data: never full, as every entry holds a data credit.
   pip_fifo #(
-      .DEPTH       (DEPTH),
+      .DEPTH       (DATA_DEPTH),
       .T           (pip_eg_t),
       .FALL_THROUGH(1'b1),
       .CHECK_PUSH  (1'b1),
@@ -132,17 +160,17 @@ module pip_seq_opq
     if (!i_rst_n) begin
       gnt_pipe_r <= '0;
     end else begin
-      gnt_pipe_r <= {gnt_pipe_r[VRF_RD_LAT-2:0], i_rgnt && rq_valid};
+      gnt_pipe_r <= {gnt_pipe_r[VRF_RD_LAT-2:0], i_rgnt && rreq_valid};
     end
   end
 
   // Ready and status outputs of the queues are implied by the credits.
   assign unused_fifo = ^{rq_push_ready, rq_count, rq_full, rq_empty, dq_push_ready, dq_count,
-                         dq_full, dq_empty};
+                         dq_full, dq_empty, dcredit_count};
 
 `ifndef SYNTHESIS
   a_grant_only_requested :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rgnt |-> rq_valid)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rgnt |-> rreq_valid)
   else $error("pip_seq_opq: grant without a request");
   a_data_after_grant :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rrsp.valid == gnt_pipe_r[VRF_RD_LAT-1])
