@@ -25,18 +25,20 @@ Parameters
 name            default                      meaning
 =============== ============================ =================================================
 CH              0                            channel: 0 ARITH0, 1 ARITH1, 2 ARITH2 (< 3)
-OPQ_DEPTH       ``VRF_RD_LAT + 4``           entries (credits) of the vs2 stream and of the
-                                             micro-op queue, >= 4 (7 with ``VRF_RD_LAT`` =
-                                             3); the vs1 and vd streams have
-                                             ``OPQ_DEPTH - 1`` (see "Operand streams")
+OPQ_DEPTH       ``VRF_RD_LAT + 4``           launch credits and request-queue entries per
+                                             operand stream, >= 3 (7 with ``VRF_RD_LAT`` =
+                                             3); also the micro-op queue's depth. The data
+                                             queues hold ``VRF_RD_LAT + 3`` (vs2) and
+                                             ``VRF_RD_LAT + 2`` (vs1, vd), see "Operand
+                                             streams"
 FU_LAT          2 / 3 / 5 for CH 0 / 1 / 2   largest fixed functional-unit latency; sizes
                                              the metadata queue to ``FU_LAT + 2`` entries
-RES_CREDITS     ``pip_pkg::resq_depth(CH)``  result-queue credits held at reset, >= 1: 8 for
-                                             ARITH0 and ARITH1, 10 for ARITH2 (the
+RES_CREDITS     ``pip_pkg::resq_depth(CH)``  result-queue credits held at reset, >= 1: 7 for
+                                             ARITH0, 8 for ARITH1, 10 for ARITH2 (the
                                              writeback's queue depth of that source)
 =============== ============================ =================================================
 
-Elaboration stops (``$error``) if CH > 2, OPQ_DEPTH < 4, FU_LAT < 1, RES_CREDITS < 1,
+Elaboration stops (``$error``) if CH > 2, OPQ_DEPTH < 3, FU_LAT < 1, RES_CREDITS < 1,
 NLANES is not a power of two >= 2 or EGS_PER_REG is not a power of two.
 
 Ports
@@ -262,26 +264,37 @@ keeps it stable for the instruction.
 Operand streams
 ---------------
 
-Each role has a stream (``pip_seq_opq``): a credit counter, a request queue and a data queue of
-D(role) entries each. A launch takes one credit per stream it reads and pushes the request;
-``o_rreq`` shows the oldest request (``valid``, ``sb_id``, ``role``, ``word``) until
-``i_rgnt``; ``i_rrsp.valid`` ``VRF_RD_LAT`` cycles after each grant pushes the data; the
-alignment stage pops it (fall-through: data can be used in its arrival cycle) and returns the
-credit. Data without an outstanding grant, a push into a full queue and a credit underflow are
-assertion errors.
+Each role has a stream (``pip_seq_opq``): launch credits and a request queue of ``OPQ_DEPTH``
+entries, data credits and a data queue of D(role) entries. A launch takes one launch credit per
+stream it reads and pushes the request; ``o_rreq`` shows the oldest request (``valid``,
+``sb_id``, ``role``, ``word``) while the stream holds a data credit, until ``i_rgnt``; the
+grant takes the data credit; ``i_rrsp.valid`` ``VRF_RD_LAT`` cycles after each grant pushes the
+data; the alignment stage pops it (fall-through: data can be used in its arrival cycle) and
+returns both credits. Data without an outstanding grant, a push into a full queue and a credit
+underflow are assertion errors. ``o_rreq.valid`` is the AND of two registers (request queue not
+empty, data credit held), so it stays stable until its grant: data credits only come back while
+a request waits.
 
-**Depth = read loop plus skew.** A credit taken at a launch in cycle l is free again for a launch
-in l + ``VRF_RD_LAT`` + 2 (request visible and granted in l+1 at the earliest, data in
-l+1+``VRF_RD_LAT``, popped on arrival, the credit counted back at the end of that cycle), so
-``D = VRF_RD_LAT + 2 + s`` sustains one read per cycle when the stream's data waits up to s
-cycles at its queue head for the other operands of its micro-op. That wait comes from streams
-of one micro-op that start in the same bank: the VRF arbiter grants one read per bank and
-cycle and breaks equal ages by requester index, vs2 before vs1 before vd (:doc:`vrf`), so the
-streams then run skewed by one cycle per conflict and conflict-free after that (consecutive
-EGs rotate through the banks). Cases, with g the first grant:
+**Launch credits: read loop plus skew.** A credit taken at a launch in cycle l is free again for
+a launch in l + ``VRF_RD_LAT`` + 2 + s (request visible and granted in l+1 at the earliest, data
+in l+1+``VRF_RD_LAT``, popped on arrival, the credit counted back at the end of that cycle; s:
+the cycles the stream falls behind or waits for the other streams of its micro-op). Streams of
+one micro-op that start in the same bank skew by one cycle per conflict: the VRF arbiter grants
+one read per bank and cycle and breaks equal ages by requester index, vs2 before vs1 before vd
+(:doc:`vrf`), and after the first conflict the streams run conflict-free (consecutive EGs rotate
+through the banks). The stream granted first then waits as data at its queue head, the ones
+granted later wait as requests behind their own older requests; both hold launch credits, so
+every stream needs ``OPQ_DEPTH = VRF_RD_LAT + 2 + 2`` = 7 (three streams in one bank). The
+micro-op queue, pushed at launch and popped at the alignment stage, has the same loop and
+depth.
+
+**Data credits: data wait only.** A data credit taken at the grant in cycle g is free again in
+g + ``VRF_RD_LAT`` + 1 + w, with w the cycles the data waits at the head, so
+``D = VRF_RD_LAT + 1 + w`` sustains one read per cycle. The wait w per stream, with g the first
+grant of the micro-op:
 
 ================================== ============= ==================================
-banks of vs2, vs1, vd              grants        data wait (vs2, vs1, vd)
+banks of vs2, vs1, vd              grants        data wait w (vs2, vs1, vd)
 ================================== ============= ==================================
 all three in one bank              g, g+1, g+2   2, 1, 0
 vs2 and vs1 in one bank, vd apart  g, g+1, g     1, 0, 1
@@ -289,12 +302,11 @@ vs2 and vd in one bank, vs1 apart  g, g, g+1     1, 1, 0
 vs1 and vd in one bank, vs2 apart  g, g, g+1     1, 1, 0
 ================================== ============= ==================================
 
-So s = 2 for vs2 and s = 1 for vs1 and vd: ``D(vs2) = OPQ_DEPTH = VRF_RD_LAT + 4`` = 7 and
-``D(vs1) = D(vd) = OPQ_DEPTH - 1`` = 6 with ``VRF_RD_LAT`` = 3 (the streams had 7 each before).
-The micro-op queue, pushed at launch and popped at the alignment stage, waits as long as the
-last operand of its micro-op: it has the vs2 stream's depth. A wait caused by an older
-instruction of another channel on the same bank or on the shared vd port delays every stream of
-the micro-op; it costs throughput at any depth, as the bank or port is busy with older work.
+So ``D(vs2) = VRF_RD_LAT + 3`` = 6 and ``D(vs1) = D(vd) = VRF_RD_LAT + 2`` = 5 (7 each before the
+data credits). A wait beyond these (an older instruction of another channel on the same bank or
+on the shared vd port, or an alignment stage that cannot fire) holds the stream's next request
+until the data leaves; the bank or port is then busy with older work, or the channel is
+stalled, at any depth.
 
 Alignment stage
 ---------------
@@ -377,11 +389,39 @@ functional-unit pipeline and the result stage never stall. A credit taken in cyc
 taken again ``L + 3 + W`` cycles later, where W is the writeback's delay from ``o_res.valid``
 to ``i_res_credit``; one micro-op per cycle needs ``RES_CREDITS >= L + 3 + W``: with W = 2, 7
 for the VALU, 8 for the 3-cycle multiplier and 10 for the 5-cycle ARITH2 units. The defaults
-``resq_depth(CH)`` (8, 8, 10) cover them. An iterative ARITH1 micro-op holds its channel until
+``resq_depth(CH)`` (7, 8, 10) are exactly these loops (:doc:`wb`, "Result queues and
+credits"). An iterative ARITH1 micro-op holds its channel until
 its response, so its credit loop does not limit throughput.
 
 Ordering: tokens of an instruction leave in element order and after every token of older
 instructions of the channel. The writeback retires instructions from their ``last`` tokens.
+
+Queue storage
+-------------
+
+Queues of one sequencer, their depth and what each entry holds (``VRF_RD_LAT`` = 3; bits at
+Sensor-Hub / Edge-DSP):
+
+=================== ======================== ===================================== ===========
+queue               depth                    entry                                 bits
+=================== ======================== ===================================== ===========
+vs2 data            ``VRF_RD_LAT + 3`` = 6   one EG                                128 / 256
+vs1, vd data        ``VRF_RD_LAT + 2`` = 5   one EG                                128 / 256
+stream requests     ``OPQ_DEPTH`` = 7        ``sb_id``, word                       8 / 9
+micro-op queue      ``OPQ_DEPTH`` = 7        ``pip_seq_exe_t`` (``pip_seq_ctrl``)  --
+metadata queue      ``FU_LAT + 2``           ``pip_seq_md_t``: result-stage fields
+                                             and the old destination EG
+result register     1                        merged EG, ``sb_id``, word, write     139-144 /
+                                             flag, ``last``, the channel's flags   268-273
+=================== ======================== ===================================== ===========
+
+The metadata queue needs ``FU_LAT + 1`` micro-ops in flight (pushed at the alignment stage,
+popped by the response ``FU_LAT + 1`` cycles later) and one more entry because ``pip_fifo``
+does not take a push in the cycle it is popped while full. The largest body, ARITH2's metadata queue at
+Edge-DSP (7 entries of about 350 bits), is below the RAM wrapper's 4,096-bit macro threshold, where the wrapper
+builds the same flop array and read multiplexer as ``pip_fifo``; the queues therefore stay in
+``pip_fifo`` (pointer-addressed entries, no shift path). The data queues are fall-through, so
+an operand can be used in its arrival cycle.
 
 Reset, flush, idle
 ------------------
@@ -406,11 +446,13 @@ Status
 
 Run at both configurations: Verilator ``-Wall`` and slang lint of ``pip_seq`` with CH = 0, 1 and
 2 (with ``VRF_RD_LAT`` = 2 and 3), Yosys elaboration of ``pip_top`` (``make elab``) and Verible
-format; the ARITH0 unit bench ``dv/tests/seq`` (8 tests, with ``VRF_RD_LAT`` = 2 and 3); the
-top-level bench ``dv/tests/top_vpu``, which runs the ARITH1 and ARITH2 instances with the
-cluster's units against the reference model. The benches take the read latency from the package
-(``seq_vrf_rd``, shared with the cluster-channel and PERM benches, as is the token check
-``seq_tok``).
+format; the ARITH0 unit bench ``dv/tests/seq`` (with ``VRF_RD_LAT`` = 2 and 3); the
+cluster-channel bench ``dv/tests/seq_cluster``; the top-level bench ``dv/tests/top_vpu``, which
+runs the ARITH1 and ARITH2 instances with the cluster's units against the reference model. The
+benches take the read latency from the package (``seq_vrf_rd``, shared with the cluster-channel
+and PERM benches, as is the token check ``seq_tok``). The synthesis figures of this version
+(data credits, merged tokens) are in :doc:`syn`; the launch-enable timing below was measured
+before it.
 
 Timing of the launch enable: in a measurement wrapper outside the suite (pip_sched,
 pip_vrf_ctrl and ``pip_seq #(0)`` connected as in pip_top, the flow of :doc:`syn`,

@@ -214,13 +214,16 @@ bank c); ``i_sb_head`` equals the retire pointer; controls never unknown after r
 Status
 ------
 
-Run at both configurations: Verilator ``-Wall`` and slang lint, Verible format, Yosys
-elaboration of ``pip_top`` (``make elab``); the unit bench ``dv/tests/wb`` (4 tests, written
-against ``RESQ_DEPTH`` credits for every source: the 10-entry ARITH2 queue is never filled by
-it) and the top-level bench ``dv/tests/top_vpu``, which runs ARITH2 at its full depth. With the
-per-entry queues Yosys infers no result-queue memory; the largest memory left in ``pip_wb`` is
-the write stage's four codeword registers (4 x 288 bits at Edge-DSP), far below the flow's
-limit.
+Run at Sensor-Hub and Edge-DSP on this RTL: Verilator ``-Wall`` and slang lint with the Verible
+format check (``make lint``), ``make elab CONFIG=sensor_hub``, the unit bench ``dv/tests/wb`` (2
+tests per configuration; it holds ``resq_depth(s)`` credits per source and sends flags and
+``xres`` only where this specification lets a source set them), the ``dv/tests/vrf``,
+``dv/tests/seq``, ``dv/tests/seq_cluster`` and ``dv/tests/perm`` benches and the top-level bench
+``dv/tests/top_vpu`` (the random tests at Sensor-Hub, the benchmarks at Edge-DSP). The results
+and the synthesis figures of ``make synth CONFIG=<config> SYN_TOP=pip_wb`` are in :doc:`syn`.
+The body of every queue stays below the RAM wrapper's macro threshold at both configurations,
+so the wrapper builds it from flops; its MBIST port is tied off (elaboration stops if a body
+would need a macro).
 
 Not built
 ---------
