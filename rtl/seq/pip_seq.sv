@@ -17,8 +17,9 @@ module pip_seq
   import pip_valu_pkg::*;
 #(
     parameter int unsigned CH          = 0,
-    // Operand-stream credits: a credit comes back VRF_RD_LAT + 2 cycles after its launch, plus
-    // up to 2 cycles of skew behind the other streams (three streams starting in one bank).
+    // Launch credits of each operand stream and the micro-op queue's depth: a credit comes back
+    // VRF_RD_LAT + 2 cycles after its launch plus up to 2 cycles of skew behind the other
+    // streams (three streams starting in one bank). The data queues are smaller (see gen_opq).
     parameter int unsigned OPQ_DEPTH   = VRF_RD_LAT + 4,
     parameter int unsigned FU_LAT      = (CH == 0) ? 2 : ((CH == 1) ? 3 : 5),
     parameter int unsigned RES_CREDITS = resq_depth(CH)
@@ -130,9 +131,14 @@ module pip_seq
   // Operand streams
   // ---------------------------------------------------------------------------------------
   for (genvar r = 0; r < NROLES; r++) begin : gen_opq
+    // Data queue: a data credit taken at the grant returns VRF_RD_LAT + 1 + w cycles later, w
+    // the cycles the data waits at the head for the other operands. Equal ages go to the lower
+    // requester index in the VRF arbiter (vs2, vs1, vd), so w <= 2 for vs2 and w <= 1 for vs1
+    // and vd; a stream granted later waits as a request instead, under its launch credit.
     pip_seq_opq #(
-        .DEPTH(OPQ_DEPTH),
-        .ROLE (pip_role_e'(r))
+        .DEPTH     (OPQ_DEPTH),
+        .DATA_DEPTH(VRF_RD_LAT + ((r == 0) ? 3 : 2)),
+        .ROLE      (pip_role_e'(r))
     ) u_opq (
         .i_clk  (i_clk),
         .i_rst_n(i_rst_n),
@@ -213,7 +219,9 @@ module pip_seq
   // ---------------------------------------------------------------------------------------
   // Result stage
   // ---------------------------------------------------------------------------------------
-  pip_seq_res u_res (
+  pip_seq_res #(
+      .CH(CH)
+  ) u_res (
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
       .i_fu_rsp  (i_fu_rsp),
