@@ -865,7 +865,7 @@ pip_credit_cnt      5, 4    smtbmc yices           k-induction, depth 4; 5 credi
 pip_vrf_arb         21      smtbmc bitwuzla        k-induction, depth 1 (combinational);     154, 131
                                                    the configurations' 13 requesters, 8
                                                    ports, 4 banks, 8 scoreboard entries
-pip_wb              57      abc bmc3               bounded, depth 14 (argued below)          386, 311
+pip_wb              52      abc bmc3               bounded, depth 16 (argued below)          303, 50 
 =================== ======= ====================== ========================================= ==========
 
 Times: wall seconds from the start of each proof file's run to the end of the proof, as
@@ -925,14 +925,15 @@ Properties, by block:
   and leaves out those of ``pip_wb_resq`` and ``pip_wb_retire`` (they use implications).
   k-induction does not close: the token count is kept in the assertion section, and without the
   queue's own occupancy, which ``pip_wb_resq`` does not show, an unreachable state with a
-  different count in the queue satisfies every assertion for any number of cycles. Depth 14:
+  different count in the queue satisfies every assertion for any number of cycles. Depth 16:
   a clocked assertion is checked one step after the cycle it samples, so the proof checks the
-  cycles 0 to 12: the reset cycle, ten pushes of one source that fill the deepest queue
-  (``RESQ_DEPTH_A2`` = 10) while its bank's channel serves older heads, then a cycle with the
+  cycles 0 to 14: the reset cycle, twelve pushes of one source that fill the deepest queue
+  (``RESQ_DEPTH_PERM`` = 12) while its bank's channel serves older heads, then a cycle with the
   full queue, a push attempt and its pop, then the credit pulse; every occupancy of the other
   queues is reachable within the same cycles, as each queue gains at most one token per cycle.
-  A watched token is followed to its write only when that happens within these cycles. Depth
-  15 was not run (each further step doubles the solver time).
+  A watched token is followed to its write only when that happens within these cycles. The
+  figures of the table were measured after the result queues got their RAM bodies (times from
+  ``make formal-wb-edge_dsp formal-wb-sensor_hub``, two jobs); depth 17 was not run.
 
 Planted faults. Each proof was shown to fail: one fault per block, put into a private copy of
 the repository under ``/tmp`` and proved with the same proof file (no switch in the product):
