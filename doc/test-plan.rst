@@ -865,7 +865,7 @@ pip_credit_cnt      5, 4    smtbmc yices           k-induction, depth 4; 5 credi
 pip_vrf_arb         21      smtbmc bitwuzla        k-induction, depth 1 (combinational);     154, 131
                                                    the configurations' 13 requesters, 8
                                                    ports, 4 banks, 8 scoreboard entries
-pip_wb              52      abc bmc3               bounded, depth 16 (argued below)          303, 50 
+pip_wb              52      abc bmc3               bounded, depth 16 (argued below)          303, 295
 =================== ======= ====================== ========================================= ==========
 
 Times: wall seconds from the start of each proof file's run to the end of the proof, as
