@@ -203,10 +203,18 @@ frm), pip_model_decode_disp(h, disp)             or as a ``pip_dec_t``
 Choices where the specification leaves freedom
 ----------------------------------------------
 
-- vfredusum and vfwredusum are computed in element order, like the ordered forms. The PERM
-  unit's unordered reductions (lane accumulation, then a tree across lanes) can round
-  differently; until the PERM specification fixes its order, FP unordered-sum results are
-  compared with this caveat.
+- FP reductions (section 14.3). vfredosum and vfwredosum add the active elements to vs1[0] in
+  element order, one rounding each (vfwredosum widens each element exactly first); without an
+  active element the result is vs1[0] unchanged. vfredusum, vfwredusum, vfredmin and vfredmax
+  use the tree order of the permute specification ("Datapaths", FP reductions), which depends on
+  the configuration (DLEN and lanes): inactive and tail elements of the source EGs up to vl's EG
+  are replaced by the identity (-0.0, +0.0 under RDN, the canonical NaN for min/max); for
+  vfwredusum each leaf lane word is the binary64 sum of its two binary32 elements; the EGs are
+  paired in source order as a binary counter and the remaining partials folded from the lowest
+  level up; then lane words are paired (l with l + lanes/2^s), the two binary32 slots of word 0
+  are combined, and the result is op(vs1[0], tree) in slot 0. fflags are the OR over all these
+  operations. Spike orders the unordered sums its own way, so the comparison with Spike waives
+  the results of these four instructions (:doc:`programs`).
 - A misaligned element address reports the misaligned cause before the page's fault.
 - Fault-only-first trims on any synchronous exception of an element k > 0, misaligned included.
 - Bus errors are seen only by active elements' bytes (see above).

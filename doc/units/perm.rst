@@ -25,15 +25,17 @@ pip_perm_slide.sv      slides and vcompress (byte rotator with the previous EG h
 pip_perm_rot.sv        DLEN-wide byte rotator into a 2 x DLEN window
 pip_perm_gather.sv     vrgather, vrgatherei16 (index decode, byte crossbar)
 pip_perm_red.sv        integer reductions (per-lane accumulation, lane and word tree)
-pip_perm_fred.sv       FP reductions (element order on private pip_fma / pip_fpmisc)
+pip_perm_fred.sv       FP reductions: source buffer, tree and element-order engine
+pip_perm_fcmp.sv       FP min/max of one lane word (one cycle), for the tree
 pip_perm_mask.sv       vcpop, vfirst, vmsbf/vmsif/vmsof, viota, scalar moves, completions
 pip_perm_res.sv        result stage: byte enables, mask merge, old-destination queue
 pip_perm.sv            top: the above, credits, idle
 ====================== ==============================================================
 
-Common cells used: ``pip_fifo``, ``pip_credit_cnt``. Cluster units used as private instances:
-``pip_fma``, ``pip_fpmisc`` (file lists ``rtl/cluster/fma.f``, ``rtl/cluster/fpmisc.f``, compiled
-before ``rtl/perm/perm.f``).
+Common cells used: ``pip_fifo``, ``pip_credit_cnt``. Cluster unit used as private instances:
+``pip_fma``, NLANES of them with the operation limited to FP_ADD and FP_WADD (file list
+``rtl/cluster/fma.f``, compiled before ``rtl/perm/perm.f``); see "FP reductions: where the
+operations run".
 
 Notation: ``DB`` = DLEN/8 bytes per EG (32 Edge-DSP, 16 Sensor-Hub); ``EGS`` = EGS_PER_REG;
 ``u`` = log2 bytes of an element width; ``EPE(u) = DB >> u`` elements per EG; ``vlmax`` =
@@ -51,7 +53,8 @@ name            default                   meaning
 RES_CREDITS     ``resq_depth(UNIT_PERM)`` result-queue credits held at reset, >= 1
 RDQ_DEPTH       4                         launched steps waiting for their VRF grant, >= 2
 OLDQ_DEPTH      4                         old-destination words in flight, >= 1
-FBUF_DEPTH      2                         source EGs buffered for an FP reduction, >= 1
+FBUF_DEPTH      6                         source EGs buffered for an FP reduction, >= 1
+                                          (6 covers its credit loop, see "Credits")
 =============== ========================= ==================================================
 
 Elaboration stops (``$error``) if a parameter is below its bound, NLANES is not a power of two
@@ -162,8 +165,12 @@ vrgatherei16       last one emits; last at j_hi).
 vrgather.vx/.vi    for j: OLD j if needed; IDX (no read); if ``s_valid`` one SRC c = ``s_seg``
                    (emit), else the IDX emits (all elements zero).
 vcompress          for k = 0 .. j_hi: MASKW (vs1 mask word ``k >> (3 + sew)``, role
-                   ``ROLE_VS1``) if k = 0 or it starts a new mask word; SRC k (maybe). Then for
-                   w = 0 .. j_hi: OLD w if ``vta = 0``; TAIL w (maybe; last at j_hi).
+                   ``ROLE_VS1``) if k = 0 or it starts a new mask word; SRC k (maybe). Then
+                   the generator waits for the packed count P (below) and takes
+                   ``D = P >> log2(EPE)``, the first destination EG the source pass does not
+                   complete: if ``D <= j_hi``, for w = D .. j_hi: OLD w if ``vta = 0``; TAIL w
+                   (emit; last at j_hi); else one CMPL (emit, last, no write). Words below D
+                   are written by the source pass and are never read back.
 reductions         VS1 (vs1 EG 0); SRC c = 0 .. ``((vl-1) << sew) >> log2(DB)``; FIN (wait,
 (integer and FP)   emit, last; reads the old vd EG 0 when ``vta = 0``).
 vcpop.m, vfirst.m  MASKW k = 0 .. k_hi (vs2 mask word k); the one at k_hi emits (last).
@@ -228,8 +235,8 @@ This matches the scheduler's view (decoder specification, "PERM"; scheduler spec
 * within an instruction, every read of a word precedes the token that writes it (slides read
   source EG ``c >= j`` before writing EG j when vd = vs2 is legal; reductions write only after
   all reads);
-* v0 is read from ``i_v0`` at the datapath, after the instruction's first check passed: the
-  scoreboard's v0 rules keep it stable until the instruction is done.
+* v0 is read from ``i_v0`` one cycle before the datapath's D0, after the instruction's first
+  check passed: the scoreboard's v0 rules keep it stable until the instruction is done.
 
 Contract items on the decoder: every out-of-order source carries ``nonseq`` (gather sources,
 vslidedown, reduction sources). vmv.x.s and vfmv.f.s read vs2 EG 0 whatever vl is; the
@@ -260,12 +267,14 @@ Datapaths
 ---------
 
 Cycle D0 is the data cycle of a step. ``vj``-based v0 bits: ``v0[vj*EPE(eew) + e]`` for element
-slot e (element layouts) or ``v0[vj*DLEN +: DLEN]`` (mask words), taken from ``i_v0`` at D0.
-An element is *active* when ``mask_en = 0`` or its v0 bit is 1.
+slot e (element layouts) or ``v0[vj*DLEN +: DLEN]`` (mask words). They are selected from
+``i_v0`` one cycle before D0, with the step in the last delay register, registered and carried
+to D0 with the step, so that no path runs from ``i_v0`` through the bit select into a datapath's
+first operation in one cycle. An element is *active* when ``mask_en = 0`` or its v0 bit is 1.
 
 Old-destination queue (``pip_perm_res``): the data of every OLD step, and of a FIN that reads,
 is pushed at D0 (``OLDQ_DEPTH`` entries, credits taken at launch). The token of a step with
-``use_old`` pops it at the result stage; a vcompress TAIL that emits nothing pops and drops it.
+``use_old`` pops it at the result stage.
 
 **Slides** (``pip_perm_slide`` with ``pip_perm_rot``). D0 and D1 register the source EG; D2
 rotates it by ``s`` bytes into a 2 x DLEN window ``rot = src << 8s``; D3 forms the destination
@@ -286,11 +295,19 @@ D2: the packed EG is rotated by ``(cnt mod EPE) << sew`` bytes, where ``cnt`` is
 count of packed elements (reset by the first SRC), and ``cnt`` advances by the EG's count;
 D3: ``comb = low(rot) | held``; if ``cnt mod EPE`` plus the EG's count reaches EPE, destination
 EG ``cnt / EPE`` is complete: it is emitted with every element new and ``held = high(rot)``,
-else ``held = comb`` and the credit is returned. TAIL w at D3, with ``D = cnt / EPE``: w < D
-emits nothing (the EG was emitted; credit returned, old word dropped) unless w = j_hi, which
-sends a completion token (``lane_we = 0``, last); w = D emits ``held`` with elements below
-``cnt mod EPE`` new and the rest tail; w > D emits all tail. The elements of the destination
-from the packed count on are tail (the model's choice, :doc:`model`).
+else ``held = comb`` and the credit is returned. TAIL w at D3 (w >= D, with ``D = cnt / EPE``
+at the end of the pass): w = D emits ``held`` with elements below ``cnt mod EPE`` new and the
+rest tail; w > D emits all tail. The elements of the destination from the packed count on are
+tail (the model's choice, :doc:`model`).
+
+Packed count P of vcompress: at the D0 of every vcompress MASKW (whose bound ``hi_c`` is taken
+in bits of its mask word, ``clamp(vl - k*DLEN, DLEN)``) the selected bits below vl are counted
+per lane (``pip_popcount``); in D1 the lane counts are added to the running total (reset by the
+first MASKW). At the D1 of the last MASKW (mask word ``j_hi >> (3 + sew)``) the total is
+reported to the step generator with ``D = P >> log2(EPE)``, which holds it until the
+instruction's tail phase takes it. The count is known long before the source pass ends when
+the source group has several EGs per mask word (always at LMUL >= 2), so the wait costs
+nothing there; at LMUL 1 and below it costs up to VRF_RD_LAT + 3 cycles.
 
 **Gathers** (``pip_perm_gather``). IDX at D0: for every destination element slot e of EG j the
 index (vs1 element e at SEW, or 16-bit element ``n`` of the index EG: ``n = e - h*DB/2`` for
@@ -314,18 +331,77 @@ is held with a ready flag, set 6 + log2(NLANES) cycles after the last SRC's D0, 
 All integer operations are associative and commutative modulo 2^width, so the result equals the
 model's element-order result.
 
-**FP reductions** (``pip_perm_fred``). VS1 at D0 loads the accumulator and clears the flags.
-SRC at D0 writes the EG and its active-element bits (v0, ``e < hi_c``) into a buffer of
-FBUF_DEPTH entries. The engine takes the lowest active element not yet done of the head entry,
-issues ``acc op element`` to a private ``pip_fma`` (FP_ADD at ``sew``; FP_WADD at sew 3 with
-``b_ext = 1`` for the widening sums) or ``pip_fpmisc`` (FP_MIN/FP_MAX), one element active
-(``eact = 1``), ``frm`` of the instruction, from a request register; the response (5 or 3 cycles
-later) becomes the accumulator and its fflags are ORed. The next element is issued in the
-response cycle with the response as operand, so an active element costs 6 (sums) or 4 (min/max)
-cycles; an EG without active elements left is popped in one cycle and its buffer credit
-returned. After the last EG the result is ready for FIN. Elements are thus added in element
-order, as the model does for the ordered and the unordered sums; an instruction without active
-elements returns vs1's element unchanged, with no flag.
+**FP reductions** (``pip_perm_fred``, ``pip_perm_fcmp``). Two orders, both fixed by the
+instruction alone (never by timing), and the reference model computes exactly the same
+operations (:doc:`model`, "Reductions").
+
+*Ordered sums* (vfredosum, vfwredosum) add one active element at a time in element order:
+``acc = vs1[0]``, then for every active body element i in increasing order ``acc = acc + vs2[i]``
+(FP_ADD at SEW; FP_WADD at 64 bits with the element widened exactly for vfwredosum), each with
+one rounding in ``frm``. Inactive elements and elements at or above vl take no part; without
+an active element the result is vs1[0] unchanged with no flag.
+
+*Unordered reductions* (vfredusum, vfwredusum, vfredmin, vfredmax) use the *tree order*. With
+``n = j_hi + 1`` source EGs (EG c holds elements ``c*EPE .. c*EPE + EPE - 1``), ``w`` = SEW (64
+for vfwredusum), ``op`` = addition in ``frm`` (sums) or the RISC-V minimum/maximum (min/max),
+and every operation on an EG vector applied to each of its w-bit slots of each lane word
+independently:
+
+1. Leaves. Every element slot of EG c that is inactive or at or above vl is replaced by the
+   identity: -0.0 for the sums (+0.0 when ``frm`` = RDN), the canonical NaN for min/max; this
+   is the additive identity of RISC-V "V" Vector Extension 1.0, section 14.3, and exact. For
+   vfwredusum, leaf word l of EG c is the binary64 sum of its two binary32 elements (FP_WADD
+   with both operands widened, one rounding); otherwise leaf c is EG c itself.
+2. Pairing, in source order, as a binary counter: partials carry a level; for c = 0 .. n-1,
+   ``v = leaf c`` at level 0; while a partial of v's level exists, ``v = op(partial, v)`` one
+   level higher and the partial is removed; then v is kept as the partial of its level. After
+   the last leaf the partials are folded from the lowest level up: ``v`` = the lowest,
+   then ``v = op(p, v)`` for each remaining partial p in increasing level. (For n a power of
+   two this is the balanced tree over the EGs.)
+3. Lane pairs: for s = 1 .. log2(NLANES), lane words ``l < NLANES >> s``:
+   ``v[l] = op(v[l], v[l + (NLANES >> s)])``.
+4. Within the word (w = 32 only): ``v = op(slot 0, slot 1)`` of lane word 0.
+5. Root: ``result = op(vs1[0], v)`` in slot 0 of lane word 0.
+
+fflags are the OR of the flags of every operation of the order (both slots of an FP32 word in
+steps 1 to 3, slot 0 in steps 4 and 5); identities raise none. An instruction without active
+elements still runs the order: its result is ``op(vs1[0], identity)`` (vs1[0] for every value
+but a NaN, which becomes the canonical NaN), as section 14.3 allows. Min and max are exact,
+commutative and associative on the RISC-V total order (-0 below +0, NaN inputs ignored unless
+all are NaN), so the tree gives the element-order result for every non-NaN vs1[0].
+
+Engine. SRC at D0 pushes the EG, its active-element bits (v0 bits selected a cycle earlier,
+``e < hi_c``) and a last flag into a FIFO of FBUF_DEPTH entries (credit taken at launch). The
+operations run on NLANES private adders (``pip_fma`` with the operation limited to FP_ADD and
+FP_WADD: synthesis removes the multiplier array, see "FP reductions: where the operations
+run") and NLANES comparators (``pip_perm_fcmp``: RISC-V fmin/fmax of one lane word, one
+binary64 or two binary32 slots, NV for a signalling NaN input, registered, one cycle). A *row*
+is one operation on NLANES lane words at once (lane word l on unit l). The requests are driven
+from the engine's registers and from the units' responses without a request register, so an
+operation that uses a result issues in the cycle the result returns: a level costs R = 5
+cycles (sums) or 1 (min/max). A tag pipeline of R stages carries each row's kind and level;
+``hold[k]`` (k = 0 .. J_W) keeps one partial per level. Every cycle, in this priority:
+
+* a returning pairing result of level k: if ``hold[k]`` is full, the row ``op(hold[k],
+  result)`` issues at level k+1 and ``hold[k]`` empties; else the result fills ``hold[k]``;
+  a returning fold, lane, word or root result issues the next step of the order with it
+  (the root's result is the reduction result: ready for the FIN);
+* else the buffer head (leaves with identities applied) is taken: into ``hold[0]`` if empty,
+  else the row ``op(hold[0], head)`` issues at level 1; for vfwredusum the head issues its
+  widening row, whose result returns as a level-0 pairing result;
+* when the last leaf is taken and no row is in flight, the fold starts: the two lowest full
+  levels issue a fold row (or, with one full level, the lane steps start from it).
+
+A result and a head can both arrive in a cycle; a head that needs the units waits (it is
+stored), a result never waits. Source EGs are therefore taken at one per cycle except in
+cycles where a pairing result takes the units. With VRF_RD_LAT = 3 a buffer credit returns 6
+cycles after it was taken (launch, grant, three read cycles, push, pop), so FBUF_DEPTH = 6
+keeps the reads at one EG per cycle.
+
+Ordered sums use unit 0 alone: the head's lowest active element not yet sent is issued with
+``a = acc`` in the cycle the previous result returns (or with vs1[0] first), so an active element
+costs 5 cycles; an EG without active elements left is popped in one cycle. After the last EG
+the accumulator is ready for the FIN.
 
 **Result merge of both reductions** (``f_fin_pre`` in ``pip_perm_pkg``). The FIN of an integer
 or FP reduction builds its pre-token with one function: the 64-bit result in element 0 of vd
@@ -390,15 +466,20 @@ Credits, throughput and latency
 -------------------------------
 
 A result credit (``RES_CREDITS``, refilled per ``i_res_credit`` and per returned vcompress
-credit) is taken at launch by every step with ``emit`` or ``maybe``. A credit taken in cycle h
-is available again in cycle ``h + 1 + VRF_RD_LAT + Lc + W + 1`` at the earliest (grant in h+1,
-token in ``h + 1 + VRF_RD_LAT + Lc``, W = 2 cycles to ``i_res_credit``, one cycle in the
-counter): with ``VRF_RD_LAT`` = 3, 12 cycles for slides and vcompress, 9 for gathers. With
-``RESQ_DEPTH`` = 8 a slide without old-destination reads therefore sustains 8 tokens per 12
-cycles; 12 credits would sustain one per cycle.
+credit) is taken at launch by every step with ``emit`` or ``maybe``. The unit's part of the
+credit loop: a credit taken at launch in cycle h leaves as a token on ``o_res`` in cycle
+``h + 1 + VRF_RD_LAT + Lc`` at the earliest (grant in h+1; Lc = 5 for slides and vcompress, the
+longest path), and a credit given back in cycle x can be taken in cycle x+1 (the counter). With
+W = the writeback's cycles from a token on ``o_res`` to its ``i_res_credit`` (its
+specification; 2 today), the loop is ``L = 1 + VRF_RD_LAT + 5 + W + 1`` cycles, 12 with
+VRF_RD_LAT = 3 and W = 2, and one token per cycle needs ``RES_CREDITS >= L``:
+
+* **The unit needs 12 PERM result credits** (``resq_depth(UNIT_PERM)`` = 12 with W = 2; one more
+  per extra cycle of W). With fewer credits C a slide sustains C tokens per L cycles.
 
 Read rate: one step per cycle. Cycles per instruction with no conflict (n = destination EGs,
-m = source EGs read, o = OLD steps):
+m = source EGs read, o = OLD steps, D = destination EGs completed by the vcompress source
+pass):
 
 ===================== ===================================================================
 instruction           steps
@@ -406,40 +487,59 @@ instruction           steps
 slides                1 + n + o
 vrgather.vv           n x (1 + NSRC) + o (+ n for vrgatherei16 at SEW 8): EG-squared
 vrgather.vx/.vi       n x 2 + o
-vcompress             m + (mask words) + n + (n if vta = 0)
+vcompress             (mask words) + m + max(n - D, 1) + (n - D if vta = 0), plus a wait
+                      for the packed count at LMUL <= 1 (see vcompress)
 integer reductions    1 + m + 1; the FIN passes 6 + log2(NLANES) cycles after the last SRC's D0
-FP reductions         1 + m + 1 steps; 6 cycles per active element (sums), 4 (min/max)
+FP reductions         1 + m + 1 steps; see below for the result
 vcpop, vfirst         mask words; vmsbf/vmsif/vmsof: words + o; viota: n + words + o
 vmv.x.s, vfmv.f.s     1
 ===================== ===================================================================
+
+Rates these give at LMUL 8 with full credits and no read or hazard conflict (Edge-DSP, n = 16
+destination EGs; Sensor-Hub n = 8):
+
+* slides (.vx, .vi), vslide1up/vslide1down, unmasked or vma = 1, vl = vlmax: n tokens in n + 1
+  steps, 16/17 = 0.94 EG per cycle at Edge-DSP (8/9 = 0.89 at Sensor-Hub);
+* vcompress.vm (vta = 1): m = 16 source EGs in ``1 + 16 + max(16 - D, 1)`` steps: 0.94 EG per
+  cycle with every element selected, 0.62 with half of them, 0.48 with none; vta = 0 adds
+  ``16 - D`` OLD steps (0.46 with half selected);
+* vrgather.vv LMUL 1 (n = NSRC = 2 at Edge-DSP, 1 at Sensor-Hub): ``n x (1 + NSRC)`` steps, 2 EGs
+  per 6 cycles = 0.33 EG per cycle at Edge-DSP (0.5 at Sensor-Hub); at LMUL 8, 16 EGs in
+  ``16 x 17`` steps, 0.059 EG per cycle.
+
+FP reductions. Ordered sums: 5 cycles per active element after the first source EG. Unordered:
+source EGs are read at one per cycle (FBUF_DEPTH = 6), and the result is ready about
+``5 x (log2(n) + log2(NLANES) + 2)`` cycles after the last source EG is taken (min/max: 1
+instead of 5). vfredusum.vs FP32 at LMUL 8 and vl 128 at Edge-DSP (n = 16): reads end near
+cycle 22 after acceptance, the tree (4 pairing levels, 2 lane steps, the word step, the root)
+ends near cycle 63, the FIN token leaves about 6 cycles later; the target is at most 80 cycles
+from issue to the result's VRF write.
 
 Latency from acceptance (cycle 0): first hazard check in cycle 2; with the check passing and
 the read granted at once, D0 of the first step in cycle 5 and its token on ``o_res`` at
 ``5 + Lc``.
 
-Deviation from the architecture (FP reductions)
------------------------------------------------
+FP reductions: where the operations run
+---------------------------------------
 
-The architecture ("Permute and reduction unit") has unordered FP reductions accumulate per lane
-on lane FMAs borrowed through the cluster arbiter and then combine across lanes in log2(lanes)
-steps. This unit instead owns one ``pip_fma`` and one ``pip_fpmisc`` and computes every FP
-reduction, ordered or unordered, in element order:
+The architecture ("Permute and reduction unit") leaves the choice between the lanes' FMAs
+borrowed through the cluster and a private adder tree to this specification. The unit uses
+private adders:
 
-* Results: a tree rounds differently from element order; the reference model computes the
-  unordered sums in element order, and the scoreboard compares bit by bit. Matching the model
-  needs element order, a dependence chain through one adder, so a borrowed set of lane FMAs
-  would give no speed-up for it.
-* Arbiter and scalar bound: the cluster guarantees the host's scalar fmadd.d a lane-0 FMA slot
-  with at most one wait while ARITH2 keeps every other slot (at most 9 cycles end to end). A
-  third requester would either break that bound or have to take slots from ARITH2, whose
-  pipeline never stalls by design (credits at issue), lowering the vfmacc rate below its target.
-  The arbiter would also need a response route back to PERM in every lane.
-* Area: one FMA and one FP misc unit (the size of one lane's pair) against input multiplexers
-  and response routing on NLANES lane units; at Sensor-Hub (2 lanes) the private pair costs half
-  the lanes' FMA area, at Edge-DSP a quarter.
-
-Cost: an unordered FP sum takes about 6 cycles per active element instead of about
-(source EGs + log2 lanes) steps. This deviation belongs in the known-issues list.
+* Scalar bound and vfmacc rate: the cluster gives the host's scalar fmadd.d a lane-0 FMA slot
+  with at most one wait while ARITH2 keeps every other slot (at most 9 cycles end to end), and
+  ARITH2's pipeline never stalls (credits at issue). A borrowing reduction could only use the
+  slots ARITH2 and the scalar port leave free: it would starve under the very vfmacc load
+  these targets are measured at, and every lane would need a request input, a response route
+  back to PERM and a slot tag. Private units leave both figures untouched by construction.
+* Ordered sums at 5 cycles per element need the FMA's result back at its input in the cycle
+  it appears; that loop stays inside this unit, not across the lanes and ``pip_top``.
+* Area: the adders are ``pip_fma`` instances whose operation input only selects FP_ADD or
+  FP_WADD (the multiplicand is the constant 1.0), so synthesis removes their multiplier
+  array; min/max use ``pip_perm_fcmp`` instead of ``pip_fpmisc``. Their cells are in
+  :doc:`syn`. The earlier private ``pip_fma`` and ``pip_fpmisc`` pair (about 44,000 cells) is
+  gone.
+* Tests: the unit's bench needs no cluster model.
 
 Reset, idle
 -----------
@@ -457,44 +557,15 @@ Issued instruction belongs to UNIT_PERM; ``o_hz_req`` stable until launch; ``o_r
 and valid until granted; grant only with a request; read data exactly with the steps that read,
 VRF_RD_LAT cycles after their grant; at most one pre-token per cycle; no push into a full queue
 (instruction, launched-step, old-destination, FP buffer) and no pop of an empty one; result,
-old-destination and FP-buffer credits never under- or overflow; a token with ``use_old`` finds
+old-destination and FP-buffer credits never under- or overflow; FP engine: a pairing result
+finds its level free or pairs, no row issues while one is already issued in that cycle, the
+fold starts with nothing in flight; a token with ``use_old`` finds
 an old word; a FIN is granted only with its result ready; tokens of an instruction in increasing
 word order; controls never unknown after reset.
 
 Status
 ------
 
-Run (designer's checks, both configurations): Verilator ``-Wall`` lint and slang lint of
-``pip_perm`` with an explicit file list (packages, ``pip_fifo``, ``pip_credit_cnt``,
-``pip_popcount``, ``pip_lzc``, the FMA and FP misc file lists, ``rtl/perm/perm.f``): clean;
-Verible format: clean; Yosys ``read_slang`` elaboration of ``pip_perm`` (``proc``, no latch, no
-asynchronous flop, ``flatten``, ``check -assert``): clean (about 23,400 cells at Edge-DSP and
-16,700 at Sensor-Hub before mapping). A private smoke harness (not in the repository) drove
-``pip_perm`` with random legal PERM instructions of every operation (random vtype, vl at the EG
-boundaries, vstart, masks, policies, offsets, indices and scalars), a hazard responder with the
-scoreboard's RAW/WAW/v0 rules and random stalls, random VRF grants and random credit delays,
-with assertions on and random initial state, and compared every written word, completion,
-fflags and scalar result with the reference model: 4 x 3,000 instructions at Edge-DSP and
-3 x 3,000 at Sensor-Hub without a mismatch, and 200 instructions per operation at Edge-DSP.
-Latency to the first token matched the figures above (for example vmv.x.s: token 7 cycles
-after acceptance). A private copy of ``pip_top`` with the unit connected (requester
-``RQ_PERM``, hazard port ``HZ_PERM``, result source ``UNIT_PERM``) and ``CLS_PERM`` in the
-built set ran the top-level bench with a private directed-random program of 300 PERM
-instructions mixed with dependent vadd.vi, loads and whole-register stores (5 seeds at
-Edge-DSP, 4 at Sensor-Hub; every VRF write, completion and the memory image checked by the
-scoreboard against the model), and the bench's directed and rand tests: all passed.
-
-Not run: the unit tests written from this document (they do not exist yet), the integration
-in the repository's ``pip_top``, synthesis and timing. Timing points to confirm in synthesis:
-the hazard-stage launch enable (``i_hz_ok`` to the step register and the queue), the step
-formation (bounds: a VL_W-bit subtract and clamp after a shift), the gather index decode
-(a 16:1 index select, a VL_W-bit compare and the per-byte expansion in one cycle), the vcompress
-packing crossbar and the viota chunk prefix counts.
-
-Not built
----------
-
-Everything specified above is built. Known limits: the FP reductions run in element order (see
-"Deviation"); vcompress reads every destination word's old value when ``vta = 0``, also for
-words its source pass already wrote; a slide is limited to 8 tokens per 12 cycles by the result
-credits.
+This revision of the specification (tree-ordered FP reductions on private adders, the
+vcompress tail from the packed count, v0 bits selected a cycle before D0, 12 result credits)
+is written before its RTL. What was run on the RTL is listed here when it lands.
