@@ -430,8 +430,93 @@ void Exec::run_masklogic() {
 // ------------------------------------------------------------------------------------------
 // Reductions (section 14): result to element 0 of vd, other elements are tail
 // ------------------------------------------------------------------------------------------
+// Unordered FP reductions in the tree order of the permute specification ("Datapaths", FP
+// reductions): leaves with identities, binary-counter pairing of the source EGs, fold from the
+// lowest level up, lane pairs, the two binary32 slots of word 0, then vs1[0].
+static uint64_t fred_tree(const Exec& x, unsigned lanes, unsigned dlenb, unsigned rm,
+                          uint8_t* fl) {
+  using Vec = std::vector<uint64_t>;  // slot i = lane word i / spw, slot i % spw
+  const Decoded& d = x.d;
+  const bool widen = d.iop == I_FWREDUSUM;
+  const bool is_min = d.iop == I_FREDMIN, is_max = d.iop == I_FREDMAX;
+  const unsigned sw = x.sewb * 8;
+  const unsigned w = widen ? 64 : sw;  // width of the tree's operations
+  const unsigned spw = 64 / w;         // slots per lane word
+  const uint64_t epe = dlenb / x.sewb;
+  const uint64_t n = (x.vl - 1) / epe + 1;  // source EGs up to vl's EG
+  auto ident = [&](unsigned wi) -> uint64_t {
+    if (is_min || is_max) return fp::canonical_nan(wi);
+    return rm == 2 ? 0 : uint64_t(1) << (wi - 1);  // +0.0 under RDN, else -0.0
+  };
+  auto op = [&](uint64_t a, uint64_t b) -> uint64_t {
+    if (is_min) return fp::min(a, b, w, fl);
+    if (is_max) return fp::max(a, b, w, fl);
+    return fp::add(a, b, w, rm, fl);
+  };
+  auto elem = [&](uint64_t i) -> uint64_t {
+    return (i < x.vl && x.active(i)) ? x.vget(d.vs2, i, x.sewb) : ident(sw);
+  };
+  auto leaf = [&](uint64_t c) -> Vec {
+    Vec v(lanes * spw);
+    for (unsigned k = 0; k < lanes * spw; ++k) {
+      if (widen) {
+        const uint64_t lo = fp::cvt_f2f(elem(c * epe + 2 * k), 32, 64, rm, fl);
+        const uint64_t hi = fp::cvt_f2f(elem(c * epe + 2 * k + 1), 32, 64, rm, fl);
+        v[k] = fp::add(lo, hi, 64, rm, fl);
+      } else {
+        v[k] = elem(c * epe + k);
+      }
+    }
+    return v;
+  };
+  auto vop = [&](const Vec& a, const Vec& b) {
+    Vec r(a.size());
+    for (size_t k = 0; k < a.size(); ++k) r[k] = op(a[k], b[k]);
+    return r;
+  };
+  std::vector<std::pair<unsigned, Vec>> parts;  // levels decrease towards the back
+  for (uint64_t c = 0; c < n; ++c) {
+    Vec v = leaf(c);
+    unsigned lvl = 0;
+    while (!parts.empty() && parts.back().first == lvl) {
+      v = vop(parts.back().second, v);
+      parts.pop_back();
+      ++lvl;
+    }
+    parts.emplace_back(lvl, v);
+  }
+  Vec v = parts.back().second;
+  parts.pop_back();
+  while (!parts.empty()) {
+    v = vop(parts.back().second, v);
+    parts.pop_back();
+  }
+  for (unsigned s = lanes / 2; s >= 1; s /= 2) {
+    for (unsigned l = 0; l < s; ++l) {
+      for (unsigned k = 0; k < spw; ++k) {
+        v[l * spw + k] = op(v[l * spw + k], v[(l + s) * spw + k]);
+      }
+    }
+  }
+  uint64_t t = v[0];
+  if (spw == 2) t = op(v[0], v[1]);
+  return op(x.vget(d.vs1, 0, w / 8), t);
+}
+
 void Exec::run_red() {
   if (vl == 0) return;
+  if (d.iop == I_FREDUSUM || d.iop == I_FWREDUSUM || d.iop == I_FREDMIN ||
+      d.iop == I_FREDMAX) {
+    uint8_t tfl = 0;
+    const uint64_t res = fred_tree(*this, m.cfg.lanes, m.dlenb, in.snap.frm, &tfl);
+    Dest t;
+    dest_init(t, d.vd, 1u << d.eew_vd, 1, 0, 1);
+    t.val[0] = res;
+    t.st[0] = ES_RES;
+    dest_commit(t);
+    r.fflags = tfl;
+    return;
+  }
   const unsigned sw = sewb * 8;
   const unsigned ebd = 1u << d.eew_vd;
   const unsigned wd = ebd * 8;
@@ -454,11 +539,9 @@ void Exec::run_red() {
       case I_REDMAX: acc = se > sacc ? e : acc; break;
       case I_WREDSUMU: acc = (acc + e) & md; break;
       case I_WREDSUM: acc = (uint64_t)(sacc + se) & md; break;
-      // Ordered and unordered sums are both computed in element order.
-      case I_FREDUSUM: case I_FREDOSUM: acc = fp::add(acc, e, sw, rm, &fl); break;
-      case I_FREDMIN: acc = fp::min(acc, e, sw, &fl); break;
-      case I_FREDMAX: acc = fp::max(acc, e, sw, &fl); break;
-      case I_FWREDUSUM: case I_FWREDOSUM:
+      // Ordered sums in element order (the unordered forms use fred_tree)
+      case I_FREDOSUM: acc = fp::add(acc, e, sw, rm, &fl); break;
+      case I_FWREDOSUM:
         acc = fp::add(acc, fp::cvt_f2f(e, sw, wd, rm, &fl), wd, rm, &fl);
         break;
       default: break;
