@@ -6,6 +6,7 @@ rtl/perm/pip_perm_rot.sv
 rtl/perm/pip_perm_slide.sv
 rtl/perm/pip_perm_gather.sv
 rtl/perm/pip_perm_red.sv
+rtl/perm/pip_perm_fcmp.sv
 rtl/perm/pip_perm_fred.sv
 rtl/perm/pip_perm_mask.sv
 rtl/perm/pip_perm_res.sv

@@ -173,11 +173,15 @@ module pip_perm
   );
 
   // ---------------------------------------------------------------------------------------
-  // Data cycle D0: read data, v0 bits of the step's EG (element layout) and mask word
+  // Data cycle D0: read data; v0 bits of the step's EG (element layout) and mask word,
+  // selected one cycle before D0 (the step in the last delay register) and registered, so
+  // that i_v0 reaches a register through the bit select only.
   // ---------------------------------------------------------------------------------------
   pip_eg_t                    d0_data;
   logic    [  DB-1:0]         v0b;
   logic    [DLEN-1:0]         v0w;
+  logic    [  DB-1:0]         v0b_nxt;
+  logic    [DLEN-1:0]         v0w_nxt;
   logic    [     3:0][DB-1:0] v0b_u;
   logic                       old_push;
   logic                       red_fin_take;
@@ -194,17 +198,25 @@ module pip_perm
     always_comb begin
       v0b_u[u] = '0;
       for (int unsigned i = 0; i < NV; i++) begin
-        if (32'(d0.vj) == i) v0b_u[u] = DB'(view[i]);
+        if (32'(pre_step.vj) == i) v0b_u[u] = DB'(view[i]);
       end
     end
   end
 
-  assign v0b = v0b_u[d0.eew];
+  assign v0b_nxt = v0b_u[pre_step.eew];
 
   always_comb begin
-    v0w = '0;
+    v0w_nxt = '0;
     for (int unsigned k = 0; k < EGS_PER_REG; k++) begin
-      if (32'(d0.vj) == k) v0w = i_v0[k*DLEN+:DLEN];
+      if (32'(pre_step.vj) == k) v0w_nxt = i_v0[k*DLEN+:DLEN];
+    end
+  end
+
+  // Datapath registers: loaded for every step one cycle before its D0.
+  always_ff @(posedge i_clk) begin
+    if (pre_valid) begin
+      v0b <= v0b_nxt;
+      v0w <= v0w_nxt;
     end
   end
 

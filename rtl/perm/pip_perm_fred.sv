@@ -1,21 +1,21 @@
 // pip_perm_fred: FP reduction engine of the permute unit (the PERM specification,
-// "Datapaths", FP reductions, and "Deviation from the architecture").
-// Function: vfredusum, vfredosum, vfwredusum, vfwredosum, vfredmin, vfredmax in element order:
-//   the accumulator starts as vs1's element 0 (VS1 step); source EGs wait in a buffer of
-//   FBUF_DEPTH entries with their active-element bits; each active element in turn is sent
-//   with the accumulator to a private pip_fma (FP_ADD, FP_WADD) or pip_fpmisc (FP_MIN,
-//   FP_MAX), and the response becomes the accumulator; fflags are ORed. After the last EG the
-//   result is ready for the FIN step.
-// Handshakes: buffer credits are taken at launch and returned (o_fb_give) when an EG is done.
-// Latency: one active element per 6 cycles (sums: request register + 5) or 4 (min/max); an
-//   EG without active elements left in one cycle. FIN: pre-token registered at the end of its
-//   D0 (token on o_res at D0 + 2).
+// "Datapaths", FP reductions, and "FP reductions: where the operations run").
+// Function: vfredosum/vfwredosum add the active elements to vs1[0] in element order on adder 0;
+//   vfredusum, vfwredusum, vfredmin, vfredmax run the tree order on NLANES private adders
+//   (pip_fma, operation limited to 1.0 * a + c) or comparators (pip_perm_fcmp): source EGs
+//   from a FBUF_DEPTH-entry buffer become leaves (identities for inactive and tail elements),
+//   are paired per level as a binary counter (one partial held per level), folded, combined
+//   across lanes, within word 0 and with vs1[0]. A row is one operation on every lane word.
+// Handshakes: buffer credits are taken at launch and returned (o_fb_give) when an EG is taken.
+// Latency: requests are driven without a request register, so an operation that uses a result
+//   issues in the cycle the result returns: 5 cycles per level or ordered element (sums), 1 per
+//   level (min/max). FIN: pre-token registered at the end of its D0 (token on o_res at D0 + 2).
 module pip_perm_fred
   import pip_cfg_pkg::*;
   import pip_pkg::*;
   import pip_perm_pkg::*;
 #(
-    parameter int unsigned FBUF_DEPTH = 2
+    parameter int unsigned FBUF_DEPTH = 6
 ) (
     // Clock and reset
     input  logic                    i_clk,
@@ -41,17 +41,45 @@ module pip_perm_fred
 
   localparam int unsigned FB_CNT_W = $clog2(FBUF_DEPTH + 1);
   localparam int unsigned FE_W = (FEPE > 1) ? $clog2(FEPE) : 1;
+  localparam int unsigned LAT = 5;  // adder latency
+  localparam int unsigned NH = J_W + 1;  // partial levels 0 .. J_W
+  localparam int unsigned NH_W = $clog2(NH + 1);
+  localparam logic [2:0] RM_RDN = 3'd2;
+  localparam logic [63:0] ONE32X2 = 64'h3f80_0000_3f80_0000;
+  localparam logic [63:0] ONE64 = 64'h3ff0_0000_0000_0000;
+  localparam logic [63:0] ONE32 = 64'h0000_0000_3f80_0000;
+  localparam int unsigned NV_BIT = 4;
 
   if (FBUF_DEPTH < 1) begin : gen_depth_check
     $error("pip_perm_fred: FBUF_DEPTH must be at least 1");
   end
 
+  // Row kinds
+  typedef enum logic [2:0] {
+    RK_PAIR = 3'd0,  // pairing of level lvl - 1 into level lvl
+    RK_WLEAF = 3'd1,  // widening leaf (returns as a level-0 value)
+    RK_FOLD = 3'd2,
+    RK_LANE = 3'd3,
+    RK_WORD = 3'd4,
+    RK_ROOT = 3'd5,
+    RK_ORD = 3'd6  // one element of an ordered sum
+  } rk_e;
+
+  typedef struct packed {
+    logic            valid;
+    rk_e             kind;
+    logic [NH_W-1:0] lvl;   // RK_PAIR: level of the result; RK_LANE: lane step
+  } tag_t;
+
   typedef struct packed {
     pip_eg_t         data;
-    logic [FEPE-1:0] act;   // active body elements
+    logic [FEPE-1:0] act;   // active body elements (binary32 slots; binary64 uses the low half)
     logic            last;
   } fb_ent_t;
 
+  // ---------------------------------------------------------------------------------------
+  // Source buffer
+  // ---------------------------------------------------------------------------------------
   logic                         go;
   fb_ent_t                      fb_in;
   // Slots of FP elements only (SEW >= 32).
@@ -65,8 +93,6 @@ module pip_perm_fred
   logic                         fb_full;
   logic                         fb_empty;
   logic                         fb_push_ready;
-  logic    [  FEPE/2-1:0][63:0] hd64;  // head EG as 64-bit elements
-  logic    [    FEPE-1:0][31:0] hd32;  // head EG as 32-bit elements
 
   assign go = i_d0_valid && (i_d0.path == PATH_FRED);
   assign fb_in.data = i_data;
@@ -95,45 +121,170 @@ module pip_perm_fred
   );
 
   // ---------------------------------------------------------------------------------------
-  // Engine
+  // Instruction state (loaded by VS1)
   // ---------------------------------------------------------------------------------------
-  pip_perm_op_e                             op_r;
-  logic                      [         1:0] u_r;
-  logic                      [         2:0] frm_r;
-  logic                      [        63:0] acc_r;
-  logic                      [        63:0] acc_cur;
-  logic                      [FFLAGS_W-1:0] fl_r;
-  logic                      [    FEPE-1:0] done_r;  // elements of the head entry already sent
-  logic                      [    FEPE-1:0] rem;
-  logic                      [    FE_W-1:0] nxt;
-  logic                                     wait_r;  // a request is in the unit
-  logic                                     ready_r;
-  logic                                     can_go;
-  logic                                     issue;
-  logic                      [        63:0] elem;
-  pip_valu_pkg::pip_fu_req_t                req_r;
-  pip_valu_pkg::pip_fu_req_t                fma_req;
-  pip_valu_pkg::pip_fu_req_t                misc_req;
-  pip_valu_pkg::pip_fu_rsp_t                fma_rsp;
-  pip_valu_pkg::pip_fu_rsp_t                misc_rsp;
-  logic                                     rsp_valid;
-  logic                      [        63:0] rsp_data;
-  logic                      [FFLAGS_W-1:0] rsp_fl;
-  logic                                     is_minmax;
-  logic                                     widen;
+  logic                [         2:0] frm_r;
+  logic                               s32_r;  // binary32 elements
+  logic                               widen_r;  // vfwredusum / vfwredosum
+  logic                               ord_r;  // ordered sum
+  logic                               mm_r;  // min / max
+  logic                               max_r;
+  logic                [        63:0] s1_r;  // vs1[0]
+  logic                [        63:0] acc_r;  // ordered accumulator, then the result
+  logic                [FFLAGS_W-1:0] fl_r;
+  logic                               vs1_go;
+  pip_perm_op_e                       vs1_op;
 
-  assign rsp_valid = fma_rsp.valid || misc_rsp.valid;
-  assign rsp_data = fma_rsp.valid ? fma_rsp.data : misc_rsp.data;
-  assign rsp_fl = fma_rsp.valid ? fma_rsp.fflags : misc_rsp.fflags;
-  assign acc_cur = rsp_valid ? rsp_data : acc_r;
-  assign can_go = head_valid && (!wait_r || rsp_valid);
+  assign vs1_go = go && (i_d0.kind == K_VS1);
+  assign vs1_op = i_d0.op;
+
+  always_ff @(posedge i_clk) begin
+    if (vs1_go) begin
+      frm_r   <= i_d0.frm;
+      s32_r   <= (i_d0.eew == 2'd2);
+      widen_r <= (vs1_op == PERM_FWREDUSUM) || (vs1_op == PERM_FWREDOSUM);
+      ord_r   <= (vs1_op == PERM_FREDOSUM) || (vs1_op == PERM_FWREDOSUM);
+      mm_r    <= (vs1_op == PERM_FREDMIN) || (vs1_op == PERM_FREDMAX);
+      max_r   <= (vs1_op == PERM_FREDMAX);
+      s1_r    <= i_data[0];
+    end
+  end
+
+  // Width of the tree's operations: binary32 slots only for single-width binary32.
+  logic t32;
+  assign t32 = s32_r && !widen_r;
+
+  // Identity of a slot (sums: -0.0, +0.0 under RDN; min/max: the canonical NaN)
+  logic [63:0] id64;
+  logic [31:0] id32;
+  assign id64 = mm_r ? 64'h7ff8_0000_0000_0000 : {(frm_r != RM_RDN), 63'h0};
+  assign id32 = mm_r ? 32'h7fc0_0000 : {(frm_r != RM_RDN), 31'h0};
+
+  // ---------------------------------------------------------------------------------------
+  // Units: responses and the tag of the returning row
+  // ---------------------------------------------------------------------------------------
+  tag_t                              tag_r  [LAT];
+  tag_t                              arr;  // row returning this cycle
+  logic                              in_flight;  // rows issued earlier, not returning now
+  pip_eg_t                           rsp;
+  logic          [       FFLAGS_W-1:0] rsp_fl;
+  pip_valu_pkg::pip_fu_rsp_t         add_rsp[NLANES];
+  logic          [     NLANES-1:0]   cmp_valid;
+  logic          [     NLANES-1:0][63:0] cmp_data;
+  logic          [     NLANES-1:0][FFLAGS_W-1:0] cmp_fl;
+
+  always_comb begin
+    arr = mm_r ? tag_r[0] : tag_r[LAT-1];
+    in_flight = 1'b0;
+    if (!mm_r) begin
+      for (int unsigned i = 0; i < LAT - 1; i++) in_flight |= tag_r[i].valid;
+    end
+    rsp    = '0;
+    rsp_fl = '0;
+    for (int unsigned l = 0; l < NLANES; l++) begin
+      rsp[l] = mm_r ? cmp_data[l] : add_rsp[l].data;
+      if (mm_r ? cmp_valid[l] : add_rsp[l].valid) begin
+        rsp_fl |= mm_r ? cmp_fl[l] : add_rsp[l].fflags;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Partials per level
+  // ---------------------------------------------------------------------------------------
+  pip_eg_t                 hold_r [NH];
+  logic    [     NH-1:0]   hold_v_r;
+  logic                    leaves_done_r;  // the last source EG was taken
+  logic                    fold_r;  // the fold or the lane steps have started
+  logic    [     NH-1:0]   k1_oh;  // lowest full level
+  logic    [     NH-1:0]   k2_oh;  // second lowest full level
+  pip_eg_t                 hold_k1;
+  pip_eg_t                 hold_k2;
+  pip_eg_t                 hold_arr;  // partial of the returning row's level
+
+  always_comb begin
+    logic seen1;
+    logic seen2;
+    k1_oh = '0;
+    k2_oh = '0;
+    seen1 = 1'b0;
+    seen2 = 1'b0;
+    hold_k1 = '0;
+    hold_k2 = '0;
+    hold_arr = '0;
+    for (int unsigned k = 0; k < NH; k++) begin
+      if (hold_v_r[k] && seen1 && !seen2) begin
+        k2_oh[k] = 1'b1;
+        seen2 = 1'b1;
+        hold_k2 = hold_r[k];
+      end
+      if (hold_v_r[k] && !seen1) begin
+        k1_oh[k] = 1'b1;
+        seen1 = 1'b1;
+        hold_k1 = hold_r[k];
+      end
+      if (32'(arr.lvl) == k) hold_arr = hold_r[k];
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Leaves of the buffer head: identities for inactive and tail slots; for vfwredusum the
+  // binary32 elements of each word, the upper one converted exactly to binary64.
+  // ---------------------------------------------------------------------------------------
+  pip_eg_t                   leaf;
+  pip_eg_t                   leaf_lo;  // vfwredusum: lower element of each word (binary32)
+  pip_eg_t                   leaf_hi;  // vfwredusum: upper element converted to binary64
+  logic    [   NLANES-1:0]   leaf_nv;  // the conversion saw a signalling NaN
+
+  // Exact binary32 to binary64 conversion: {NV, result}
+  function automatic logic [64:0] f_cvt(input logic [31:0] x);
+    logic [ 5:0] lz;
+    logic [22:0] m;
+    logic [10:0] e;
+    if (x[30:23] == 8'hff) begin
+      if (x[22:0] != '0) return {!x[22], 64'h7ff8_0000_0000_0000};
+      else return {1'b0, x[31], 11'h7ff, 52'h0};
+    end else if (x[30:23] == 8'h00) begin
+      if (x[22:0] == '0) return {1'b0, x[31], 63'h0};
+      lz = '0;
+      for (int i = 0; i < 23; i++) begin
+        if (x[i]) lz = 6'(22 - i);
+      end
+      m = x[22:0] << (lz + 6'd1);
+      e = 11'(1023 - 127) - 11'(lz);
+      return {1'b0, x[31], e, m, 29'h0};
+    end else begin
+      return {1'b0, x[31], 11'(x[30:23]) + 11'(1023 - 127), x[22:0], 29'h0};
+    end
+  endfunction
+
+  always_comb begin
+    for (int unsigned l = 0; l < NLANES; l++) begin
+      logic [31:0] lo;
+      logic [31:0] hi;
+      logic [64:0] cv;
+      lo = head.act[2*l] ? head.data[l][31:0] : id32;
+      hi = head.act[2*l+1] ? head.data[l][63:32] : id32;
+      if (s32_r) leaf[l] = {hi, lo};
+      else leaf[l] = head.act[l] ? head.data[l] : id64;
+      cv = f_cvt(hi);
+      leaf_lo[l] = 64'(lo);
+      leaf_hi[l] = cv[63:0];
+      leaf_nv[l] = cv[64];
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Ordered sums: lowest active element of the head not yet sent
+  // ---------------------------------------------------------------------------------------
+  logic [FEPE-1:0] done_r;
+  logic [FEPE-1:0] rem;
+  logic [FE_W-1:0] nxt;
+  logic [    63:0] elem;
+  logic            wait_r;  // an ordered element is in the adder
+
   assign rem = head.act & ~done_r;
-  assign issue = can_go && (rem != '0);
-  assign fb_pop = can_go && (rem == '0);
-  assign is_minmax = (op_r == PERM_FREDMIN) || (op_r == PERM_FREDMAX);
-  assign widen = (op_r == PERM_FWREDUSUM) || (op_r == PERM_FWREDOSUM);
 
-  // Lowest element not yet sent
   always_comb begin
     nxt = '0;
     for (int i = FEPE - 1; i >= 0; i--) begin
@@ -141,92 +292,281 @@ module pip_perm_fred
     end
   end
 
-  assign hd64 = head.data;
-  assign hd32 = head.data;
   always_comb begin
     elem = '0;
     for (int unsigned e = 0; e < FEPE; e++) begin
       if (32'(nxt) == e) begin
-        if (u_r != 2'd3) elem = XLEN'(hd32[e]);
-        else if (e < FEPE / 2) elem = hd64[e];
+        if (s32_r) elem = 64'(head.data[e/2][32*(e%2)+:32]);
+        else if (e < NLANES) elem = head.data[e];
       end
     end
   end
 
+  // ---------------------------------------------------------------------------------------
+  // Row selection, in priority: the returning row's next step, the fold start, the buffer
+  // head. A row drives the units combinationally.
+  // ---------------------------------------------------------------------------------------
+  logic                              row_valid;
+  rk_e                               row_kind;
+  logic          [        NH_W-1:0]  row_lvl;
+  logic          [      NLANES-1:0]  row_act;  // lane words that operate
+  logic          [             1:0]  row_eact;
+  logic                              row_s32;  // binary32 slots
+  logic                              row_wide;  // 1.0 * a (binary32) + c (binary64)
+  pip_eg_t                           row_a;
+  pip_eg_t                           row_c;
+  pip_eg_t                           x_src;  // vector the fold or lane steps continue from
+  logic                              arr_pair;  // returning value pairs at its level
+  logic                              arr_store;  // returning value is kept at its level
+  logic                              fold_go;
+  logic                              head_take;  // tree mode takes the head this cycle
+  logic                              head_store;  // ... into level 0 without a row
+  logic                              ord_issue;
+  logic                              res_done;  // the root returns: the result is final
+  logic          [            NH-1:0] hold_clr;
+  logic                              tree_mode;
+  logic                              arr_level;  // the returning row carries a pairing value
+
+  assign tree_mode = !ord_r;
+  assign arr_level = arr.valid && ((arr.kind == RK_PAIR) || (arr.kind == RK_WLEAF));
+  assign arr_pair = arr_level && hold_v_r[arr.lvl];
+  assign arr_store = arr_level && !hold_v_r[arr.lvl];
+  assign fold_go = tree_mode && leaves_done_r && !fold_r && !arr.valid && !in_flight &&
+      (hold_v_r != '0);
+
+  always_comb begin
+    row_valid  = 1'b0;
+    row_kind   = RK_PAIR;
+    row_lvl    = '0;
+    row_act    = '1;
+    row_eact   = t32 ? 2'b11 : 2'b01;
+    row_s32    = t32;
+    row_wide   = 1'b0;
+    row_a      = '0;
+    row_c      = '0;
+    x_src      = rsp;
+    head_take  = 1'b0;
+    head_store = 1'b0;
+    ord_issue  = 1'b0;
+    res_done   = 1'b0;
+    hold_clr   = '0;
+    if (arr_pair) begin
+      row_valid = 1'b1;
+      row_kind  = RK_PAIR;
+      row_lvl   = arr.lvl + NH_W'(1);
+      row_a     = hold_arr;
+      row_c     = rsp;
+      hold_clr  = NH'(1) << arr.lvl;
+    end else if (arr.valid && (arr.kind == RK_FOLD)) begin
+      if (hold_v_r != '0) begin
+        row_valid = 1'b1;
+        row_kind  = RK_FOLD;
+        row_a     = hold_k1;
+        row_c     = rsp;
+        hold_clr  = k1_oh;
+      end else begin
+        row_valid = 1'b1;
+        row_kind  = RK_LANE;
+        row_lvl   = '0;
+      end
+    end else if (arr.valid && (arr.kind == RK_LANE) && (32'(arr.lvl) + 1 < NL_L2)) begin
+      row_valid = 1'b1;
+      row_kind  = RK_LANE;
+      row_lvl   = arr.lvl + NH_W'(1);
+    end else if (arr.valid && (arr.kind == RK_LANE) && t32) begin
+      row_valid = 1'b1;
+      row_kind  = RK_WORD;
+    end else if (arr.valid && ((arr.kind == RK_LANE) || (arr.kind == RK_WORD))) begin
+      row_valid = 1'b1;
+      row_kind  = RK_ROOT;
+    end else if (arr.valid && (arr.kind == RK_ROOT)) begin
+      res_done = 1'b1;
+    end else if (fold_go) begin
+      row_valid = 1'b1;
+      if (k2_oh != '0) begin
+        row_kind = RK_FOLD;
+        row_a    = hold_k2;
+        row_c    = hold_k1;
+        hold_clr = k1_oh | k2_oh;
+      end else begin
+        row_kind = RK_LANE;
+        row_lvl  = '0;
+        x_src    = hold_k1;
+        hold_clr = k1_oh;
+      end
+    end
+    // Lane, word and root steps from x_src
+    if (row_valid && (row_kind == RK_LANE)) begin
+      for (int unsigned l = 0; l < NLANES; l++) begin
+        row_act[l] = (l < (NLANES >> (32'(row_lvl) + 1)));
+        row_a[l]   = x_src[l];
+        row_c[l]   = x_src[(l+(NLANES>>(32'(row_lvl)+1)))%NLANES];
+      end
+    end else if (row_valid && (row_kind == RK_WORD)) begin
+      row_act  = NLANES'(1);
+      row_eact = 2'b01;
+      row_a[0] = 64'(x_src[0][31:0]);
+      row_c[0] = 64'(x_src[0][63:32]);
+    end else if (row_valid && (row_kind == RK_ROOT)) begin
+      row_act  = NLANES'(1);
+      row_eact = 2'b01;
+      row_a[0] = s1_r;
+      row_c[0] = x_src[0];
+    end
+    // The buffer head when the units are free (tree), or the ordered element
+    if (tree_mode && head_valid && !row_valid && !leaves_done_r) begin
+      if (widen_r) begin
+        row_valid = 1'b1;
+        row_kind  = RK_WLEAF;
+        row_lvl   = '0;
+        row_wide  = 1'b1;
+        row_eact  = 2'b01;
+        row_s32   = 1'b0;
+        row_a     = leaf_lo;
+        row_c     = leaf_hi;
+        head_take = 1'b1;
+      end else if (hold_v_r[0] && !hold_clr[0]) begin
+        row_valid = 1'b1;
+        row_kind  = RK_PAIR;
+        row_lvl   = NH_W'(1);
+        row_a     = hold_r[0];
+        row_c     = leaf;
+        hold_clr  = NH'(1);
+        head_take = 1'b1;
+      end else if (!hold_v_r[0]) begin
+        head_take  = 1'b1;
+        head_store = 1'b1;
+      end
+    end else if (tree_mode && head_valid && !leaves_done_r && !widen_r && !hold_v_r[0]) begin
+      // A row is issued by the returning value; the head still fills level 0.
+      head_take  = 1'b1;
+      head_store = 1'b1;
+    end
+    if (ord_r && head_valid && (!wait_r || arr.valid) && (rem != '0)) begin
+      ord_issue = 1'b1;
+      row_valid = 1'b1;
+      row_kind  = RK_ORD;
+      row_act   = NLANES'(1);
+      row_eact  = 2'b01;
+      row_s32   = s32_r && !widen_r;
+      row_wide  = widen_r;
+      row_a[0]  = elem;
+      row_c[0]  = arr.valid ? rsp[0] : acc_r;
+    end
+  end
+
+  // Head pops: tree mode takes it; ordered mode pops an EG without elements left.
+  logic ord_pop;
+  assign ord_pop = ord_r && head_valid && (!wait_r || arr.valid) && (rem == '0);
+  assign fb_pop = head_take || ord_pop;
+
+  // ---------------------------------------------------------------------------------------
+  // Units
+  // ---------------------------------------------------------------------------------------
+  for (genvar l = 0; l < NLANES; l++) begin : gen_unit
+    pip_valu_pkg::pip_fu_req_t add_req;
+    always_comb begin
+      add_req       = '0;
+      add_req.valid = row_valid && row_act[l] && !mm_r;
+      add_req.op    = 7'(row_wide ? FP_WMACC : FP_MACC);
+      add_req.sew   = row_s32 ? 2'd2 : 2'd3;
+      add_req.a_ext = row_wide ? 2'd1 : 2'd0;
+      add_req.b_ext = row_wide;
+      add_req.a     = row_a[l];
+      add_req.b     = row_wide ? ONE32 : (row_s32 ? ONE32X2 : ONE64);
+      add_req.c     = row_c[l];
+      add_req.eact  = 8'(row_eact);
+      add_req.frm   = frm_r;
+    end
+
+    pip_fma u_add (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_req  (add_req),
+        .o_rsp  (add_rsp[l])
+    );
+
+    pip_perm_fcmp u_cmp (
+        .i_clk   (i_clk),
+        .i_rst_n (i_rst_n),
+        .i_valid (row_valid && row_act[l] && mm_r),
+        .i_max   (max_r),
+        .i_sew32 (row_s32),
+        .i_eact  (row_eact),
+        .i_a     (row_a[l]),
+        .i_b     (row_c[l]),
+        .o_valid (cmp_valid[l]),
+        .o_data  (cmp_data[l]),
+        .o_fflags(cmp_fl[l])
+    );
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // State
+  // ---------------------------------------------------------------------------------------
+  logic ready_r;
+  logic last_taken;
+
+  assign last_taken = head_take && head.last;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      wait_r      <= 1'b0;
-      ready_r     <= 1'b0;
-      done_r      <= '0;
-      req_r.valid <= 1'b0;
+      for (int unsigned i = 0; i < LAT; i++) tag_r[i] <= '0;
+      hold_v_r      <= '0;
+      leaves_done_r <= 1'b0;
+      fold_r        <= 1'b0;
+      wait_r        <= 1'b0;
+      done_r        <= '0;
+      ready_r       <= 1'b0;
     end else begin
-      req_r.valid <= issue;
-      if (issue) wait_r <= 1'b1;
-      else if (rsp_valid) wait_r <= 1'b0;
-      if (issue) done_r <= done_r | (FEPE'(1) << nxt);
-      else if (fb_pop) done_r <= '0;
-      if (fb_pop && head.last) ready_r <= 1'b1;
+      tag_r[0].valid <= row_valid;
+      tag_r[0].kind  <= row_kind;
+      tag_r[0].lvl   <= row_lvl;
+      // Min/max rows return from tag_r[0]; the later stages carry adder rows only.
+      for (int unsigned i = 1; i < LAT; i++) tag_r[i] <= mm_r ? '0 : tag_r[i-1];
+      if (vs1_go) begin
+        hold_v_r      <= '0;
+        leaves_done_r <= 1'b0;
+        fold_r        <= 1'b0;
+      end else begin
+        hold_v_r <= (hold_v_r & ~hold_clr) | (arr_store ? (NH'(1) << arr.lvl) : '0) |
+            (head_store ? NH'(1) : '0);
+        if (last_taken) leaves_done_r <= 1'b1;
+        if (fold_go) fold_r <= 1'b1;
+      end
+      if (ord_issue) wait_r <= 1'b1;
+      else if (arr.valid && ord_r) wait_r <= 1'b0;
+      if (ord_issue) done_r <= done_r | (FEPE'(1) << nxt);
+      else if (ord_pop) done_r <= '0;
+      if ((ord_pop && head.last) || res_done) ready_r <= 1'b1;
       else if (i_fin_take) ready_r <= 1'b0;
     end
   end
 
-  // Request fields: one active element, the accumulator as a, the element as b.
+  // Partials and the accumulator (datapath registers with enables)
   always_ff @(posedge i_clk) begin
-    if (issue) begin
-      req_r.op    <= 7'(is_minmax ? ((op_r == PERM_FREDMIN) ? FP_MIN : FP_MAX) :
-                        (widen ? FP_WADD : FP_ADD));
-      req_r.sew <= widen ? 2'd3 : u_r;
-      req_r.a_ext <= 2'd0;
-      req_r.b_ext <= widen;
-      req_r.a <= acc_cur;
-      req_r.b <= elem;
-      req_r.c <= '0;
-      req_r.ebit <= '0;
-      req_r.eact <= 8'h01;
-      req_r.ebase <= '0;
-      req_r.vxrm <= '0;
-      req_r.frm <= frm_r;
+    for (int unsigned k = 0; k < NH; k++) begin
+      if (arr_store && (32'(arr.lvl) == k)) hold_r[k] <= rsp;
+      else if (head_store && (k == 0)) hold_r[k] <= leaf;
     end
-  end
-
-  // Accumulator and flags; VS1 starts an instruction.
-  always_ff @(posedge i_clk) begin
-    if (go && (i_d0.kind == K_VS1)) begin
+    if (vs1_go) begin
       acc_r <= i_data[0];
       fl_r  <= '0;
-      op_r  <= i_d0.op;
-      u_r   <= i_d0.eew;
-      frm_r <= i_d0.frm;
-    end else if (rsp_valid) begin
-      acc_r <= rsp_data;
-      fl_r  <= fl_r | rsp_fl;
+    end else begin
+      if ((ord_r && arr.valid) || res_done) acc_r <= rsp[0];
+      fl_r <= fl_r | (arr.valid ? rsp_fl : '0) |
+          ((head_take && widen_r) ? (FFLAGS_W'(|leaf_nv) << NV_BIT) : '0);
     end
   end
-
-  always_comb begin
-    fma_req        = req_r;
-    fma_req.valid  = req_r.valid && !is_minmax;
-    misc_req       = req_r;
-    misc_req.valid = req_r.valid && is_minmax;
-  end
-
-  pip_fma u_fma (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_req  (fma_req),
-      .o_rsp  (fma_rsp)
-  );
-
-  pip_fpmisc u_fpmisc (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_req  (misc_req),
-      .o_rsp  (misc_rsp)
-  );
 
   assign o_fb_give = fb_pop;
   assign o_ready = ready_r;
-  assign o_idle = fb_empty && !wait_r && !ready_r && !req_r.valid;
+  logic any_tag;
+  always_comb begin
+    any_tag = 1'b0;
+    for (int unsigned i = 0; i < LAT; i++) any_tag |= tag_r[i].valid;
+  end
+  assign o_idle = fb_empty && !wait_r && !ready_r && !any_tag;
 
   // FIN: the accumulator into element 0 of vd (f_fin_pre, the result merge of both reduction
   // datapaths). The data fields load at a FIN and have no reset; valid and pop_old are control
@@ -245,25 +585,38 @@ module pip_perm_fred
   end
 
   logic unused;
-  assign unused = ^{fb_count, fb_full, fb_push_ready, fma_rsp.ebit, fma_rsp.vxsat, misc_rsp.ebit,
-                    misc_rsp.vxsat};
+  always_comb begin
+    unused = ^{fb_count, fb_full, fb_push_ready, s1_r[0]};
+    for (int unsigned l = 0; l < NLANES; l++) begin
+      unused ^= ^{add_rsp[l].ebit, add_rsp[l].vxsat};
+    end
+  end
 
 `ifndef SYNTHESIS
   a_push_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) go && (i_d0.kind == K_SRC) |-> !fb_full)
   else $error("pip_perm_fred: buffer push while full");
   a_rsp_expected :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) rsp_valid |-> wait_r)
-  else $error("pip_perm_fred: unit response without a request");
-  a_one_rsp :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(fma_rsp.valid && misc_rsp.valid))
-  else $error("pip_perm_fred: two unit responses in one cycle");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (add_rsp[0].valid || cmp_valid[0]) |-> arr.valid)
+  else $error("pip_perm_fred: unit response without a row");
+  a_level_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    arr_store |-> !(head_store && (arr.lvl == '0)))
+  else $error("pip_perm_fred: two values for one level in one cycle");
+  a_fold_quiet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fold_go |-> !in_flight && !arr.valid)
+  else $error("pip_perm_fred: fold started with a row in flight");
+  a_top_level :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    row_valid && (row_kind == RK_PAIR) |-> (32'(row_lvl) < NH))
+  else $error("pip_perm_fred: pairing above the highest level");
   a_fin_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) fin |-> $past(ready_r, VRF_RD_LAT))
   else $error("pip_perm_fred: FIN without a result");
   a_ctrl_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
-      {go, head_valid, wait_r, ready_r, req_r.valid, rsp_valid}
+      {go, head_valid, wait_r, ready_r, row_valid, arr.valid, hold_v_r}
   ))
   else $error("pip_perm_fred: control unknown");
 `endif

@@ -602,9 +602,13 @@ package pip_pkg;
   // (VALU 2: 7, multiplier 3: 8, FMA 5: 10), so one micro-op per cycle needs that many.
   localparam int unsigned RESQ_DEPTH = 8;  // ARITH0, ARITH1, PERM, LSU
   localparam int unsigned RESQ_DEPTH_A2 = 10;  // ARITH2 (5-cycle FMA)
-  localparam int unsigned RESQ_DEPTH_MAX = RESQ_DEPTH_A2;
+  // PERM: the permute specification's credit loop (1 + VRF_RD_LAT + 5 + 2 + 1 cycles)
+  localparam int unsigned RESQ_DEPTH_PERM = 12;
+  localparam int unsigned RESQ_DEPTH_MAX = RESQ_DEPTH_PERM;
   function automatic int unsigned resq_depth(int unsigned src);
-    return (src == 32'(UNIT_ARITH2)) ? RESQ_DEPTH_A2 : RESQ_DEPTH;
+    if (src == 32'(UNIT_ARITH2)) return RESQ_DEPTH_A2;
+    if (src == 32'(UNIT_PERM)) return RESQ_DEPTH_PERM;
+    return RESQ_DEPTH;
   endfunction
 
   // Write progress (writeback to scoreboard), one per write channel and cycle.
