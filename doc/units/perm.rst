@@ -165,12 +165,8 @@ vrgatherei16       last one emits; last at j_hi).
 vrgather.vx/.vi    for j: OLD j if needed; IDX (no read); if ``s_valid`` one SRC c = ``s_seg``
                    (emit), else the IDX emits (all elements zero).
 vcompress          for k = 0 .. j_hi: MASKW (vs1 mask word ``k >> (3 + sew)``, role
-                   ``ROLE_VS1``) if k = 0 or it starts a new mask word; SRC k (maybe). Then
-                   the generator waits for the packed count P (below) and takes
-                   ``D = P >> log2(EPE)``, the first destination EG the source pass does not
-                   complete: if ``D <= j_hi``, for w = D .. j_hi: OLD w if ``vta = 0``; TAIL w
-                   (emit; last at j_hi); else one CMPL (emit, last, no write). Words below D
-                   are written by the source pass and are never read back.
+                   ``ROLE_VS1``) if k = 0 or it starts a new mask word; SRC k (maybe). Then for
+                   w = 0 .. j_hi: OLD w if ``vta = 0``; TAIL w (maybe; last at j_hi).
 reductions         VS1 (vs1 EG 0); SRC c = 0 .. ``((vl-1) << sew) >> log2(DB)``; FIN (wait,
 (integer and FP)   emit, last; reads the old vd EG 0 when ``vta = 0``).
 vcpop.m, vfirst.m  MASKW k = 0 .. k_hi (vs2 mask word k); the one at k_hi emits (last).
@@ -274,7 +270,7 @@ first operation in one cycle. An element is *active* when ``mask_en = 0`` or its
 
 Old-destination queue (``pip_perm_res``): the data of every OLD step, and of a FIN that reads,
 is pushed at D0 (``OLDQ_DEPTH`` entries, credits taken at launch). The token of a step with
-``use_old`` pops it at the result stage.
+``use_old`` pops it at the result stage; a vcompress TAIL that emits nothing pops and drops it.
 
 **Slides** (``pip_perm_slide`` with ``pip_perm_rot``). D0 and D1 register the source EG; D2
 rotates it by ``s`` bytes into a 2 x DLEN window ``rot = src << 8s``; D3 forms the destination
@@ -295,19 +291,13 @@ D2: the packed EG is rotated by ``(cnt mod EPE) << sew`` bytes, where ``cnt`` is
 count of packed elements (reset by the first SRC), and ``cnt`` advances by the EG's count;
 D3: ``comb = low(rot) | held``; if ``cnt mod EPE`` plus the EG's count reaches EPE, destination
 EG ``cnt / EPE`` is complete: it is emitted with every element new and ``held = high(rot)``,
-else ``held = comb`` and the credit is returned. TAIL w at D3 (w >= D, with ``D = cnt / EPE``
-at the end of the pass): w = D emits ``held`` with elements below ``cnt mod EPE`` new and the
-rest tail; w > D emits all tail. The elements of the destination from the packed count on are
-tail (the model's choice, :doc:`model`).
-
-Packed count P of vcompress: at the D0 of every vcompress MASKW (whose bound ``hi_c`` is taken
-in bits of its mask word, ``clamp(vl - k*DLEN, DLEN)``) the selected bits below vl are counted
-per lane (``pip_popcount``); in D1 the lane counts are added to the running total (reset by the
-first MASKW). At the D1 of the last MASKW (mask word ``j_hi >> (3 + sew)``) the total is
-reported to the step generator with ``D = P >> log2(EPE)``, which holds it until the
-instruction's tail phase takes it. The count is known long before the source pass ends when
-the source group has several EGs per mask word (always at LMUL >= 2), so the wait costs
-nothing there; at LMUL 1 and below it costs up to VRF_RD_LAT + 3 cycles.
+else ``held = comb`` and the credit is returned. TAIL w at D3, with ``D = cnt / EPE``: w < D
+emits nothing (the EG was emitted; credit returned, old word dropped) unless w = j_hi, which
+sends a completion token (``lane_we = 0``, last); w = D emits ``held`` with elements below
+``cnt mod EPE`` new and the rest tail; w > D emits all tail. The elements of the destination
+from the packed count on are tail (the model's choice, :doc:`model`). With ``vta = 0`` the TAIL
+phase reads every destination word's old value, also the words below D that the source pass
+has already written (not yet built otherwise: see "Not built").
 
 **Gathers** (``pip_perm_gather``). IDX at D0: for every destination element slot e of EG j the
 index (vs1 element e at SEW, or 16-bit element ``n`` of the index EG: ``n = e - h*DB/2`` for
@@ -478,8 +468,7 @@ VRF_RD_LAT = 3 and W = 2, and one token per cycle needs ``RES_CREDITS >= L``:
   per extra cycle of W). With fewer credits C a slide sustains C tokens per L cycles.
 
 Read rate: one step per cycle. Cycles per instruction with no conflict (n = destination EGs,
-m = source EGs read, o = OLD steps, D = destination EGs completed by the vcompress source
-pass):
+m = source EGs read, o = OLD steps):
 
 ===================== ===================================================================
 instruction           steps
@@ -487,8 +476,7 @@ instruction           steps
 slides                1 + n + o
 vrgather.vv           n x (1 + NSRC) + o (+ n for vrgatherei16 at SEW 8): EG-squared
 vrgather.vx/.vi       n x 2 + o
-vcompress             (mask words) + m + max(n - D, 1) + (n - D if vta = 0), plus a wait
-                      for the packed count at LMUL <= 1 (see vcompress)
+vcompress             (mask words) + m + n + (n if vta = 0)
 integer reductions    1 + m + 1; the FIN passes 6 + log2(NLANES) cycles after the last SRC's D0
 FP reductions         1 + m + 1 steps; see below for the result
 vcpop, vfirst         mask words; vmsbf/vmsif/vmsof: words + o; viota: n + words + o
@@ -500,9 +488,9 @@ destination EGs; Sensor-Hub n = 8):
 
 * slides (.vx, .vi), vslide1up/vslide1down, unmasked or vma = 1, vl = vlmax: n tokens in n + 1
   steps, 16/17 = 0.94 EG per cycle at Edge-DSP (8/9 = 0.89 at Sensor-Hub);
-* vcompress.vm (vta = 1): m = 16 source EGs in ``1 + 16 + max(16 - D, 1)`` steps: 0.94 EG per
-  cycle with every element selected, 0.62 with half of them, 0.48 with none; vta = 0 adds
-  ``16 - D`` OLD steps (0.46 with half selected);
+* vcompress.vm: m = 16 source EGs in ``1 + 16 + 16`` steps (vta = 1), 0.48 EG per cycle, and
+  ``1 + 16 + 32`` steps (vta = 0), 0.33, whatever the mask (target 0.5: not met, see "Not
+  built");
 * vrgather.vv LMUL 1 (n = NSRC = 2 at Edge-DSP, 1 at Sensor-Hub): ``n x (1 + NSRC)`` steps, 2 EGs
   per 6 cycles = 0.33 EG per cycle at Edge-DSP (0.5 at Sensor-Hub); at LMUL 8, 16 EGs in
   ``16 x 17`` steps, 0.059 EG per cycle.
