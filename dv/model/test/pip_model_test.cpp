@@ -659,6 +659,35 @@ void test_decode() {
 // ------------------------------------------------------------------------------------------
 // Floating point (section 13, IEEE 754 semantics with the RISC-V NaN rules)
 // ------------------------------------------------------------------------------------------
+// ------------------------------------------------------------------------------------------
+// FP reduction orders (the permute specification, "Datapaths", FP reductions; section 14.3)
+// ------------------------------------------------------------------------------------------
+void test_fred_order() {
+  // Sensor-Hub: one EG of four binary32 elements, lane 0 = {e0, e1}, lane 1 = {e2, e3}.
+  // e = {1e8, 1, -1e8, 1}, vs1[0] = +0. Tree: lane step (e0 + e2, e1 + e3) = (0, 2), word
+  // 0 + 2 = 2, root 0 + 2 = 2 (exact). Element order: 1e8 + 1 rounds to 1e8 (ulp 8), so
+  // ((1e8 + 1) - 1e8) + 1 = 1 with NX.
+  Model m(hub());
+  const uint32_t e[4] = {0x4cbebc20, 0x3f800000, 0xccbebc20, 0x3f800000};
+  for (unsigned i = 0; i < 4; i++) set_elem(m, 8, i, 4, e[i]);
+  set_elem(m, 9, 0, 4, 0);
+  const Result& u = m.execute(mk(opv(0x01, 1, 8, 9, FVV, 4), snap(2, 0, 4)));
+  check_eq<uint64_t>(elem(m, 4, 0, 4), 0x40000000, "vfredusum tree order: 2.0");
+  check_eq<uint64_t>(u.fflags, 0, "vfredusum tree order: exact, no flag");
+  const Result& o = m.execute(mk(opv(0x03, 1, 8, 9, FVV, 5), snap(2, 0, 4)));
+  check_eq<uint64_t>(elem(m, 5, 0, 4), 0x3f800000, "vfredosum element order: 1.0");
+  check_eq<uint64_t>(o.fflags, 0x01, "vfredosum element order: NX");
+  // Masked-off e1 and e3 (v0 = 0b0101) become -0.0: tree (1e8 + -1e8) + (-0 + -0) = +0,
+  // root +0 + +0 = +0.
+  set_elem(m, 0, 0, 1, 0x05);
+  m.execute(mk(opv(0x01, 0, 8, 9, FVV, 6), snap(2, 0, 4)));
+  check_eq<uint64_t>(elem(m, 6, 0, 4), 0x00000000, "vfredusum masked: identities -0.0");
+  // vl = 3: e3 is tail and becomes the identity: (1e8 + -1e8) = 0, (1 + -0) = 1, word 1,
+  // root 1.
+  m.execute(mk(opv(0x01, 1, 8, 9, FVV, 7), snap(2, 0, 3)));
+  check_eq<uint64_t>(elem(m, 7, 0, 4), 0x3f800000, "vfredusum vl=3: tail identity");
+}
+
 void test_fp() {
   Model m(hub());
   Snapshot s32 = snap(2, 0, 4);
@@ -784,6 +813,7 @@ int run_all() {
   test_mem();
   test_decode();
   test_fp();
+  test_fred_order();
   std::printf("model self-test: %d checks, %d failed\n", g_checks, g_fail);
   return g_fail;
 }
