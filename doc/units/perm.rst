@@ -51,11 +51,25 @@ Parameters
 name            default                   meaning
 =============== ========================= ==================================================
 RES_CREDITS     ``resq_depth(UNIT_PERM)`` result-queue credits held at reset, >= 1
-RDQ_DEPTH       4                         launched steps waiting for their VRF grant, >= 2
+RDQ_DEPTH       2                         launched steps waiting for their VRF grant, >= 2
 OLDQ_DEPTH      4                         old-destination words in flight, >= 1
 FBUF_DEPTH      6                         source EGs buffered for an FP reduction, >= 1
-                                          (6 covers its credit loop, see "Credits")
 =============== ========================= ==================================================
+
+Depths, each from the loop it covers (``VRF_RD_LAT`` = 3):
+
+* RDQ_DEPTH: a step pushed in cycle t is at the head and can be granted in t+1, so one entry
+  in flight and one arriving keep one step per cycle; a refused grant fills the second entry
+  and the hazard stage then holds the next step itself. More entries add nothing to the rate.
+* OLDQ_DEPTH: an OLD step's credit is taken at its launch h and given back when the token that
+  merges the word leaves the result stage, at the earliest in ``h + 1 + 1 + VRF_RD_LAT + 5``
+  (the next step's grant, its data cycle, the slide path), a loop of 10 cycles; instructions
+  with an OLD step per token run at two steps per token, so full rate needs 5 words; 4 are
+  kept (4 tokens per 10 cycles for masked-undisturbed slides instead of 5), because such
+  slides are not among the rate targets and a word is DLEN bits.
+* FBUF_DEPTH: a buffer credit returns 6 cycles after its launch (grant, VRF_RD_LAT read
+  cycles, push, pop), so 6 entries keep FP reduction reads at one EG per cycle
+  ("Datapaths", FP reductions).
 
 Elaboration stops (``$error``) if a parameter is below its bound, NLANES is not a power of two
 of at least 2, EGS_PER_REG is not a power of two, or LANE_W is not 64.
@@ -165,8 +179,12 @@ vrgatherei16       last one emits; last at j_hi).
 vrgather.vx/.vi    for j: OLD j if needed; IDX (no read); if ``s_valid`` one SRC c = ``s_seg``
                    (emit), else the IDX emits (all elements zero).
 vcompress          for k = 0 .. j_hi: MASKW (vs1 mask word ``k >> (3 + sew)``, role
-                   ``ROLE_VS1``) if k = 0 or it starts a new mask word; SRC k (maybe). Then for
-                   w = 0 .. j_hi: OLD w if ``vta = 0``; TAIL w (maybe; last at j_hi).
+                   ``ROLE_VS1``) if k = 0 or it starts a new mask word; SRC k (maybe). Then
+                   the generator waits for the packed count P (below) and takes
+                   ``D = P >> log2(EPE)``, the first destination EG the source pass does not
+                   complete: if ``D <= j_hi``, for w = D .. j_hi: OLD w if ``vta = 0``; TAIL w
+                   (emit; last at j_hi); else one CMPL (emit, last, no write). Words below D
+                   are written by the source pass and are never read back.
 reductions         VS1 (vs1 EG 0); SRC c = 0 .. ``((vl-1) << sew) >> log2(DB)``; FIN (wait,
 (integer and FP)   emit, last; reads the old vd EG 0 when ``vta = 0``).
 vcpop.m, vfirst.m  MASKW k = 0 .. k_hi (vs2 mask word k); the one at k_hi emits (last).
@@ -270,7 +288,7 @@ first operation in one cycle. An element is *active* when ``mask_en = 0`` or its
 
 Old-destination queue (``pip_perm_res``): the data of every OLD step, and of a FIN that reads,
 is pushed at D0 (``OLDQ_DEPTH`` entries, credits taken at launch). The token of a step with
-``use_old`` pops it at the result stage; a vcompress TAIL that emits nothing pops and drops it.
+``use_old`` pops it at the result stage.
 
 **Slides** (``pip_perm_slide`` with ``pip_perm_rot``). D0 and D1 register the source EG; D2
 rotates it by ``s`` bytes into a 2 x DLEN window ``rot = src << 8s``; D3 forms the destination
@@ -291,13 +309,20 @@ D2: the packed EG is rotated by ``(cnt mod EPE) << sew`` bytes, where ``cnt`` is
 count of packed elements (reset by the first SRC), and ``cnt`` advances by the EG's count;
 D3: ``comb = low(rot) | held``; if ``cnt mod EPE`` plus the EG's count reaches EPE, destination
 EG ``cnt / EPE`` is complete: it is emitted with every element new and ``held = high(rot)``,
-else ``held = comb`` and the credit is returned. TAIL w at D3, with ``D = cnt / EPE``: w < D
-emits nothing (the EG was emitted; credit returned, old word dropped) unless w = j_hi, which
-sends a completion token (``lane_we = 0``, last); w = D emits ``held`` with elements below
-``cnt mod EPE`` new and the rest tail; w > D emits all tail. The elements of the destination
-from the packed count on are tail (the model's choice, :doc:`model`). With ``vta = 0`` the TAIL
-phase reads every destination word's old value, also the words below D that the source pass
-has already written (not yet built otherwise: see "Not built").
+else ``held = comb`` and the credit is returned. TAIL w at D3 (w >= D, with ``D = cnt / EPE``
+at the end of the pass): w = D emits ``held`` with elements below ``cnt mod EPE`` new and the
+rest tail; w > D emits all tail. The elements of the destination from the packed count on are
+tail (the model's choice, :doc:`model`).
+
+Packed count P of vcompress: every vcompress MASKW carries as ``hi_c`` the bits of its mask
+word below vl, ``clamp(vl - k*DLEN, DLEN)``, and ``first`` on the first one. At its D0 the
+selected bits below vl are counted per lane (``pip_popcount``); in D1 the lane counts are added
+to the running total (reset by ``first``); at the D1 of the last MASKW (mask word
+``j_hi >> (3 + sew)``) ``D = P >> log2(EPE)`` is registered and reported to the step generator
+(one pulse), which holds it until the instruction's tail phase (phase TWAIT, no step) takes it
+and continues at EG D in the next cycle. When the source group has several EGs per mask word
+the count is known long before the source pass ends, so the wait costs one cycle; with one
+source EG it costs up to VRF_RD_LAT + 4 cycles.
 
 **Gathers** (``pip_perm_gather``). IDX at D0: for every destination element slot e of EG j the
 index (vs1 element e at SEW, or 16-bit element ``n`` of the index EG: ``n = e - h*DB/2`` for
@@ -370,7 +395,8 @@ is one operation on NLANES lane words at once (lane word l on unit l). The reque
 from the engine's registers and from the units' responses without a request register, so an
 operation that uses a result issues in the cycle the result returns: a level costs R = 5
 cycles (sums) or 1 (min/max). A tag pipeline of R stages carries each row's kind and level;
-``hold[k]`` (k = 0 .. J_W) keeps one partial per level. Every cycle, in this priority:
+``hold[k]`` (k = 0 .. J_W - 1) keeps one partial per level (a value of level J_W sums all
+``2^J_W`` source EGs of a group of 8 registers and goes on to the lane steps at once). Every cycle, in this priority:
 
 * a returning pairing result of level k: if ``hold[k]`` is full, the row ``op(hold[k],
   result)`` issues at level k+1 and ``hold[k]`` empties; else the result fills ``hold[k]``;
@@ -468,7 +494,8 @@ VRF_RD_LAT = 3 and W = 2, and one token per cycle needs ``RES_CREDITS >= L``:
   per extra cycle of W). With fewer credits C a slide sustains C tokens per L cycles.
 
 Read rate: one step per cycle. Cycles per instruction with no conflict (n = destination EGs,
-m = source EGs read, o = OLD steps):
+m = source EGs read, o = OLD steps, D = destination EGs completed by the vcompress source
+pass):
 
 ===================== ===================================================================
 instruction           steps
@@ -476,7 +503,7 @@ instruction           steps
 slides                1 + n + o
 vrgather.vv           n x (1 + NSRC) + o (+ n for vrgatherei16 at SEW 8): EG-squared
 vrgather.vx/.vi       n x 2 + o
-vcompress             (mask words) + m + n + (n if vta = 0)
+vcompress             (mask words) + m + 1 (wait) + max(n - D, 1) + (n - D if vta = 0)
 integer reductions    1 + m + 1; the FIN passes 6 + log2(NLANES) cycles after the last SRC's D0
 FP reductions         1 + m + 1 steps; see below for the result
 vcpop, vfirst         mask words; vmsbf/vmsif/vmsof: words + o; viota: n + words + o
@@ -488,9 +515,9 @@ destination EGs; Sensor-Hub n = 8):
 
 * slides (.vx, .vi), vslide1up/vslide1down, unmasked or vma = 1, vl = vlmax: n tokens in n + 1
   steps, 16/17 = 0.94 EG per cycle at Edge-DSP (8/9 = 0.89 at Sensor-Hub);
-* vcompress.vm: m = 16 source EGs in ``1 + 16 + 16`` steps (vta = 1), 0.48 EG per cycle, and
-  ``1 + 16 + 32`` steps (vta = 0), 0.33, whatever the mask (target 0.5: not met, see "Not
-  built");
+* vcompress.vm (vta = 1): m = 16 source EGs in ``1 + 16 + 1 + max(16 - D, 1)`` cycles: 0.84 EG
+  per cycle with every element selected (D = 16), 0.62 with half of them (D = 8), 0.47 with
+  none (D = 0); vta = 0 adds ``16 - D`` OLD steps (0.46 with half selected);
 * vrgather.vv LMUL 1 (n = NSRC = 2 at Edge-DSP, 1 at Sensor-Hub): ``n x (1 + NSRC)`` steps, 2 EGs
   per 6 cycles = 0.33 EG per cycle at Edge-DSP (0.5 at Sensor-Hub); at LMUL 8, 16 EGs in
   ``16 x 17`` steps, 0.059 EG per cycle.

@@ -19,7 +19,7 @@ module pip_perm
   import pip_perm_pkg::*;
 #(
     parameter int unsigned RES_CREDITS = resq_depth(32'(UNIT_PERM)),
-    parameter int unsigned RDQ_DEPTH   = 4,
+    parameter int unsigned RDQ_DEPTH   = 2,
     parameter int unsigned OLDQ_DEPTH  = 4,
     parameter int unsigned FBUF_DEPTH  = 2
 ) (
@@ -75,6 +75,8 @@ module pip_perm
   logic                                       fb_give;
   logic                                       refund;
   logic                                       step_idle;
+  logic                                       cmp_done;
+  logic           [                    J_W:0] cmp_d;
   logic           [$clog2(RES_CREDITS+1)-1:0] res_count;
   logic           [ $clog2(OLDQ_DEPTH+1)-1:0] old_count;
   logic           [ $clog2(FBUF_DEPTH+1)-1:0] fb_count;
@@ -96,6 +98,8 @@ module pip_perm
       .o_old_take (old_take),
       .i_fb_avail (fb_avail),
       .o_fb_take  (fb_take),
+      .i_cmp_done (cmp_done),
+      .i_cmp_d    (cmp_d),
       .o_idle     (step_idle)
   );
 
@@ -241,7 +245,9 @@ module pip_perm
       .i_data     (d0_data),
       .i_v0b      (v0b),
       .o_pre      (pre[PATH_SLIDE]),
-      .o_refund   (refund)
+      .o_refund   (refund),
+      .o_cmp_done (cmp_done),
+      .o_cmp_d    (cmp_d)
   );
 
   pip_perm_gather u_gather (

@@ -76,14 +76,17 @@ module pip_perm_fcmp
   endfunction
 
   logic [64:0] s0;
+  // Slot 1 is binary32: its result sits in bits [31:0].
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [64:0] s1;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [63:0] res;
-  logic        nv;
+  logic        nv_any;
 
-  assign s0  = f_minmax(i_a, i_b, i_max, i_sew32);
-  assign s1  = f_minmax({32'h0, i_a[63:32]}, {32'h0, i_b[63:32]}, i_max, 1'b1);
+  assign s0 = f_minmax(i_a, i_b, i_max, i_sew32);
+  assign s1 = f_minmax({32'h0, i_a[63:32]}, {32'h0, i_b[63:32]}, i_max, 1'b1);
   assign res = i_sew32 ? {s1[31:0], s0[31:0]} : s0[63:0];
-  assign nv  = (i_eact[0] && s0[64]) || (i_sew32 && i_eact[1] && s1[64]);
+  assign nv_any = (i_eact[0] && s0[64]) || (i_sew32 && i_eact[1] && s1[64]);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) o_valid <= 1'b0;
@@ -93,7 +96,7 @@ module pip_perm_fcmp
   always_ff @(posedge i_clk) begin
     if (i_valid) begin
       o_data   <= res;
-      o_fflags <= FFLAGS_W'(nv) << NV_BIT;
+      o_fflags <= FFLAGS_W'(nv_any) << NV_BIT;
     end
   end
 

@@ -42,7 +42,9 @@ module pip_perm_fred
   localparam int unsigned FB_CNT_W = $clog2(FBUF_DEPTH + 1);
   localparam int unsigned FE_W = (FEPE > 1) ? $clog2(FEPE) : 1;
   localparam int unsigned LAT = 5;  // adder latency
-  localparam int unsigned NH = J_W + 1;  // partial levels 0 .. J_W
+  // Partials are held for levels 0 .. J_W - 1; a value of level J_W sums every source EG of a
+  // group of 8 registers and goes straight on to the lane steps.
+  localparam int unsigned NH = J_W;
   localparam int unsigned NH_W = $clog2(NH + 1);
   localparam logic [2:0] RM_RDN = 3'd2;
   localparam logic [63:0] ONE32X2 = 64'h3f80_0000_3f80_0000;
@@ -56,19 +58,19 @@ module pip_perm_fred
 
   // Row kinds
   typedef enum logic [2:0] {
-    RK_PAIR = 3'd0,  // pairing of level lvl - 1 into level lvl
+    RK_PAIR  = 3'd0,  // pairing of level lvl - 1 into level lvl
     RK_WLEAF = 3'd1,  // widening leaf (returns as a level-0 value)
-    RK_FOLD = 3'd2,
-    RK_LANE = 3'd3,
-    RK_WORD = 3'd4,
-    RK_ROOT = 3'd5,
-    RK_ORD = 3'd6  // one element of an ordered sum
+    RK_FOLD  = 3'd2,
+    RK_LANE  = 3'd3,
+    RK_WORD  = 3'd4,
+    RK_ROOT  = 3'd5,
+    RK_ORD   = 3'd6   // one element of an ordered sum
   } rk_e;
 
   typedef struct packed {
     logic            valid;
     rk_e             kind;
-    logic [NH_W-1:0] lvl;   // RK_PAIR: level of the result; RK_LANE: lane step
+    logic [NH_W-1:0] lvl;    // RK_PAIR: level of the result; RK_LANE: lane step
   } tag_t;
 
   typedef struct packed {
@@ -80,19 +82,19 @@ module pip_perm_fred
   // ---------------------------------------------------------------------------------------
   // Source buffer
   // ---------------------------------------------------------------------------------------
-  logic                         go;
-  fb_ent_t                      fb_in;
+  logic                   go;
+  fb_ent_t                fb_in;
   // Slots of FP elements only (SEW >= 32).
   /* verilator lint_off UNUSEDSIGNAL */
-  logic    [      DB-1:0]       act_db;
+  logic    [      DB-1:0] act_db;
   /* verilator lint_on UNUSEDSIGNAL */
-  fb_ent_t                      head;
-  logic                         head_valid;
-  logic                         fb_pop;
-  logic    [FB_CNT_W-1:0]       fb_count;
-  logic                         fb_full;
-  logic                         fb_empty;
-  logic                         fb_push_ready;
+  fb_ent_t                head;
+  logic                   head_valid;
+  logic                   fb_pop;
+  logic    [FB_CNT_W-1:0] fb_count;
+  logic                   fb_full;
+  logic                   fb_empty;
+  logic                   fb_push_ready;
 
   assign go = i_d0_valid && (i_d0.path == PATH_FRED);
   assign fb_in.data = i_data;
@@ -123,17 +125,17 @@ module pip_perm_fred
   // ---------------------------------------------------------------------------------------
   // Instruction state (loaded by VS1)
   // ---------------------------------------------------------------------------------------
-  logic                [         2:0] frm_r;
-  logic                               s32_r;  // binary32 elements
-  logic                               widen_r;  // vfwredusum / vfwredosum
-  logic                               ord_r;  // ordered sum
-  logic                               mm_r;  // min / max
-  logic                               max_r;
-  logic                [        63:0] s1_r;  // vs1[0]
-  logic                [        63:0] acc_r;  // ordered accumulator, then the result
-  logic                [FFLAGS_W-1:0] fl_r;
-  logic                               vs1_go;
-  pip_perm_op_e                       vs1_op;
+  logic         [         2:0] frm_r;
+  logic                        s32_r;  // binary32 elements
+  logic                        widen_r;  // vfwredusum / vfwredosum
+  logic                        ord_r;  // ordered sum
+  logic                        mm_r;  // min / max
+  logic                        max_r;
+  logic         [        63:0] s1_r;  // vs1[0]
+  logic         [        63:0] acc_r;  // ordered accumulator, then the result
+  logic         [FFLAGS_W-1:0] fl_r;
+  logic                        vs1_go;
+  pip_perm_op_e                vs1_op;
 
   assign vs1_go = go && (i_d0.kind == K_VS1);
   assign vs1_op = i_d0.op;
@@ -163,15 +165,15 @@ module pip_perm_fred
   // ---------------------------------------------------------------------------------------
   // Units: responses and the tag of the returning row
   // ---------------------------------------------------------------------------------------
-  tag_t                              tag_r  [LAT];
-  tag_t                              arr;  // row returning this cycle
-  logic                              in_flight;  // rows issued earlier, not returning now
-  pip_eg_t                           rsp;
-  logic          [       FFLAGS_W-1:0] rsp_fl;
-  pip_valu_pkg::pip_fu_rsp_t         add_rsp[NLANES];
-  logic          [     NLANES-1:0]   cmp_valid;
-  logic          [     NLANES-1:0][63:0] cmp_data;
-  logic          [     NLANES-1:0][FFLAGS_W-1:0] cmp_fl;
+  tag_t tag_r[LAT];
+  tag_t arr;  // row returning this cycle
+  logic in_flight;  // rows issued earlier, not returning now
+  pip_eg_t rsp;
+  logic [FFLAGS_W-1:0] rsp_fl;
+  pip_valu_pkg::pip_fu_rsp_t add_rsp[NLANES];
+  logic [NLANES-1:0] cmp_valid;
+  logic [NLANES-1:0][63:0] cmp_data;
+  logic [NLANES-1:0][FFLAGS_W-1:0] cmp_fl;
 
   always_comb begin
     arr = mm_r ? tag_r[0] : tag_r[LAT-1];
@@ -192,15 +194,15 @@ module pip_perm_fred
   // ---------------------------------------------------------------------------------------
   // Partials per level
   // ---------------------------------------------------------------------------------------
-  pip_eg_t                 hold_r [NH];
-  logic    [     NH-1:0]   hold_v_r;
-  logic                    leaves_done_r;  // the last source EG was taken
-  logic                    fold_r;  // the fold or the lane steps have started
-  logic    [     NH-1:0]   k1_oh;  // lowest full level
-  logic    [     NH-1:0]   k2_oh;  // second lowest full level
-  pip_eg_t                 hold_k1;
-  pip_eg_t                 hold_k2;
-  pip_eg_t                 hold_arr;  // partial of the returning row's level
+  pip_eg_t          hold_r                                             [NH];
+  logic    [NH-1:0] hold_v_r;
+  logic             leaves_done_r;  // the last source EG was taken
+  logic             fold_r;  // the fold or the lane steps have started
+  logic    [NH-1:0] k1_oh;  // lowest full level
+  logic    [NH-1:0] k2_oh;  // second lowest full level
+  pip_eg_t          hold_k1;
+  pip_eg_t          hold_k2;
+  pip_eg_t          hold_arr;  // partial of the returning row's level
 
   always_comb begin
     logic seen1;
@@ -231,10 +233,10 @@ module pip_perm_fred
   // Leaves of the buffer head: identities for inactive and tail slots; for vfwredusum the
   // binary32 elements of each word, the upper one converted exactly to binary64.
   // ---------------------------------------------------------------------------------------
-  pip_eg_t                   leaf;
-  pip_eg_t                   leaf_lo;  // vfwredusum: lower element of each word (binary32)
-  pip_eg_t                   leaf_hi;  // vfwredusum: upper element converted to binary64
-  logic    [   NLANES-1:0]   leaf_nv;  // the conversion saw a signalling NaN
+  pip_eg_t              leaf;
+  pip_eg_t              leaf_lo;  // vfwredusum: lower element of each word (binary32)
+  pip_eg_t              leaf_hi;  // vfwredusum: upper element converted to binary64
+  logic    [NLANES-1:0] leaf_nv;  // the conversion saw a signalling NaN
 
   // Exact binary32 to binary64 conversion: {NV, result}
   function automatic logic [64:0] f_cvt(input logic [31:0] x);
@@ -306,31 +308,35 @@ module pip_perm_fred
   // Row selection, in priority: the returning row's next step, the fold start, the buffer
   // head. A row drives the units combinationally.
   // ---------------------------------------------------------------------------------------
-  logic                              row_valid;
-  rk_e                               row_kind;
-  logic          [        NH_W-1:0]  row_lvl;
-  logic          [      NLANES-1:0]  row_act;  // lane words that operate
-  logic          [             1:0]  row_eact;
-  logic                              row_s32;  // binary32 slots
-  logic                              row_wide;  // 1.0 * a (binary32) + c (binary64)
-  pip_eg_t                           row_a;
-  pip_eg_t                           row_c;
-  pip_eg_t                           x_src;  // vector the fold or lane steps continue from
-  logic                              arr_pair;  // returning value pairs at its level
-  logic                              arr_store;  // returning value is kept at its level
-  logic                              fold_go;
-  logic                              head_take;  // tree mode takes the head this cycle
-  logic                              head_store;  // ... into level 0 without a row
-  logic                              ord_issue;
-  logic                              res_done;  // the root returns: the result is final
-  logic          [            NH-1:0] hold_clr;
-  logic                              tree_mode;
-  logic                              arr_level;  // the returning row carries a pairing value
+  logic                 row_valid;
+  rk_e                  row_kind;
+  logic    [  NH_W-1:0] row_lvl;
+  logic    [NLANES-1:0] row_act;  // lane words that operate
+  logic    [       1:0] row_eact;
+  logic                 row_s32;  // binary32 slots
+  logic                 row_wide;  // 1.0 * a (binary32) + c (binary64)
+  pip_eg_t              row_a;
+  pip_eg_t              row_c;
+  pip_eg_t              x_src;  // vector the fold or lane steps continue from
+  logic                 arr_pair;  // returning value pairs at its level
+  logic                 arr_store;  // returning value is kept at its level
+  logic                 fold_go;
+  logic                 head_take;  // tree mode takes the head this cycle
+  logic                 head_store;  // ... into level 0 without a row
+  logic                 ord_issue;
+  logic                 res_done;  // the root returns: the result is final
+  logic    [    NH-1:0] hold_clr;
+  logic                 tree_mode;
+  logic                 arr_level;  // the returning row carries a pairing value
 
   assign tree_mode = !ord_r;
   assign arr_level = arr.valid && ((arr.kind == RK_PAIR) || (arr.kind == RK_WLEAF));
-  assign arr_pair = arr_level && hold_v_r[arr.lvl];
-  assign arr_store = arr_level && !hold_v_r[arr.lvl];
+  logic arr_full;  // the returning row's level holds a partial
+  assign arr_full = (hold_v_r & (NH'(1) << arr.lvl)) != '0;
+  logic arr_top;  // the returning value sums all 2^J_W source EGs
+  assign arr_top = arr_level && (32'(arr.lvl) == J_W);
+  assign arr_pair = arr_level && !arr_top && arr_full;
+  assign arr_store = arr_level && !arr_top && !arr_full;
   assign fold_go = tree_mode && leaves_done_r && !fold_r && !arr.valid && !in_flight &&
       (hold_v_r != '0);
 
@@ -357,6 +363,10 @@ module pip_perm_fred
       row_a     = hold_arr;
       row_c     = rsp;
       hold_clr  = NH'(1) << arr.lvl;
+    end else if (arr_top) begin
+      row_valid = 1'b1;
+      row_kind  = RK_LANE;
+      row_lvl   = '0;
     end else if (arr.valid && (arr.kind == RK_FOLD)) begin
       if (hold_v_r != '0) begin
         row_valid = 1'b1;
@@ -458,7 +468,7 @@ module pip_perm_fred
   // Head pops: tree mode takes it; ordered mode pops an EG without elements left.
   logic ord_pop;
   assign ord_pop = ord_r && head_valid && (!wait_r || arr.valid) && (rem == '0);
-  assign fb_pop = head_take || ord_pop;
+  assign fb_pop  = head_take || ord_pop;
 
   // ---------------------------------------------------------------------------------------
   // Units
@@ -560,7 +570,7 @@ module pip_perm_fred
   end
 
   assign o_fb_give = fb_pop;
-  assign o_ready = ready_r;
+  assign o_ready   = ready_r;
   logic any_tag;
   always_comb begin
     any_tag = 1'b0;
@@ -600,6 +610,9 @@ module pip_perm_fred
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (add_rsp[0].valid || cmp_valid[0]) |-> arr.valid)
   else $error("pip_perm_fred: unit response without a row");
+  a_top_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) arr_top |-> (hold_v_r == '0))
+  else $error("pip_perm_fred: partials left beside the top-level value");
   a_level_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     arr_store |-> !(head_store && (arr.lvl == '0)))
@@ -607,10 +620,6 @@ module pip_perm_fred
   a_fold_quiet :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) fold_go |-> !in_flight && !arr.valid)
   else $error("pip_perm_fred: fold started with a row in flight");
-  a_top_level :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    row_valid && (row_kind == RK_PAIR) |-> (32'(row_lvl) < NH))
-  else $error("pip_perm_fred: pairing above the highest level");
   a_fin_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) fin |-> $past(ready_r, VRF_RD_LAT))
   else $error("pip_perm_fred: FIN without a result");

@@ -79,7 +79,8 @@ package pip_perm_pkg;
     PH_TOLD   = 4'd5,  // vcompress tail: old destination
     PH_TAIL   = 4'd6,
     PH_FIN    = 4'd7,
-    PH_SINGLE = 4'd8   // MV or CMPL
+    PH_SINGLE = 4'd8,  // MV or CMPL
+    PH_TWAIT  = 4'd9   // vcompress: waits for the packed count (no step)
   } pip_perm_ph_e;
 
   // Token kinds at the result stage

@@ -15,7 +15,7 @@ module pip_perm_rdq
   import pip_pkg::*;
   import pip_perm_pkg::*;
 #(
-    parameter int unsigned RDQ_DEPTH = 4
+    parameter int unsigned RDQ_DEPTH = 2
 ) (
     // Clock and reset
     input  logic           i_clk,

@@ -30,7 +30,11 @@ module pip_perm_slide
     input  logic           [DB-1:0] i_v0b,
     // Pre-token and returned result credit (registered)
     output pip_perm_pre_t           o_pre,
-    output logic                    o_refund
+    output logic                    o_refund,
+    // vcompress packed count: first destination EG the source pass does not complete
+    // (registered, one pulse per instruction at the D1 + 1 of its last MASKW)
+    output logic                    o_cmp_done,
+    output logic           [ J_W:0] o_cmp_d
 );
 
   localparam int unsigned CK_W = DB_L2 + 1;  // element count of one EG, 0 .. DB
@@ -59,6 +63,63 @@ module pip_perm_slide
   always_ff @(posedge i_clk) begin
     if (d0_mw) cmask_r <= DLEN'(i_data);
     if (pre_src) m_r <= pre_bits;
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Packed count of vcompress: D0 of each MASKW counts its selected bits below vl per lane
+  // (hi_c is in bits of the mask word); D1 adds them to the running total; the last mask
+  // word reports D = total / EPE.
+  // ---------------------------------------------------------------------------------------
+  localparam int unsigned PC_W = 7;  // population count of a lane word
+  logic [  DLEN-1:0]           mw_bits;
+  logic [NLANES-1:0][PC_W-1:0] mw_pc;
+  logic                        p_valid_r;
+  logic                        p_first_r;
+  logic                        p_last_r;
+  logic [       1:0]           p_eew_r;
+  logic [NLANES-1:0][PC_W-1:0] p_pc_r;
+  logic [ CNT_W-1:0]           tot_r;
+  logic [ CNT_W-1:0]           tot;
+  logic                        mw_last;
+
+  assign mw_bits = DLEN'(i_data) & f_below_dlen(i_d0.hi_c);
+  assign mw_last = (i_d0.vj >> (3 + 32'(i_d0.eew))) == (i_d0.jhi >> (3 + 32'(i_d0.eew)));
+
+  for (genvar l = 0; l < NLANES; l++) begin : gen_mw_pc
+    pip_popcount #(
+        .WIDTH(64)
+    ) u_pc (
+        .i_data (mw_bits[64*l+:64]),
+        .o_count(mw_pc[l])
+    );
+  end
+
+  always_comb begin
+    tot = p_first_r ? '0 : tot_r;
+    for (int unsigned l = 0; l < NLANES; l++) tot = tot + CNT_W'(p_pc_r[l]);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      p_valid_r  <= 1'b0;
+      o_cmp_done <= 1'b0;
+    end else begin
+      p_valid_r  <= d0_mw && (i_d0.op == PERM_COMPRESS);
+      o_cmp_done <= p_valid_r && p_last_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (d0_mw) begin
+      p_first_r <= i_d0.first;
+      p_last_r  <= mw_last;
+      p_eew_r   <= i_d0.eew;
+      p_pc_r    <= mw_pc;
+    end
+    if (p_valid_r) begin
+      tot_r   <= tot;
+      o_cmp_d <= (J_W + 1)'(tot >> (DB_L2 - 32'(p_eew_r)));
+    end
   end
 
   // ---------------------------------------------------------------------------------------
@@ -282,18 +343,12 @@ module pip_perm_slide
       pre.data    = pip_eg_t'(comb);
       refund      = !wrap;
     end else if (c_tail) begin
+      // Tail steps start at the first EG the source pass did not complete (w >= D)
       pre.lo_c    = '0;
       pre.mask_en = 1'b0;
       pre.data    = pip_eg_t'(held_r);
-      if (w < c_dcur_r) begin
-        // Emitted during the source pass; the last EG still closes the instruction
-        pre.valid = c_r.last;
-        pre.tk    = TK_NOWR;
-        refund    = !c_r.last;
-      end else begin
-        pre.valid = 1'b1;
-        pre.hi_c  = (w == c_dcur_r) ? OFS_W'(c_off_r) : '0;
-      end
+      pre.valid   = 1'b1;
+      pre.hi_c    = (w == c_dcur_r) ? OFS_W'(c_off_r) : '0;
     end
   end
 
@@ -348,6 +403,9 @@ module pip_perm_slide
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     c_valid_r && c_cmp |-> (OFS_W'(c_ck_r) <= epe))
   else $error("pip_perm_slide: more packed elements than slots");
+  a_tail_from_d :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) c_valid_r && c_tail |-> (w >= c_dcur_r))
+  else $error("pip_perm_slide: vcompress tail step for an EG its source pass wrote");
   a_ctrl_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
       {a_valid_r, b_valid_r, c_valid_r, o_pre.valid, o_refund}

@@ -14,28 +14,31 @@ module pip_perm_step
   import pip_perm_pkg::*;
 (
     // Clock and reset
-    input  logic           i_clk,
-    input  logic           i_rst_n,
+    input  logic                   i_clk,
+    input  logic                   i_rst_n,
     // Issue from the scheduler
-    input  logic           i_iss_valid,
-    output logic           o_iss_ready,
-    input  pip_iss_t       i_iss,
+    input  logic                   i_iss_valid,
+    output logic                   o_iss_ready,
+    input  pip_iss_t               i_iss,
     // Scoreboard hazard check
-    output pip_hz_req_t    o_hz_req,
-    input  logic           i_hz_ok,
+    output pip_hz_req_t            o_hz_req,
+    input  logic                   i_hz_ok,
     // Launch into the launched-step queue
-    output logic           o_launch,
-    output pip_perm_step_t o_step,
-    input  logic           i_rdq_ready,
+    output logic                   o_launch,
+    output pip_perm_step_t         o_step,
+    input  logic                   i_rdq_ready,
     // Credits: result queue, old-destination queue, FP reduction buffer
-    input  logic           i_res_avail,
-    output logic           o_res_take,
-    input  logic           i_old_avail,
-    output logic           o_old_take,
-    input  logic           i_fb_avail,
-    output logic           o_fb_take,
+    input  logic                   i_res_avail,
+    output logic                   o_res_take,
+    input  logic                   i_old_avail,
+    output logic                   o_old_take,
+    input  logic                   i_fb_avail,
+    output logic                   o_fb_take,
+    // vcompress packed count: first destination EG its source pass does not complete
+    input  logic                   i_cmp_done,
+    input  logic           [J_W:0] i_cmp_d,
     // Status
-    output logic           o_idle
+    output logic                   o_idle
 );
 
   // ---------------------------------------------------------------------------------------
@@ -141,8 +144,7 @@ module pip_perm_step
           ph_next = f_first_ph(d, j1);
           j_next  = j1;
         end else if (d.op == PERM_COMPRESS) begin
-          ph_next = d.vta ? PH_TAIL : PH_TOLD;
-          j_next  = '0;
+          ph_next = PH_TWAIT;
         end else if (is_red) begin
           ph_next = PH_FIN;
         end else begin
@@ -181,6 +183,7 @@ module pip_perm_step
   logic           [OFS_W-1:0] b_hi;
   logic           [OFS_W-1:0] b_ob;
   logic           [OFS_W-1:0] b_zl;
+  logic           [OFS_W-1:0] b_mw;  // bits below vl of mask word mw (vcompress MASKW)
   logic                       mword;  // the step's bounds are in bits of a mask word
 
   assign rho_n = 3'(-d.rho);
@@ -225,6 +228,7 @@ module pip_perm_step
   assign b_hi = mword ? f_mbound(d.vl, j) : f_bound(d.vl, j, d.sew);
   assign b_ob = (d.op == PERM_SLIDEUP) ? f_bound(d.offc, j, d.sew) : '0;
   assign b_zl = (d.op == PERM_SLIDEDOWN) ? f_bound(d.zl, j, d.sew) : epe;
+  assign b_mw = f_mbound(d.vl, mw);
 
   always_comb begin
     st         = '0;
@@ -307,6 +311,11 @@ module pip_perm_step
           st.rd_en = 1'b1;
           st.role  = (d.op == PERM_COMPRESS) ? ROLE_VS1 : ROLE_VS2;
           st.word  = ((d.op == PERM_COMPRESS) ? d.vs1_base : d.vs2_base) + pip_word_t'(mw);
+          if (d.op == PERM_COMPRESS) begin
+            // Packed count: the bound is in bits of the mask word
+            st.first = (j == '0);
+            st.hi_c  = b_mw;
+          end
         end
       end
       PH_MAIN: begin
@@ -358,7 +367,7 @@ module pip_perm_step
       end
       PH_TAIL: begin
         st.kind    = K_TAIL;
-        st.maybe   = 1'b1;
+        st.emit    = 1'b1;
         st.last    = (j == d.j_hi);
         st.use_old = !d.vta;
       end
@@ -402,16 +411,25 @@ module pip_perm_step
   assign o_old_take = o_launch && need_old;
   assign o_fb_take = o_launch && need_fb;
   assign o_step = hz_r;
-  assign hz_load = iq_valid && (!hz_valid_r || o_launch);
-  assign iq_pop = hz_load && done_next;
+  // vcompress tail phase: no step until the packed count is known; then the tail starts at
+  // the first destination EG D the source pass did not complete (or one CMPL when it
+  // completed all of them), so no word the pass wrote is read back.
+  logic         twait;
+  logic         cmp_ready_r;
+  logic [J_W:0] cmp_d_r;
+
+  assign twait   = !fresh_r && (ph_r == PH_TWAIT);
+  assign hz_load = iq_valid && !twait && (!hz_valid_r || o_launch);
+  assign iq_pop  = hz_load && done_next;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      hz_valid_r <= 1'b0;
-      fresh_r    <= 1'b1;
-      ph_r       <= PH_START;
-      j_r        <= '0;
-      c_r        <= '0;
+      hz_valid_r  <= 1'b0;
+      fresh_r     <= 1'b1;
+      ph_r        <= PH_START;
+      j_r         <= '0;
+      c_r         <= '0;
+      cmp_ready_r <= 1'b0;
     end else begin
       if (hz_load) begin
         hz_valid_r <= 1'b1;
@@ -422,7 +440,21 @@ module pip_perm_step
       end else if (o_launch) begin
         hz_valid_r <= 1'b0;
       end
+      if (twait && cmp_ready_r) begin
+        if (cmp_d_r > (J_W + 1)'(d.j_hi)) begin
+          ph_r <= PH_SINGLE;
+        end else begin
+          ph_r <= d.vta ? PH_TAIL : PH_TOLD;
+          j_r  <= J_W'(cmp_d_r);
+        end
+      end
+      if (i_cmp_done) cmp_ready_r <= 1'b1;
+      else if (twait) cmp_ready_r <= 1'b0;
     end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_cmp_done) cmp_d_r <= i_cmp_d;
   end
 
   always_ff @(posedge i_clk) begin
@@ -465,9 +497,12 @@ module pip_perm_step
   a_fresh_pos :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !fresh_r |-> iq_valid)
   else $error("pip_perm_step: stepping position without an instruction");
+  a_cmp_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cmp_done |-> !cmp_ready_r)
+  else $error("pip_perm_step: packed count reported twice");
   a_ctrl_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
-      {hz_valid_r, fresh_r, iq_valid, o_launch}
+      {hz_valid_r, fresh_r, iq_valid, o_launch, cmp_ready_r}
   ))
   else $error("pip_perm_step: control unknown");
 `endif
