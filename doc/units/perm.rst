@@ -274,8 +274,11 @@ until the last scheduled token, and the head may be granted when ``VRF_RD_LAT + 
 the grant ``rem`` becomes ``VRF_RD_LAT + Lc - 1``, otherwise it counts down to 0. Tokens
 therefore leave in step order and never collide; a bubble appears only where an instruction
 of a shorter path follows one of a longer path. A FIN with ``wait`` is granted only when its
-reduction result is ready (integer tree done or FP engine done); the readiness is cleared at
-that grant. The request stays valid once shown (``rem`` only decreases; readiness stays set).
+reduction datapath reports the result *ready*: the result is final, or it will be final by the
+FIN's data cycle VRF_RD_LAT cycles later (integer tree: at most VRF_RD_LAT steps left; FP
+tree: the root row returns within VRF_RD_LAT - 1 cycles); the readiness is cleared at that
+grant (a grant before the result is final leaves no ready flag behind). The request stays
+valid once shown (``rem`` only decreases; readiness stays set).
 
 Datapaths
 ---------
@@ -339,10 +342,12 @@ or, xor, maxu; all ones for and, minu; the largest signed value for min; the sma
 for vwredsum(u) adjacent element pairs are sign- (zero-) extended to 2 x SEW and added. D1: per
 lane ``acc = first ? x : acc op x`` at the destination width (partitioned 64-bit operation). After
 the last SRC (``vj = j_hi``) the accumulator goes through log2(NLANES) cross-lane steps (lane i with
-lane i + N/2^(l+1)), three in-word steps (upper with lower 32, 16 and 8 bits, each only while the
-element width is at most that size) and a step combining vs1's element, one step per cycle on
-NLANES/2 partitioned ALUs (one reduction at a time: the next one's steps follow its FIN). The result
-is held with a ready flag, set 6 + log2(NLANES) cycles after the last SRC's D0, for the FIN.
+lane i + N/2^(l+1)), the in-word steps the destination width w (log2 bytes) needs (upper with
+lower 32, 16 and 8 bits: ``3 - w`` steps, the wider ones are skipped) and a step combining vs1's
+element, one step per cycle on NLANES/2 partitioned ALUs (one reduction at a time: the next
+one's steps follow its FIN). The tree starts in the D1 of the last SRC and has
+``log2(NLANES) + 3 - w + 1`` steps; the FIN is ready (may be granted) once at most VRF_RD_LAT
+steps are left, so its data cycle follows the last step at once.
 All integer operations are associative and commutative modulo 2^width, so the result equals the
 model's element-order result.
 
@@ -504,7 +509,8 @@ slides                1 + n + o
 vrgather.vv           n x (1 + NSRC) + o (+ n for vrgatherei16 at SEW 8): EG-squared
 vrgather.vx/.vi       n x 2 + o
 vcompress             (mask words) + m + 1 (wait) + max(n - D, 1) + (n - D if vta = 0)
-integer reductions    1 + m + 1; the FIN passes 6 + log2(NLANES) cycles after the last SRC's D0
+integer reductions    1 + m + 1; the FIN's token leaves ``log2(NLANES) + 3 - w + 5`` cycles
+                      after the last SRC's D0
 FP reductions         1 + m + 1 steps; see below for the result
 vcpop, vfirst         mask words; vmsbf/vmsif/vmsof: words + o; viota: n + words + o
 vmv.x.s, vfmv.f.s     1

@@ -21,7 +21,7 @@ module pip_perm
     parameter int unsigned RES_CREDITS = resq_depth(32'(UNIT_PERM)),
     parameter int unsigned RDQ_DEPTH   = 2,
     parameter int unsigned OLDQ_DEPTH  = 4,
-    parameter int unsigned FBUF_DEPTH  = 2
+    parameter int unsigned FBUF_DEPTH  = 6
 ) (
     // Clock and reset
     input  logic                     i_clk,

@@ -55,6 +55,9 @@ module pip_perm_fred
   if (FBUF_DEPTH < 1) begin : gen_depth_check
     $error("pip_perm_fred: FBUF_DEPTH must be at least 1");
   end
+  if (VRF_RD_LAT > LAT) begin : gen_lat_check
+    $error("pip_perm_fred: the early FIN grant needs VRF_RD_LAT <= the adder latency");
+  end
 
   // Row kinds
   typedef enum logic [2:0] {
@@ -515,7 +518,9 @@ module pip_perm_fred
   // State
   // ---------------------------------------------------------------------------------------
   logic ready_r;
+  logic taken_r;  // the FIN was granted while the root row was in flight
   logic last_taken;
+  logic root_late;  // the root row returns soon enough for a FIN granted now
 
   assign last_taken = head_take && head.last;
 
@@ -528,6 +533,7 @@ module pip_perm_fred
       wait_r        <= 1'b0;
       done_r        <= '0;
       ready_r       <= 1'b0;
+      taken_r       <= 1'b0;
     end else begin
       tag_r[0].valid <= row_valid;
       tag_r[0].kind  <= row_kind;
@@ -548,8 +554,14 @@ module pip_perm_fred
       else if (arr.valid && ord_r) wait_r <= 1'b0;
       if (ord_issue) done_r <= done_r | (FEPE'(1) << nxt);
       else if (ord_pop) done_r <= '0;
-      if ((ord_pop && head.last) || res_done) ready_r <= 1'b1;
-      else if (i_fin_take) ready_r <= 1'b0;
+      // A FIN granted while the root row was in flight leaves no ready flag behind.
+      if ((ord_pop && head.last) || res_done) begin
+        ready_r <= !(taken_r || i_fin_take);
+        taken_r <= 1'b0;
+      end else if (i_fin_take) begin
+        if (ready_r) ready_r <= 1'b0;
+        else taken_r <= 1'b1;
+      end
     end
   end
 
@@ -569,8 +581,22 @@ module pip_perm_fred
     end
   end
 
+  // The FIN's data cycle comes VRF_RD_LAT cycles after its grant: once the root row returns
+  // within VRF_RD_LAT - 1 cycles (tag stage LAT - VRF_RD_LAT or later), the result is in
+  // acc_r by then.
+  always_comb begin
+    root_late = 1'b0;
+    if (mm_r) begin
+      root_late = tag_r[0].valid && (tag_r[0].kind == RK_ROOT);
+    end else begin
+      for (int unsigned i = LAT - VRF_RD_LAT; i < LAT; i++) begin
+        root_late |= tag_r[i].valid && (tag_r[i].kind == RK_ROOT);
+      end
+    end
+  end
+
   assign o_fb_give = fb_pop;
-  assign o_ready   = ready_r;
+  assign o_ready   = ready_r || (root_late && !taken_r);
   logic any_tag;
   always_comb begin
     any_tag = 1'b0;
@@ -621,8 +647,11 @@ module pip_perm_fred
   assert property (@(posedge i_clk) disable iff (!i_rst_n) fold_go |-> !in_flight && !arr.valid)
   else $error("pip_perm_fred: fold started with a row in flight");
   a_fin_ready :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) fin |-> $past(ready_r, VRF_RD_LAT))
-  else $error("pip_perm_fred: FIN without a result");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fin |-> !any_tag && !wait_r)
+  else $error("pip_perm_fred: FIN before its result");
+  a_take_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_fin_take |-> o_ready)
+  else $error("pip_perm_fred: FIN granted without its result");
   a_ctrl_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
       {go, head_valid, wait_r, ready_r, row_valid, arr.valid, hold_v_r}

@@ -4,11 +4,14 @@
 //   widening sums vwredsumu / vwredsum. Source elements that are inactive or at or above vl
 //   are replaced by the operation's identity (widening: adjacent pairs are extended and
 //   added); each lane accumulates its word element-wise; after the last source EG the lanes
-//   are combined in log2(NLANES) steps, the elements of the remaining word in up to three
-//   halving steps, and vs1's element 0 in a last step, one step per cycle on one set of
-//   NLANES / 2 partitioned ALUs. The result waits for the FIN step with a ready flag.
-// Latency: D0 identity and pairing, D1 accumulation, then 4 + log2(NLANES) cycles to the
-//   ready flag. FIN: pre-token registered at the end of its D0 (token on o_res at D0 + 2).
+//   are combined in log2(NLANES) steps, the elements of the remaining word in the halving
+//   steps the element width needs (3 - log2 bytes of the width), and vs1's element 0 in a last
+//   step, one step per cycle on one set of NLANES / 2 partitioned ALUs. The ready flag for the
+//   FIN is raised VRF_RD_LAT - 1 cycles before the last step, so that the FIN's data cycle
+//   follows the result at once.
+// Latency: D0 identity and pairing, D1 accumulation, then log2(NLANES) + 3 - w + 1 tree steps
+//   (w = log2 bytes of the destination width). FIN: pre-token registered at the end of its D0
+//   (token on o_res at D0 + 2).
 module pip_perm_red
   import pip_cfg_pkg::*;
   import pip_pkg::*;
@@ -188,7 +191,12 @@ module pip_perm_red
   logic [1:0] t_w_r;
   logic [63:0] res_r;
   logic ready_r;
+  logic taken_r;  // the FIN was granted before the last step
   logic t_done;
+  logic [NT_W-1:0] t_word_end;  // first level after the in-word steps of the width
+  logic [NT_W-1:0] t_lvl_nxt;
+  logic [NT_W-1:0] t_left;  // tree steps left, the current one included
+  logic early;  // the FIN may be granted: its data cycle comes after the last step
 
   always_comb begin
     t_nxt = t_r;
@@ -212,11 +220,22 @@ module pip_perm_red
 
   assign t_done = t_busy_r && (32'(t_lvl_r) == NT - 1);
 
+  // In-word steps wider than the element are skipped: after the lane steps and the
+  // 3 - w needed halvings the next step is the vs1 step.
+  assign t_word_end = NT_W'(NL_L2) + NT_W'(2'd3 - t_w_r);
+  always_comb begin
+    t_lvl_nxt = t_lvl_r + NT_W'(1);
+    if (t_lvl_nxt == t_word_end) t_lvl_nxt = NT_W'(NT - 1);
+    t_left = (t_lvl_r < t_word_end) ? (t_word_end - t_lvl_r + NT_W'(1)) : NT_W'(1);
+  end
+  assign early = t_busy_r && (32'(t_left) <= VRF_RD_LAT);
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       t_busy_r <= 1'b0;
       t_lvl_r  <= '0;
       ready_r  <= 1'b0;
+      taken_r  <= 1'b0;
     end else begin
       if (a_valid_r && a_lastsrc) begin
         t_busy_r <= 1'b1;
@@ -224,10 +243,16 @@ module pip_perm_red
       end else if (t_done) begin
         t_busy_r <= 1'b0;
       end else if (t_busy_r) begin
-        t_lvl_r <= t_lvl_r + NT_W'(1);
+        t_lvl_r <= t_lvl_nxt;
       end
-      if (t_done) ready_r <= 1'b1;
-      else if (i_fin_take) ready_r <= 1'b0;
+      // A FIN granted early (before the last step) leaves no ready flag behind.
+      if (t_done) begin
+        ready_r <= !(taken_r || i_fin_take);
+        taken_r <= 1'b0;
+      end else if (i_fin_take) begin
+        if (ready_r) ready_r <= 1'b0;
+        else taken_r <= 1'b1;
+      end
     end
   end
 
@@ -243,7 +268,7 @@ module pip_perm_red
     if (go && (i_d0.kind == K_VS1)) s1_r <= i_data[0];
   end
 
-  assign o_ready = ready_r;
+  assign o_ready = ready_r || (early && !taken_r);
   assign o_idle  = !a_valid_r && !t_busy_r && !ready_r;
 
   // FIN: the result into element 0 of vd (f_fin_pre, the result merge of both reduction
@@ -264,8 +289,11 @@ module pip_perm_red
 
 `ifndef SYNTHESIS
   a_fin_ready :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) fin |-> $past(ready_r, VRF_RD_LAT))
-  else $error("pip_perm_red: FIN without a result");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fin |-> !t_busy_r)
+  else $error("pip_perm_red: FIN before the last tree step");
+  a_take_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_fin_take |-> o_ready)
+  else $error("pip_perm_red: FIN granted without its result");
   a_no_overlap :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) a_valid_r && a_lastsrc |-> !t_busy_r)
   else $error("pip_perm_red: reduction tree still busy");
