@@ -587,6 +587,54 @@ word order; controls never unknown after reset.
 Status
 ------
 
-This revision of the specification (tree-ordered FP reductions on private adders, the
-vcompress tail from the packed count, v0 bits selected a cycle before D0, 12 result credits)
-is written before its RTL. What was run on the RTL is listed here when it lands.
+Run on this RTL (designer's checks):
+
+* Verilator ``-Wall`` lint and slang lint with ``pip_perm`` as the top at both configurations
+  (``-f rtl/<config>.f``): clean but for two unused parameters of ``pip_secded_pkg``, which only
+  a ``pip_perm`` top leaves unused; Verible format check of ``rtl/perm``: clean.
+* Reference model self-test (``make -C dv/model test``): passed, with directed checks of the
+  tree order (a sum whose tree and element-order results differ, masked and tail identities).
+* The unit bench ``dv/tests/perm`` as it stands was written against the previous revision of
+  this document: its random, reset and dec_ranges tests compare every word, flag and scalar with
+  the model; its throughput and latency tests check the previous credit limit (8 tokens per 12
+  cycles) and the previous FP reduction times, and its step plan of vcompress is the previous
+  one. On the RTL before the vcompress change (the FP tree, 12 credits) it passed 6 of 8 tests
+  at Edge-DSP (throughput and latency failed on those timing expectations only). A private
+  copy with this revision's vcompress step program and 12 credits (not in the repository) passed
+  its random (seeds 61, 62, 66, 67 with decoded ranges), reset (68) tests at Sensor-Hub on the
+  final RTL.
+* A private timing probe (not in the repository) issued one instruction at a time into an idle
+  unit at Edge-DSP with checks and grants at once and credits back 2 cycles after each token;
+  cycles from acceptance to the token on ``o_res`` (the VRF write follows 2 cycles later,
+  writeback specification):
+
+  ===================================== ===========================================
+  instruction (Edge-DSP)                measured
+  ===================================== ===========================================
+  vfredusum.vs FP32 LMUL 8 vl 128       token in cycle 66 (VRF write 68; target 80)
+  vfredmax.vs FP32 LMUL 8 vl 128        token in cycle 37
+  vfredusum.vs FP64 LMUL 8 vl 64        token in cycle 61
+  vfwredusum.vs FP32 LMUL 4 vl 64       token in cycle 56
+  vfredosum.vs FP32 LMUL 8 vl 128       ORDERED_FIGURE
+  vredsum.vs SEW 32 LMUL 8 vl 128       token in cycle 30 (VRF write 32; target 32)
+  vslidedown.vx, vslideup.vx,           16 tokens in 16 consecutive cycles (first in
+  vslide1down.vx, vslide1up.vx LMUL 8   cycle 12 or 13)
+  vcompress.vm SEW 32 LMUL 8, vta = 1   last token in cycle 28 (all selected), 36 (half),
+                                        44 (none); vta = 0, half: 46
+  vrgather.vv SEW 32 LMUL 1 / LMUL 8    2 tokens in cycles 10 and 13 / 16 tokens up to
+                                        cycle 279 (EG-squared)
+  ===================================== ===========================================
+
+* Top-level bench at Sensor-Hub (``top_vpu``: rand_perm, rand_perm_mix, perm_ecc,
+  trace_perm) and Edge-DSP (bench_vfmacc, bench_sfma): see the figures in the commit that
+  lands this revision (:doc:`syn` for synthesis).
+
+Not run: the unit tests that are to be written from this revision, formal checks of the FP
+engine's control.
+
+Not built
+---------
+
+Everything specified above is built. Known limits: vcompress with few selected elements stays
+below 0.5 EG per cycle (``n - D`` tail steps after the pass); vrgather.vv is EG-squared;
+masked-undisturbed slides are limited to 4 tokens per 10 cycles by OLDQ_DEPTH.

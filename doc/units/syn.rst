@@ -284,6 +284,31 @@ RTL. Slack is at the slow corner before placement.
     in 26 levels), the tightest register path of the units run here; if placement takes it,
     the clamp of the shift amount (``r2_sh``) can move into stage 1, beside the exponent.
 
+pip_perm at Sensor-Hub
+----------------------
+
+``flock /tmp/pip-synth.lock make synth CONFIG=sensor_hub SYN_TOP=pip_perm BUILD=build-syn``,
+post-synthesis, 2,000 ps, on two states of the RTL:
+
+=============================== ======= ======= ======= ======= ======= ======= =======
+RTL                             cells   flops   WC      BC      WC      WC      BC
+                                                worst   worst   reg-reg in-reg  hold
+=============================== ======= ======= ======= ======= ======= ======= =======
+before: element-order FP         83,692   8,389      23     618     650      23     -12
+reductions on one private
+``pip_fma`` and ``pip_fpmisc``,
+8 result credits
+after: tree-ordered FP           AFTER_CELLS
+reductions (NLANES adder-only
+``pip_fma``, ``pip_perm_fcmp``),
+12 credits, v0 bits a cycle
+early, vcompress packed count
+=============================== ======= ======= ======= ======= ======= ======= =======
+
+Before, the worst paths were ``i_v0`` -> ``u_red.a_x_r`` (input to register, +23 ps at WC: the
+v0 bit select of the step's EG, the active mask and the first accumulation step in one cycle)
+and ``u_rdq.dl_r`` -> ``u_red.a_x_r`` (+650 ps register to register). AFTER_PATHS
+
 Cell counts and Sensor-Hub partitions
 -------------------------------------
 
@@ -295,16 +320,16 @@ configuration):
 ================== ============ ============ ================================================
 unit               Edge-DSP     Sensor-Hub   instances in Sensor-Hub pip_top
 ================== ============ ============ ================================================
-pip_fma            ~34,000 e    = Edge-DSP   2 (one per lane) + 1 private in pip_perm_fred
+pip_fma            ~34,000 e    = Edge-DSP   2 (one per lane) + 2 adder-only in pip_perm_fred
 pip_imul           ~24,000 e    = Edge-DSP   2
 pip_div            ~16,500 e    = Edge-DSP   2
-pip_fpmisc         ~10,000 e    = Edge-DSP   2 + 1 private in pip_perm_fred
+pip_fpmisc         ~10,000 e    = Edge-DSP   2
 pip_cluster_lane    81,746      = Edge-DSP   2 (the four units above and their glue)
 pip_valu_lane       10,665      = Edge-DSP   2
 pip_vrf_slice       34,745 e     22,383      2 (half the rows of Edge-DSP)
 pip_seq (CH 0)      63,360 e     37,540      3 (ARITH0, 1, 2: three parameter sets)
 pip_wb             161,751       73,862      1 (17,157 flops)
-pip_perm           138,761      not run      1
+pip_perm           138,761 e    PERM_SH      1 (see "pip_perm at Sensor-Hub")
 pip_lsu            128,559 e    116,848      1 (read data buffer in flops, no macro)
 pip_hif             60,415       31,274      1 (IB of 8 entries instead of 16)
 pip_sched           18,410 e    not run      1

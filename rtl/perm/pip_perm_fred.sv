@@ -469,9 +469,18 @@ module pip_perm_fred
   end
 
   // Head pops: tree mode takes it; ordered mode pops an EG without elements left.
-  logic ord_pop;
-  assign ord_pop = ord_r && head_valid && (!wait_r || arr.valid) && (rem == '0);
-  assign fb_pop  = head_take || ord_pop;
+  // Ordered sums: an EG is popped in the cycle its last active element issues (or at once when
+  // it has none); the result is final when the last EG is popped and its last element has
+  // returned.
+  logic            ord_pop;
+  logic            ord_last_r;  // the last EG of an ordered sum was popped
+  logic            ord_final;
+  logic [FEPE-1:0] rem_left;
+  assign rem_left = rem & ~(ord_issue ? (FEPE'(1) << nxt) : '0);
+  assign ord_pop = ord_r && head_valid && (rem_left == '0);
+  assign ord_final = ord_r && (ord_last_r || (ord_pop && head.last)) && !ord_issue &&
+      (!wait_r || arr.valid);
+  assign fb_pop = head_take || ord_pop;
 
   // ---------------------------------------------------------------------------------------
   // Units
@@ -534,6 +543,7 @@ module pip_perm_fred
       done_r        <= '0;
       ready_r       <= 1'b0;
       taken_r       <= 1'b0;
+      ord_last_r    <= 1'b0;
     end else begin
       tag_r[0].valid <= row_valid;
       tag_r[0].kind  <= row_kind;
@@ -552,10 +562,12 @@ module pip_perm_fred
       end
       if (ord_issue) wait_r <= 1'b1;
       else if (arr.valid && ord_r) wait_r <= 1'b0;
-      if (ord_issue) done_r <= done_r | (FEPE'(1) << nxt);
-      else if (ord_pop) done_r <= '0;
+      if (ord_pop) done_r <= '0;
+      else if (ord_issue) done_r <= done_r | (FEPE'(1) << nxt);
+      if (vs1_go || ord_final) ord_last_r <= 1'b0;
+      else if (ord_pop && head.last) ord_last_r <= 1'b1;
       // A FIN granted while the root row was in flight leaves no ready flag behind.
-      if ((ord_pop && head.last) || res_done) begin
+      if (ord_final || res_done) begin
         ready_r <= !(taken_r || i_fin_take);
         taken_r <= 1'b0;
       end else if (i_fin_take) begin
@@ -586,7 +598,12 @@ module pip_perm_fred
   // acc_r by then.
   always_comb begin
     root_late = 1'b0;
-    if (mm_r) begin
+    if (ord_r) begin
+      // The one element in flight after the last EG's pop is the last one.
+      for (int unsigned i = LAT - VRF_RD_LAT; i < LAT; i++) begin
+        root_late |= ord_last_r && tag_r[i].valid;
+      end
+    end else if (mm_r) begin
       root_late = tag_r[0].valid && (tag_r[0].kind == RK_ROOT);
     end else begin
       for (int unsigned i = LAT - VRF_RD_LAT; i < LAT; i++) begin
@@ -602,7 +619,7 @@ module pip_perm_fred
     any_tag = 1'b0;
     for (int unsigned i = 0; i < LAT; i++) any_tag |= tag_r[i].valid;
   end
-  assign o_idle = fb_empty && !wait_r && !ready_r && !any_tag;
+  assign o_idle = fb_empty && !wait_r && !ready_r && !any_tag && !ord_last_r;
 
   // FIN: the accumulator into element 0 of vd (f_fin_pre, the result merge of both reduction
   // datapaths). The data fields load at a FIN and have no reset; valid and pop_old are control
