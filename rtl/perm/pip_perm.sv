@@ -19,9 +19,9 @@ module pip_perm
   import pip_perm_pkg::*;
 #(
     parameter int unsigned RES_CREDITS = resq_depth(32'(UNIT_PERM)),
-    parameter int unsigned RDQ_DEPTH   = 4,
+    parameter int unsigned RDQ_DEPTH   = 2,
     parameter int unsigned OLDQ_DEPTH  = 4,
-    parameter int unsigned FBUF_DEPTH  = 2
+    parameter int unsigned FBUF_DEPTH  = 6
 ) (
     // Clock and reset
     input  logic                     i_clk,
@@ -75,6 +75,8 @@ module pip_perm
   logic                                       fb_give;
   logic                                       refund;
   logic                                       step_idle;
+  logic                                       cmp_done;
+  logic           [                    J_W:0] cmp_d;
   logic           [$clog2(RES_CREDITS+1)-1:0] res_count;
   logic           [ $clog2(OLDQ_DEPTH+1)-1:0] old_count;
   logic           [ $clog2(FBUF_DEPTH+1)-1:0] fb_count;
@@ -96,6 +98,8 @@ module pip_perm
       .o_old_take (old_take),
       .i_fb_avail (fb_avail),
       .o_fb_take  (fb_take),
+      .i_cmp_done (cmp_done),
+      .i_cmp_d    (cmp_d),
       .o_idle     (step_idle)
   );
 
@@ -173,11 +177,15 @@ module pip_perm
   );
 
   // ---------------------------------------------------------------------------------------
-  // Data cycle D0: read data, v0 bits of the step's EG (element layout) and mask word
+  // Data cycle D0: read data; v0 bits of the step's EG (element layout) and mask word,
+  // selected one cycle before D0 (the step in the last delay register) and registered, so
+  // that i_v0 reaches a register through the bit select only.
   // ---------------------------------------------------------------------------------------
   pip_eg_t                    d0_data;
   logic    [  DB-1:0]         v0b;
   logic    [DLEN-1:0]         v0w;
+  logic    [  DB-1:0]         v0b_nxt;
+  logic    [DLEN-1:0]         v0w_nxt;
   logic    [     3:0][DB-1:0] v0b_u;
   logic                       old_push;
   logic                       red_fin_take;
@@ -194,17 +202,25 @@ module pip_perm
     always_comb begin
       v0b_u[u] = '0;
       for (int unsigned i = 0; i < NV; i++) begin
-        if (32'(d0.vj) == i) v0b_u[u] = DB'(view[i]);
+        if (32'(pre_step.vj) == i) v0b_u[u] = DB'(view[i]);
       end
     end
   end
 
-  assign v0b = v0b_u[d0.eew];
+  assign v0b_nxt = v0b_u[pre_step.eew];
 
   always_comb begin
-    v0w = '0;
+    v0w_nxt = '0;
     for (int unsigned k = 0; k < EGS_PER_REG; k++) begin
-      if (32'(d0.vj) == k) v0w = i_v0[k*DLEN+:DLEN];
+      if (32'(pre_step.vj) == k) v0w_nxt = i_v0[k*DLEN+:DLEN];
+    end
+  end
+
+  // Datapath registers: loaded for every step one cycle before its D0.
+  always_ff @(posedge i_clk) begin
+    if (pre_valid) begin
+      v0b <= v0b_nxt;
+      v0w <= v0w_nxt;
     end
   end
 
@@ -229,7 +245,9 @@ module pip_perm
       .i_data     (d0_data),
       .i_v0b      (v0b),
       .o_pre      (pre[PATH_SLIDE]),
-      .o_refund   (refund)
+      .o_refund   (refund),
+      .o_cmp_done (cmp_done),
+      .o_cmp_d    (cmp_d)
   );
 
   pip_perm_gather u_gather (
