@@ -19,7 +19,8 @@ Conventions
   the same cycle wins); W1P write 1 for a one-cycle pulse, reads zero.
 - Reset "--": the value comes from the hardware: configuration values from the
   configuration; counters, logs, error counts and QUIESCE.ACK are zero after reset.
-- Reset "--" of LANE_CG.OFF: zero after reset (every lane clocked).
+- Reset "--" of LANE_CG.OFF: zero in the first cycle after reset (every lane clocked); the
+  enabled lanes close once the VRF initialization is done and the block is idle.
 - 64-bit registers (offsets 0x068, 0x070 and from 0x100) occupy two words, low half first.
   Read the low half, then the high half: the low-half read captures the whole register and
   the high-half read returns the captured upper 32 bits.
@@ -61,6 +62,9 @@ offset  register             function
 0x148   RD_LAT_HIST[0..7]    AXI read latency histogram, 8 bytes apart (0x148 to 0x180):
                              0-15, 16-31, 32-63, 64-95, 96-127, 128-191, 192-255,
                              256 and more cycles
+0x188   CG_LANE_GATED        lane-cycles with the lane's clock gate closed (64-bit counter)
+0x190   CG_UNIT_GATED        cluster-unit-cycles with the unit's clock gate closed (64-bit
+                             counter; FMA, FP miscellaneous, multiplier, divider per lane)
 ======= ==================== ===========================================================
 
 Fields
@@ -98,6 +102,8 @@ offset register            field               bits    access reset      descrip
 0x014                      RD_LAT_HIST5        [14]    W1C    0x0        RD_LAT_HIST5 wrapped to zero.
 0x014                      RD_LAT_HIST6        [15]    W1C    0x0        RD_LAT_HIST6 wrapped to zero.
 0x014                      RD_LAT_HIST7        [16]    W1C    0x0        RD_LAT_HIST7 wrapped to zero.
+0x014                      CG_LANE_GATED       [17]    W1C    0x0        CG_LANE_GATED wrapped to zero.
+0x014                      CG_UNIT_GATED       [18]    W1C    0x0        CG_UNIT_GATED wrapped to zero.
 0x018  ERR_CTRL            CE_LOG_CLR          [0]     W1P    0x0        Write 1: re-arm the corrected-error log (clear
                                                                          VALID).
 0x018                      UE_LOG_CLR          [1]     W1P    0x0        Write 1: re-arm the uncorrectable-error log.
@@ -117,8 +123,10 @@ offset register            field               bits    access reset      descrip
 0x030  QUIESCE             REQ                 [0]     RW     0x0        Quiesce request (ORed with the quiesce pin).
 0x030                      ACK                 [1]     RO     --         Quiesce acknowledge: dispatch stopped and the
                                                                          block drained.
-0x034  LANE_CG             EN                  [7:0]   RW     0x0        Bit L: the clock of lane L is gated while the
-                                                                         block is quiesced.
+0x034  LANE_CG             EN                  [7:0]   RW     0xFF       Bit L: the clock of lane L is gated whenever no
+                                                                         instruction needs the lane (and, for lane 0, no
+                                                                         scalar request is pending); clear to keep the
+                                                                         lane clocked.
 0x034                      OFF                 [15:8]  RO     --         Bit L: the clock of lane L is gated now.
 0x040  EINJ                ARM                 [0]     RW     0x0        Armed: corrupt the next VRF write of LANE and
                                                                          BANK; cleared by that write.
@@ -183,23 +191,29 @@ offset register            field               bits    access reset      descrip
                                                                          offset 4 reads the capture).
 0x180  RD_LAT_HIST[7]      COUNT               [63:0]  RO     --         Count (low half at offset 0 captures, high half at
                                                                          offset 4 reads the capture).
+0x188  CG_LANE_GATED       COUNT               [63:0]  RO     --         Count (low half at offset 0 captures, high half at
+                                                                         offset 4 reads the capture).
+0x190  CG_UNIT_GATED       COUNT               [63:0]  RO     --         Count (low half at offset 0 captures, high half at
+                                                                         offset 4 reads the capture).
 ====== =================== =================== ======= ====== ========== ==================================================
 
 Lane clock gating
 -----------------
 
-``LANE_CG.EN`` bit L lets the clock of lane L stop while the block is quiesced (specification:
-:doc:`units/ctrl`, "Lane clock gates"). Sequence for software:
+``LANE_CG.EN`` bit L lets the clock of lane L stop whenever the lane has nothing to do
+(specification: :doc:`units/ctrl`, "Lane clock gates"); all bits are set after reset, so idle
+lanes are gated without software. A lane's gate closes two cycles after the last instruction
+has retired while the instruction buffer is empty and no dispatch is offered, and opens in the
+cycle after a dispatch is offered, before the instruction can reach the lane; lane 0 also stays
+open while a scalar request is pending on the scalar arithmetic port. Inside every lane the
+FMA, the FP miscellaneous unit, the multiplier and the divider have gates of their own, open
+while their channel (or, in lane 0, the scalar port) has work.
 
-1. Write ``LANE_CG.EN`` with the lanes to gate (``pip_ctrl_lane_cg``).
-2. Request quiesce (``QUIESCE.REQ`` = 1, or the quiesce pin) and wait for ``QUIESCE.ACK``
-   (``pip_ctrl_quiesce``). Two cycles after the acknowledge the gates of the enabled lanes are
-   closed: ``LANE_CG.OFF`` reads ``EN`` (bits of lanes that exist). Lane 0 opens while a scalar
-   request is in flight on the scalar arithmetic port and closes again after it.
-3. Clear the request (``pip_ctrl_resume``): the gates open in the cycle after the request
-   falls, before dispatch resumes; ``LANE_CG.OFF`` reads 0 from the next APB access on.
+- ``LANE_CG.OFF`` shows the lane gates closed now (``pip_ctrl_lane_off``).
+- ``CG_LANE_GATED`` and ``CG_UNIT_GATED`` count closed lane gates and closed unit gates per
+  cycle while ``CNT_CTRL.EN`` is set (``pip_ctrl_read_cnt``).
+- Clearing a bit of ``LANE_CG.EN`` (``pip_ctrl_lane_cg``) keeps that lane clocked; the gate
+  opens in the cycle after the write.
 
-The VRF contents and every other state of a gated lane are kept. While any lane is gated the
-host's dispatch is not accepted (it is stopped by the quiesce in any case). ``LANE_CG.EN`` alone,
-without a quiesce, gates nothing. Scan shift and MBIST open every gate.
-
+The VRF contents and every other state of a gated lane are kept. Dispatch is never held for a
+gate. Scan shift and MBIST open every gate.

@@ -43,7 +43,9 @@ enum pip_cnt {
   PIP_CNT_STALL_WAR_WAW,
   PIP_CNT_BANK_CONFLICTS,
   PIP_CNT_RD_LAT_HIST0, /* eight buckets follow */
-  PIP_CNT_NUM = PIP_CNT_RD_LAT_HIST0 + 8
+  PIP_CNT_CG_LANE_GATED = PIP_CNT_RD_LAT_HIST0 + 8, /* closed lane clock gates per cycle */
+  PIP_CNT_CG_UNIT_GATED,                            /* closed cluster-unit gates per cycle */
+  PIP_CNT_NUM
 };
 
 struct pip_ctrl_config {
@@ -106,8 +108,10 @@ int pip_ctrl_ecc_inject_pending(uintptr_t base);
 int pip_ctrl_quiesce(uintptr_t base, uint32_t max_polls);
 void pip_ctrl_resume(uintptr_t base);
 
-/* Bit L lets lane L's clock stop while the block is quiesced (pip_ctrl_quiesce); the gates
- * open again at pip_ctrl_resume, before dispatch resumes. The VRF contents are kept. */
+/* Bit L lets lane L's clock stop whenever the lane has nothing to do (every bit is set after
+ * reset); a clear bit keeps lane L clocked. A gated lane opens by itself before an instruction
+ * reaches it, and keeps its VRF contents. Gated lane-cycles and cluster-unit-cycles are
+ * counted in PIP_CNT_CG_LANE_GATED and PIP_CNT_CG_UNIT_GATED. */
 void pip_ctrl_lane_cg(uintptr_t base, uint32_t lane_mask);
 /* Lanes whose clock is gated now (bit L for lane L). */
 uint32_t pip_ctrl_lane_cg_off(uintptr_t base);

@@ -127,6 +127,14 @@ extern "C" {
 #define PIP_REGS__CNT_OVF__RD_LAT_HIST7_bp 16
 #define PIP_REGS__CNT_OVF__RD_LAT_HIST7_bw 1
 #define PIP_REGS__CNT_OVF__RD_LAT_HIST7_reset 0x0
+#define PIP_REGS__CNT_OVF__CG_LANE_GATED_bm 0x20000
+#define PIP_REGS__CNT_OVF__CG_LANE_GATED_bp 17
+#define PIP_REGS__CNT_OVF__CG_LANE_GATED_bw 1
+#define PIP_REGS__CNT_OVF__CG_LANE_GATED_reset 0x0
+#define PIP_REGS__CNT_OVF__CG_UNIT_GATED_bm 0x40000
+#define PIP_REGS__CNT_OVF__CG_UNIT_GATED_bp 18
+#define PIP_REGS__CNT_OVF__CG_UNIT_GATED_bw 1
+#define PIP_REGS__CNT_OVF__CG_UNIT_GATED_reset 0x0
 
 // reg - pip_regs::ERR_CTRL
 #define PIP_REGS__ERR_CTRL__CE_LOG_CLR_bm 0x1
@@ -195,7 +203,7 @@ extern "C" {
 #define PIP_REGS__LANE_CG__EN_bm 0xff
 #define PIP_REGS__LANE_CG__EN_bp 0
 #define PIP_REGS__LANE_CG__EN_bw 8
-#define PIP_REGS__LANE_CG__EN_reset 0x0
+#define PIP_REGS__LANE_CG__EN_reset 0xff
 #define PIP_REGS__LANE_CG__OFF_bm 0xff00
 #define PIP_REGS__LANE_CG__OFF_bp 8
 #define PIP_REGS__LANE_CG__OFF_bw 8
@@ -308,10 +316,12 @@ typedef struct __attribute__ ((__packed__)) {
     uint64_t STALL_WAR_WAW;
     uint64_t BANK_CONFLICTS;
     uint64_t RD_LAT_HIST[8];
+    uint64_t CG_LANE_GATED;
+    uint64_t CG_UNIT_GATED;
 } pip_regs_t;
 
 
-static_assert(sizeof(pip_regs_t) == 0x188, "Packing error");
+static_assert(sizeof(pip_regs_t) == 0x198, "Packing error");
 
 #ifdef __cplusplus
 }

@@ -75,6 +75,12 @@ Lane module (pip_cluster_lane)
 port                dir   type                   meaning
 =================== ===== ====================== ==============================================
 i_clk, i_rst_n      in    logic                  clock, synchronous active-low reset
+i_unit_clk_en       in    logic [CL_NCG-1:0]     functional enables of the unit clock gates,
+                                                 bit ``CL_CG_FMA``, ``CL_CG_MISC``,
+                                                 ``CL_CG_MUL``, ``CL_CG_DIV`` (registered in
+                                                 ``pip_cluster_top``)
+i_scan_en           in    logic                  scan shift: every unit gate open (test enable)
+i_mbist_en          in    logic                  MBIST access: every unit gate open
 i_a1_req            in    valu::pip_fu_req_t     ARITH1 micro-op of this lane
 o_a1_rsp            out   valu::pip_fu_rsp_t     ARITH1 multiplier result (3 cycles)
 o_a1_div_valid      out   logic                  this lane's divider result is held
@@ -84,12 +90,13 @@ o_a1_div_busy       out   logic                  the divider holds a vector micr
                                                  (registered)
 i_a2_req            in    valu::pip_fu_req_t     ARITH2 micro-op of this lane
 o_a2_rsp            out   valu::pip_fu_rsp_t     ARITH2 result (5 cycles)
-i_s_valid           in    logic                  scalar request to a pipelined unit this cycle
-                                                 (lane 0 only; tie 0 elsewhere)
-i_s_unit            in    pip_cl_unit_e          its unit
+i_s_sel             in    logic [CL_NSLOT-1:0]   scalar request to a pipelined unit this
+                                                 cycle, one registered valid per unit, bit
+                                                 ``pip_cl_unit_e`` (one-hot or zero; lane 0
+                                                 only, zero elsewhere)
 i_s_req             in    valu::pip_fu_req_t     the request as a one-element micro-op
 o_s_rsp_valid       out   logic                  scalar result of a pipelined unit, 5 cycles
-                                                 after i_s_valid
+                                                 after its ``i_s_sel`` bit
 o_s_rsp             out   valu::pip_fu_rsp_t     that result
 i_sd_valid          in    logic                  scalar request to the divider
 o_sd_ready          out   logic                  the divider accepts it
@@ -106,6 +113,27 @@ that the unit's channel sends no vector request in that cycle (assertion). The l
 slot and takes the unit's result off the pipeline at the fixed latency, padded to 5 cycles
 for every pipelined unit (the multiplier's scalar result is delayed by 2), so the scalar
 results of the pipelined units never collide.
+
+Scalar select timing: the scalar port decodes the slot's unit before its slot register, so each
+unit's bit of ``i_s_sel`` comes from its own flop, and the lane's request multiplexer of that
+unit (scalar request or the channel's micro-op) is selected directly by that flop. The input
+path of a scalar request into a unit's first stage is then the request's data through one
+2:1 multiplexer level; no unit compare and no decode fan-out sit on it.
+
+Unit clock gates: the four units run on gated copies of the lane clock (``pip_icg``, one per
+unit; the lane's tag and pad registers stay on the lane clock). ``pip_cluster_top`` registers
+the enables: FMA and FP miscellaneous while the ARITH2 sequencer is not idle, multiplier and
+divider while ARITH1 is not idle, and in lane 0 all four also while the scalar port is not
+idle or a scalar request is offered; reset sets them, so every unit sees the reset edges after
+the first. A sequencer is not idle from the cycle after it accepts an instruction (its first
+micro-op reaches a unit four cycles after acceptance at the earliest) until its last result
+has left the units and its result stage; the scalar port from the cycle after its request
+handshake (slot two cycles after the handshake at the earliest) until its response. So the
+registered enable opens a gate at least one cycle before the unit's first request and closes
+it at least one edge after the unit's last result, which clears the unit's valid flags; a
+gated unit keeps its other flops. No latency changes. Scan enable and MBIST open every gate.
+Assertions: while a unit's gate is closed, no request reaches it and it shows no result or
+pending state.
 
 The divider's vector port (``pip_div``): a request is taken when ``i_req.valid``; the unit is
 busy from the next cycle until its held result is acknowledged. Its result is held until

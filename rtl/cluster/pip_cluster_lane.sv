@@ -3,9 +3,13 @@
 // behind ARITH2, and lane 0's scalar slots.
 // Routing: an ARITH1 micro-op goes to pip_imul for MUL_MUL .. MUL_SMUL and to pip_div for
 //   MUL_DIV .. MUL_FSQRT; an ARITH2 micro-op to pip_fma for FP_ADD .. FP_WNMSAC and to
-//   pip_fpmisc otherwise. A scalar request (i_s_valid, lane 0 only) enters its pipelined unit
-//   in the cycle it is valid; the scalar port guarantees that the unit's channel sends no
-//   vector micro-op in that cycle.
+//   pip_fpmisc otherwise. A scalar request (i_s_sel: one registered valid per pipelined unit,
+//   lane 0 only) enters its unit in the cycle it is valid; the scalar port guarantees that the
+//   unit's channel sends no vector micro-op in that cycle.
+// Clock gates: each unit runs on its own gated copy of i_clk (pip_icg), enabled by
+//   i_unit_clk_en (registered in pip_cluster_top from its channel's and, in lane 0, the scalar
+//   port's activity); i_scan_en and i_mbist_en force the gates open. The tag and pad registers
+//   stay on i_clk.
 // Latency: ARITH1 multiplier 3 cycles; ARITH2 5 cycles for both units (pip_fpmisc's 3-cycle
 //   result is delayed by 2 registers). Scalar results of every pipelined unit come back 5
 //   cycles after i_s_valid (the multiplier's scalar result is delayed by 2): at most one per
@@ -19,33 +23,37 @@ module pip_cluster_lane
   import pip_cfg_pkg::*;
   import pip_pkg::*;
   import pip_valu_pkg::*;
+  import pip_cluster_pkg::*;
 (
     // Clock and reset
-    input  logic         i_clk,
-    input  logic         i_rst_n,
+    input  logic                       i_clk,
+    input  logic                       i_rst_n,
+    // Unit clock gates: functional enables (index CL_CG_*), scan shift and MBIST force them on
+    input  logic        [  CL_NCG-1:0] i_unit_clk_en,
+    input  logic                       i_scan_en,
+    input  logic                       i_mbist_en,
     // ARITH1: multiplier result and the divider's held result
-    input  pip_fu_req_t  i_a1_req,
-    output pip_fu_rsp_t  o_a1_rsp,
-    output logic         o_a1_div_valid,
-    output pip_fu_rsp_t  o_a1_div_rsp,
-    input  logic         i_a1_div_ack,
-    output logic         o_a1_div_busy,
+    input  pip_fu_req_t                i_a1_req,
+    output pip_fu_rsp_t                o_a1_rsp,
+    output logic                       o_a1_div_valid,
+    output pip_fu_rsp_t                o_a1_div_rsp,
+    input  logic                       i_a1_div_ack,
+    output logic                       o_a1_div_busy,
     // ARITH2
-    input  pip_fu_req_t  i_a2_req,
-    output pip_fu_rsp_t  o_a2_rsp,
-    // Scalar slot of a pipelined unit (lane 0; tied off in the other lanes)
-    input  logic         i_s_valid,
-    input  pip_cl_unit_e i_s_unit,
-    input  pip_fu_req_t  i_s_req,
-    output logic         o_s_rsp_valid,
-    output pip_fu_rsp_t  o_s_rsp,
+    input  pip_fu_req_t                i_a2_req,
+    output pip_fu_rsp_t                o_a2_rsp,
+    // Scalar slot of a pipelined unit, one valid per unit (lane 0; tied off in the other lanes)
+    input  logic        [CL_NSLOT-1:0] i_s_sel,
+    input  pip_fu_req_t                i_s_req,
+    output logic                       o_s_rsp_valid,
+    output pip_fu_rsp_t                o_s_rsp,
     // Scalar divider port (lane 0; tied off in the other lanes)
-    input  logic         i_sd_valid,
-    output logic         o_sd_ready,
-    input  pip_fu_req_t  i_sd_req,
-    output logic         o_sd_rsp_valid,
-    input  logic         i_sd_rsp_ready,
-    output pip_fu_rsp_t  o_sd_rsp
+    input  logic                       i_sd_valid,
+    output logic                       o_sd_ready,
+    input  pip_fu_req_t                i_sd_req,
+    output logic                       o_sd_rsp_valid,
+    input  logic                       i_sd_rsp_ready,
+    output pip_fu_rsp_t                o_sd_rsp
 );
 
   localparam int unsigned LAT = 5;  // ARITH2 latency and the scalar pick-off latency
@@ -77,9 +85,9 @@ module pip_cluster_lane
   assign v_div   = i_a1_req.valid && a1_div;
   assign v_fma   = i_a2_req.valid && !a2_misc;
   assign v_misc  = i_a2_req.valid && a2_misc;
-  assign s_mul   = i_s_valid && (i_s_unit == CL_IMUL);
-  assign s_fma   = i_s_valid && (i_s_unit == CL_FMA);
-  assign s_misc  = i_s_valid && (i_s_unit == CL_FPMISC);
+  assign s_mul   = i_s_sel[CL_IMUL];
+  assign s_fma   = i_s_sel[CL_FMA];
+  assign s_misc  = i_s_sel[CL_FPMISC];
 
   // A scalar slot replaces the channel's vector micro-op (there is none in that cycle).
   always_comb begin
@@ -94,6 +102,20 @@ module pip_cluster_lane
   end
 
   // ---------------------------------------------------------------------------------------
+  // Unit clock gates
+  // ---------------------------------------------------------------------------------------
+  logic [CL_NCG-1:0] unit_clk;
+
+  for (genvar u = 0; u < CL_NCG; u++) begin : gen_unit_cg
+    pip_icg u_icg (
+        .i_clk    (i_clk),
+        .i_en     (i_unit_clk_en[u] || i_mbist_en),
+        .i_test_en(i_scan_en),
+        .o_clk    (unit_clk[u])
+    );
+  end
+
+  // ---------------------------------------------------------------------------------------
   // Units
   // ---------------------------------------------------------------------------------------
   pip_fu_rsp_t mul_rsp;
@@ -103,14 +125,14 @@ module pip_cluster_lane
   pip_fu_rsp_t div_rsp;
 
   pip_imul u_imul (
-      .i_clk  (i_clk),
+      .i_clk  (unit_clk[CL_CG_MUL]),
       .i_rst_n(i_rst_n),
       .i_req  (mul_req),
       .o_rsp  (mul_rsp)
   );
 
   pip_div u_div (
-      .i_clk       (i_clk),
+      .i_clk       (unit_clk[CL_CG_DIV]),
       .i_rst_n     (i_rst_n),
       .i_req       (div_req),
       .o_busy      (o_a1_div_busy),
@@ -126,14 +148,14 @@ module pip_cluster_lane
   );
 
   pip_fma u_fma (
-      .i_clk  (i_clk),
+      .i_clk  (unit_clk[CL_CG_FMA]),
       .i_rst_n(i_rst_n),
       .i_req  (fma_req),
       .o_rsp  (fma_rsp)
   );
 
   pip_fpmisc u_fpmisc (
-      .i_clk  (i_clk),
+      .i_clk  (unit_clk[CL_CG_MISC]),
       .i_rst_n(i_rst_n),
       .i_req  (misc_req),
       .o_rsp  (misc_rsp)
@@ -277,10 +299,29 @@ module pip_cluster_lane
   a_route_a2_one_hot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0({v_fma, v_misc, s_fma, s_misc}))
   else $error("pip_cluster_lane: ARITH2 request routed to more than one unit");
-  a_scalar_unit_known :
+  a_scalar_sel_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(i_s_sel))
+  else $error("pip_cluster_lane: scalar slot selects more than one unit");
+  // A closed unit clock gate sees no request and holds no work.
+  logic [CL_NCG-1:0] cg_open;
+  assign cg_open = i_unit_clk_en | {CL_NCG{i_mbist_en || i_scan_en}};
+  a_gated_fma_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_s_valid |-> (i_s_unit inside {CL_FMA, CL_FPMISC, CL_IMUL}))
-  else $error("pip_cluster_lane: scalar request for an unknown unit");
+    !cg_open[CL_CG_FMA] |-> (!fma_req.valid && !fma_rsp.valid && (fma_tag_r == '0)))
+  else $error("pip_cluster_lane: FMA request or result while its clock is gated");
+  a_gated_misc_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !cg_open[CL_CG_MISC] |-> (!misc_req.valid && !misc_rsp.valid))
+  else $error("pip_cluster_lane: FP miscellaneous request or result while its clock is gated");
+  a_gated_mul_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !cg_open[CL_CG_MUL] |-> (!mul_req.valid && !mul_rsp.valid))
+  else $error("pip_cluster_lane: multiplier request or result while its clock is gated");
+  a_gated_div_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !cg_open[CL_CG_DIV] |-> (!div_req.valid && !i_sd_valid && !o_a1_div_busy && !div_rsp_valid
+                             && !o_sd_rsp_valid))
+  else $error("pip_cluster_lane: divider request or result while its clock is gated");
   a_scalar_rsp_one :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
       {fma_s_out, misc_s_out, mul_s_pad}
@@ -306,7 +347,15 @@ module pip_cluster_lane
   else $error("pip_cluster_lane: divider micro-op sent while the divider is busy");
   a_ctrl_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
-      {i_a1_req.valid, i_a2_req.valid, i_s_valid, i_sd_valid, i_a1_div_ack, i_sd_rsp_ready}
+      {
+        i_a1_req.valid,
+        i_a2_req.valid,
+        i_s_sel,
+        i_sd_valid,
+        i_a1_div_ack,
+        i_sd_rsp_ready,
+        i_unit_clk_en
+      }
   ))
   else $error("pip_cluster_lane: control input unknown");
 `endif

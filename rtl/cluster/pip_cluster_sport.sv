@@ -11,6 +11,8 @@
 //   work keeps at least every other slot): a request whose channel had the scalar slot before
 //   waits one cycle. ARITH2's i_fu_ready is a register here; for ARITH1 the port gives the
 //   hold to pip_cluster_a1, which owns that channel's i_fu_ready register.
+// Lane 0's slot: o_s_sel is one registered valid per pipelined unit (one-hot), so that lane 0
+//   selects each unit's request from a flop, with no unit decode on its input path.
 // Handshakes: i_sreq valid/ready (ready registered: the input register is free next cycle);
 //   lane 0's divider valid/ready on request and response; o_srsp never back-pressured.
 // Latency: request handshake in cycle 0, input register 1, slot 2 (3 after a wait), unit
@@ -20,34 +22,34 @@ module pip_cluster_sport
   import pip_cfg_pkg::*;
   import pip_pkg::*;
   import pip_valu_pkg::*;
+  import pip_cluster_pkg::*;
 (
     // Clock and reset
-    input  logic         i_clk,
-    input  logic         i_rst_n,
+    input  logic                       i_clk,
+    input  logic                       i_rst_n,
     // Host scalar arithmetic port
-    input  logic         i_sreq_valid,
-    output logic         o_sreq_ready,
-    input  pip_sreq_t    i_sreq,
-    output logic         o_srsp_valid,
-    output pip_srsp_t    o_srsp,
+    input  logic                       i_sreq_valid,
+    output logic                       o_sreq_ready,
+    input  pip_sreq_t                  i_sreq,
+    output logic                       o_srsp_valid,
+    output pip_srsp_t                  o_srsp,
     // Channel hold-off: ARITH1 through pip_cluster_a1, ARITH2 directly
-    output logic         o_a1_mul_hold,
-    output logic         o_a2_fu_ready,
-    // Lane 0: scalar slot of a pipelined unit and its result 5 cycles later
-    output logic         o_s_valid,
-    output pip_cl_unit_e o_s_unit,
-    output pip_fu_req_t  o_s_req,
-    input  logic         i_s_rsp_valid,
-    input  pip_fu_rsp_t  i_s_rsp,
+    output logic                       o_a1_mul_hold,
+    output logic                       o_a2_fu_ready,
+    // Lane 0: scalar slot of a pipelined unit (one valid per unit) and its result 5 cycles later
+    output logic        [CL_NSLOT-1:0] o_s_sel,
+    output pip_fu_req_t                o_s_req,
+    input  logic                       i_s_rsp_valid,
+    input  pip_fu_rsp_t                i_s_rsp,
     // Lane 0: divider scalar port
-    output logic         o_sd_valid,
-    input  logic         i_sd_ready,
-    output pip_fu_req_t  o_sd_req,
-    input  logic         i_sd_rsp_valid,
-    output logic         o_sd_rsp_ready,
-    input  pip_fu_rsp_t  i_sd_rsp,
+    output logic                       o_sd_valid,
+    input  logic                       i_sd_ready,
+    output pip_fu_req_t                o_sd_req,
+    input  logic                       i_sd_rsp_valid,
+    output logic                       o_sd_rsp_ready,
+    input  pip_fu_rsp_t                i_sd_rsp,
     // Status: no request held or in flight
-    output logic         o_idle
+    output logic                       o_idle
 );
 
   localparam int unsigned LAT = 5;  // slot to lane 0's scalar result
@@ -311,15 +313,15 @@ module pip_cluster_sport
   // ---------------------------------------------------------------------------------------
   // Slot register (lane 0's pipelined units) and the result tag pipeline
   // ---------------------------------------------------------------------------------------
-  logic         slot_v_r;
-  pip_cl_unit_e slot_unit_r;
-  pip_fu_req_t  slot_req_r;
-  rsp_info_t    slot_info_r;
-  logic         sh_v_r      [LAT];
-  rsp_info_t    sh_info_r   [LAT];
-  logic         pipe_due;
-  rsp_info_t    pipe_info;
-  pip_cl_unit_e in_unit;
+  logic                        slot_v;
+  logic         [CL_NSLOT-1:0] slot_sel_r;  // one-hot by pip_cl_unit_e
+  pip_fu_req_t                 slot_req_r;
+  rsp_info_t                   slot_info_r;
+  logic                        sh_v_r                                  [LAT];
+  rsp_info_t                   sh_info_r                               [LAT];
+  logic                        pipe_due;
+  rsp_info_t                   pipe_info;
+  pip_cl_unit_e                in_unit;
 
   always_comb begin
     case (in_map.path)
@@ -329,17 +331,21 @@ module pip_cluster_sport
     endcase
   end
 
+  // The slot's unit is decoded here, into one registered valid per unit.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      slot_v_r <= 1'b0;
+      slot_sel_r <= '0;
     end else begin
-      slot_v_r <= in_move_pipe;
+      for (int unsigned u = 0; u < CL_NSLOT; u++) begin
+        slot_sel_r[u] <= in_move_pipe && (in_unit == pip_cl_unit_e'(u));
+      end
     end
   end
 
+  assign slot_v = |slot_sel_r;
+
   always_ff @(posedge i_clk) begin
     if (in_move_pipe) begin
-      slot_unit_r      <= in_unit;
       slot_req_r       <= in_map.req;
       slot_info_r.id   <= in_r.id;
       slot_info_r.kind <= in_map.kind;
@@ -351,7 +357,7 @@ module pip_cluster_sport
     logic      v_in;
     rsp_info_t d_in;
     if (i == 0) begin : gen_first
-      assign v_in = slot_v_r;
+      assign v_in = slot_v;
       assign d_in = slot_info_r;
     end else begin : gen_next
       assign v_in = sh_v_r[i-1];
@@ -375,10 +381,9 @@ module pip_cluster_sport
   assign pipe_info = sh_info_r[LAT-1];
 
   always_comb begin
-    o_s_valid     = slot_v_r;
-    o_s_unit      = slot_unit_r;
+    o_s_sel       = slot_sel_r;
     o_s_req       = slot_req_r;
-    o_s_req.valid = slot_v_r;
+    o_s_req.valid = slot_v;
   end
 
   // ---------------------------------------------------------------------------------------
@@ -487,7 +492,7 @@ module pip_cluster_sport
     assign sh_v[i] = sh_v_r[i];
   end
 
-  assign o_idle = !in_v_r && !slot_v_r && (sh_v == '0) && !sd_v_r && ids_empty && !out_v_r;
+  assign o_idle = !in_v_r && !slot_v && (sh_v == '0) && !sd_v_r && ids_empty && !out_v_r;
 
   // The id count and full flag are covered by the handshake (push only with ids_ready).
   logic unused_ids;
@@ -506,8 +511,11 @@ module pip_cluster_sport
   else $error("pip_cluster_sport: divider result without an outstanding request");
   a_slot_gap :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    in_move_pipe && slot_v_r |-> ((slot_unit_r == CL_IMUL) != (in_unit == CL_IMUL)))
+    in_move_pipe && slot_v |-> (slot_sel_r[CL_IMUL] != (in_unit == CL_IMUL)))
   else $error("pip_cluster_sport: a channel got two scalar slots in consecutive cycles");
+  a_slot_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(slot_sel_r))
+  else $error("pip_cluster_sport: scalar slot selects more than one unit");
   a_plan_pipelined :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) in_plan_r |-> in_v_r && in_pipe)
   else $error("pip_cluster_sport: slot planned for no pipelined request");

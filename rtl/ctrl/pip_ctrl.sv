@@ -11,8 +11,10 @@
 //   end of its cycle, so exactly one write is corrupted.
 // Read latency: a burst whose first R beat is in cycle r is counted in RD_LAT_HIST from r+3.
 // o_quiesce_req comes from a register flop; i_quiesce_ack is registered before QUIESCE.ACK.
-// o_lane_clk_en: a flop per lane (pip_ctrl_cg) ORed with i_mbist_en; LANE_CG.OFF shows the
-//   flops.
+// o_lane_clk_en: a flop per lane (pip_ctrl_cg: closed while the lane has nothing to do) ORed
+//   with i_mbist_en; LANE_CG.OFF shows the flops. CG_LANE_GATED counts closed lane gates and
+//   CG_UNIT_GATED closed cluster-unit gates (a unit of a closed lane counts as closed), per
+//   cycle, like the other counters.
 module pip_ctrl
   import pip_cfg_pkg::*;
   import pip_pkg::*;
@@ -22,64 +24,70 @@ module pip_ctrl
     localparam int unsigned RD_LAT_W  = 10
 ) (
     // Clock and reset
-    input  logic                         i_clk,
-    input  logic                         i_rst_n,
+    input  logic                              i_clk,
+    input  logic                              i_rst_n,
     // APB4 slave
-    input  logic                         i_apb_psel,
-    input  logic                         i_apb_penable,
-    input  logic                         i_apb_pwrite,
-    input  logic         [         11:0] i_apb_paddr,
-    input  logic         [         31:0] i_apb_pwdata,
-    input  logic         [          3:0] i_apb_pstrb,
-    input  logic         [          2:0] i_apb_pprot,
-    output logic                         o_apb_pready,
-    output logic         [         31:0] o_apb_prdata,
-    output logic                         o_apb_pslverr,
+    input  logic                              i_apb_psel,
+    input  logic                              i_apb_penable,
+    input  logic                              i_apb_pwrite,
+    input  logic         [         11:0]      i_apb_paddr,
+    input  logic         [         31:0]      i_apb_pwdata,
+    input  logic         [          3:0]      i_apb_pstrb,
+    input  logic         [          2:0]      i_apb_pprot,
+    output logic                              o_apb_pready,
+    output logic         [         31:0]      o_apb_prdata,
+    output logic                              o_apb_pslverr,
     // Performance events: retirement and write progress (pip_wb), stalls (pip_sched), bank
     // conflicts (pip_vrf_ctrl)
-    input  logic                         i_retire_valid,
-    input  pip_wprog_t                   i_wprog            [NWCH],
-    input  pip_stall_t                   i_stall,
-    input  logic         [ RQ_CNT_W-1:0] i_bank_conflict_cnt,
+    input  logic                              i_retire_valid,
+    input  pip_wprog_t                        i_wprog            [NWCH],
+    input  pip_stall_t                        i_stall,
+    input  logic         [ RQ_CNT_W-1:0]      i_bank_conflict_cnt,
     // AXI4 read address and read data handshakes of the memory port (monitored)
-    input  logic                         i_axi_arvalid,
-    input  logic                         i_axi_arready,
-    input  logic         [ AXI_ID_W-1:0] i_axi_arid,
-    input  logic                         i_axi_rvalid,
-    input  logic                         i_axi_rready,
-    input  logic         [ AXI_ID_W-1:0] i_axi_rid,
-    input  logic                         i_axi_rlast,
+    input  logic                              i_axi_arvalid,
+    input  logic                              i_axi_arready,
+    input  logic         [ AXI_ID_W-1:0]      i_axi_arid,
+    input  logic                              i_axi_rvalid,
+    input  logic                              i_axi_rready,
+    input  logic         [ AXI_ID_W-1:0]      i_axi_rid,
+    input  logic                              i_axi_rlast,
     // ECC events and error injection (pip_vrf_ctrl)
-    input  pip_ecc_evt_t                 i_ecc_evt,
-    input  logic         [ECC_CNT_W-1:0] i_ecc_single_cnt,
-    input  logic         [ECC_CNT_W-1:0] i_ecc_double_cnt,
-    output logic                         o_einj_valid,
-    output logic         [ NLANES_W-1:0] o_einj_lane,
-    output logic         [   BANK_W-1:0] o_einj_bank,
-    output logic         [    ECC_W-1:0] o_einj_flip,
-    input  logic                         i_einj_done,
+    input  pip_ecc_evt_t                      i_ecc_evt,
+    input  logic         [ECC_CNT_W-1:0]      i_ecc_single_cnt,
+    input  logic         [ECC_CNT_W-1:0]      i_ecc_double_cnt,
+    output logic                              o_einj_valid,
+    output logic         [ NLANES_W-1:0]      o_einj_lane,
+    output logic         [   BANK_W-1:0]      o_einj_bank,
+    output logic         [    ECC_W-1:0]      o_einj_flip,
+    input  logic                              i_einj_done,
     // Bus errors (pip_lsu)
-    input  pip_buserr_t                  i_buserr,
+    input  pip_buserr_t                       i_buserr,
     // Interrupt (level, registered)
-    output logic                         o_irq,
-    // Quiesce (pip_hif): request bit, effective request (pin or bit), acknowledge status
-    output logic                         o_quiesce_req,
-    input  logic                         i_quiesce_req,
-    input  logic                         i_quiesce_ack,
-    // Lane clock gates: VRF initialization done (pip_vrf_ctrl), host scalar request offered
-    // (pin), shared cluster control idle (pip_cluster_top), MBIST access (pin), dispatch
-    // ready (pip_hif, assertions only); functional enable of lane L's gate
-    input  logic                         i_vrf_init_done,
-    input  logic                         i_sreq_valid,
-    input  logic                         i_cl_idle,
-    input  logic                         i_mbist_en,
-    input  logic                         i_disp_ready,
-    output logic         [   NLANES-1:0] o_lane_clk_en
+    output logic                              o_irq,
+    // Quiesce (pip_hif): request bit, acknowledge status
+    output logic                              o_quiesce_req,
+    input  logic                              i_quiesce_ack,
+    // Lane clock gates: dispatch offered (pin), IB empty (pip_hif), scoreboard empty
+    // (pip_sched), VRF initialization done (pip_vrf_ctrl), host scalar request offered (pin),
+    // shared cluster control idle (pip_cluster_top), MBIST access (pin); functional enable of
+    // lane L's gate; the cluster units' gate enables (pip_cluster_top, counters only)
+    input  logic                              i_disp_valid,
+    input  logic                              i_ib_empty,
+    input  logic                              i_sb_empty,
+    input  logic                              i_vrf_init_done,
+    input  logic                              i_sreq_valid,
+    input  logic                              i_cl_idle,
+    input  logic                              i_mbist_en,
+    output logic         [   NLANES-1:0]      o_lane_clk_en,
+    input  logic         [   NLANES-1:0][3:0] i_unit_clk_en
 );
 
   localparam int unsigned NSTALL = 6;
   localparam int unsigned NBUCKETS = 8;
-  localparam int unsigned NCNT = NSTALL + NBUCKETS + 3;
+  localparam int unsigned NCNT = NSTALL + NBUCKETS + 5;
+  localparam int unsigned NUNIT_CG = 4;  // cluster-unit clock gates per lane
+  localparam int unsigned LG_CNT_W = $clog2(NLANES + 1);
+  localparam int unsigned UG_CNT_W = $clog2(NLANES * NUNIT_CG + 1);
   localparam int unsigned CNT_W = 64;
   localparam int unsigned ERR_CNT_W = 32;
   localparam int unsigned ECC_LOG_W = NLANES_W + VRF_WORD_W + ECC_SYN_W;
@@ -146,6 +154,10 @@ module pip_ctrl
   logic [    NCNT-1:0] cnt_wrap;
   logic                rd_lat_valid;
   logic [RD_LAT_W-1:0] rd_lat;
+  logic [   CNT_W-1:0] lane_gated;
+  logic [   CNT_W-1:0] unit_gated;
+  logic [LG_CNT_W-1:0] lane_gated_cnt;
+  logic [UG_CNT_W-1:0] unit_gated_cnt;
 
   pip_ctrl_rdlat #(
       .RD_LAT_W(RD_LAT_W)
@@ -176,11 +188,15 @@ module pip_ctrl
       .i_bank_conflict_cnt(i_bank_conflict_cnt),
       .i_rd_lat_valid     (rd_lat_valid),
       .i_rd_lat           (rd_lat),
+      .i_lane_gated_cnt   (lane_gated_cnt),
+      .i_unit_gated_cnt   (unit_gated_cnt),
       .o_insn_retired     (insn_retired),
       .o_eg_writes        (eg_writes),
       .o_stall_cnt        (stall_cnt),
       .o_bank_conflicts   (bank_conflicts),
       .o_rd_lat_hist      (rd_lat_hist),
+      .o_lane_gated       (lane_gated),
+      .o_unit_gated       (unit_gated),
       .o_wrap             (cnt_wrap)
   );
 
@@ -196,6 +212,8 @@ module pip_ctrl
   for (genvar b = 0; b < NBUCKETS; b++) begin : gen_hist
     assign hwif_in.RD_LAT_HIST[b].COUNT.next = rd_lat_hist[b];
   end
+  assign hwif_in.CG_LANE_GATED.COUNT.next          = lane_gated;
+  assign hwif_in.CG_UNIT_GATED.COUNT.next          = unit_gated;
 
   // Wrap flags in register map order
   assign hwif_in.CNT_OVF.INSN_RETIRED.hwset        = cnt_wrap[0];
@@ -215,6 +233,8 @@ module pip_ctrl
   assign hwif_in.CNT_OVF.RD_LAT_HIST5.hwset        = cnt_wrap[14];
   assign hwif_in.CNT_OVF.RD_LAT_HIST6.hwset        = cnt_wrap[15];
   assign hwif_in.CNT_OVF.RD_LAT_HIST7.hwset        = cnt_wrap[16];
+  assign hwif_in.CNT_OVF.CG_LANE_GATED.hwset       = cnt_wrap[17];
+  assign hwif_in.CNT_OVF.CG_UNIT_GATED.hwset       = cnt_wrap[18];
 
   // ---------------------------------------------------------------------------------------
   // Error event registers (payloads load only with their valid)
@@ -390,18 +410,39 @@ module pip_ctrl
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
       .i_cg_en        (hwif_out.LANE_CG.EN.value[NLANES-1:0]),
-      .i_quiesce_req  (i_quiesce_req),
-      .i_quiesce_ack  (i_quiesce_ack),
+      .i_disp_valid   (i_disp_valid),
+      .i_ib_empty     (i_ib_empty),
+      .i_sb_empty     (i_sb_empty),
       .i_vrf_init_done(i_vrf_init_done),
       .i_sreq_valid   (i_sreq_valid),
       .i_cl_idle      (i_cl_idle),
       .i_mbist_en     (i_mbist_en),
-      .i_disp_ready   (i_disp_ready),
       .o_lane_clk_en  (o_lane_clk_en),
       .o_lane_off     (lane_off)
   );
 
   assign hwif_in.LANE_CG.OFF.next = 8'(lane_off);
+
+  // Closed gates of this cycle for the counters: a closed lane gate closes its units too.
+  logic [NLANES*NUNIT_CG-1:0] unit_closed;
+
+  for (genvar l = 0; l < NLANES; l++) begin : gen_unit_closed
+    assign unit_closed[l*NUNIT_CG+:NUNIT_CG] = lane_off[l] ? '1 : ~i_unit_clk_en[l];
+  end
+
+  pip_popcount #(
+      .WIDTH(NLANES)
+  ) u_lane_gated_cnt (
+      .i_data (lane_off),
+      .o_count(lane_gated_cnt)
+  );
+
+  pip_popcount #(
+      .WIDTH(NLANES * NUNIT_CG)
+  ) u_unit_gated_cnt (
+      .i_data (unit_closed),
+      .o_count(unit_gated_cnt)
+  );
 
   // ---------------------------------------------------------------------------------------
   // ECC error injection

@@ -1,7 +1,7 @@
 // pip_ctrl_perf: performance counters of the control block.
-// Seventeen 64-bit counters: instructions retired, EG writes, the six stall causes of
-//   pip_stall_t, bank conflicts and eight read-latency buckets (register map order, which is
-//   also the bit order of o_wrap).
+// Nineteen 64-bit counters: instructions retired, EG writes, the six stall causes of
+//   pip_stall_t, bank conflicts, eight read-latency buckets, gated lane-cycles and gated
+//   unit-cycles (register map order, which is also the bit order of o_wrap).
 // Latency: the events at the inputs in cycle t are registered as per-counter increments in
 //   t+1 and added at the end of t+1 when i_cnt_en is high in t+1, so a counter shows them from
 //   t+2. i_cnt_clr (one-cycle pulse) zeroes every counter at the end of its cycle; it takes
@@ -17,8 +17,10 @@ module pip_ctrl_perf
     localparam int unsigned RQ_CNT_W = $clog2(NRQ + 1),
     localparam int unsigned NSTALL   = 6,
     localparam int unsigned NBUCKETS = 8,
-    localparam int unsigned NCNT     = NSTALL + NBUCKETS + 3,
-    localparam int unsigned CNT_W    = 64
+    localparam int unsigned NCNT     = NSTALL + NBUCKETS + 5,
+    localparam int unsigned CNT_W    = 64,
+    localparam int unsigned LG_CNT_W = $clog2(NLANES + 1),
+    localparam int unsigned UG_CNT_W = $clog2(NLANES * 4 + 1)
 ) (
     // Clock and reset
     input  logic                      i_clk,
@@ -33,12 +35,17 @@ module pip_ctrl_perf
     input  logic       [RQ_CNT_W-1:0] i_bank_conflict_cnt,
     input  logic                      i_rd_lat_valid,
     input  logic       [RD_LAT_W-1:0] i_rd_lat,
+    // Clock gates closed in this cycle: lanes, and cluster units (four per lane)
+    input  logic       [LG_CNT_W-1:0] i_lane_gated_cnt,
+    input  logic       [UG_CNT_W-1:0] i_unit_gated_cnt,
     // Counter values (registered)
     output logic       [   CNT_W-1:0] o_insn_retired,
     output logic       [   CNT_W-1:0] o_eg_writes,
     output logic       [   CNT_W-1:0] o_stall_cnt        [  NSTALL],
     output logic       [   CNT_W-1:0] o_bank_conflicts,
     output logic       [   CNT_W-1:0] o_rd_lat_hist      [NBUCKETS],
+    output logic       [   CNT_W-1:0] o_lane_gated,
+    output logic       [   CNT_W-1:0] o_unit_gated,
     // Wrap events, one bit per counter in register map order (registered)
     output logic       [    NCNT-1:0] o_wrap
 );
@@ -48,16 +55,19 @@ module pip_ctrl_perf
   localparam int unsigned CNT_STALL = 2;  // first of NSTALL
   localparam int unsigned CNT_BANK = CNT_STALL + NSTALL;
   localparam int unsigned CNT_HIST = CNT_BANK + 1;  // first of NBUCKETS
+  localparam int unsigned CNT_LANE_CG = CNT_HIST + NBUCKETS;
+  localparam int unsigned CNT_UNIT_CG = CNT_LANE_CG + 1;
   localparam int unsigned EG_CNT_W = $clog2(NWCH + 1);
-  localparam int unsigned INC_W = (RQ_CNT_W > EG_CNT_W) ? RQ_CNT_W : EG_CNT_W;
+  localparam int unsigned INC_W0 = (RQ_CNT_W > EG_CNT_W) ? RQ_CNT_W : EG_CNT_W;
+  localparam int unsigned INC_W = (UG_CNT_W > INC_W0) ? UG_CNT_W : INC_W0;
   // Lower bound of each read-latency bucket; bucket b holds [LAT_LO[b], LAT_LO[b+1]).
   localparam int unsigned LAT_LO[NBUCKETS] = '{0, 16, 32, 64, 96, 128, 192, 256};
 
   if (RD_LAT_W < 9 || RD_LAT_W > 16) begin : gen_lat_check
     $error("pip_ctrl_perf: RD_LAT_W must hold the bucket bound 256 and at most 16 bits");
   end
-  if (NCNT != 17) begin : gen_cnt_check
-    $error("pip_ctrl_perf: the register map has 17 counters");
+  if (NCNT != 19) begin : gen_cnt_check
+    $error("pip_ctrl_perf: the register map has 19 counters");
   end
 
   // ---------------------------------------------------------------------------------------
@@ -114,6 +124,8 @@ module pip_ctrl_perf
     for (int unsigned b = 0; b < NBUCKETS; b++) begin
       inc_nxt[CNT_HIST+b] = INC_W'(bucket_hit[b]);
     end
+    inc_nxt[CNT_LANE_CG] = INC_W'(i_lane_gated_cnt);
+    inc_nxt[CNT_UNIT_CG] = INC_W'(i_unit_gated_cnt);
   end
 
   always_ff @(posedge i_clk) begin
@@ -165,6 +177,8 @@ module pip_ctrl_perf
   assign o_insn_retired   = cnt_r[CNT_INSN];
   assign o_eg_writes      = cnt_r[CNT_EG];
   assign o_bank_conflicts = cnt_r[CNT_BANK];
+  assign o_lane_gated     = cnt_r[CNT_LANE_CG];
+  assign o_unit_gated     = cnt_r[CNT_UNIT_CG];
   assign o_wrap           = wrap_r;
 
   for (genvar s = 0; s < NSTALL; s++) begin : gen_stall_out
@@ -188,6 +202,11 @@ module pip_ctrl_perf
       {i_retire_valid, i_rd_lat_valid, i_stall, i_cnt_en, i_cnt_clr}
   ));
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(i_bank_conflict_cnt));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
+      {i_lane_gated_cnt, i_unit_gated_cnt}
+  ));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   (int'(i_lane_gated_cnt) <= NLANES) && (int'(i_unit_gated_cnt) <= 4 * NLANES));
   for (genvar c = 0; c < NWCH; c++) begin : gen_wprog_check
     assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(i_wprog[c].valid));
   end

@@ -121,6 +121,8 @@ module pip_ctrl_regs (
         logic [1:0] STALL_WAR_WAW;
         logic [1:0] BANK_CONFLICTS;
         logic [1:0] RD_LAT_HIST[8];
+        logic [1:0] CG_LANE_GATED;
+        logic [1:0] CG_UNIT_GATED;
     } decoded_reg_strb_t;
     decoded_reg_strb_t decoded_reg_strb;
     logic decoded_err;
@@ -219,6 +221,14 @@ module pip_ctrl_regs (
             decoded_reg_strb.RD_LAT_HIST[i0][1] = cpuif_req_masked & (cpuif_addr == 12'h14c + (12)'(i0) * 12'h8) & !cpuif_req_is_wr;
             is_valid_addr |= cpuif_req_masked & (cpuif_addr == 12'h14c + (12)'(i0) * 12'h8);
         end
+        decoded_reg_strb.CG_LANE_GATED[0] = cpuif_req_masked & (cpuif_addr == 12'h188) & !cpuif_req_is_wr;
+        is_valid_addr |= cpuif_req_masked & (cpuif_addr == 12'h188);
+        decoded_reg_strb.CG_LANE_GATED[1] = cpuif_req_masked & (cpuif_addr == 12'h18c) & !cpuif_req_is_wr;
+        is_valid_addr |= cpuif_req_masked & (cpuif_addr == 12'h18c);
+        decoded_reg_strb.CG_UNIT_GATED[0] = cpuif_req_masked & (cpuif_addr == 12'h190) & !cpuif_req_is_wr;
+        is_valid_addr |= cpuif_req_masked & (cpuif_addr == 12'h190);
+        decoded_reg_strb.CG_UNIT_GATED[1] = cpuif_req_masked & (cpuif_addr == 12'h194) & !cpuif_req_is_wr;
+        is_valid_addr |= cpuif_req_masked & (cpuif_addr == 12'h194);
         decoded_err = ~is_valid_addr & decoded_req;
     end
 
@@ -312,6 +322,14 @@ module pip_ctrl_regs (
                 logic next;
                 logic load_next;
             } RD_LAT_HIST7;
+            struct {
+                logic next;
+                logic load_next;
+            } CG_LANE_GATED;
+            struct {
+                logic next;
+                logic load_next;
+            } CG_UNIT_GATED;
         } CNT_OVF;
         struct {
             struct {
@@ -469,6 +487,12 @@ module pip_ctrl_regs (
             struct {
                 logic value;
             } RD_LAT_HIST7;
+            struct {
+                logic value;
+            } CG_LANE_GATED;
+            struct {
+                logic value;
+            } CG_UNIT_GATED;
         } CNT_OVF;
         struct {
             struct {
@@ -1036,6 +1060,58 @@ module pip_ctrl_regs (
         end
     end
     assign hwif_out.CNT_OVF.RD_LAT_HIST7.value = field_storage.CNT_OVF.RD_LAT_HIST7.value;
+    // Field: pip_regs.CNT_OVF.CG_LANE_GATED
+    always_comb begin
+        automatic logic [0:0] next_c;
+        automatic logic load_next_c;
+        next_c = field_storage.CNT_OVF.CG_LANE_GATED.value;
+        load_next_c = '0;
+        if(hwif_in.CNT_OVF.CG_LANE_GATED.hwset) begin // HW Set
+            next_c = '1;
+            load_next_c = '1;
+        end else if(decoded_reg_strb.CNT_OVF && decoded_req_is_wr) begin // SW write 1 clear
+            next_c = field_storage.CNT_OVF.CG_LANE_GATED.value & ~(decoded_wr_data[17:17] & decoded_wr_biten[17:17]);
+            load_next_c = '1;
+        end
+        field_combo.CNT_OVF.CG_LANE_GATED.next = next_c;
+        field_combo.CNT_OVF.CG_LANE_GATED.load_next = load_next_c;
+    end
+    always_ff @(posedge clk) begin
+        if(~rst_n) begin
+            field_storage.CNT_OVF.CG_LANE_GATED.value <= 1'h0;
+        end else begin
+            if(field_combo.CNT_OVF.CG_LANE_GATED.load_next) begin
+                field_storage.CNT_OVF.CG_LANE_GATED.value <= field_combo.CNT_OVF.CG_LANE_GATED.next;
+            end
+        end
+    end
+    assign hwif_out.CNT_OVF.CG_LANE_GATED.value = field_storage.CNT_OVF.CG_LANE_GATED.value;
+    // Field: pip_regs.CNT_OVF.CG_UNIT_GATED
+    always_comb begin
+        automatic logic [0:0] next_c;
+        automatic logic load_next_c;
+        next_c = field_storage.CNT_OVF.CG_UNIT_GATED.value;
+        load_next_c = '0;
+        if(hwif_in.CNT_OVF.CG_UNIT_GATED.hwset) begin // HW Set
+            next_c = '1;
+            load_next_c = '1;
+        end else if(decoded_reg_strb.CNT_OVF && decoded_req_is_wr) begin // SW write 1 clear
+            next_c = field_storage.CNT_OVF.CG_UNIT_GATED.value & ~(decoded_wr_data[18:18] & decoded_wr_biten[18:18]);
+            load_next_c = '1;
+        end
+        field_combo.CNT_OVF.CG_UNIT_GATED.next = next_c;
+        field_combo.CNT_OVF.CG_UNIT_GATED.load_next = load_next_c;
+    end
+    always_ff @(posedge clk) begin
+        if(~rst_n) begin
+            field_storage.CNT_OVF.CG_UNIT_GATED.value <= 1'h0;
+        end else begin
+            if(field_combo.CNT_OVF.CG_UNIT_GATED.load_next) begin
+                field_storage.CNT_OVF.CG_UNIT_GATED.value <= field_combo.CNT_OVF.CG_UNIT_GATED.next;
+            end
+        end
+    end
+    assign hwif_out.CNT_OVF.CG_UNIT_GATED.value = field_storage.CNT_OVF.CG_UNIT_GATED.value;
     // Field: pip_regs.ERR_CTRL.CE_LOG_CLR
     always_comb begin
         automatic logic [0:0] next_c;
@@ -1374,7 +1450,7 @@ module pip_ctrl_regs (
     end
     always_ff @(posedge clk) begin
         if(~rst_n) begin
-            field_storage.LANE_CG.EN.value <= 8'h0;
+            field_storage.LANE_CG.EN.value <= 8'hff;
         end else begin
             if(field_combo.LANE_CG.EN.load_next) begin
                 field_storage.LANE_CG.EN.value <= field_combo.LANE_CG.EN.next;
@@ -1564,6 +1640,12 @@ module pip_ctrl_regs (
         struct {
             logic [63:0] data;
         } RD_LAT_HIST[8];
+        struct {
+            logic [63:0] data;
+        } CG_LANE_GATED;
+        struct {
+            logic [63:0] data;
+        } CG_UNIT_GATED;
     } rbuf_storage_t;
     rbuf_storage_t rbuf_storage;
 
@@ -1630,6 +1712,16 @@ module pip_ctrl_regs (
             end
         end
     end
+    always_ff @(posedge clk) begin
+        if(decoded_reg_strb.CG_LANE_GATED[0] && !decoded_req_is_wr) begin
+            rbuf_storage.CG_LANE_GATED.data[63:0] <= hwif_in.CG_LANE_GATED.COUNT.next;
+        end
+    end
+    always_ff @(posedge clk) begin
+        if(decoded_reg_strb.CG_UNIT_GATED[0] && !decoded_req_is_wr) begin
+            rbuf_storage.CG_UNIT_GATED.data[63:0] <= hwif_in.CG_UNIT_GATED.COUNT.next;
+        end
+    end
 
     //--------------------------------------------------------------------------
     // Write response
@@ -1690,6 +1782,8 @@ module pip_ctrl_regs (
             readback_data_var[14] = field_storage.CNT_OVF.RD_LAT_HIST5.value;
             readback_data_var[15] = field_storage.CNT_OVF.RD_LAT_HIST6.value;
             readback_data_var[16] = field_storage.CNT_OVF.RD_LAT_HIST7.value;
+            readback_data_var[17] = field_storage.CNT_OVF.CG_LANE_GATED.value;
+            readback_data_var[18] = field_storage.CNT_OVF.CG_UNIT_GATED.value;
         end
         if(rd_mux_addr == 12'h18) begin
             readback_data_var[0] = field_storage.ERR_CTRL.CE_LOG_CLR.value;
@@ -1821,6 +1915,18 @@ module pip_ctrl_regs (
             if(rd_mux_addr == 12'h14c + (12)'(i0) * 12'h8) begin
                 readback_data_var = rbuf_storage.RD_LAT_HIST[i0].data[63:32];
             end
+        end
+        if(rd_mux_addr == 12'h188) begin
+            readback_data_var[31:0] = hwif_in.CG_LANE_GATED.COUNT.next[31:0];
+        end
+        if(rd_mux_addr == 12'h18c) begin
+            readback_data_var = rbuf_storage.CG_LANE_GATED.data[63:32];
+        end
+        if(rd_mux_addr == 12'h190) begin
+            readback_data_var[31:0] = hwif_in.CG_UNIT_GATED.COUNT.next[31:0];
+        end
+        if(rd_mux_addr == 12'h194) begin
+            readback_data_var = rbuf_storage.CG_UNIT_GATED.data[63:32];
         end
         readback_data = readback_data_var;
         readback_done = decoded_req & ~decoded_req_is_wr;

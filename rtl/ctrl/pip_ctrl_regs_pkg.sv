@@ -10,7 +10,7 @@ package pip_ctrl_regs_pkg;
 
     localparam PIP_CTRL_REGS_DATA_WIDTH = 32;
     localparam PIP_CTRL_REGS_MIN_ADDR_WIDTH = 12;
-    localparam PIP_CTRL_REGS_SIZE = 'h188;
+    localparam PIP_CTRL_REGS_SIZE = 'h198;
 
     typedef struct {
         logic [15:0] next;
@@ -117,6 +117,14 @@ package pip_ctrl_regs_pkg;
     } pip_regs__CNT_OVF__RD_LAT_HIST7__in_t;
 
     typedef struct {
+        logic hwset;
+    } pip_regs__CNT_OVF__CG_LANE_GATED__in_t;
+
+    typedef struct {
+        logic hwset;
+    } pip_regs__CNT_OVF__CG_UNIT_GATED__in_t;
+
+    typedef struct {
         pip_regs__CNT_OVF__INSN_RETIRED__in_t INSN_RETIRED;
         pip_regs__CNT_OVF__EG_WRITES__in_t EG_WRITES;
         pip_regs__CNT_OVF__STALL_IB_EMPTY__in_t STALL_IB_EMPTY;
@@ -134,6 +142,8 @@ package pip_ctrl_regs_pkg;
         pip_regs__CNT_OVF__RD_LAT_HIST5__in_t RD_LAT_HIST5;
         pip_regs__CNT_OVF__RD_LAT_HIST6__in_t RD_LAT_HIST6;
         pip_regs__CNT_OVF__RD_LAT_HIST7__in_t RD_LAT_HIST7;
+        pip_regs__CNT_OVF__CG_LANE_GATED__in_t CG_LANE_GATED;
+        pip_regs__CNT_OVF__CG_UNIT_GATED__in_t CG_UNIT_GATED;
     } pip_regs__CNT_OVF__in_t;
 
     typedef struct {
@@ -281,6 +291,8 @@ package pip_ctrl_regs_pkg;
         pip_cnt64_t__in_t STALL_WAR_WAW;
         pip_cnt64_t__in_t BANK_CONFLICTS;
         pip_cnt64_t__in_t RD_LAT_HIST[8];
+        pip_cnt64_t__in_t CG_LANE_GATED;
+        pip_cnt64_t__in_t CG_UNIT_GATED;
     } pip_regs__in_t;
 
     typedef struct {
@@ -365,6 +377,14 @@ package pip_ctrl_regs_pkg;
     } pip_regs__CNT_OVF__RD_LAT_HIST7__out_t;
 
     typedef struct {
+        logic value;
+    } pip_regs__CNT_OVF__CG_LANE_GATED__out_t;
+
+    typedef struct {
+        logic value;
+    } pip_regs__CNT_OVF__CG_UNIT_GATED__out_t;
+
+    typedef struct {
         pip_regs__CNT_OVF__INSN_RETIRED__out_t INSN_RETIRED;
         pip_regs__CNT_OVF__EG_WRITES__out_t EG_WRITES;
         pip_regs__CNT_OVF__STALL_IB_EMPTY__out_t STALL_IB_EMPTY;
@@ -382,6 +402,8 @@ package pip_ctrl_regs_pkg;
         pip_regs__CNT_OVF__RD_LAT_HIST5__out_t RD_LAT_HIST5;
         pip_regs__CNT_OVF__RD_LAT_HIST6__out_t RD_LAT_HIST6;
         pip_regs__CNT_OVF__RD_LAT_HIST7__out_t RD_LAT_HIST7;
+        pip_regs__CNT_OVF__CG_LANE_GATED__out_t CG_LANE_GATED;
+        pip_regs__CNT_OVF__CG_UNIT_GATED__out_t CG_UNIT_GATED;
     } pip_regs__CNT_OVF__out_t;
 
     typedef struct {

@@ -190,6 +190,8 @@ addrmap pip_regs {
     field {desc = "RD_LAT_HIST5 wrapped to zero.";} RD_LAT_HIST5[14:14] = 0;
     field {desc = "RD_LAT_HIST6 wrapped to zero.";} RD_LAT_HIST6[15:15] = 0;
     field {desc = "RD_LAT_HIST7 wrapped to zero.";} RD_LAT_HIST7[16:16] = 0;
+    field {desc = "CG_LANE_GATED wrapped to zero.";} CG_LANE_GATED[17:17] = 0;
+    field {desc = "CG_UNIT_GATED wrapped to zero.";} CG_UNIT_GATED[18:18] = 0;
   } CNT_OVF @0x014;
 
   reg {
@@ -222,8 +224,9 @@ addrmap pip_regs {
     field {
       sw = rw;
       hw = r;
-      desc = "Bit L: the clock of lane L is gated while the block is quiesced.";
-    } EN[7:0] = 0;
+      desc = "Bit L: the clock of lane L is gated whenever no instruction needs the lane (and,
+        for lane 0, no scalar request is pending); clear to keep the lane clocked.";
+    } EN[7:0] = 8'hFF;
     field {
       sw = r;
       hw = w;
@@ -321,4 +324,9 @@ addrmap pip_regs {
   pip_cnt64_t STALL_WAR_WAW @0x138;
   pip_cnt64_t BANK_CONFLICTS @0x140;
   pip_cnt64_t RD_LAT_HIST[8] @0x148 += 0x8;
+  // Clock gating: lane-cycles with a closed lane gate, and unit-cycles with a closed gate of
+  // one of a lane's four cluster units (FMA, FP miscellaneous, multiplier, divider; a unit of
+  // a closed lane counts as closed). Each adds the number of closed gates per cycle.
+  pip_cnt64_t CG_LANE_GATED @0x188;
+  pip_cnt64_t CG_UNIT_GATED @0x190;
 };

@@ -36,6 +36,7 @@ module pip_hif
     input  logic       i_quiesce_req,
     output logic       o_quiesce_ack,
     output logic       o_mem_idle,
+    output logic       o_ib_empty,
     // Decoder
     output logic       o_dec_valid,
     output pip_tag_t   o_dec_tag,
@@ -342,6 +343,8 @@ module pip_hif
   assign o_iss_vl      = iss_vl_r;
   assign o_iss_partial = iss_partial_r;
   assign o_ib_wait     = !iss_vld_r && (tail_p != free_p);
+  // No entry, dispatched to issued (the lane clock gates): a compare of two pointer flops.
+  assign o_ib_empty    = (tail_p == free_p);
 
   // ---------------------------------------------------------------------------------------
   // Entry state updates

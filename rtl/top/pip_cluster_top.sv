@@ -9,6 +9,9 @@
 // Latency: ARITH1 multiplier 3 and divider iterative, ARITH2 5 (pip_seq FU_LAT 3 and 5);
 // result credits pip_pkg::resq_depth of each channel; scalar fmadd.d at most 9 cycles from its
 // request handshake to its response under full vector FMA load.
+// Unit clock gates: o_cl_lane[l].unit_clk_en (flops) open the FMA and FP miscellaneous gates
+// while ARITH2 holds work, the multiplier and divider gates while ARITH1 does, and every gate
+// of lane 0 while the scalar port does or a scalar request is offered; reset opens them all.
 module pip_cluster_top
   import pip_cfg_pkg::*;
   import pip_pkg::*;
@@ -16,66 +19,99 @@ module pip_cluster_top
   import pip_cluster_pkg::*;
 (
     // Clock and reset
-    input  logic                        i_clk,
-    input  logic                        i_rst_n,
+    input  logic                                      i_clk,
+    input  logic                                      i_rst_n,
     // Issue from the scheduler (one payload, one valid per channel)
-    input  logic                        i_a1_iss_valid,
-    output logic                        o_a1_iss_ready,
-    input  logic                        i_a2_iss_valid,
-    output logic                        o_a2_iss_ready,
-    input  pip_iss_t                    i_iss,
+    input  logic                                      i_a1_iss_valid,
+    output logic                                      o_a1_iss_ready,
+    input  logic                                      i_a2_iss_valid,
+    output logic                                      o_a2_iss_ready,
+    input  pip_iss_t                                  i_iss,
     // Scoreboard hazard checks
-    output pip_hz_req_t                 o_a1_hz_req,
-    input  logic                        i_a1_hz_ok,
-    output pip_hz_req_t                 o_a2_hz_req,
-    input  logic                        i_a2_hz_ok,
+    output pip_hz_req_t                               o_a1_hz_req,
+    input  logic                                      i_a1_hz_ok,
+    output pip_hz_req_t                               o_a2_hz_req,
+    input  logic                                      i_a2_hz_ok,
     // VRF reads (index = role: vs2, vs1, vd) and the flop copy of v0
-    output pip_vrf_rreq_t               o_a1_rreq      [NROLES],
-    input  logic                        i_a1_rgnt      [NROLES],
-    input  pip_vrf_rrsp_t               i_a1_rrsp      [NROLES],
-    output pip_vrf_rreq_t               o_a2_rreq      [NROLES],
-    input  logic                        i_a2_rgnt      [NROLES],
-    input  pip_vrf_rrsp_t               i_a2_rrsp      [NROLES],
-    input  logic             [VLEN-1:0] i_v0,
+    output pip_vrf_rreq_t                             o_a1_rreq      [NROLES],
+    input  logic                                      i_a1_rgnt      [NROLES],
+    input  pip_vrf_rrsp_t                             i_a1_rrsp      [NROLES],
+    output pip_vrf_rreq_t                             o_a2_rreq      [NROLES],
+    input  logic                                      i_a2_rgnt      [NROLES],
+    input  pip_vrf_rrsp_t                             i_a2_rrsp      [NROLES],
+    input  logic             [  VLEN-1:0]             i_v0,
     // Lanes: micro-ops and lane 0's scalar requests, results
-    output pip_cl_lane_in_t             o_cl_lane      [NLANES],
-    input  pip_cl_lane_out_t            i_cl_lane      [NLANES],
+    output pip_cl_lane_in_t                           o_cl_lane      [NLANES],
+    input  pip_cl_lane_out_t                          i_cl_lane      [NLANES],
     // Result tokens to the writeback
-    output pip_res_t                    o_a1_res,
-    input  logic                        i_a1_res_credit,
-    output pip_res_t                    o_a2_res,
-    input  logic                        i_a2_res_credit,
+    output pip_res_t                                  o_a1_res,
+    input  logic                                      i_a1_res_credit,
+    output pip_res_t                                  o_a2_res,
+    input  logic                                      i_a2_res_credit,
     // Host scalar arithmetic port
-    input  logic                        i_sreq_valid,
-    output logic                        o_sreq_ready,
-    input  pip_sreq_t                   i_sreq,
-    output logic                        o_srsp_valid,
-    output pip_srsp_t                   o_srsp,
-    // Status: both sequencers and the scalar port hold nothing
-    output logic                        o_idle
+    input  logic                                      i_sreq_valid,
+    output logic                                      o_sreq_ready,
+    input  pip_sreq_t                                 i_sreq,
+    output logic                                      o_srsp_valid,
+    output pip_srsp_t                                 o_srsp,
+    // Status: both sequencers and the scalar port hold nothing; unit clock-gate enables
+    output logic                                      o_idle,
+    output logic             [NLANES-1:0][CL_NCG-1:0] o_unit_clk_en
 );
 
-  logic         a1_fu_ready;
-  pip_fu_req_t  a1_fu_req    [NLANES];
-  pip_fu_rsp_t  a1_fu_rsp    [NLANES];
-  pip_fu_rsp_t  a1_mul_rsp   [NLANES];
-  logic         a1_div_valid [NLANES];
-  pip_fu_rsp_t  a1_div_rsp   [NLANES];
-  logic         a1_div_busy  [NLANES];
-  logic         a1_div_ack;
-  logic         a2_fu_ready;
-  pip_fu_req_t  a2_fu_req    [NLANES];
-  pip_fu_rsp_t  a2_fu_rsp    [NLANES];
-  logic         s_mul_hold;
-  logic         s_valid;
-  pip_cl_unit_e s_unit;
-  pip_fu_req_t  s_req;
-  logic         sd_valid;
-  pip_fu_req_t  sd_req;
-  logic         sd_rsp_ready;
-  logic         a1_idle;
-  logic         a2_idle;
-  logic         sport_idle;
+  logic                       a1_fu_ready;
+  pip_fu_req_t                a1_fu_req      [NLANES];
+  pip_fu_rsp_t                a1_fu_rsp      [NLANES];
+  pip_fu_rsp_t                a1_mul_rsp     [NLANES];
+  logic                       a1_div_valid   [NLANES];
+  pip_fu_rsp_t                a1_div_rsp     [NLANES];
+  logic                       a1_div_busy    [NLANES];
+  logic                       a1_div_ack;
+  logic                       a2_fu_ready;
+  pip_fu_req_t                a2_fu_req      [NLANES];
+  pip_fu_rsp_t                a2_fu_rsp      [NLANES];
+  logic                       s_mul_hold;
+  logic        [CL_NSLOT-1:0] s_sel;
+  pip_fu_req_t                s_req;
+  logic                       sd_valid;
+  pip_fu_req_t                sd_req;
+  logic                       sd_rsp_ready;
+  logic                       a1_idle;
+  logic                       a2_idle;
+  logic                       sport_idle;
+
+  // ---------------------------------------------------------------------------------------
+  // Unit clock-gate enables. A sequencer is busy from the cycle after it accepts an
+  // instruction, at least two cycles before its first micro-op reaches a unit, and until the
+  // results of its last micro-op have left the units; the scalar port is busy from the cycle
+  // after a request is offered (its slot is one cycle later at the earliest) until the
+  // result is out. The enables are registered: each opens one cycle after its source turns
+  // busy and closes one cycle after it turns idle.
+  // ---------------------------------------------------------------------------------------
+  logic        [  CL_NCG-1:0] vec_clk_en_nxt;
+  logic        [  CL_NCG-1:0] vec_clk_en_r;
+  logic        [  CL_NCG-1:0] s0_clk_en_nxt;
+  logic        [  CL_NCG-1:0] s0_clk_en_r;
+
+  always_comb begin
+    vec_clk_en_nxt             = '0;
+    vec_clk_en_nxt[CL_CG_FMA]  = !a2_idle;
+    vec_clk_en_nxt[CL_CG_MISC] = !a2_idle;
+    vec_clk_en_nxt[CL_CG_MUL]  = !a1_idle;
+    vec_clk_en_nxt[CL_CG_DIV]  = !a1_idle;
+    s0_clk_en_nxt              = vec_clk_en_nxt | {CL_NCG{i_sreq_valid || !sport_idle}};
+  end
+
+  // Reset opens every gate from its first edge, so the units see the later reset edges.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      vec_clk_en_r <= '1;
+      s0_clk_en_r  <= '1;
+    end else begin
+      vec_clk_en_r <= vec_clk_en_nxt;
+      s0_clk_en_r  <= s0_clk_en_nxt;
+    end
+  end
 
   // ---------------------------------------------------------------------------------------
   // Lane bundles
@@ -87,13 +123,14 @@ module pip_cluster_top
       o_cl_lane[l].a1_req       = a1_fu_req[l];
       o_cl_lane[l].a1_div_ack   = a1_div_ack;
       o_cl_lane[l].a2_req       = a2_fu_req[l];
-      o_cl_lane[l].s_valid      = SCALAR && s_valid;
-      o_cl_lane[l].s_unit       = SCALAR ? s_unit : CL_FMA;
+      o_cl_lane[l].s_sel        = SCALAR ? s_sel : '0;
       o_cl_lane[l].s_req        = SCALAR ? s_req : '0;
       o_cl_lane[l].sd_valid     = SCALAR && sd_valid;
       o_cl_lane[l].sd_req       = SCALAR ? sd_req : '0;
       o_cl_lane[l].sd_rsp_ready = SCALAR && sd_rsp_ready;
+      o_cl_lane[l].unit_clk_en  = SCALAR ? s0_clk_en_r : vec_clk_en_r;
     end
+    assign o_unit_clk_en[l] = SCALAR ? s0_clk_en_r : vec_clk_en_r;
     assign a1_mul_rsp[l]   = i_cl_lane[l].a1_rsp;
     assign a1_div_valid[l] = i_cl_lane[l].a1_div_valid;
     assign a1_div_rsp[l]   = i_cl_lane[l].a1_div_rsp;
@@ -188,8 +225,7 @@ module pip_cluster_top
       .o_srsp        (o_srsp),
       .o_a1_mul_hold (s_mul_hold),
       .o_a2_fu_ready (a2_fu_ready),
-      .o_s_valid     (s_valid),
-      .o_s_unit      (s_unit),
+      .o_s_sel       (s_sel),
       .o_s_req       (s_req),
       .i_s_rsp_valid (i_cl_lane[0].s_rsp_valid),
       .i_s_rsp       (i_cl_lane[0].s_rsp),

@@ -24,8 +24,9 @@ module pip_lane
     input  logic                                              i_rst_n,
     // Functional enable of the lane's clock gate
     input  logic                                              i_clk_en,
-    // Scan shift (also opens the clock gate)
+    // Scan shift and MBIST (both also open the clock gates of the cluster units)
     input  logic                                              i_scan_en,
+    input  logic                                              i_mbist_active,
     // VRF slice: bank reads, requester data, ECC report
     input  logic             [    NBANKS-1:0]                 i_vrf_re,
     input  logic             [    NBANKS-1:0][BANK_ROW_W-1:0] i_vrf_raddr,
@@ -95,6 +96,9 @@ module pip_lane
   pip_cluster_lane u_cluster_lane (
       .i_clk         (clk_lane),
       .i_rst_n       (i_rst_n),
+      .i_unit_clk_en (i_cl.unit_clk_en),
+      .i_scan_en     (i_scan_en),
+      .i_mbist_en    (i_mbist_active),
       .i_a1_req      (i_cl.a1_req),
       .o_a1_rsp      (o_cl.a1_rsp),
       .o_a1_div_valid(o_cl.a1_div_valid),
@@ -103,8 +107,7 @@ module pip_lane
       .o_a1_div_busy (o_cl.a1_div_busy),
       .i_a2_req      (i_cl.a2_req),
       .o_a2_rsp      (o_cl.a2_rsp),
-      .i_s_valid     (i_cl.s_valid),
-      .i_s_unit      (i_cl.s_unit),
+      .i_s_sel       (i_cl.s_sel),
       .i_s_req       (i_cl.s_req),
       .o_s_rsp_valid (o_cl.s_rsp_valid),
       .o_s_rsp       (o_cl.s_rsp),
@@ -131,7 +134,7 @@ module pip_lane
   a_gated_no_uop :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    gate_closed |-> (!i_a0_req.valid && !i_cl.a1_req.valid && !i_cl.a2_req.valid
-                                    && !i_cl.s_valid && !i_cl.sd_valid))
+                                    && (i_cl.s_sel == '0) && !i_cl.sd_valid))
   else $error("pip_lane: micro-op or scalar request while the lane clock is gated");
   a_gated_no_result :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -183,109 +183,111 @@ module pip_top
   // Interconnect
   // ---------------------------------------------------------------------------------------
   // Host interface to decoder, LSU front end and scheduler
-  pip_resol_t                      resol;
-  logic                            dec_valid;
-  pip_tag_t                        dec_tag;
-  pip_disp_t                       dec_disp;
-  logic                            decd_valid;
-  pip_tag_t                        decd_tag;
-  pip_dec_t                        decd;
-  logic                            mfe_valid;
-  pip_tag_t                        mfe_tag;
-  pip_ibent_t                      mfe_ent;
-  logic                            mfe_ready;
-  logic                            mres_valid;
-  pip_resol_t                      mres;
-  logic                            commit_valid;
-  pip_tag_t                        commit_tag;
-  logic                            kill_valid;
-  pip_tag_t                        kill_tag;
-  logic                            ib_iss_valid;
-  pip_tag_t                        ib_iss_tag;
-  pip_ibent_t                      ib_iss_ent;
-  pip_vl_t                         ib_iss_vl;
-  logic                            ib_iss_partial;
-  logic                            ib_iss_ready;
-  logic                            ib_wait;
+  pip_resol_t                                  resol;
+  logic                                        dec_valid;
+  pip_tag_t                                    dec_tag;
+  pip_disp_t                                   dec_disp;
+  logic                                        decd_valid;
+  pip_tag_t                                    decd_tag;
+  pip_dec_t                                    decd;
+  logic                                        mfe_valid;
+  pip_tag_t                                    mfe_tag;
+  pip_ibent_t                                  mfe_ent;
+  logic                                        mfe_ready;
+  logic                                        mres_valid;
+  pip_resol_t                                  mres;
+  logic                                        commit_valid;
+  pip_tag_t                                    commit_tag;
+  logic                                        kill_valid;
+  pip_tag_t                                    kill_tag;
+  logic                                        ib_iss_valid;
+  pip_tag_t                                    ib_iss_tag;
+  pip_ibent_t                                  ib_iss_ent;
+  pip_vl_t                                     ib_iss_vl;
+  logic                                        ib_iss_partial;
+  logic                                        ib_iss_ready;
+  logic                                        ib_wait;
+  logic                                        ib_empty;
 
   // Scheduler to units, scoreboard
-  logic                            unit_valid       [NUNITS];
-  logic                            unit_ready       [NUNITS];
-  pip_iss_t                        iss;
-  pip_alloc_t                      alloc;
-  pip_hz_req_t                     hz_req           [   NHZ];
-  logic                            hz_ok            [   NHZ];
-  pip_sbid_t                       sb_head;
-  logic                            sb_empty;
-  pip_stall_t                      stall;
+  logic                                        unit_valid       [NUNITS];
+  logic                                        unit_ready       [NUNITS];
+  pip_iss_t                                    iss;
+  pip_alloc_t                                  alloc;
+  pip_hz_req_t                                 hz_req           [   NHZ];
+  logic                                        hz_ok            [   NHZ];
+  pip_sbid_t                                   sb_head;
+  logic                                        sb_empty;
+  pip_stall_t                                  stall;
 
   // VRF read requesters, progress, write channels
-  pip_vrf_rreq_t                   rreq             [   NRQ];
-  logic                            rgnt             [   NRQ];
-  pip_vrf_rrsp_t                   rrsp             [   NRQ];
-  pip_rprog_t                      rprog            [   NRQ];
+  pip_vrf_rreq_t                               rreq             [   NRQ];
+  logic                                        rgnt             [   NRQ];
+  pip_vrf_rrsp_t                               rrsp             [   NRQ];
+  pip_rprog_t                                  rprog            [   NRQ];
   // Reads that name no scoreboard entry: the LSU's index reads (RQ_LSU_IX) are made before or
   // after the indexed instruction's issue, with the head entry as arbitration age only.
-  logic                            rprog_nosb       [   NRQ];
-  pip_vrf_wr_t                     vrf_wr           [  NWCH];
-  pip_wprog_t                      wprog            [  NWCH];
-  logic                            vrf_init_done;
-  logic             [    VLEN-1:0] v0;
+  logic                                        rprog_nosb       [   NRQ];
+  pip_vrf_wr_t                                 vrf_wr           [  NWCH];
+  pip_wprog_t                                  wprog            [  NWCH];
+  logic                                        vrf_init_done;
+  logic             [    VLEN-1:0]             v0;
 
   // Results to the writeback, retirement, completion
-  pip_res_t                        res              [  NRES];
-  logic                            res_credit       [  NRES];
-  logic                            retire_valid;
-  pip_sbid_t                       retire_sb;
-  pip_cpl_t                        cpl;
+  pip_res_t                                    res              [  NRES];
+  logic                                        res_credit       [  NRES];
+  logic                                        retire_valid;
+  pip_sbid_t                                   retire_sb;
+  pip_cpl_t                                    cpl;
 
   // ARITH0 sequencer to the lanes
-  pip_hz_req_t                     a0_hz_req;
-  pip_fu_req_t                     a0_fu_req        [NLANES];
-  pip_fu_rsp_t                     a0_fu_rsp        [NLANES];
-  pip_vrf_rreq_t                   a0_rreq          [NROLES];
-  logic                            a0_rgnt          [NROLES];
-  pip_vrf_rrsp_t                   a0_rrsp          [NROLES];
-  logic                            a0_idle;
+  pip_hz_req_t                                 a0_hz_req;
+  pip_fu_req_t                                 a0_fu_req        [NLANES];
+  pip_fu_rsp_t                                 a0_fu_rsp        [NLANES];
+  pip_vrf_rreq_t                               a0_rreq          [NROLES];
+  logic                                        a0_rgnt          [NROLES];
+  pip_vrf_rrsp_t                               a0_rrsp          [NROLES];
+  logic                                        a0_idle;
 
   // Shared arithmetic cluster: control to the lanes and back
-  pip_hz_req_t                     a1_hz_req;
-  pip_hz_req_t                     a2_hz_req;
-  pip_vrf_rreq_t                   a1_rreq          [NROLES];
-  logic                            a1_rgnt          [NROLES];
-  pip_vrf_rrsp_t                   a1_rrsp          [NROLES];
-  pip_vrf_rreq_t                   a2_rreq          [NROLES];
-  logic                            a2_rgnt          [NROLES];
-  pip_vrf_rrsp_t                   a2_rrsp          [NROLES];
-  pip_cl_lane_in_t                 cl_lane_in       [NLANES];
-  pip_cl_lane_out_t                cl_lane_out      [NLANES];
-  pip_sreq_t                       sreq;
-  pip_srsp_t                       srsp;
-  logic                            cl_idle;
-  logic                            exec_idle;
-  pip_hz_req_t                     perm_hz_req;
-  pip_vrf_rreq_t                   perm_rreq;
-  logic                            perm_idle;
+  pip_hz_req_t                                 a1_hz_req;
+  pip_hz_req_t                                 a2_hz_req;
+  pip_vrf_rreq_t                               a1_rreq          [NROLES];
+  logic                                        a1_rgnt          [NROLES];
+  pip_vrf_rrsp_t                               a1_rrsp          [NROLES];
+  pip_vrf_rreq_t                               a2_rreq          [NROLES];
+  logic                                        a2_rgnt          [NROLES];
+  pip_vrf_rrsp_t                               a2_rrsp          [NROLES];
+  pip_cl_lane_in_t                             cl_lane_in       [NLANES];
+  pip_cl_lane_out_t                            cl_lane_out      [NLANES];
+  pip_sreq_t                                   sreq;
+  pip_srsp_t                                   srsp;
+  logic                                        cl_idle;
+  logic             [  NLANES-1:0][CL_NCG-1:0] unit_clk_en;
+  logic                                        exec_idle;
+  pip_hz_req_t                                 perm_hz_req;
+  pip_vrf_rreq_t                               perm_rreq;
+  logic                                        perm_idle;
 
   // LSU
-  pip_hz_req_t                     lsu_hz_req       [     2];
-  logic                            lsu_hz_ok        [     2];
-  pip_vrf_rreq_t                   lsu_rreq         [     3];
-  logic                            lsu_rgnt         [     3];
-  pip_vrf_rrsp_t                   lsu_rrsp         [     3];
-  pip_buserr_t                     buserr;
-  logic                            lsu_idle;
+  pip_hz_req_t                                 lsu_hz_req       [     2];
+  logic                                        lsu_hz_ok        [     2];
+  pip_vrf_rreq_t                               lsu_rreq         [     3];
+  logic                                        lsu_rgnt         [     3];
+  pip_vrf_rrsp_t                               lsu_rrsp         [     3];
+  pip_buserr_t                                 buserr;
+  logic                                        lsu_idle;
 
   // Events for the control block
-  logic                            ctrl_quiesce_req;
-  logic                            quiesce_req;
-  logic                            quiesce_ack;
-  logic                            einj_valid;
-  logic             [NLANES_W-1:0] einj_lane;
-  logic             [  BANK_W-1:0] einj_bank;
-  logic             [   ECC_W-1:0] einj_flip;
-  logic             [  NLANES-1:0] lane_clk_en;
-  pip_ecc_evt_t                    ecc_evt;
+  logic                                        ctrl_quiesce_req;
+  logic                                        quiesce_req;
+  logic                                        quiesce_ack;
+  logic                                        einj_valid;
+  logic             [NLANES_W-1:0]             einj_lane;
+  logic             [  BANK_W-1:0]             einj_bank;
+  logic             [   ECC_W-1:0]             einj_flip;
+  logic             [  NLANES-1:0]             lane_clk_en;
+  pip_ecc_evt_t                                ecc_evt;
 
   // ---------------------------------------------------------------------------------------
   // Host interface, instruction buffer and decoder
@@ -305,6 +307,7 @@ module pip_top
       .i_quiesce_req  (quiesce_req),
       .o_quiesce_ack  (quiesce_ack),
       .o_mem_idle     (o_mem_idle),
+      .o_ib_empty     (ib_empty),
       .o_dec_valid    (dec_valid),
       .o_dec_tag      (dec_tag),
       .o_dec_disp     (dec_disp),
@@ -471,7 +474,8 @@ module pip_top
       .i_sreq         (sreq),
       .o_srsp_valid   (o_srsp_valid),
       .o_srsp         (srsp),
-      .o_idle         (cl_idle)
+      .o_idle         (cl_idle),
+      .o_unit_clk_en  (unit_clk_en)
   );
 
   assign o_srsp_id     = srsp.id;
@@ -755,13 +759,15 @@ module pip_top
   );
 
   // Each lane runs on its own gated copy of i_clk (pip_icg inside pip_lane); the enables come
-  // from the control block (pip_ctrl_cg: gated only while quiesced and drained).
+  // from the control block (pip_ctrl_cg: closed while no instruction needs the lane). The
+  // lane's cluster units have gates of their own, enabled by pip_cluster_top.
   for (genvar l = 0; l < NLANES; l++) begin : g_lane
     pip_lane u_lane (
         .i_clk             (i_clk),
         .i_rst_n           (i_rst_n),
         .i_clk_en          (lane_clk_en[l]),
         .i_scan_en         (i_scan_en),
+        .i_mbist_active    (i_mbist_en),
         .i_vrf_re          (slc_re[l]),
         .i_vrf_raddr       (slc_raddr[l]),
         .i_vrf_rq_bank     (slc_rq_bank[l]),
@@ -839,13 +845,15 @@ module pip_top
       .o_irq              (o_irq),
       .o_quiesce_req      (ctrl_quiesce_req),
       .i_quiesce_ack      (quiesce_ack),
-      .i_quiesce_req      (quiesce_req),
+      .i_disp_valid       (i_disp_valid),
+      .i_ib_empty         (ib_empty),
+      .i_sb_empty         (sb_empty),
       .i_vrf_init_done    (vrf_init_done),
       .i_sreq_valid       (i_sreq_valid),
       .i_cl_idle          (cl_idle),
       .i_mbist_en         (i_mbist_en),
-      .i_disp_ready       (o_disp_ready),
-      .o_lane_clk_en      (lane_clk_en)
+      .o_lane_clk_en      (lane_clk_en),
+      .i_unit_clk_en      (unit_clk_en)
   );
 
   assign quiesce_req   = i_quiesce_req || ctrl_quiesce_req;

@@ -19,6 +19,7 @@ interface hif_if (
   logic       quiesce_req;
   logic       quiesce_ack;
   logic       mem_idle;
+  logic       ib_empty;
   // decoder
   logic       dec_valid;
   pip_tag_t   dec_tag;

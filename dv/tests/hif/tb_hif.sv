@@ -51,6 +51,7 @@ module tb_hif;
       .i_quiesce_req  (hif.quiesce_req),
       .o_quiesce_ack  (hif.quiesce_ack),
       .o_mem_idle     (hif.mem_idle),
+      .o_ib_empty     (hif.ib_empty),
       .o_dec_valid    (hif.dec_valid),
       .o_dec_tag      (hif.dec_tag),
       .o_dec_disp     (hif.dec_disp),

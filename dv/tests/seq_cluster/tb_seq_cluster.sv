@@ -107,19 +107,27 @@ module tb_seq_cluster;
 
   // ---- lanes; the scalar slots exist in lane 0 only
   for (genvar l = 0; l < NLANES; l++) begin : g_lane
-    logic        s_valid;
-    pip_fu_req_t s_req;
-    logic        sd_valid;
-    pip_fu_req_t sd_req;
-    logic        sd_rsp_ready;
-    assign s_valid      = (l == 0) ? if_cl.s_valid : 1'b0;
-    assign s_req        = (l == 0) ? if_cl.s_req : '0;
+    logic              s_valid;
+    logic        [2:0] s_sel;
+    pip_fu_req_t       s_req;
+    logic              sd_valid;
+    pip_fu_req_t       sd_req;
+    logic              sd_rsp_ready;
+    assign s_valid = (l == 0) ? if_cl.s_valid : 1'b0;
+    assign s_req   = (l == 0) ? if_cl.s_req : '0;
+    // One valid per unit, indexed by pip_cl_unit_e (the lane's scalar slot select)
+    for (genvar u = 0; u < 3; u++) begin : g_sel
+      assign s_sel[u] = s_valid && (if_cl.s_unit == pip_cl_unit_e'(u));
+    end
     assign sd_valid     = (l == 0) ? if_cl.sd_valid : 1'b0;
     assign sd_req       = (l == 0) ? if_cl.sd_req : '0;
     assign sd_rsp_ready = (l == 0) ? if_cl.sd_rsp_ready : 1'b0;
     pip_cluster_lane u_lane (
         .i_clk         (clk),
         .i_rst_n       (if_a1.rst_n),
+        .i_unit_clk_en (4'b1111),
+        .i_scan_en     (1'b0),
+        .i_mbist_en    (1'b0),
         .i_a1_req      (a1_req[l]),
         .o_a1_rsp      (mul_rsp[l]),
         .o_a1_div_valid(div_valid[l]),
@@ -128,8 +136,7 @@ module tb_seq_cluster;
         .o_a1_div_busy (div_busy[l]),
         .i_a2_req      (a2_req[l]),
         .o_a2_rsp      (a2_rsp[l]),
-        .i_s_valid     (s_valid),
-        .i_s_unit      (if_cl.s_unit),
+        .i_s_sel       (s_sel),
         .i_s_req       (s_req),
         .o_s_rsp_valid (s_rsp_valid[l]),
         .o_s_rsp       (s_rsp[l]),

@@ -129,7 +129,8 @@ class test_ctrl extends test_base;
     expect32("INT_ENABLE after reset", A_INT_ENABLE, 32'h0);
     expect32("QUIESCE after reset", A_QUIESCE, 32'h0);
     expect32("EINJ after reset", A_EINJ, 32'h0);
-    expect32("LANE_CG after reset", A_LANE_CG, 32'h0);
+    // EN resets to all ones; the idle lanes are gated (OFF) once the VRF init is done.
+    expect32("LANE_CG after reset", A_LANE_CG, {16'h0, 8'((1 << pip_cfg_pkg::NLANES) - 1), 8'hFF});
   endtask
 
   // ---- unmapped addresses: every word address that the register map does not list
@@ -138,7 +139,7 @@ class test_ctrl extends test_base;
     if (w <= 6 || w == 8 || w == 9 || w == 12 || w == 13 || w == 16) return 1;
     if (w >= 20 && w <= 24) return 1;
     if (w >= 26 && w <= 29) return 1;  // BUS_ADDR, BUS_PC (two words each)
-    if (w >= 64 && w <= 97) return 1;  // 17 counters, two words each (0x100 .. 0x184)
+    if (w >= 64 && w <= 101) return 1;  // 19 counters, two words each (0x100 .. 0x194)
     return 0;
   endfunction
 
@@ -152,7 +153,7 @@ class test_ctrl extends test_base;
         12'h064,
         12'h078,
         12'h0FC,
-        12'h188,
+        12'h198,
         12'hFFC
     };
     logic [31:0] d;
