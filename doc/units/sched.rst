@@ -127,6 +127,26 @@ The range computation is on the path from the IB's outputs to the scheduler's re
 VL_W-bit decrement, a shift, a clamp compare and a VRF_WORD_W-bit add for ``hi``, a shift for
 ``lo``); the IB should present its head entry from registers.
 
+Issue into the channels and chaining
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every channel takes the next instruction before the previous one has sent its last micro-op:
+the arithmetic sequencers have a two-entry instruction queue behind ``i_unit_ready``
+(:doc:`seq`, "Instruction acceptance and chaining"), the permute unit and the LSU queues of
+their own. The scheduler therefore issues a consumer as soon as it is the oldest instruction
+in the IB, a scoreboard entry is free and its channel's queue has room; it never waits for
+the consumer's producer. The issue conditions are the same for every unit, so a consumer in
+ARITH0, ARITH1 or ARITH2 is issued at the same time. Once issued, its micro-ops wait for the
+producer's EGs in the sequencer's hazard stage and start two cycles after each write.
+
+The two conditions that can hold a consumer back are both on instructions ahead of it in
+program order: a full scoreboard (eight instructions issued and not retired; an entry is
+freed only when its instruction retires in order) and the queue of an older instruction's
+unit. A store holds its entry until its last write response (``pip_lsu``, "Completion"), so a
+loop with a long memory write latency can fill the scoreboard; the consumer then issues when
+the oldest store retires, and its dependent start is set by that retirement, not by the
+chaining rules.
+
 Scoreboard entry
 ----------------
 

@@ -245,6 +245,32 @@ enters the hazard stage in the cycle after the previous instruction's last micro
 between instructions, also for one-micro-op instructions issued every cycle);
 ``o_iss_ready`` is high while the instruction queue has a free entry.
 
+Instruction acceptance and chaining
+-----------------------------------
+
+A channel accepts its next instruction before the previous one has sent its last micro-op:
+the instruction queue has two entries, ``o_iss_ready`` is high while one is free (a
+register), and the head instruction leaves the queue when its last micro-op enters the hazard
+stage. So while instruction A steps (or waits in the hazard stage for its producer), the
+scheduler can issue the next instruction B of the channel, and B's first micro-op follows A's
+last one with no bubble. The scheduler issues into the channel, not into a separate queue
+ahead of it: the queue entry is the per-channel buffer, and an instruction in it already holds
+its scoreboard entry, so its hazard checks and its age are those of any executing instruction.
+
+Dependent start (the consumer's first operand read request of an EG, counted from the
+producer's VRF write of that EG). With the consumer's micro-op for that EG waiting in the
+hazard stage when the producer writes in cycle w, the check passes in w+1 (the scoreboard sees
+the write progress of w from w+1) and the read request is presented in w+2: 2 cycles. With the
+consumer accepted in cycle u (its unit handshake), its first micro-op is in the hazard stage
+in u+2 and its read request is presented in u+3 at the earliest, so the dependent start is at
+most 3 cycles whenever the consumer is accepted no later than the producer's first write
+(u <= w); a consumer accepted later starts ``u + 3 - w`` cycles after the write, which no
+channel design can shorten, because its instruction was not there. The scheduler hands an
+instruction to its channel one cycle after the IB handshake (:doc:`sched`, "Issue"), so
+``u`` is bounded by the issue of the instructions ahead of it and by scoreboard entries.
+Every channel (ARITH0, ARITH1, ARITH2) is the same module with the same queue and hazard
+stage, so the figures are the same for vadd.vx, vmul.vx and vfmul.vf consumers.
+
 Hazard stage
 ------------
 
