@@ -147,6 +147,34 @@ loop with a long memory write latency can fill the scoreboard; the consumer then
 the oldest store retires, and its dependent start is set by that retirement, not by the
 chaining rules.
 
+Measured (Edge-DSP, ``make test CONFIG=edge_dsp BENCH=top_vpu``, test ``bench_chain``: the
+vle32.v / <consumer> / vse32.v loop at SEW 32, LMUL 8, 40-cycle memory, with the read-request
+probe extended to the ARITH1 and ARITH2 requesters and the figure taken over iterations 4 to
+27 whenever the consumer was issued; the ``vmul`` variant was run with a local ``+chain_op``
+entry, not committed):
+
+=========== ========= =================== ==============================================
+consumer    channel   dependent start     port fraction (cycles per iteration)
+=========== ========= =================== ==============================================
+vfmul.vf    ARITH2    2 cycles            0.941 (about 17)
+vadd.vx     ARITH0    2 cycles            0.941 (about 17)
+vmul.vx     ARITH1    2 to 7 cycles       0.880 (about 18)
+=========== ========= =================== ==============================================
+
+In all three loops the scoreboard is full in steady state: each consumer is allocated in the
+cycle after the retirement of the store two iterations older (for example vfmul.vf of
+iteration 4 in cycle 662, one cycle after that store's completion). The vfmul.vf and vadd.vx
+consumers are still issued several cycles before their load's first write (vfmul.vf of
+iteration 4: issued in 662, load write in 668, read request in 670), so they start 2 cycles
+after it. In the vmul.vx loop each store completes about 5 cycles later after its consumer
+(17 cycles instead of 12; not traced further), the loop falls behind the memory, the load
+data wait in the read buffer, and from iteration 22 on the load writes its first EG before
+the consumer is issued: 3 cycles in iterations 22 to 24, 5 in 25, 7 in 26 and 27. The
+channel is not the limit there: the consumer's start is set by the scoreboard entry that the
+store frees at its write response. Freeing that entry earlier needs the LSU to complete a
+store once its data has been read (keeping the write-response tracking for the ordering rules
+in its own queue), or more scoreboard entries; neither is built.
+
 Scoreboard entry
 ----------------
 

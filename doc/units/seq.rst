@@ -269,7 +269,11 @@ channel design can shorten, because its instruction was not there. The scheduler
 instruction to its channel one cycle after the IB handshake (:doc:`sched`, "Issue"), so
 ``u`` is bounded by the issue of the instructions ahead of it and by scoreboard entries.
 Every channel (ARITH0, ARITH1, ARITH2) is the same module with the same queue and hazard
-stage, so the figures are the same for vadd.vx, vmul.vx and vfmul.vf consumers.
+stage, so the figures are the same for vadd.vx, vmul.vx and vfmul.vf consumers once they are
+issued. Measured in the chained vle32/consumer/vse32 loop (:doc:`sched`, "Issue into the
+channels and chaining"): 2 cycles for vfmul.vf and vadd.vx; vmul.vx 2 cycles while it is
+issued before its load's first write and up to 7 cycles in the iterations where the full
+scoreboard issues it later.
 
 Hazard stage
 ------------

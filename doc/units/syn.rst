@@ -277,8 +277,18 @@ RTL. Slack is at the slow corner before placement.
     micro-op and lane 0's scalar request in front of every unit, with fanout over all operand
     bits, and then runs into the unit's first stage (``pip_fpmisc`` alone: +344 ps on the same
     stage). ``i_s_unit`` is the register ``slot_unit_r`` of ``pip_cluster_sport``, so inside
-    pip_top the path has about +560 ps before placement; judged in pip_top. If placement takes
-    it, decode the select in ``pip_cluster_sport`` into one registered valid per unit. Register
+    pip_top the path has about +560 ps before placement; judged in pip_top. The select is now
+    decoded in ``pip_cluster_sport`` into one registered valid per unit (``i_s_sel``), which
+    drives its unit's request multiplexer directly. Measured at Sensor-Hub (``flock
+    /tmp/pip-synth.lock make synth CONFIG=sensor_hub SYN_TOP=pip_cluster_lane``, slow corner,
+    before placement): before the change 81,692 cells, 5,221 flops, worst -241 ps (``i_s_valid``
+    -> ``u_fpmisc.u_cvt0.s1_r``), TNS -120,028 ps, register to register +255 ps; after it (with
+    the four unit clock gates, see :doc:`ctrl`) 83,566 cells, 5,221 flops, worst -108 ps
+    (``i_s_sel[0]`` -> ``u_fma.u_core64.rows1_r``, the multiplexer's fanout into the FMA's
+    Booth rows), TNS -21,482 ps, register to register +344 ps; fast corner +548 ps. The
+    remaining input-to-register path starts at the flop ``slot_sel_r`` inside pip_top, where
+    the 800 ps input budget of the unit-level SDC is a clock-to-output delay and a wire, so it
+    is judged there. Register
     to register: +292 ps, ``u_div.u_round.r1_r`` -> ``r2_r`` (stage 2 of ``pip_div_round``: the
     subnormal right shift with its sticky bit and the integer negation, 1,657 ps from the clock
     in 26 levels), the tightest register path of the units run here; if placement takes it,
