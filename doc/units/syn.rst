@@ -198,6 +198,13 @@ RTL. Slack is at the slow corner before placement.
    sequencer issue logic, register. It is judged in pip_top; if it fails there, compute the
    per-entry compares against the next micro-op's words one cycle ahead (they depend on
    registers only) and keep only the final AND in the hazard cycle.
+   Sensor-Hub, the RTL unchanged (``flock /tmp/pip-synth.lock make synth CONFIG=sensor_hub
+   SYN_TOP=pip_sched``): 16,878 cells, 1,290 flops, worst -221 ps (``i_hz_req`` ->
+   ``o_hz_ok``, port to port; TNS -1,047 ps), input to register +521 ps, register to output
+   +483 ps, register to register +1,290 ps; fast corner +64 ps. The look-ahead answer is not
+   built: it needs every requester (the three sequencers, the permute unit and both LSU
+   ports) to present the micro-op of the next cycle beside the current one, and the
+   scheduler bench to model the registered answer.
 4. ``pip_lsu``: ``u_liq.o_cn`` -> ``u_ar.start_r``, +372 ps register to register with 1,458 ps
    of logic in 30 levels; ``i_kill_tag`` -> ``u_ar.start_r`` is -330 ps as a unit, but the
    kill tag leaves a register in ``pip_hif``, so about +370 ps inside pip_top. Wires after
