@@ -171,9 +171,13 @@ before) and that entry is not an illegal-instruction trap (decoded with ``legal 
 Flush
 -----
 
-``i_flush_valid`` with tag F in cycle t is applied when dist(commit') <= dist(F) <= dist(tail),
-where commit' is the commit pointer after this cycle's commit; otherwise it is ignored and an
-assertion fires. At the end of cycle t:
+``i_flush_valid`` with tag F in cycle t is applied when dist(F) <= dist(tail); a flush past the
+tail is ignored. The host names an uncommitted tag: dist(commit') <= dist(F), where commit' is the
+commit pointer after this cycle's commit. That condition is checked by an assertion only and is
+not part of the decision, so ``i_commit_valid`` does not reach the flush, kill and rewind logic
+(the host commit input reaches the commit pointer, the broadcast register and the issue
+register's bypass, nothing else); a flush that breaks the host rule is applied as given. At the
+end of cycle t:
 
 - every valid entry with dist(entry) >= dist(F) becomes invalid;
 - ``tail`` = F; each of ``dec``, ``mfe``, ``resol`` that is younger than F becomes F;

@@ -58,10 +58,14 @@ module pip_hif_ctrl
   assign o_commit_ok  = i_commit_valid && (commit_r != resol_r) && !i_commit_ill;
   assign o_commit_nxt = commit_r + pip_tag_t'(o_commit_ok);
 
-  // Flush: the tag is an uncommitted entry (after this cycle's commit) or the next tag.
+  // Flush: the tag is an entry or the next tag. The host names an uncommitted tag (after this
+  // cycle's commit; asserted below); the commit of this cycle is not on the flush decision, so
+  // i_commit_valid does not reach the flush, kill and rewind logic.
   pip_tag_t d_flush;
-  assign d_flush    = age(i_flush_tag);
-  assign o_flush_ok = i_flush_valid && (age(o_commit_nxt) <= d_flush) && (d_flush <= age(tail_r));
+  logic     flush_legal;
+  assign d_flush     = age(i_flush_tag);
+  assign o_flush_ok  = i_flush_valid && (d_flush <= age(tail_r));
+  assign flush_legal = age(o_commit_nxt) <= d_flush;
 
   // A pointer that would point past the flushed tag is rewound to it.
   function automatic pip_tag_t rewind(pip_tag_t p);
@@ -147,7 +151,8 @@ module pip_hif_ctrl
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_commit_valid && !o_commit_ok))
   else $error("pip_hif: host commit without a shown resolution or of an illegal instruction");
   a_flush_host :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_flush_valid && !o_flush_ok))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !(i_flush_valid && !(o_flush_ok && flush_legal)))
   else $error("pip_hif: host flush of a tag that is not uncommitted");
   a_ctrl_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
