@@ -511,17 +511,18 @@ o_disp_tag             6    6    3
 ====================== ==== ==== ====
 
 Ordering handshake: a scalar load after vector store tag 9, whose last write response arrives
-in cycle 61, so that the condition holds from cycle 62 (the VPU's ready is shown one
-cycle later, as a registered ready gives; two cycles would also be allowed):
+in cycle 61, so that the condition holds from cycle 62 (the VPU's ready is shown two cycles
+later, the most the rule above allows: the VPU registers the write response at its AXI port and
+registers its answer):
 
-====================== ==== ==== ==== ==== ====
-cycle                  60   61   62   63   64
-====================== ==== ==== ==== ==== ====
-i_ord_valid            1    1    1    1    0
-i_ord_store            0    0    0    0    -
-i_ord_tag              9    9    9    9    -
-o_ord_ready            0    0    0    1    -
-====================== ==== ==== ==== ==== ====
+====================== ==== ==== ==== ==== ==== ====
+cycle                  60   61   62   63   64   65
+====================== ==== ==== ==== ==== ==== ====
+i_ord_valid            1    1    1    1    1    0
+i_ord_store            0    0    0    0    0    -
+i_ord_tag              9    9    9    9    9    -
+o_ord_ready            0    0    0    0    1    -
+====================== ==== ==== ==== ==== ==== ====
 
 Translation: two requests accepted back to back, responses in order (the second request waits
 one cycle for the MMU):

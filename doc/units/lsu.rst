@@ -167,11 +167,11 @@ o_axi_aw*, i_axi_awready   AW: id, addr, len, size, burst, lock, cache, prot, qo
 ------------------------------------------------------------------------------------------------
 o_axi_w*, i_axi_wready     W: data, strb, last
 ------------------------------------------------------------------------------------------------
-i_axi_b*, o_axi_bready     B: id, resp (``o_axi_bready`` = 1)
+i_axi_b*, o_axi_bready     B: id, resp (``o_axi_bready`` = 1; registered at the port)
 ------------------------------------------------------------------------------------------------
 o_axi_ar*, i_axi_arready   AR: id, addr, len, size, burst, lock, cache, prot, qos
 ------------------------------------------------------------------------------------------------
-i_axi_r*, o_axi_rready     R: id, data, resp, last (``o_axi_rready`` = 1)
+i_axi_r*, o_axi_rready     R: id, data, resp, last (``o_axi_rready`` = 1; registered at the port)
 ------------------------------------------------------------------------------------------------
 *Status and DFT*
 ------------------------------------------------------------------------------------------------
@@ -185,6 +185,15 @@ i_mbist_wdata         in    logic [AXI_DATA_W-1:0] *added*: MBIST write data
 o_mbist_rdata         out   logic [AXI_DATA_W-1:0] *added*: MBIST read data
 ===================== ===== ====================== =============================================
 
+**AXI input registers.** R and B are never back-pressured, so every R beat (valid, id, data,
+resp, last) and every B response (valid, id, resp) is registered at the port and handled in the
+next cycle: the read table, the read data buffer write, the write table and everything behind
+them see only these registers, so the AXI inputs reach a register through no logic. A beat
+arriving in cycle t is written into the read data buffer at the end of t+1 (one cycle later than
+a direct write), and a B response of cycle b is matched in b+1. The cycle lengthens the read
+loop that the read data buffer covers by one (see "Queue and buffer sizes") and costs no
+throughput.
+
 AXI widths: ``o_axi_awid``/``o_axi_arid``/``i_axi_bid``/``i_axi_rid`` ``AXI_ID_W``;
 addresses ``AXI_ADDR_W``; data ``AXI_DATA_W``; strobes ``AXI_STRB_W``.
 
@@ -196,8 +205,12 @@ to commit: 0 after reset, ``i_commit_tag + 1`` after each commit. Every uncommit
 instruction has ``(tag - Cn) mod 2*IB_DEPTH < IB_DEPTH``.
 
 - **Kill.** ``i_kill_valid`` with ``K`` kills every *uncommitted* instruction x with
-  ``(x - Cn) mod 2N >= (K - Cn) mod 2N`` (``N`` = ``IB_DEPTH``; ``Cn`` after a commit of the same
-  cycle). It applies to the LIQ, an entry offered on ``i_mfe`` in the same cycle, and the tag
+  ``(x - K) mod 2N < N`` (``N`` = ``IB_DEPTH``): x is K or younger. Every uncommitted tag and K
+  lie within N tags of each other (K is uncommitted or the next dispatch tag), so the sign bit
+  of the tag difference decides, without ``Cn``. An instruction committed in the kill cycle is
+  the oldest uncommitted one, older than K, so the registered committed bits suffice and the
+  commit of the same cycle (``i_commit_*``) is not on the kill path (LIQ, tag table, the entry
+  offered on ``i_mfe``). It applies to the LIQ, an entry offered on ``i_mfe`` in the same cycle, and the tag
   table as registered. pip_hif shows ``i_commit_*`` and ``i_kill_*`` one cycle after the host's
   commit and flush; ``i_dmem_*`` is the host's dispatch handshake itself (same cycle), so a
   dispatch in the host's flush cycle is in the table when the kill arrives and is killed, and a
@@ -517,6 +530,33 @@ Read table and read data buffer
   order is the program order of loads, the head slot always belongs to the oldest unfinished
   load.
 
+Queue and buffer sizes
+----------------------
+
+Each depth covers the loop named here (``L`` = ``VRF_RD_LAT`` = 3; M = memory latency from the
+AR handshake to the first R beat).
+
+- **Read data buffer** (``RDB_BEATS``, 64 / 16, from the configuration): a slot is reserved when
+  its AR is loaded (cycle a), the AR handshake is a+1 at the earliest, the beat arrives in
+  a+1+M, is registered at the port and written at the end of a+2+M, and is released at the head
+  in a+3+M at the earliest: a slot is held M + 4 cycles, so full R rate needs M + 4 slots. At the
+  benchmark's M = 40 that is 44 beats: Edge-DSP's 64 cover it (full rate up to M = 60); the
+  port register adds one cycle to this loop and stays within the buffer. Sensor-Hub's 16 slots
+  sustain 16 / (M + 4) beats per cycle (0.36 at M = 40); its buffer is the configuration's.
+- **Read table** (``RT_ENTRIES``, 24 / 8): the bursts in flight, from the configuration; the
+  table also bounds element reads to ``RT_ENTRIES / M`` per cycle.
+- **LIQ** (``LIQ_DEPTH`` = ``IB_DEPTH``): every memory instruction from acceptance to back-end
+  done; at most ``IB_DEPTH`` instructions are in the IB, so run-ahead never waits for a LIQ
+  entry before it would wait for the IB.
+- **Store data and its descriptions, old destination** (``VRF_RD_LAT + 3`` = 6): a slot is
+  reserved when the request register is loaded (t), the request is granted in t+1 at the
+  earliest, its data arrives in t+1+L and is consumed by the aligner or merge in t+2+L at the
+  earliest: held L + 3 cycles, so one EG per cycle needs L + 3 slots.
+- **Index queue** (``IXQ_DEPTH`` = ``VRF_RD_LAT + 2``): see "Index reader".
+- **Stage queues of 4 entries** (issue queues of the load and store paths, aligned EGs, op
+  queue, W queue, element records, W descriptors): not re-derived here; they decouple stages
+  that each move one EG or element per cycle.
+
 Load back end
 -------------
 
@@ -542,8 +582,8 @@ Issued loads enter two queues (beat stream, EG stepper). Per load:
   ``needs_old`` (a written lane holds a prestart byte, an undisturbed tail byte, or any body byte
   of a masked instruction with ``vma = 0``). The op is checked on ``o_hz_req[0]`` (write word),
   then pushed to a 4-entry op queue; with ``needs_old`` it also requests the old destination on
-  ``o_rreq[1]`` (role ``ROLE_VS3``, held until granted; data 2 cycles after the grant into a
-  4-entry queue). EGs past ``jb1`` (a partial instruction) are drain-only ops. An instruction
+  ``o_rreq[1]`` (role ``ROLE_VS3``, held until granted; data ``VRF_RD_LAT`` cycles after the
+  grant into a queue of ``VRF_RD_LAT + 3`` EGs). EGs past ``jb1`` (a partial instruction) are drain-only ops. An instruction
   with no fetched EG has a single completion op.
 - **Merge** (fires when its inputs are at the queue heads and, for a token, a result credit is
   available): per byte, active = body and (vm or v0 bit of the element); ``be_new`` = active;
@@ -580,8 +620,11 @@ enter the element queue of ``pip_lsu_ste`` (below).
 
 - **Data reads** (1 EG per cycle): for EGs ``jb0 .. jb1`` of the body ``[vs, vl)`` of the issued
   vl: hazard check on ``o_hz_req[1]`` (``rd_valid[ROLE_VS3]``, word ``vd * EGS_PER_REG + j``),
-  then a read on ``o_rreq[0]`` (``RQ_LSU_ST``, ``ROLE_VS3``), held until granted; data 2 cycles
-  after the grant. A data-queue slot is reserved at the request.
+  then a read on ``o_rreq[0]`` (``RQ_LSU_ST``, ``ROLE_VS3``), held until granted; data ``VRF_RD_LAT``
+  cycles after the grant. A data-queue slot is reserved at the request. The description of each
+  requested EG (body bytes, EG index, EEW, first/last, alignment) is stored once, in a
+  description queue of ``VRF_RD_LAT + 3`` entries written at the request and read with the EG's
+  data at the data-queue head; the data queue (``VRF_RD_LAT + 3`` EGs) holds data only.
 - **Aligner** (span stores): beat r = bytes ``[DB-o, DB)`` of EG ``r - c - 1`` followed by bytes
   ``[0, DB-o)`` of EG ``r - c`` (inverse rotation); WSTRB per byte = active body element byte (v0
   read when the data arrives). With ``o != 0`` the first EG produces a beat only if ``lead`` is
@@ -690,9 +733,11 @@ of t; one dispatch shifts every age by one, which keeps their order. In t+1, ``o
 tag and store bit equal the registered ones (a 5-bit compare: the only path from ``i_ord_*`` to
 ``o_ord_ready``). So for a request held since t the answer in t+1 is the condition over the
 table of t+1, exactly as a combinational answer from the registered table would be; a request
-presented for the first time (or changed) is answered from its second cycle. Timing: a last B response in cycle b makes the store memory done in b+1 and clears its
-table bit at the end of b+1, so ``o_ord_ready`` rises in b+2 (the condition holds from b+1: one
-cycle later, as the host interface allows); a new request whose condition already holds is
+presented for the first time (or changed) is answered from its second cycle. Timing: a last B response on the AXI port in cycle b is registered, matched in b+1, makes
+the store memory done in b+2 and clears its table bit at the end of b+2, so ``o_ord_ready``
+rises in b+3 (the condition holds from b+2: two cycles after the response, one of them the port
+register; the host interface allows the delay); a last R beat of a load in cycle t likewise
+lets a waiting scalar store proceed from t+3; a new request whose condition already holds is
 answered in its second cycle. A store dispatched in cycle t is in the table from t+1, the first
 cycle in which the host can name it. The condition never falls for a held request.
 
@@ -703,17 +748,47 @@ Errors
   instruction (``i_iss.vl`` = k) writes only elements ``[vs, k)``; beats fetched past k are
   drained.
 - SLVERR/DECERR: the instruction completes; bytes of an errored read beat are written as zero;
-  errored write bursts are not retried. ``o_buserr`` pulses (registered, one cycle after the
-  event) with ``addr`` (the physical address of the errored beat for span reads, the physical
-  address of the element for element reads, the AWADDR of the burst or element write for
-  writes), ``resp``, ``write`` and the instruction's ``pc``. Each instruction reports
-  its first error only (a load its first errored beat or element, a store its first errored B
-  response). A
-  read and a write error in the same cycle: the read is reported first, the write in the next
-  cycle (one write event is held; a further write event while one is held is dropped: the control
-  block logs only the first).
-  Read errors are reported when the beat is released to the aligner (after commit), never for a
-  killed load.
+  errored write bursts are not retried. ``o_buserr`` pulses (registered) with ``addr``,
+  ``resp``, ``write`` and the instruction's ``pc``.
+- **Errored element.** An element is *errored* when it belongs to the executed body
+  ``[vs, vl)`` (vl as issued: the trap element or the trimmed vl of a partial or trimmed
+  instruction), is active (``vm = 1`` or its v0 bit set), and its bytes were carried by an
+  errored transfer: a read beat with RRESP = SLVERR/DECERR (every element of a span load whose
+  bytes lie in the beat; the element of an element read), or a write whose B response is
+  SLVERR/DECERR (every element with a strobed byte in the burst, or the element of an element
+  write; inactive elements are not written, so they carry no strobe). The transfer granularity is
+  AXI's: a response applies to the whole beat or burst.
+- **Event address.** ``addr`` is the physical byte address of the first errored element, in
+  element order, of the errored transfer; a transfer that carries no errored element (only
+  inactive or prestart elements, or only elements at or past vl) reports nothing. Each
+  instruction reports one event, its first: a load the first errored element in element order
+  (beats and element reads are checked in order), a store its first errored B response that
+  carries an errored element (B responses of different IDs may return in any order, so with
+  two errored writes of one store the earlier response is reported, which need not hold the
+  lower element).
+- **Load check** (``pip_lsu_lerr``): every errored beat or element read of the body is a
+  candidate, taken at the aligner (the cycle after its release) while no check is in progress;
+  the beat stream waits while a check runs. A masked load's candidate waits until v0 is final
+  (the load is the oldest executing instruction, ``i_sb_head``). Then the element range of the
+  beat is formed (span beat at window beat r: window bytes ``[r*DB, r*DB + DB)`` intersected
+  with the body bytes ``[s_lo, s_lo + ((vl - vs) << e))``; element of window byte w:
+  ``vs + ((w - s_lo) >> e)``) and scanned one element per cycle for the first active one; its
+  address is ``{ppn of page w[12], w[11:0]}`` with ``w = s_lo + ((i - vs) << e)``, or the
+  element read's physical address (carried in the errored slot, see "Read table and read data
+  buffer"). The check's event register is loaded at the end of the cycle in which the element
+  is found and ``o_buserr`` shows the event one cycle later; a check takes at most ``DB + 2``
+  cycles after v0 is final (one cycle to form the range, one per element scanned). While a check of a load is in progress its LIQ entry is not freed.
+  Errors are rare; the beat stream's wait costs throughput only on errored beats.
+- **Store check** (``pip_lsu_wr``): each write-table entry records, from the W beats of its
+  burst or element write, whether a strobe was set and the page offset of the first strobed
+  byte (the first strobed beat's offset plus the trailing-zero count of its WSTRB); all W beats
+  precede the B response. An errored B response of an entry with a strobe reports ``{page of
+  AWADDR, that offset}``; without a strobe it reports nothing.
+- A read and a write event in the same cycle: the read is reported first, the write in the next
+  cycle (one write event is held; a further write event while one is held is dropped: the
+  control block logs only the first). ``o_buserr`` shows a write event two cycles after its B response on the port
+  (the B port register, then the event register) and a read event as above. Read errors are reported after
+  issue (after commit), never for a killed load.
 
 Idle and reset
 --------------

@@ -8,6 +8,7 @@ rtl/lsu/pip_lsu_xlate.sv
 rtl/lsu/pip_lsu_ar.sv
 rtl/lsu/pip_lsu_rt.sv
 rtl/lsu/pip_lsu_rdb.sv
+rtl/lsu/pip_lsu_lerr.sv
 rtl/lsu/pip_lsu_lda.sv
 rtl/lsu/pip_lsu_ld.sv
 rtl/lsu/pip_lsu_ldp.sv

@@ -137,11 +137,50 @@ module pip_lsu
   end
 
   // ---------------------------------------------------------------------------------------
+  // AXI R and B input registers. R and B are never back-pressured (RREADY = BREADY = 1), so
+  // each beat and response is registered at the port and handled one cycle later: the read
+  // table, the read data buffer write and the write table see only these registers. The cycle
+  // adds one to the read and write latency and costs no throughput (the read data buffer
+  // covers the longer read loop, see the specification, "Read table and read data buffer").
+  // ---------------------------------------------------------------------------------------
+  logic                  r_valid_r;
+  logic [  AXI_ID_W-1:0] r_id_r;
+  logic [AXI_DATA_W-1:0] r_data_r;
+  logic [           1:0] r_resp_r;
+  logic                  r_last_r;
+  logic                  b_valid_r;
+  logic [  AXI_ID_W-1:0] b_id_r;
+  logic [           1:0] b_resp_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      r_valid_r <= 1'b0;
+      b_valid_r <= 1'b0;
+    end else begin
+      r_valid_r <= i_axi_rvalid;
+      b_valid_r <= i_axi_bvalid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_axi_rvalid) begin
+      r_id_r   <= i_axi_rid;
+      r_data_r <= i_axi_rdata;
+      r_resp_r <= i_axi_rresp;
+      r_last_r <= i_axi_rlast;
+    end
+    if (i_axi_bvalid) begin
+      b_id_r   <= i_axi_bid;
+      b_resp_r <= i_axi_bresp;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
   // LSU instruction queue
   // ---------------------------------------------------------------------------------------
-  lsu_snap_t                 snap        [LIQ_DEPTH];
-  lsu_span_t                 span        [LIQ_DEPTH];
-  lsu_page_t                 page        [LIQ_DEPTH] [2];
+  lsu_snap_t                 snap          [LIQ_DEPTH];
+  lsu_span_t                 span          [LIQ_DEPTH];
+  lsu_page_t                 page          [LIQ_DEPTH] [2];
   logic      [LIQ_DEPTH-1:0] q_valid;
   logic      [LIQ_DEPTH-1:0] q_spanned;
   logic      [LIQ_DEPTH-1:0] q_xlated;
@@ -150,8 +189,8 @@ module pip_lsu
   logic      [LIQ_DEPTH-1:0] q_committed;
   logic      [LIQ_DEPTH-1:0] q_mem_done;
   logic      [LIQ_DEPTH-1:0] q_dep_clear;
-  pip_vl_t                   res_vl      [LIQ_DEPTH];
-  pip_sbid_t                 q_sb        [LIQ_DEPTH];
+  pip_vl_t                   res_vl        [LIQ_DEPTH];
+  pip_sbid_t                 q_sb          [LIQ_DEPTH];
   logic      [LIQ_DEPTH-1:0] q_issued;
   logic      [LIQ_DEPTH-1:0] kill_vec;
   liq_ptr_t                  head;
@@ -162,6 +201,8 @@ module pip_lsu
   logic                      kill;
   pip_tag_t                  cn;
   liq_idx_t                  iss_idx;
+  logic                      ld_hold_valid;
+  liq_idx_t                  ld_hold_idx;
 
   logic                      alloc_valid;
   lsu_snap_t                 alloc_snap;
@@ -178,14 +219,14 @@ module pip_lsu
   liq_idx_t                  rvl_idx;
   pip_vl_t                   rvl;
   logic                      iss_fire;
-  logic                      walk_valid  [        2];
-  liq_idx_t                  walk_idx    [        2];
-  logic                      inc_valid   [        2];
-  liq_idx_t                  inc_idx     [        2];
-  logic                      dec_valid   [        2];
-  liq_idx_t                  dec_idx     [        2];
-  logic                      done_valid  [        2];
-  liq_idx_t                  done_idx    [        2];
+  logic                      walk_valid    [        2];
+  liq_idx_t                  walk_idx      [        2];
+  logic                      inc_valid     [        2];
+  liq_idx_t                  inc_idx       [        2];
+  logic                      dec_valid     [        2];
+  liq_idx_t                  dec_idx       [        2];
+  logic                      done_valid    [        2];
+  liq_idx_t                  done_idx      [        2];
 
   pip_lsu_liq u_liq (
       .i_clk         (i_clk),
@@ -220,6 +261,8 @@ module pip_lsu
       .i_dec_idx     (dec_idx),
       .i_done_valid  (done_valid),
       .i_done_idx    (done_idx),
+      .i_hold_valid  (ld_hold_valid),
+      .i_hold_idx    (ld_hold_idx),
       .o_snap        (snap),
       .o_span        (span),
       .o_page        (page),
@@ -261,54 +304,52 @@ module pip_lsu
   logic                   ix_busy;
 
   pip_lsu_fe u_fe (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_mfe_valid   (i_mfe_valid),
-      .i_mfe_tag     (i_mfe_tag),
-      .i_mfe_ent     (i_mfe_ent),
-      .o_mfe_ready   (o_mfe_ready),
-      .o_mres_valid  (o_mres_valid),
-      .o_mres        (o_mres),
-      .i_commit_valid(i_commit_valid),
-      .i_commit_tag  (i_commit_tag),
-      .i_kill_valid  (i_kill_valid),
-      .i_kill_tag    (i_kill_tag),
-      .i_ib_wait     (i_ib_wait),
-      .i_sb_empty    (i_sb_empty),
-      .i_v0          (i_v0),
-      .o_alloc_valid (alloc_valid),
-      .o_alloc_snap  (alloc_snap),
-      .o_span_valid  (span_valid),
-      .o_span_idx    (span_idx),
-      .o_span        (span_wr),
-      .o_chk_valid   (chk_valid),
-      .o_chk_idx     (chk_idx),
-      .o_rvl_valid   (rvl_valid),
-      .o_rvl_idx     (rvl_idx),
-      .o_rvl         (rvl),
-      .i_snap        (snap),
-      .i_span        (span),
-      .i_page        (page),
-      .i_valid       (q_valid),
-      .i_spanned     (q_spanned),
-      .i_xlated      (q_xlated),
-      .i_head        (head),
-      .i_tail        (tail),
-      .i_full        (q_full),
-      .i_kill        (kill),
-      .i_kill_vec    (kill_vec),
-      .i_new_tail    (new_tail),
-      .i_cn          (cn),
-      .o_ix          (ix_req[XW_CHK]),
-      .i_ix          (ix_rsp[XW_CHK]),
-      .o_xreq_valid  (ew_req_valid[XW_CHK]),
-      .o_xreq_vpn    (ew_req_vpn[XW_CHK]),
-      .o_xreq_store  (ew_req_store[XW_CHK]),
-      .o_xreq_priv   (ew_req_priv[XW_CHK]),
-      .o_xreq_idx    (ew_req_idx[XW_CHK]),
-      .i_xreq_take   (ew_req_take[XW_CHK]),
-      .i_xrsp_valid  (ew_rsp_valid[XW_CHK]),
-      .i_xrsp        (pg_wr)
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_mfe_valid  (i_mfe_valid),
+      .i_mfe_tag    (i_mfe_tag),
+      .i_mfe_ent    (i_mfe_ent),
+      .o_mfe_ready  (o_mfe_ready),
+      .o_mres_valid (o_mres_valid),
+      .o_mres       (o_mres),
+      .i_kill_valid (i_kill_valid),
+      .i_kill_tag   (i_kill_tag),
+      .i_ib_wait    (i_ib_wait),
+      .i_sb_empty   (i_sb_empty),
+      .i_v0         (i_v0),
+      .o_alloc_valid(alloc_valid),
+      .o_alloc_snap (alloc_snap),
+      .o_span_valid (span_valid),
+      .o_span_idx   (span_idx),
+      .o_span       (span_wr),
+      .o_chk_valid  (chk_valid),
+      .o_chk_idx    (chk_idx),
+      .o_rvl_valid  (rvl_valid),
+      .o_rvl_idx    (rvl_idx),
+      .o_rvl        (rvl),
+      .i_snap       (snap),
+      .i_span       (span),
+      .i_page       (page),
+      .i_valid      (q_valid),
+      .i_spanned    (q_spanned),
+      .i_xlated     (q_xlated),
+      .i_head       (head),
+      .i_tail       (tail),
+      .i_full       (q_full),
+      .i_kill       (kill),
+      .i_kill_vec   (kill_vec),
+      .i_new_tail   (new_tail),
+      .i_cn         (cn),
+      .o_ix         (ix_req[XW_CHK]),
+      .i_ix         (ix_rsp[XW_CHK]),
+      .o_xreq_valid (ew_req_valid[XW_CHK]),
+      .o_xreq_vpn   (ew_req_vpn[XW_CHK]),
+      .o_xreq_store (ew_req_store[XW_CHK]),
+      .o_xreq_priv  (ew_req_priv[XW_CHK]),
+      .o_xreq_idx   (ew_req_idx[XW_CHK]),
+      .i_xreq_take  (ew_req_take[XW_CHK]),
+      .i_xrsp_valid (ew_rsp_valid[XW_CHK]),
+      .i_xrsp       (pg_wr)
   );
 
   logic xl_busy;
@@ -362,11 +403,12 @@ module pip_lsu
   // ---------------------------------------------------------------------------------------
   // Load path: run-ahead reads, read table, read data buffer, beat stream, aligner, merge
   // ---------------------------------------------------------------------------------------
-  logic        lerr_valid;
-  pip_buserr_t lerr;
-  logic        ld_credit_ok;
-  pip_res_t    ld_tok;
-  logic        ldp_busy;
+  logic      lerr_valid;
+  lsu_berr_t lerr;
+
+  logic      ld_credit_ok;
+  pip_res_t  ld_tok;
+  logic      ldp_busy;
 
   pip_lsu_ldp u_ldp (
       .i_clk        (i_clk),
@@ -412,6 +454,8 @@ module pip_lsu
       .o_tok        (ld_tok),
       .o_err_valid  (lerr_valid),
       .o_err        (lerr),
+      .o_hold_valid (ld_hold_valid),
+      .o_hold_idx   (ld_hold_idx),
       .o_xreq_valid (ew_req_valid[XW_LD]),
       .o_xreq_vpn   (ew_req_vpn[XW_LD]),
       .o_xreq_store (ew_req_store[XW_LD]),
@@ -431,12 +475,12 @@ module pip_lsu
       .o_axi_arcache(o_axi_arcache),
       .o_axi_arprot (o_axi_arprot),
       .o_axi_arqos  (o_axi_arqos),
-      .i_axi_rvalid (i_axi_rvalid),
+      .i_axi_rvalid (r_valid_r),
       .o_axi_rready (o_axi_rready),
-      .i_axi_rid    (i_axi_rid),
-      .i_axi_rdata  (i_axi_rdata),
-      .i_axi_rresp  (i_axi_rresp),
-      .i_axi_rlast  (i_axi_rlast),
+      .i_axi_rid    (r_id_r),
+      .i_axi_rdata  (r_data_r),
+      .i_axi_rresp  (r_resp_r),
+      .i_axi_rlast  (r_last_r),
       .i_scan_en    (i_scan_en),
       .i_mbist_en   (i_mbist_en),
       .i_mbist_we   (i_mbist_we),
@@ -449,13 +493,13 @@ module pip_lsu
   // ---------------------------------------------------------------------------------------
   // Store path: store data, element splitter, bursts and element writes, completion
   // ---------------------------------------------------------------------------------------
-  logic        cpl_valid;
-  pip_sbid_t   cpl_sb;
-  liq_idx_t    cpl_idx;
-  logic        cpl_take;
-  logic        werr_valid;
-  pip_buserr_t werr;
-  logic        stp_busy;
+  logic      cpl_valid;
+  pip_sbid_t cpl_sb;
+  liq_idx_t  cpl_idx;
+  logic      cpl_take;
+  logic      werr_valid;
+  lsu_berr_t werr;
+  logic      stp_busy;
 
   pip_lsu_stp u_stp (
       .i_clk        (i_clk),
@@ -508,10 +552,10 @@ module pip_lsu
       .o_axi_wdata  (o_axi_wdata),
       .o_axi_wstrb  (o_axi_wstrb),
       .o_axi_wlast  (o_axi_wlast),
-      .i_axi_bvalid (i_axi_bvalid),
+      .i_axi_bvalid (b_valid_r),
       .o_axi_bready (o_axi_bready),
-      .i_axi_bid    (i_axi_bid),
-      .i_axi_bresp  (i_axi_bresp),
+      .i_axi_bid    (b_id_r),
+      .i_axi_bresp  (b_resp_r),
       .o_cpl_valid  (cpl_valid),
       .o_cpl_sb     (cpl_sb),
       .o_cpl_idx    (cpl_idx),
@@ -548,6 +592,9 @@ module pip_lsu
       .o_cpl_take    (cpl_take),
       .o_res         (o_res),
       .i_res_credit  (i_res_credit),
+      .i_pc_we       (iss_fire),
+      .i_pc_idx      (iss_idx),
+      .i_pc          (i_iss.pc),
       .i_lerr_valid  (lerr_valid),
       .i_lerr        (lerr),
       .i_werr_valid  (werr_valid),
@@ -560,7 +607,6 @@ module pip_lsu
       .i_commit_tag  (i_commit_tag),
       .i_kill_valid  (i_kill_valid),
       .i_kill_tag    (i_kill_tag),
-      .i_cn          (cn),
       .i_disp_tag    (i_disp_tag),
       .i_snap        (snap),
       .i_valid       (q_valid),

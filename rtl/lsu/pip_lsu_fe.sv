@@ -32,8 +32,6 @@ module pip_lsu_fe
     output logic                       o_mres_valid,
     output pip_resol_t                 o_mres,
     // Commit and kill
-    input  logic                       i_commit_valid,
-    input  pip_tag_t                   i_commit_tag,
     input  logic                       i_kill_valid,
     input  pip_tag_t                   i_kill_tag,
     // Retirement state for the mask scan
@@ -52,9 +50,9 @@ module pip_lsu_fe
     output liq_idx_t                   o_rvl_idx,
     output pip_vl_t                    o_rvl,
     // LIQ state
-    input  lsu_snap_t                  i_snap        [LIQ_DEPTH],
-    input  lsu_span_t                  i_span        [LIQ_DEPTH],
-    input  lsu_page_t                  i_page        [LIQ_DEPTH][2],
+    input  lsu_snap_t                  i_snap       [LIQ_DEPTH],
+    input  lsu_span_t                  i_span       [LIQ_DEPTH],
+    input  lsu_page_t                  i_page       [LIQ_DEPTH][2],
     input  logic       [LIQ_DEPTH-1:0] i_valid,
     input  logic       [LIQ_DEPTH-1:0] i_spanned,
     input  logic       [LIQ_DEPTH-1:0] i_xlated,
@@ -99,7 +97,6 @@ module pip_lsu_fe
   // ---------------------------------------------------------------------------------------
   // Accept
   // ---------------------------------------------------------------------------------------
-  pip_tag_t  cn_eff;
   logic      mfe_killed;
   /* verilator lint_off UNUSEDSIGNAL */  // struct view: only some fields are used here
   pip_dec_t  mdec;
@@ -108,8 +105,7 @@ module pip_lsu_fe
   pip_disp_t mdisp;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign cn_eff        = i_commit_valid ? pip_tag_t'(i_commit_tag + 1'b1) : i_cn;
-  assign mfe_killed    = i_kill_valid && tag_killed(i_mfe_tag, i_kill_tag, cn_eff);
+  assign mfe_killed    = i_kill_valid && tag_killed(i_mfe_tag, i_kill_tag);
   assign o_mfe_ready   = !i_full;
   assign mdec          = i_mfe_ent.dec;
   assign mdisp         = i_mfe_ent.disp;
@@ -530,7 +526,7 @@ module pip_lsu_fe
 
   a_state_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
-      {rs_r, i_mfe_valid, i_kill_valid, i_commit_valid}
+      {rs_r, i_mfe_valid, i_kill_valid}
   ))
   else $error("pip_lsu_fe: control state unknown");
 `endif

@@ -4,45 +4,51 @@
 // that is not ok, or the trailing beat a misaligned span may need, is a zero beat. In the next
 // cycle (buffer read data) the aligner forms EGs: with o = base mod DB, EG j is bytes [o, DB)
 // of one beat followed by bytes [0, o) of the next (a byte rotation of two beats); with o = 0
-// each beat is one EG. Errored beats (SLVERR/DECERR) are zero and report a bus error (first
-// error of the load only). Aligned EGs enter a 4-entry queue (o_eg_*); a beat is released only
-// when that queue has room for its EG. An element load releases one slot per element of
-// [vstart, evl) (zero slots included); the aligner moves the element's bytes from its offset in
-// the beat to its offset in the EG (a DB-byte rotation), merges them into the EG being
-// assembled and pushes the EG with its last element. Throughput: one beat or element per
-// cycle, no bubble between loads.
+// each beat is one EG. Errored beats (SLVERR/DECERR) are zero; each errored beat or element
+// read in the body is offered to the bus-error check (pip_lsu_lerr, which reports the first
+// active errored element of the load; the beat stream waits while a check runs). Aligned EGs
+// enter a 4-entry queue (o_eg_*); a beat is released only when that queue has room for its EG.
+// An element load releases one slot per element of [vstart, evl) (zero slots included); the
+// aligner moves the element's bytes from its offset in the beat to its offset in the EG (a
+// DB-byte rotation), merges them into the EG being assembled and pushes the EG with its last
+// element. Throughput: one beat or element per cycle, no bubble between loads.
 module pip_lsu_lda
   import pip_cfg_pkg::*;
   import pip_pkg::*;
   import pip_lsu_pkg::*;
 (
     // Clock and reset
-    input  logic                         i_clk,
-    input  logic                         i_rst_n,
+    input  logic                       i_clk,
+    input  logic                       i_rst_n,
     // Issued loads
-    input  logic                         i_push,
-    input  liq_idx_t                     i_push_idx,
-    input  logic        [      XLEN-1:0] i_push_pc,
-    input  pip_vl_t                      i_push_vl,
-    output logic                         o_full,
+    input  logic                       i_push,
+    input  liq_idx_t                   i_push_idx,
+    input  pip_vl_t                    i_push_vl,
+    output logic                       o_full,
     // LIQ state
-    input  lsu_snap_t                    i_snap      [LIQ_DEPTH],
-    input  lsu_span_t                    i_span      [LIQ_DEPTH],
-    input  lsu_page_t                    i_page      [LIQ_DEPTH][2],
+    input  lsu_snap_t                  i_snap      [LIQ_DEPTH],
+    input  lsu_span_t                  i_span      [LIQ_DEPTH],
+    input  lsu_page_t                  i_page      [LIQ_DEPTH][2],
     // Read data buffer
-    input  logic                         i_head_valid,
-    output logic                         o_pop,
-    input  logic        [AXI_DATA_W-1:0] i_rdata,
-    input  logic        [           1:0] i_rresp,
-    input  logic                         i_rzero,
-    input  logic        [     LG_DB-1:0] i_rofs,
+    input  logic                       i_head_valid,
+    output logic                       o_pop,
+    input  logic      [AXI_DATA_W-1:0] i_rdata,
+    input  logic      [           1:0] i_rresp,
+    input  logic                       i_rzero,
+    input  logic      [     LG_DB-1:0] i_rofs,
     // Aligned EGs
-    output logic                         o_eg_valid,
-    input  logic                         i_eg_pop,
-    output pip_eg_t                      o_eg_data,
+    output logic                       o_eg_valid,
+    input  logic                       i_eg_pop,
+    output pip_eg_t                    o_eg_data,
+    // Bus-error check: scoreboard entries, scoreboard head and mask (pip_lsu_lerr)
+    input  pip_sbid_t                  i_sb        [LIQ_DEPTH],
+    input  pip_sbid_t                  i_sb_head,
+    input  logic      [      VLEN-1:0] i_v0,
+    output logic                       o_hold_valid,
+    output liq_idx_t                   o_hold_idx,
     // Bus-error event
-    output logic                         o_err_valid,
-    output pip_buserr_t                  o_err
+    output logic                       o_err_valid,
+    output lsu_berr_t                  o_err
 );
 
   localparam int unsigned QD = 4;
@@ -53,9 +59,8 @@ module pip_lsu_lda
   localparam int unsigned NK_W = (VL_W > BEAT_W) ? VL_W : BEAT_W;  // beats or elements
 
   typedef struct packed {
-    liq_idx_t        idx;
-    logic [XLEN-1:0] pc;
-    pip_vl_t         vl;   // issued vl
+    liq_idx_t idx;
+    pip_vl_t  vl;   // issued vl
   } ldq_t;
 
   // ---------------------------------------------------------------------------------------
@@ -70,7 +75,6 @@ module pip_lsu_lda
   logic            unused_q_ready;
 
   assign q_in.idx = i_push_idx;
-  assign q_in.pc  = i_push_pc;
   assign q_in.vl  = i_push_vl;
 
   pip_fifo #(
@@ -133,38 +137,40 @@ module pip_lsu_lda
   // ---------------------------------------------------------------------------------------
   // Beat stream (B0)
   // ---------------------------------------------------------------------------------------
-  logic                   act_r;
-  logic    [    NK_W-1:0] k_r;
-  logic    [    NK_W-1:0] ntotal_r;
-  logic    [    NK_W-1:0] nreal_r;
-  logic                   elem_r;
-  pip_vl_t                ei_r;  // element index of the next element (element loads)
-  pip_vl_t                vl_r;
-  logic    [         1:0] eew_r;
-  logic    [  BEAT_W-1:0] r_r;
-  logic    [         1:0] ok_r;
-  logic    [   LG_DB-1:0] o_r;
-  logic                   lead_r;
-  logic    [   PPN_W-1:0] ppn_r                                                      [2];
-  logic    [    XLEN-1:0] pc_r;
+  logic                    act_r;
+  logic     [    NK_W-1:0] k_r;
+  logic     [    NK_W-1:0] ntotal_r;
+  logic     [    NK_W-1:0] nreal_r;
+  logic                    elem_r;
+  pip_vl_t                 ei_r;  // element index of the next element (element loads)
+  pip_vl_t                 vl_r;
+  logic     [         1:0] eew_r;
+  logic     [  BEAT_W-1:0] r_r;
+  logic     [         1:0] ok_r;
+  logic     [   LG_DB-1:0] o_r;
+  logic                    lead_r;
+  liq_idx_t                idx_r;
 
-  logic                   b0_real;
-  logic                   b0_psel;
-  logic                   b0_rdb;
-  logic                   b0_space;
-  logic                   b0_fire;
-  logic                   b0_last;
-  logic                   load;
+  logic                    b0_real;
+  logic                    b0_psel;
+  logic                    b0_rdb;
+  logic                    b0_space;
+  logic                    b0_fire;
+  logic                    b0_last;
+  logic                    load;
 
-  logic    [AF_CNT_W-1:0] af_cnt;
-  logic                   b1_valid_r;
+  logic     [AF_CNT_W-1:0] af_cnt;
+  logic                    b1_valid_r;
+  logic                    cand_push;
+  logic                    lerr_busy;
 
   assign b0_real  = k_r < nreal_r;
   assign b0_psel  = r_r[BEAT_W-1];
   assign b0_rdb   = elem_r || (b0_real && ok_r[b0_psel]);
   assign b0_space = ((AF_CNT_W + 1)'(af_cnt) + (AF_CNT_W + 1)'(b1_valid_r)) <
                     (AF_CNT_W + 1)'(AFD);
-  assign b0_fire  = act_r && b0_space && (!b0_rdb || i_head_valid);
+  // The beat stream stops while the bus-error check holds a candidate or takes one now.
+  assign b0_fire  = act_r && b0_space && (!b0_rdb || i_head_valid) && !lerr_busy && !cand_push;
   assign b0_last  = (k_r + 1'b1) == ntotal_r;
   assign o_pop    = b0_fire && b0_rdb;
 
@@ -192,9 +198,7 @@ module pip_lsu_lda
       ok_r     <= h_ok;
       o_r      <= h_o;
       lead_r   <= h_sp.lead;
-      ppn_r[0] <= i_page[q_head.idx][0].ppn;
-      ppn_r[1] <= i_page[q_head.idx][1].ppn;
-      pc_r     <= q_head.pc;
+      idx_r    <= q_head.idx;
       elem_r   <= h_sn.elem;
       vl_r     <= q_head.vl;
       ei_r     <= h_sn.vstart;
@@ -209,30 +213,28 @@ module pip_lsu_lda
   // ---------------------------------------------------------------------------------------
   // Aligner (B1)
   // ---------------------------------------------------------------------------------------
-  logic                     b1_virtual_r;
-  logic                     b1_emit_r;
-  logic                     b1_first_r;
-  logic    [     LG_DB-1:0] b1_o_r;
-  logic    [AXI_ADDR_W-1:0] b1_addr_r;
-  logic    [      XLEN-1:0] b1_pc_r;
-  logic    [      DLEN-1:0] prev_r;
-  logic                     rep_r;
-  logic    [      DLEN-1:0] beat;
-  logic    [      DLEN-1:0] prev_eff;
-  logic    [    2*DLEN-1:0] pair;
-  logic    [      DLEN-1:0] eg;
-  logic                     b1_err;
-  logic                     af_push;
-  logic                     b1_elem_r;
-  pip_vl_t                  b1_ei_r;
-  logic    [           1:0] b1_eew_r;
-  logic                     b1_elast_r;
-  logic                     b1_inbody_r;
-  logic                     b1_rep;
-  logic    [      DLEN-1:0] acc_r;
-  logic    [      DLEN-1:0] e_acc;
-  logic                     e_emit;
-  logic    [AXI_ADDR_W-1:0] b1_err_addr;
+  logic                  b1_virtual_r;
+  logic                  b1_emit_r;
+  logic                  b1_first_r;
+  logic     [ LG_DB-1:0] b1_o_r;
+  logic     [  DLEN-1:0] prev_r;
+  logic     [  DLEN-1:0] beat;
+  logic     [  DLEN-1:0] prev_eff;
+  logic     [2*DLEN-1:0] pair;
+  logic     [  DLEN-1:0] eg;
+  logic                  b1_err;
+  logic                  af_push;
+  logic                  b1_elem_r;
+  pip_vl_t               b1_ei_r;
+  logic     [       1:0] b1_eew_r;
+  logic                  b1_elast_r;
+  logic                  b1_inbody_r;
+  liq_idx_t              b1_idx_r;
+  logic     [BEAT_W-1:0] b1_r_r;
+  pip_vl_t               b1_vl_r;
+  logic     [  DLEN-1:0] acc_r;
+  logic     [  DLEN-1:0] e_acc;
+  logic                  e_emit;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -254,8 +256,9 @@ module pip_lsu_lda
       b1_emit_r    <= (o_r == '0) || (k_r != '0) || lead_r;
       b1_first_r   <= k_r == '0;
       b1_o_r       <= o_r;
-      b1_addr_r    <= {ppn_r[b0_psel], r_r[BEAT_W-2:0], LG_DB'(0)};
-      b1_pc_r      <= pc_r;
+      b1_idx_r     <= idx_r;
+      b1_r_r       <= r_r;
+      b1_vl_r      <= vl_r;
     end
   end
 
@@ -289,29 +292,48 @@ module pip_lsu_lda
     if (b1_valid_r && b1_elem_r) acc_r <= e_acc;
   end
 
-  // The address of an errored narrow read is in its data bits (read table).
-  assign b1_err_addr = b1_elem_r ? i_rdata[AXI_ADDR_W-1:0] : b1_addr_r;
-
   always_ff @(posedge i_clk) begin
     if (b1_valid_r) prev_r <= beat;
-  end  // One bus-error report per load: the first errored beat or element.
-  assign b1_rep = b1_err && b1_inbody_r;
+  end
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      rep_r <= 1'b0;
-    end else if (b1_valid_r) begin
-      rep_r <= b1_rep || (!b1_first_r && rep_r);
-    end
-  end
-  assign o_err_valid = b1_valid_r && b1_rep && (b1_first_r || !rep_r);
+  // ---------------------------------------------------------------------------------------
+  // Bus-error check: every errored beat or body element read is a candidate; pip_lsu_lerr
+  // finds its first active body element (the address of an errored narrow read is in its
+  // data bits, read table).
+  // ---------------------------------------------------------------------------------------
+  lsu_lcand_t cand;
+
+  assign cand_push = b1_valid_r && b1_err && b1_inbody_r;
   always_comb begin
-    o_err.valid = o_err_valid;
-    o_err.addr  = b1_err_addr;
-    o_err.resp  = i_rresp;
-    o_err.write = 1'b0;
-    o_err.pc    = b1_pc_r;
+    cand.idx  = b1_idx_r;
+    cand.elem = b1_elem_r;
+    cand.r    = b1_r_r;
+    cand.i    = b1_ei_r;
+    cand.vl   = b1_vl_r;
+    cand.pa   = i_rdata[AXI_ADDR_W-1:0];
+    cand.resp = i_rresp;
   end
+
+  pip_lsu_lerr u_lerr (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_cand_valid(cand_push),
+      .i_cand      (cand),
+      .o_busy      (lerr_busy),
+      .o_hold_idx  (o_hold_idx),
+      .i_load_valid(load),
+      .i_load_idx  (q_head.idx),
+      .i_snap      (i_snap),
+      .i_span      (i_span),
+      .i_page      (i_page),
+      .i_sb        (i_sb),
+      .i_sb_head   (i_sb_head),
+      .i_v0        (i_v0),
+      .o_err_valid (o_err_valid),
+      .o_err       (o_err)
+  );
+
+  assign o_hold_valid = lerr_busy;
 
   logic unused_af_ready;
   logic unused_af_full;

@@ -57,7 +57,9 @@ module pip_lsu_ldp
     input  logic                           i_credit_ok,
     output pip_res_t                       o_tok,
     output logic                           o_err_valid,
-    output pip_buserr_t                    o_err,
+    output lsu_berr_t                      o_err,
+    output logic                           o_hold_valid,
+    output liq_idx_t                       o_hold_idx,
     // Index reader (owner XW_LD)
     output lsu_ixreq_t                     o_ix,
     input  lsu_ixrsp_t                     i_ix,
@@ -257,7 +259,6 @@ module pip_lsu_ldp
       .i_rst_n     (i_rst_n),
       .i_push      (i_push),
       .i_push_idx  (i_push_idx),
-      .i_push_pc   (i_push_iss.pc),
       .i_push_vl   (i_push_iss.vl),
       .o_full      (lda_full),
       .i_snap      (i_snap),
@@ -272,6 +273,11 @@ module pip_lsu_ldp
       .o_eg_valid  (eg_valid),
       .i_eg_pop    (eg_pop),
       .o_eg_data   (eg_data),
+      .i_sb        (i_sb),
+      .i_sb_head   (i_sb_head),
+      .i_v0        (i_v0),
+      .o_hold_valid(o_hold_valid),
+      .o_hold_idx  (o_hold_idx),
       .o_err_valid (o_err_valid),
       .o_err       (o_err)
   );

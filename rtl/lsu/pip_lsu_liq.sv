@@ -53,6 +53,9 @@ module pip_lsu_liq
     input  liq_idx_t                  i_dec_idx     [        2],
     input  logic                      i_done_valid  [        2],
     input  liq_idx_t                  i_done_idx    [        2],
+    // A bus-error check of this entry is in progress: the entry is not freed
+    input  logic                      i_hold_valid,
+    input  liq_idx_t                  i_hold_idx,
     // Entry state
     output lsu_snap_t                 o_snap        [LIQ_DEPTH],
     output lsu_span_t                 o_span        [LIQ_DEPTH],
@@ -136,8 +139,9 @@ module pip_lsu_liq
     for (int unsigned i = 0; i < D; i++) begin
       committed_eff[i] = committed_r[i] ||
           (i_commit_valid && valid_r[i] && (snap_r[i].tag == i_commit_tag));
-      kill_vec[i] = i_kill_valid && valid_r[i] && !committed_eff[i] &&
-          tag_killed(snap_r[i].tag, i_kill_tag, cn_eff);
+      // An entry committed in this cycle is older than the killed tag: committed_r suffices.
+      kill_vec[i] = i_kill_valid && valid_r[i] && !committed_r[i] &&
+          tag_killed(snap_r[i].tag, i_kill_tag);
     end
   end
 
@@ -150,7 +154,7 @@ module pip_lsu_liq
       .o_count(n_survive)
   );
 
-  assign o_kill     = i_kill_valid && (|kill_vec);
+  assign o_kill = i_kill_valid && (|kill_vec);
   assign o_kill_vec = kill_vec;
   assign o_new_tail = head_r + liq_ptr_t'(n_survive);
 
@@ -160,7 +164,8 @@ module pip_lsu_liq
   // A load may finish in the back end (zero beats of pages that are not accessed) before the
   // AR walk has passed it; it is freed only after its walk, so the walk never meets a freed
   // entry.
-  assign free_head  = valid_r[head_idx] && done_r[head_idx] && walk_r[head_idx];
+  assign free_head  = valid_r[head_idx] && done_r[head_idx] && walk_r[head_idx] &&
+                      !(i_hold_valid && (i_hold_idx == head_idx));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

@@ -28,7 +28,6 @@ module pip_lsu_ord
     input  pip_tag_t                  i_commit_tag,
     input  logic                      i_kill_valid,
     input  pip_tag_t                  i_kill_tag,
-    input  pip_tag_t                  i_cn,
     input  pip_tag_t                  i_disp_tag,
     // LIQ state
     input  lsu_snap_t                 i_snap        [LIQ_DEPTH],
@@ -45,15 +44,12 @@ module pip_lsu_ord
 
   localparam int unsigned N = NTAGS;
 
-  logic     [N-1:0] st_r;
-  logic     [N-1:0] ld_r;
-  logic     [N-1:0] cm_r;
-  logic     [N-1:0] done_vec;
-  logic     [N-1:0] kill_vec;
-  logic     [N-1:0] cm_eff;
-  pip_tag_t         cn_eff;
-
-  assign cn_eff = i_commit_valid ? pip_tag_t'(i_commit_tag + 1'b1) : i_cn;
+  logic [N-1:0] st_r;
+  logic [N-1:0] ld_r;
+  logic [N-1:0] cm_r;
+  logic [N-1:0] done_vec;
+  logic [N-1:0] kill_vec;
+  logic [N-1:0] cm_eff;
 
   // Tags whose LIQ entry is memory done
   always_comb begin
@@ -66,7 +62,7 @@ module pip_lsu_ord
   always_comb begin
     for (int unsigned x = 0; x < N; x++) begin
       cm_eff[x]   = cm_r[x] || (i_commit_valid && (i_commit_tag == pip_tag_t'(x)));
-      kill_vec[x] = i_kill_valid && !cm_eff[x] && tag_killed(pip_tag_t'(x), i_kill_tag, cn_eff);
+      kill_vec[x] = i_kill_valid && !cm_r[x] && tag_killed(pip_tag_t'(x), i_kill_tag);
     end
   end
 

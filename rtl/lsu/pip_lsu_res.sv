@@ -7,25 +7,30 @@
 module pip_lsu_res
   import pip_cfg_pkg::*;
   import pip_pkg::*;
+  import pip_lsu_pkg::*;
 (
     // Clock and reset
-    input  logic        i_clk,
-    input  logic        i_rst_n,
+    input  logic                   i_clk,
+    input  logic                   i_rst_n,
     // Load tokens and store completions
-    input  pip_res_t    i_ld_tok,
-    output logic        o_ld_ok,
-    input  logic        i_cpl_valid,
-    input  pip_sbid_t   i_cpl_sb,
-    output logic        o_cpl_take,
+    input  pip_res_t               i_ld_tok,
+    output logic                   o_ld_ok,
+    input  logic                   i_cpl_valid,
+    input  pip_sbid_t              i_cpl_sb,
+    output logic                   o_cpl_take,
     // Writeback result port
-    output pip_res_t    o_res,
-    input  logic        i_res_credit,
+    output pip_res_t               o_res,
+    input  logic                   i_res_credit,
+    // PC table: written at issue, one entry per LIQ entry
+    input  logic                   i_pc_we,
+    input  liq_idx_t               i_pc_idx,
+    input  logic        [XLEN-1:0] i_pc,
     // Bus-error events
-    input  logic        i_lerr_valid,
-    input  pip_buserr_t i_lerr,
-    input  logic        i_werr_valid,
-    input  pip_buserr_t i_werr,
-    output pip_buserr_t o_buserr
+    input  logic                   i_lerr_valid,
+    input  lsu_berr_t              i_lerr,
+    input  logic                   i_werr_valid,
+    input  lsu_berr_t              i_werr,
+    output pip_buserr_t            o_buserr
 );
 
   localparam int unsigned CR_W = $clog2(RESQ_DEPTH + 1);
@@ -88,28 +93,57 @@ module pip_lsu_res
 
   assign o_res = res_r;
 
+  // PC table. The PC is needed only for a bus-error event, so it is stored once per LIQ entry
+  // (written when the instruction is issued) instead of travelling with every load and store
+  // through the back-end queues and the write table. An entry is read while its instruction is
+  // in the LIQ: a load's check holds its entry, and a store's entry stays until its completion,
+  // which follows its last B response by more than the one cycle a held event waits.
+  logic [XLEN-1:0] pc_tab_r[LIQ_DEPTH];
+
+  always_ff @(posedge i_clk) begin
+    if (i_pc_we) pc_tab_r[i_pc_idx] <= i_pc;
+  end
+
   // Bus-error event register and one held write event
-  pip_buserr_t berr_r;
-  pip_buserr_t wpend_r;
+  lsu_berr_t            berr_nxt;
+  /* verilator lint_off UNUSEDSIGNAL */  // idx: only the PC table read uses it
+  lsu_berr_t            berr_r;
+  /* verilator lint_on UNUSEDSIGNAL */
+  lsu_berr_t            wpend_r;
+  logic      [XLEN-1:0] berr_pc_r;
+
+  always_comb begin
+    if (i_lerr_valid) berr_nxt = i_lerr;
+    else if (wpend_r.valid) berr_nxt = wpend_r;
+    else if (i_werr_valid) berr_nxt = i_werr;
+    else berr_nxt = '0;
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       berr_r  <= '0;
       wpend_r <= '0;
     end else begin
+      berr_r <= berr_nxt;
       if (i_lerr_valid) begin
-        berr_r <= i_lerr;
         if (i_werr_valid && !wpend_r.valid) wpend_r <= i_werr;
       end else if (wpend_r.valid) begin
-        berr_r  <= wpend_r;
         wpend_r <= i_werr_valid ? i_werr : '0;
-      end else begin
-        berr_r <= i_werr_valid ? i_werr : '0;
       end
     end
   end
 
-  assign o_buserr = berr_r;
+  always_ff @(posedge i_clk) begin
+    if (berr_nxt.valid) berr_pc_r <= pc_tab_r[berr_nxt.idx];
+  end
+
+  always_comb begin
+    o_buserr.valid = berr_r.valid;
+    o_buserr.addr  = berr_r.addr;
+    o_buserr.resp  = berr_r.resp;
+    o_buserr.write = berr_r.write;
+    o_buserr.pc    = berr_pc_r;
+  end
 
   // ---------------------------------------------------------------------------------------
   // Assertions

@@ -89,11 +89,6 @@ module pip_lsu_st
   } sdm_t;
 
   typedef struct packed {
-    pip_eg_t data;
-    sdm_t    m;
-  } sd_t;
-
-  typedef struct packed {
     logic [AXI_DATA_W-1:0] data;
     logic [AXI_STRB_W-1:0] strb;
   } wbeat_t;
@@ -311,7 +306,10 @@ module pip_lsu_st
     o_rreq.word  = rq_word_r;
   end
 
-  // Descriptions of requested EGs, in request (= grant = response) order
+  // Descriptions of requested EGs, in request (= grant = response) order. A description is
+  // stored once: it stays in u_md until its data leaves the data queue, so the head of u_md
+  // describes the head of u_sd (both in request order; u_md holds the requests in flight and
+  // the queued data, at most SDD by the slot reservation).
   sdm_t                     md_head;
   logic                     md_valid;
   logic [$clog2(SDD+1)-1:0] unused_md_cnt;
@@ -332,27 +330,23 @@ module pip_lsu_st
       .o_push_ready(unused_md_ready),
       .i_push_data (cand_m_r),
       .o_pop_valid (md_valid),
-      .i_pop_ready (i_rrsp.valid),
+      .i_pop_ready (sd_pop),
       .o_pop_data  (md_head),
       .o_count     (unused_md_cnt),
       .o_full      (unused_md_full),
       .o_empty     (unused_md_empty)
   );
 
-  sd_t                      sd_in;
-  sd_t                      sd_head;
-  logic                     sd_valid;
-  logic [$clog2(SDD+1)-1:0] unused_sd_cnt;
-  logic                     unused_sd_full;
-  logic                     unused_sd_empty;
-  logic                     unused_sd_ready;
-
-  assign sd_in.data = i_rrsp.data;
-  assign sd_in.m    = md_head;
+  pip_eg_t                     sd_head_data;
+  logic                        sd_valid;
+  logic    [$clog2(SDD+1)-1:0] unused_sd_cnt;
+  logic                        unused_sd_full;
+  logic                        unused_sd_empty;
+  logic                        unused_sd_ready;
 
   pip_fifo #(
       .DEPTH     (SDD),
-      .T         (sd_t),
+      .T         (pip_eg_t),
       .CHECK_PUSH(1'b1),
       .CHECK_POP (1'b1)
   ) u_sd (
@@ -361,10 +355,10 @@ module pip_lsu_st
       .i_flush     (1'b0),
       .i_push_valid(i_rrsp.valid),
       .o_push_ready(unused_sd_ready),
-      .i_push_data (sd_in),
+      .i_push_data (i_rrsp.data),
       .o_pop_valid (sd_valid),
       .i_pop_ready (sd_pop),
-      .o_pop_data  (sd_head),
+      .o_pop_data  (sd_head_data),
       .o_count     (unused_sd_cnt),
       .o_full      (unused_sd_full),
       .o_empty     (unused_sd_empty)
@@ -397,19 +391,19 @@ module pip_lsu_st
     logic [DB/2-1:0] c1;
     logic [DB/4-1:0] c2;
     logic [DB/8-1:0] c3;
-    c0 = i_v0[sd_head.m.j*DB+:DB];
-    c1 = i_v0[sd_head.m.j*(DB/2)+:(DB/2)];
-    c2 = i_v0[sd_head.m.j*(DB/4)+:(DB/4)];
-    c3 = i_v0[sd_head.m.j*(DB/8)+:(DB/8)];
+    c0 = i_v0[md_head.j*DB+:DB];
+    c1 = i_v0[md_head.j*(DB/2)+:(DB/2)];
+    c2 = i_v0[md_head.j*(DB/4)+:(DB/4)];
+    c3 = i_v0[md_head.j*(DB/8)+:(DB/8)];
     for (int unsigned x = 0; x < DB; x++) begin
-      case (sd_head.m.eew)
+      case (md_head.eew)
         2'd0:    a_v0[x] = c0[x];
         2'd1:    a_v0[x] = c1[x/2];
         2'd2:    a_v0[x] = c2[x/4];
         default: a_v0[x] = c3[x/8];
       endcase
     end
-    a_strb = sd_head.m.body & (sd_head.m.vm ? '1 : a_v0);
+    a_strb = md_head.body & (md_head.vm ? '1 : a_v0);
   end
 
   // The trailing beat takes the cycle after the store's last EG.
@@ -422,12 +416,12 @@ module pip_lsu_st
       a_o         = trail_o_r;
       a_emit      = 1'b1;
     end else begin
-      a_cur       = DLEN'(sd_head.data);
+      a_cur       = DLEN'(sd_head_data);
       a_cur_strb  = a_strb;
-      a_prev      = sd_head.m.first ? '0 : prev_r;
-      a_prev_strb = sd_head.m.first ? '0 : prev_strb_r;
-      a_o         = sd_head.m.o;
-      a_emit      = (sd_head.m.o == '0) || !sd_head.m.first || !sd_head.m.lead;
+      a_prev      = md_head.first ? '0 : prev_r;
+      a_prev_strb = md_head.first ? '0 : prev_strb_r;
+      a_o         = md_head.o;
+      a_emit      = (md_head.o == '0) || !md_head.first || !md_head.lead;
     end
     a_sh      = (LG_DB + 1)'(DB) - (LG_DB + 1)'(a_o);
     pair      = {a_cur, a_prev};
@@ -441,20 +435,20 @@ module pip_lsu_st
     end
   end
 
-  assign a_fire     = (trail_pend_r || (sd_valid && !sd_head.m.elem)) && !wq_full;
+  assign a_fire     = (trail_pend_r || (sd_valid && !md_head.elem)) && !wq_full;
   assign sd_pop     = (a_fire && !trail_pend_r) || i_sd_pop;
 
   // Element stores: the splitter pushes only when the span aligner cannot.
-  assign o_sd_valid = sd_valid && sd_head.m.elem && !trail_pend_r;
-  assign o_sd_data  = sd_head.data;
-  assign o_sd_j     = sd_head.m.j;
+  assign o_sd_valid = sd_valid && md_head.elem && !trail_pend_r;
+  assign o_sd_data  = sd_head_data;
+  assign o_sd_j     = md_head.j;
   assign o_ew_ready = !wq_full && !trail_pend_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       trail_pend_r <= 1'b0;
     end else if (a_fire) begin
-      trail_pend_r <= !trail_pend_r && sd_head.m.last && sd_head.m.trail;
+      trail_pend_r <= !trail_pend_r && md_head.last && md_head.trail;
     end
   end
 
@@ -462,7 +456,7 @@ module pip_lsu_st
     if (sd_pop) begin
       prev_r      <= a_cur;
       prev_strb_r <= a_cur_strb;
-      trail_o_r   <= sd_head.m.o;
+      trail_o_r   <= md_head.o;
     end
   end
 

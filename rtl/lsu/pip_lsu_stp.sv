@@ -78,7 +78,7 @@ module pip_lsu_stp
     output liq_idx_t                       o_cpl_idx,
     input  logic                           i_cpl_take,
     output logic                           o_err_valid,
-    output pip_buserr_t                    o_err,
+    output lsu_berr_t                      o_err,
     // Status
     output logic                           o_busy
 );

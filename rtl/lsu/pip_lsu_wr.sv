@@ -23,67 +23,67 @@ module pip_lsu_wr
   import pip_lsu_pkg::*;
 (
     // Clock and reset
-    input  logic                         i_clk,
-    input  logic                         i_rst_n,
+    input  logic                       i_clk,
+    input  logic                       i_rst_n,
     // Issued stores
-    input  logic                         i_push,
-    input  liq_idx_t                     i_push_idx,
+    input  logic                       i_push,
+    input  liq_idx_t                   i_push_idx,
     /* verilator lint_off UNUSEDSIGNAL */  // struct view: only some fields are used here
-    input  pip_iss_t                     i_push_iss,
+    input  pip_iss_t                   i_push_iss,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic                         o_full,
+    output logic                       o_full,
     // LIQ state and events
-    input  lsu_snap_t                    i_snap       [LIQ_DEPTH],
-    input  lsu_span_t                    i_span       [LIQ_DEPTH],
-    input  lsu_page_t                    i_page       [LIQ_DEPTH][2],
-    input  logic        [ LIQ_DEPTH-1:0] i_dep_clear,
-    input  logic        [ LIQ_DEPTH-1:0] i_mem_done,
-    output logic                         o_inc_valid,
-    output liq_idx_t                     o_inc_idx,
-    output logic                         o_dec_valid,
-    output liq_idx_t                     o_dec_idx,
-    output logic                         o_walk_valid,
-    output liq_idx_t                     o_walk_idx,
+    input  lsu_snap_t                  i_snap       [LIQ_DEPTH],
+    input  lsu_span_t                  i_span       [LIQ_DEPTH],
+    input  lsu_page_t                  i_page       [LIQ_DEPTH][2],
+    input  logic      [ LIQ_DEPTH-1:0] i_dep_clear,
+    input  logic      [ LIQ_DEPTH-1:0] i_mem_done,
+    output logic                       o_inc_valid,
+    output liq_idx_t                   o_inc_idx,
+    output logic                       o_dec_valid,
+    output liq_idx_t                   o_dec_idx,
+    output logic                       o_walk_valid,
+    output liq_idx_t                   o_walk_idx,
     // Aligned W beats from the store data path
-    input  logic                         i_w_valid,
-    output logic                         o_w_pop,
-    input  logic        [AXI_DATA_W-1:0] i_w_data,
-    input  logic        [AXI_STRB_W-1:0] i_w_strb,
+    input  logic                       i_w_valid,
+    output logic                       o_w_pop,
+    input  logic      [AXI_DATA_W-1:0] i_w_data,
+    input  logic      [AXI_STRB_W-1:0] i_w_strb,
     // Element records of element stores
-    input  logic                         i_er_valid,
-    input  lsu_ewr_t                     i_er,
-    output logic                         o_er_pop,
+    input  logic                       i_er_valid,
+    input  lsu_ewr_t                   i_er,
+    output logic                       o_er_pop,
     // AXI4 write channels
-    output logic                         o_axi_awvalid,
-    input  logic                         i_axi_awready,
-    output logic        [  AXI_ID_W-1:0] o_axi_awid,
-    output logic        [AXI_ADDR_W-1:0] o_axi_awaddr,
-    output logic        [           7:0] o_axi_awlen,
-    output logic        [           2:0] o_axi_awsize,
-    output logic        [           1:0] o_axi_awburst,
-    output logic                         o_axi_awlock,
-    output logic        [           3:0] o_axi_awcache,
-    output logic        [           2:0] o_axi_awprot,
-    output logic        [           3:0] o_axi_awqos,
-    output logic                         o_axi_wvalid,
-    input  logic                         i_axi_wready,
-    output logic        [AXI_DATA_W-1:0] o_axi_wdata,
-    output logic        [AXI_STRB_W-1:0] o_axi_wstrb,
-    output logic                         o_axi_wlast,
-    input  logic                         i_axi_bvalid,
-    output logic                         o_axi_bready,
-    input  logic        [  AXI_ID_W-1:0] i_axi_bid,
-    input  logic        [           1:0] i_axi_bresp,
+    output logic                       o_axi_awvalid,
+    input  logic                       i_axi_awready,
+    output logic      [  AXI_ID_W-1:0] o_axi_awid,
+    output logic      [AXI_ADDR_W-1:0] o_axi_awaddr,
+    output logic      [           7:0] o_axi_awlen,
+    output logic      [           2:0] o_axi_awsize,
+    output logic      [           1:0] o_axi_awburst,
+    output logic                       o_axi_awlock,
+    output logic      [           3:0] o_axi_awcache,
+    output logic      [           2:0] o_axi_awprot,
+    output logic      [           3:0] o_axi_awqos,
+    output logic                       o_axi_wvalid,
+    input  logic                       i_axi_wready,
+    output logic      [AXI_DATA_W-1:0] o_axi_wdata,
+    output logic      [AXI_STRB_W-1:0] o_axi_wstrb,
+    output logic                       o_axi_wlast,
+    input  logic                       i_axi_bvalid,
+    output logic                       o_axi_bready,
+    input  logic      [  AXI_ID_W-1:0] i_axi_bid,
+    input  logic      [           1:0] i_axi_bresp,
     // Store completion
-    output logic                         o_cpl_valid,
-    output pip_sbid_t                    o_cpl_sb,
-    output liq_idx_t                     o_cpl_idx,
-    input  logic                         i_cpl_take,
+    output logic                       o_cpl_valid,
+    output pip_sbid_t                  o_cpl_sb,
+    output liq_idx_t                   o_cpl_idx,
+    input  logic                       i_cpl_take,
     // Bus-error event
-    output logic                         o_err_valid,
-    output pip_buserr_t                  o_err,
+    output logic                       o_err_valid,
+    output lsu_berr_t                  o_err,
     // Status
-    output logic                         o_busy
+    output logic                       o_busy
 );
 
   localparam int unsigned QD = 4;
@@ -98,11 +98,10 @@ module pip_lsu_wr
   end
 
   typedef struct packed {
-    liq_idx_t        idx;
-    pip_sbid_t       sb_id;
-    pip_vl_t         vl;
-    pip_vl_t         vstart;
-    logic [XLEN-1:0] pc;
+    liq_idx_t  idx;
+    pip_sbid_t sb_id;
+    pip_vl_t   vl;
+    pip_vl_t   vstart;
   } bq_t;
 
   // ---------------------------------------------------------------------------------------
@@ -132,7 +131,6 @@ module pip_lsu_wr
     q_in.sb_id  = i_push_iss.sb_id;
     q_in.vl     = i_push_iss.vl;
     q_in.vstart = i_push_iss.vstart;
-    q_in.pc     = i_push_iss.pc;
   end
 
   pip_fifo #(
@@ -183,42 +181,43 @@ module pip_lsu_wr
   // Burst walk
   // ---------------------------------------------------------------------------------------
   /* verilator lint_off UNUSEDSIGNAL */  // struct view: only some fields are used here
-  lsu_snap_t               sn;
+  lsu_snap_t                   sn;
   /* verilator lint_on UNUSEDSIGNAL */
   /* verilator lint_off UNUSEDSIGNAL */  // struct view: only some fields are used here
-  lsu_span_t               sp;
+  lsu_span_t                   sp;
   /* verilator lint_on UNUSEDSIGNAL */
   /* verilator lint_off UNUSEDSIGNAL */  // struct view: only some fields are used here
-  lsu_page_t               pg;
+  lsu_page_t                   pg;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic       [ IMG_W-1:0] vsb;
-  logic       [ IMG_W-1:0] vlb;
-  logic       [ WIN_W-1:0] s_end;
-  logic                    body;
-  logic                    fresh_r;
-  logic       [BEAT_W-1:0] cur_r;
-  logic       [BEAT_W-1:0] cur;
-  logic       [BEAT_W-1:0] last;
-  logic       [BEAT_W-1:0] blk_end;
-  logic       [BEAT_W-1:0] bend;
-  logic       [       3:0] blen;
-  logic                    psel;
-  logic                    pok;
-  logic                    dq_full;
-  logic                    aw_valid_r;
-  logic                    aw_fire;
-  logic                    wt_free_any;
-  logic       [  WT_W-1:0] wt_free_id;
-  logic                    go_nobeat;
-  logic                    go_skip;
-  logic                    go_burst;
-  logic                    go_eaw;  // element write
-  logic                    go_edrop;  // inactive element: no transfer
-  logic                    go_eend;  // inactive last element: descriptor without beats
-  logic                    go_aw;
-  logic                    e_here;
-  logic                    dq_push;
-  lsu_wdesc_t              dq_in;
+  logic       [     IMG_W-1:0] vsb;
+  logic       [     IMG_W-1:0] vlb;
+  logic       [     WIN_W-1:0] s_end;
+  logic                        body;
+  logic                        fresh_r;
+  logic       [    BEAT_W-1:0] cur_r;
+  logic       [    BEAT_W-1:0] cur;
+  logic       [    BEAT_W-1:0] last;
+  logic       [    BEAT_W-1:0] blk_end;
+  logic       [    BEAT_W-1:0] bend;
+  logic       [           3:0] blen;
+  logic                        psel;
+  logic                        pok;
+  logic                        dq_full;
+  logic                        aw_valid_r;
+  logic                        aw_fire;
+  logic                        wt_free_any;
+  logic       [      WT_W-1:0] wt_free_id;
+  logic                        go_nobeat;
+  logic                        go_skip;
+  logic                        go_burst;
+  logic                        go_eaw;  // element write
+  logic                        go_edrop;  // inactive element: no transfer
+  logic                        go_eend;  // inactive last element: descriptor without beats
+  logic                        go_aw;
+  logic                        e_here;
+  logic                        dq_push;
+  lsu_wdesc_t                  dq_in;
+  logic       [AXI_ADDR_W-1:0] aw_addr_nxt;
 
   assign sn = i_snap[bq_head.idx];
   assign sp = i_span[bq_head.idx];
@@ -254,6 +253,8 @@ module pip_lsu_wr
 
   always_comb begin
     dq_in.idx      = bq_head.idx;
+    dq_in.wt       = wt_free_id;
+    dq_in.beat0    = aw_addr_nxt[PAGE_OFS_W-1:LG_DB];
     dq_in.len      = sn.elem ? '0 : blen;
     dq_in.skip     = go_skip;
     dq_in.nobeat   = go_nobeat || go_eend;
@@ -283,7 +284,6 @@ module pip_lsu_wr
   logic [           3:0] aw_len_r;
   logic [           2:0] aw_size_r;
   logic [      WT_W-1:0] aw_id_nxt;
-  logic [AXI_ADDR_W-1:0] aw_addr_nxt;
   logic [           3:0] aw_cache_r;
   logic                  aw_priv_r;
   logic [AXI_ADDR_W-1:0] b_addr;
@@ -393,23 +393,42 @@ module pip_lsu_wr
     end
   end
 
+  // First active byte of each burst or element write (its first active element, for the
+  // bus-error address): the lowest strobed byte of its first beat with a strobe. Beats of a burst
+  // are sent after its AW, so the entry's record is complete before its B response.
+  logic [LG_DB-1:0] w_tz;
+  logic             w_strb_none;
+  logic             w_sent;
+
+  pip_lzc #(
+      .WIDTH   (AXI_STRB_W),
+      .TRAILING(1'b1)
+  ) u_w_tz (
+      .i_data (i_w_strb),
+      .o_count(w_tz),
+      .o_zero (w_strb_none)
+  );
+
+  assign w_sent = w_beat && !dq_head.skip;
+
   assign o_walk_valid = dq_pop && dq_head.last_ins;
-  assign o_walk_idx   = dq_head.idx;
+  assign o_walk_idx = dq_head.idx;
 
   // ---------------------------------------------------------------------------------------
   // Write table and B channel
   // ---------------------------------------------------------------------------------------
-  logic     [         N-1:0] wt_valid_r;
-  logic     [      WT_W-1:0] wt_id_r          [N];
-  liq_idx_t                  wt_idx_r         [N];
-  logic     [AXI_ADDR_W-1:0] wt_addr_r        [N];
-  logic     [      XLEN-1:0] wt_pc_r          [N];
-  logic     [         N-1:0] wt_older_r       [N];
-  logic     [         N-1:0] b_match;
-  logic     [         N-1:0] b_free;
-  logic     [      WT_W-1:0] b_sel;
-  logic                      b_none;
-  logic                      unused_free_none;
+  logic [N-1:0] wt_valid_r;
+  logic [WT_W-1:0] wt_id_r[N];
+  liq_idx_t wt_idx_r[N];
+  logic [AXI_ADDR_W-1:0] wt_addr_r[N];
+  logic [N-1:0] wt_act_r;  // the write carried an active byte
+  logic [PAGE_OFS_W-1:0] wt_fofs_r[N];  // page offset of its first active byte
+  logic [N-1:0] wt_older_r[N];
+  logic [N-1:0] b_match;
+  logic [N-1:0] b_free;
+  logic [WT_W-1:0] b_sel;
+  logic b_none;
+  logic unused_free_none;
 
   assign o_axi_bready = 1'b1;
 
@@ -444,13 +463,16 @@ module pip_lsu_wr
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       wt_valid_r <= '0;
+      wt_act_r   <= '0;
       for (int unsigned i = 0; i < N; i++) wt_older_r[i] <= '0;
     end else begin
       for (int unsigned i = 0; i < N; i++) begin
         wt_older_r[i] <= wt_older_r[i] & ~b_free;
       end
       wt_valid_r <= wt_valid_r & ~b_free;
+      if (w_sent && !w_strb_none) wt_act_r[dq_head.wt] <= 1'b1;
       if (go_aw) begin
+        wt_act_r[wt_free_id]   <= 1'b0;
         wt_valid_r[wt_free_id] <= 1'b1;
         for (int unsigned j = 0; j < N; j++) begin
           wt_older_r[wt_free_id][j] <= wt_valid_r[j] && !b_free[j] && (wt_id_r[j] == aw_id_nxt);
@@ -464,7 +486,9 @@ module pip_lsu_wr
       wt_id_r[wt_free_id]   <= aw_id_nxt;
       wt_idx_r[wt_free_id]  <= bq_head.idx;
       wt_addr_r[wt_free_id] <= aw_addr_nxt;
-      wt_pc_r[wt_free_id]   <= bq_head.pc;
+    end
+    if (w_sent && !w_strb_none && !wt_act_r[dq_head.wt]) begin
+      wt_fofs_r[dq_head.wt] <= {dq_head.beat0 + (PAGE_OFS_W - LG_DB)'(wcnt_r), w_tz};
     end
   end
 
@@ -484,13 +508,14 @@ module pip_lsu_wr
     end
   end
 
-  assign o_err_valid = !b_none && i_axi_bresp[1] && !rep_r[wt_idx_r[b_sel]];
+  // An errored write without an active byte has no errored element: not reported.
+  assign o_err_valid = !b_none && i_axi_bresp[1] && wt_act_r[b_sel] && !rep_r[wt_idx_r[b_sel]];
   always_comb begin
     o_err.valid = o_err_valid;
-    o_err.addr  = wt_addr_r[b_sel];
+    o_err.addr  = {wt_addr_r[b_sel][AXI_ADDR_W-1:PAGE_OFS_W], wt_fofs_r[b_sel]};
     o_err.resp  = i_axi_bresp;
     o_err.write = 1'b1;
-    o_err.pc    = wt_pc_r[b_sel];
+    o_err.idx   = wt_idx_r[b_sel];
   end
 
   assign o_busy = (|wt_valid_r) || aw_valid_r || dq_valid;

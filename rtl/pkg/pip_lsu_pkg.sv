@@ -91,6 +91,29 @@ package pip_lsu_pkg;
     logic                  cache;
   } lsu_ewr_t;
 
+  // Errored read beat or element read of a load, offered to the load error check
+  // (pip_lsu_lerr): a span beat by its window beat index, an element read by its element
+  // index and physical address.
+  typedef struct packed {
+    liq_idx_t              idx;
+    logic                  elem;  // element read (i, pa); else a span beat (r)
+    logic [BEAT_W-1:0]     r;     // beat index in the two-page window
+    pip_vl_t               i;     // element index
+    pip_vl_t               vl;    // issued vl of the load
+    logic [AXI_ADDR_W-1:0] pa;    // physical address of the element
+    logic [1:0]            resp;
+  } lsu_lcand_t;
+
+  // Bus-error event inside the LSU: the instruction is named by its LIQ entry; pip_lsu_res
+  // adds its PC from the PC table.
+  typedef struct packed {
+    logic                  valid;
+    logic [AXI_ADDR_W-1:0] addr;
+    logic [1:0]            resp;
+    logic                  write;
+    liq_idx_t              idx;
+  } lsu_berr_t;
+
   // Requesters of the translation port besides the page walk of span accesses
   localparam int unsigned NXW = 3;
   localparam int unsigned XW_CHK = 0;  // check walk (before commit)
@@ -124,11 +147,13 @@ package pip_lsu_pkg;
 
   // Store burst descriptor for the W path.
   typedef struct packed {
-    liq_idx_t   idx;
-    logic [3:0] len;       // beats - 1
-    logic       skip;      // page not accessed: drop the beats
-    logic       nobeat;    // instruction without beats (carries only last_ins)
-    logic       last_ins;  // last descriptor of the instruction
+    liq_idx_t                    idx;
+    logic [WT_W-1:0]             wt;        // write-table entry of a burst or element write
+    logic [PAGE_OFS_W-LG_DB-1:0] beat0;     // page-offset beat index of its AWADDR
+    logic [3:0]                  len;       // beats - 1
+    logic                        skip;      // page not accessed: drop the beats
+    logic                        nobeat;    // instruction without beats (carries only last_ins)
+    logic                        last_ins;  // last descriptor of the instruction
   } lsu_wdesc_t;
 
   // Age distance of pointer a from pointer b in the LIQ (0 .. LIQ_DEPTH).
@@ -136,13 +161,15 @@ package pip_lsu_pkg;
     return a - b;
   endfunction
 
-  // A kill of tag k, with next commit tag cn, kills the uncommitted tag x.
-  function automatic logic tag_killed(pip_tag_t x, pip_tag_t k, pip_tag_t cn);
-    pip_tag_t dx;
-    pip_tag_t dk;
-    dx = x - cn;
-    dk = k - cn;
-    return dx >= dk;
+  // A kill of tag k kills the uncommitted tag x when x is k or younger. Every uncommitted tag
+  // and k lie within IB_DEPTH tags of each other (k is uncommitted or the next dispatch tag),
+  // so x is at or younger than k exactly when (x - k) mod 2*IB_DEPTH < IB_DEPTH: the sign bit
+  // of the tag difference. The next commit tag is not needed, so a commit of the same cycle is
+  // not on this path (the committed entry is older than k).
+  function automatic logic tag_killed(pip_tag_t x, pip_tag_t k);
+    pip_tag_t d;
+    d = x - k;
+    return !d[IB_TAG_W-1];
   endfunction
 
   // AxCACHE from the page attributes (doc/integration.rst, "AXI4 attributes").

@@ -77,7 +77,7 @@ class lsu_err;
     end
     if (x.store) begin
       bit found = 0;
-      foreach (x.err_aw[i]) if (x.err_aw[i] == a && x.err_resp[i] == b.resp) found = 1;
+      foreach (x.err_aw[i]) if (in_err_write(x.err_aw[i], a) && x.err_resp[i] == b.resp) found = 1;
       if (!found) begin
         tb_log::error($sformatf(
                       "lsu: bus error event of %s addr %h resp %0d: no burst of it %s",
@@ -106,10 +106,16 @@ class lsu_err;
     end
   endfunction
 
+  // A write's event address is its first active byte (LSU specification, "Errors"): at or
+  // after AWADDR, inside the write's aligned 16-beat block (no write crosses one).
+  local function bit in_err_write(longint unsigned aw, longint unsigned a);
+    return (a >= aw) && ((a >> ($clog2(DB) + 4)) == (aw >> ($clog2(DB) + 4)));
+  endfunction
+
   local function bit owns(lsu_ent m, longint unsigned a);
     longint unsigned beat = a & ~(DB - 1);
     if (m.store) begin
-      foreach (m.err_aw[i]) if (m.err_aw[i] == a) return 1;
+      foreach (m.err_aw[i]) if (in_err_write(m.err_aw[i], a)) return 1;
       return 0;
     end
     foreach (m.bursts[i]) begin
