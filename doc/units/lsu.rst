@@ -45,6 +45,7 @@ pip_lsu_xlate      translation port: page walk of span accesses, arbitration of 
 pip_lsu_ar         run-ahead read generator (AR channel): bursts and element reads
 pip_lsu_rt         read table: one entry per ARID, R channel, read data buffer writes
 pip_lsu_rdb        read data buffer: slot reservation, valid bits, RAM (pip_ram_1r1w)
+pip_lsu_lerr       bus-error check of loads: first active errored element of an errored beat
 pip_lsu_lda        load beat stream and load aligner (span and element loads)
 pip_lsu_ld         load EG stepper and merge
 pip_lsu_ldp        load path: pip_lsu_ar, pip_lsu_rt, pip_lsu_rdb, pip_lsu_lda, pip_lsu_ld
@@ -855,6 +856,11 @@ Not built yet
   memory instructions resolve behind it.
 - Unordered indexed accesses run in element order like ordered ones (no reordering of elements
   by page).
+- Coalescing of element accesses: strided and indexed accesses still move one element per
+  narrow single-beat transfer; elements that fall into one aligned beat are not yet moved in one
+  transfer, nor consecutive beats of one page in one burst (the architecture's rule, section
+  "Vector LSU"), and indexed accesses still read their indices after every older instruction
+  has retired.
 - Segment accesses (next release).
 - Masked span loads of device pages read the inactive elements of the beats they fetch (whole
   beats), and a partial span load whose page 0 faults still reads its ok device page 1 after

@@ -129,6 +129,24 @@ pip_lane          45,642   5,545     108     233     863     145  108
 pip_lsu          128,559  16,368    -469     -36     372    -330  -469
 ================ ======= ======= ======= ======= ======= ======= =======================
 
+LSU and host interface at Sensor-Hub (``make synth CONFIG=sensor_hub SYN_TOP=pip_lsu`` and
+``SYN_TOP=pip_hif``), post-synthesis, 2,000 ps, before the port registers, the kill path and
+bus-error changes of the LSU and the flush decision of the host interface:
+
+================ ======= ======= ======= ======= ======= ======= ======= =======
+unit             cells   flops   WC      BC      WC      WC      WC      WC
+                                 worst   worst   reg-reg in-reg  reg-out in-out
+================ ======= ======= ======= ======= ======= ======= ======= =======
+pip_lsu          116,848  16,453    -244     262     409    -244     722     167
+pip_hif           31,185   4,168     306     746     984     306     639  --
+================ ======= ======= ======= ======= ======= ======= ======= =======
+
+The worst ``pip_lsu`` paths of that run start at ``i_commit_valid`` and end in the AR
+generator's read-buffer tail (-244 ps), the LIQ's outstanding counters (-220 ps) and the AR
+pointer (-211 ps): the commit of the same cycle entered the kill decision. The worst
+``pip_hif`` path runs from ``i_flush_tag`` into the resolution pointer (+306 ps). The same
+targets have not yet been run on the changed RTL.
+
 ``pip_lsu`` holds the four fakeregfile_64x64 macros of the read data buffer. ``pip_lane`` was
 measured before it held ``pip_cluster_lane``. The cluster's units alone, on the same earlier
 RTL: ``pip_fma`` about 34,000 cells, +53 ps on its request inputs (in-reg), ``pip_imul`` about

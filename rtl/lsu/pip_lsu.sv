@@ -5,10 +5,11 @@
 //   from the IB, span, translation, in-order resolution (o_mres, registered). Load path
 //   (pip_lsu_ldp): AR bursts and element reads run ahead for idempotent pages before commit,
 //   read table (one ARID per entry), read data buffer with a slot per beat or element
-//   (RREADY = 1); after issue the buffer drains in order through the aligner into o_res, one EG
-//   per cycle, checked on o_hz_req[0]. Store path (pip_lsu_stp): after issue the VRF is read one
-//   EG per cycle (o_hz_req[1], o_rreq[0]), aligned or split into elements, written through AW/W;
-//   a store completes after its last B. Loads and stores run concurrently.
+//   (RREADY = 1; R and B are registered at the port, one cycle); after issue the buffer
+//   drains in order through the aligner into o_res, one EG per cycle, checked on o_hz_req[0].
+//   Store path (pip_lsu_stp): after issue the VRF is read one EG per cycle (o_hz_req[1],
+//   o_rreq[0]), aligned or split into elements, written through AW/W; a store completes after
+//   its last B. Loads and stores run concurrently.
 // State of every instruction is in the LSU instruction queue (pip_lsu_liq), with the ordering
 //   matrix among vector accesses; pip_lsu_cpl holds the result port and the scalar ordering
 //   handshake.
