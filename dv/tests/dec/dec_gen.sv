@@ -15,6 +15,7 @@
 class dec_gen;
 
   localparam int unsigned VL_MAX_FIELD = (1 << pip_pkg::VL_W) - 1;
+  localparam int unsigned SEG_EVERY = 64;  // random_words: one forced segment access per 64
 
   pip_pkg::pip_disp_t q[$];
   int unsigned pat_cnt;
@@ -386,46 +387,103 @@ class dec_gen;
     end
   endfunction
 
+  // One unit-stride segment load or store that RVV 1.0 allows (nf 2..8, EEW = SEW, EMUL x NF
+  // <= 8, the register groups inside v0..v31 and EMUL-aligned, unmasked, vstart 0, vl <=
+  // VLMAX): segment accesses are not built in this release step, so it must decode as
+  // illegal.
+  function void push_segment();
+    pip_pkg::pip_disp_t d;
+    pip_pkg::pip_vtype_t vt;
+    int lmul_l;
+    int unsigned emul;
+    int unsigned nf;
+    logic [4:0] vd;
+    vt = mk_vtype(3'($urandom_range(3)), 3'($urandom_range(7)), 0);
+    if (vt.vlmul == 3'd4) vt.vlmul = 3'd0;
+    lmul_l = lmul_log2(vt.vlmul);
+    emul = (lmul_l > 0) ? (1 << lmul_l) : 1;
+    nf = $urandom_range(8 / emul, 2);
+    vd = 5'($urandom_range((32 - nf * emul) / emul) * emul);
+    fill_snapshot(d, vt);
+    d.vstart = '0;
+    d.vl = pip_pkg::pip_vl_t'($urandom_range(vlmax(vt)));
+    d.insn = enc_mem(
+        chance(
+            50
+        ),
+        3'(nf - 1),
+        1'b0,
+        2'b00,
+        1'b1,
+        5'd0,
+        5'($urandom_range(
+            31
+        )),
+        mem_width(
+            vt.vsew
+        ),
+        5'(vd)
+    );
+    q.push_back(d);
+  endfunction
+
+  // Vector memory width field of an EEW given as vsew (8, 16, 32, 64 bits)
+  function logic [2:0] mem_width(logic [2:0] vsew);
+    case (vsew)
+      3'd0: return pip_isa_pkg::MW_E8;
+      3'd1: return pip_isa_pkg::MW_E16;
+      3'd2: return pip_isa_pkg::MW_E32;
+      default: return pip_isa_pkg::MW_E64;
+    endcase
+  endfunction
+
   // Random words: 45% OP-V, 35% vector memory, 20% anything; random snapshot, mostly legal
-  // vtypes.
+  // vtypes. Every SEG_EVERY-th record is a segment access that RVV allows (push_segment) while
+  // that class is not built, so that every stream holds some, whatever the seed.
   function void random_words(int unsigned n);
     for (int unsigned i = 0; i < n; i++) begin
-      pip_pkg::pip_disp_t d;
-      logic [31:0] w;
-      int unsigned r;
-      pip_pkg::pip_vtype_t vt;
-      logic [4:0] vd;
-      logic [4:0] vs1;
-      logic [4:0] vs2;
-      w = $urandom();
-      r = $urandom_range(99);
-      if (chance(85))
-        vt = mk_vtype(3'($urandom_range(3)), chance(5) ? 3'd4 : 3'($urandom_range(7)), 0);
-      else vt = mk_vtype(3'($urandom_range(7)), 3'($urandom_range(7)), chance(50));
-      if (r < 45) begin
-        w[6:0] = pip_isa_pkg::OPC_OP_V;
-        if (chance(50)) begin
-          pick_regs(lmul_log2(vt.vlmul), vd, vs1, vs2);
-          w[11:7]  = vd;
-          w[24:20] = vs2;
-          if (chance(50)) w[19:15] = vs1;
-        end
-      end else if (r < 80) begin
-        w[6:0] = chance(50) ? pip_isa_pkg::OPC_LOAD_FP : pip_isa_pkg::OPC_STORE_FP;
-        case ($urandom_range(
-            3
-        ))
-          0: w[14:12] = pip_isa_pkg::MW_E8;
-          1: w[14:12] = pip_isa_pkg::MW_E16;
-          2: w[14:12] = pip_isa_pkg::MW_E32;
-          default: w[14:12] = pip_isa_pkg::MW_E64;
-        endcase
-        if (chance(70)) w[28] = 1'b0;  // mew
-        if (chance(60)) w[31:29] = 3'd0;  // nf
+      if (i % SEG_EVERY == SEG_EVERY - 1 && !pip_pkg::CLS_BUILT[pip_pkg::CLS_SEGMENT]) begin
+        push_segment();
+        continue;
       end
-      fill_snapshot(d, vt);
-      d.insn = w;
-      q.push_back(d);
+      begin
+        pip_pkg::pip_disp_t d;
+        logic [31:0] w;
+        int unsigned r;
+        pip_pkg::pip_vtype_t vt;
+        logic [4:0] vd;
+        logic [4:0] vs1;
+        logic [4:0] vs2;
+        w = $urandom();
+        r = $urandom_range(99);
+        if (chance(85))
+          vt = mk_vtype(3'($urandom_range(3)), chance(5) ? 3'd4 : 3'($urandom_range(7)), 0);
+        else vt = mk_vtype(3'($urandom_range(7)), 3'($urandom_range(7)), chance(50));
+        if (r < 45) begin
+          w[6:0] = pip_isa_pkg::OPC_OP_V;
+          if (chance(50)) begin
+            pick_regs(lmul_log2(vt.vlmul), vd, vs1, vs2);
+            w[11:7]  = vd;
+            w[24:20] = vs2;
+            if (chance(50)) w[19:15] = vs1;
+          end
+        end else if (r < 80) begin
+          w[6:0] = chance(50) ? pip_isa_pkg::OPC_LOAD_FP : pip_isa_pkg::OPC_STORE_FP;
+          case ($urandom_range(
+              3
+          ))
+            0: w[14:12] = pip_isa_pkg::MW_E8;
+            1: w[14:12] = pip_isa_pkg::MW_E16;
+            2: w[14:12] = pip_isa_pkg::MW_E32;
+            default: w[14:12] = pip_isa_pkg::MW_E64;
+          endcase
+          if (chance(70)) w[28] = 1'b0;  // mew
+          if (chance(60)) w[31:29] = 3'd0;  // nf
+        end
+        fill_snapshot(d, vt);
+        d.insn = w;
+        q.push_back(d);
+      end
     end
   endfunction
 endclass

@@ -20,6 +20,9 @@ class dec_test;
     pip_pkg::CLS_BUILT[pip_pkg::CLS_ARITH0]
   };
   localparam int BUILT = int'(pip_pkg::CLS_BUILT);
+  // Classes that the reference model's RVV decode can call legal: all but segment accesses.
+  localparam logic [pip_pkg::CLS_SEGMENT-1:0] RVV_CLASSES =
+      pip_pkg::CLS_BUILT[pip_pkg::CLS_SEGMENT-1:0];
 
   localparam int IB_N = int'(pip_cfg_pkg::IB_DEPTH);
 
@@ -169,10 +172,15 @@ class dec_test;
     // A sweep that saw no legal record, or no RVV-legal-but-unbuilt record while its classes
     // include an unbuilt one, did not exercise the comparison; the kill test must have killed
     // records. Every OPV class (ARITH0, ARITH1, ARITH2, PERM) may be built, so the OPV sweep
-    // needs unbuilt records only while one of them is not.
+    // needs unbuilt records only while one of them is not. The random streams (random, kill)
+    // draw every class; they need unbuilt records only while a class that RVV 1.0 allows is not
+    // built (RVV_CLASSES). Segment accesses are not among those: the reference model's RVV
+    // decode makes them illegal in this release (model specification, "Illegal instructions"),
+    // so they count as illegal records; dec_gen::random_words still forces legal-shaped ones
+    // into every stream.
     if (chk.n_legal == 0 || chk.n_checked < n / 4 ||
         (test == "opv" && !(&OPV_BUILT) && chk.n_rvv_unbuilt == 0) ||
-        (test == "kill" && chk.n_rvv_unbuilt == 0) ||
+        ((test == "kill" || test == "random") && !(&RVV_CLASSES) && chk.n_rvv_unbuilt == 0) ||
         (test == "kill" && (chk.n_killed == 0 || n_resets != 2))) begin
       chk.fail("stimulus too thin");
     end
