@@ -115,9 +115,14 @@ class perm_gen extends seq_gen;
     endcase
   endfunction
 
-  // A legal PERM instruction; force_op >= 0 selects the operation.
+  // A legal PERM instruction; force_op >= 0 selects the operation, force_lm in -3..3 the
+  // LMUL (log2). A forced (operation, LMUL) pair that no draw of the other fields makes legal
+  // within FORCE_TRIES candidates is given up: the draw is then free.
+  localparam int unsigned FORCE_TRIES = 500;
+
   function void next_perm(input int force_op, output pip_pkg::pip_disp_t d,
-                          output pip_pkg::pip_dec_t dec);
+                          output pip_pkg::pip_dec_t dec, input int force_lm = 99);
+    int unsigned tries = 0;
     forever begin
       pip_pkg::pip_perm_op_e op;
       int sew;
@@ -134,9 +139,13 @@ class perm_gen extends seq_gen;
       logic [4:0] vs2;
       logic [4:0] vs1;
       n_perm_tries++;
+      if (++tries > FORCE_TRIES) begin
+        force_op = -1;
+        force_lm = 99;
+      end
       op = pip_pkg::pip_perm_op_e'(7'((force_op >= 0) ? force_op : $urandom_range(NOPS - 1)));
       d  = '0;
-      case ($urandom_range(
+      case ((force_lm >= -3 && force_lm <= 3) ? force_lm + 3 : $urandom_range(
           6
       ))
         0: d.vtype.vlmul = pip_isa_pkg::LMUL_F8;

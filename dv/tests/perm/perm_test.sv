@@ -103,6 +103,7 @@ class perm_test;
   int unsigned cov_op_sew[int];
   int unsigned cov_lmul[int];
   int unsigned cov_op_lmul[int];
+  int sweep[$];  // (operation x 8 + LMUL log2 + 3) pairs still to be forced (random mode)
   int unsigned cov_pol[int];
   int unsigned cov_off[int];  // slide offsets: 0 zero, 1 below vl, 2 at or above vl, 3 >= 2^32
   int unsigned cov_idx[int];  // scalar gather index: 0 in range, 1 out of range
@@ -423,7 +424,14 @@ class perm_test;
                      kind, rg, n, $urandom_range(5), $urandom_range(3), $urandom_range(1, 64)));
       return;
     end
-    gen.next_perm(-1, d, dec);
+    // Random mode: the first PERM instructions sweep every (operation, LMUL) pair in a random
+    // order (sweep, filled by run), so that no seed depends on the draw for any of them.
+    if (mode == "random" && sweep.size() != 0) begin
+      int pt = sweep.pop_front();
+      gen.next_perm(pt / 8, d, dec, pt % 8 - 3);
+    end else begin
+      gen.next_perm(-1, d, dec);
+    end
     if (rnd && $urandom_range(99) < p_shape) shape_operands(d, dec);
     prog.push_back(make_perm(d, dec));
   endfunction
@@ -1022,6 +1030,12 @@ class perm_test;
   endtask
 
   task run(int unsigned n);
+    if (mode == "random") begin
+      for (int op = 0; op < perm_gen::NOPS; op++) begin
+        for (int lm = 0; lm < 7; lm++) sweep.push_back(op * 8 + lm);
+      end
+      sweep.shuffle();
+    end
     if (!seq_vrf_rd#(1)::latency_known())
       fail($sformatf("VRF_RD_LAT %0d: the bench knows 2 and 3", RDL));
     phase = -1;
