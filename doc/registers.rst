@@ -147,8 +147,11 @@ offset register            field               bits    access reset      descrip
 0x060                      WRITE               [4]     RO     --         0: read (RRESP), 1: write (BRESP).
 0x060                      VALID               [31]    RO     --         The log holds an error (set by the first error
                                                                          after reset or clear).
-0x068  BUS_ADDR            ADDR                [55:0]  RO     --         Physical address of the errored burst.
-0x070  BUS_PC              PC                  [63:0]  RO     --         PC of the memory instruction of the errored burst.
+0x068  BUS_ADDR            ADDR                [55:0]  RO     --         Physical byte address of the first errored element
+                                                                         of the logged instruction: the first byte of the
+                                                                         first active body element, in element order, with
+                                                                         an errored byte.
+0x070  BUS_PC              PC                  [63:0]  RO     --         PC of the memory instruction of the logged error.
 0x100  INSN_RETIRED        COUNT               [63:0]  RO     --         Count (low half at offset 0 captures, high half at
                                                                          offset 4 reads the capture).
 0x108  EG_WRITES           COUNT               [63:0]  RO     --         Count (low half at offset 0 captures, high half at

@@ -619,7 +619,8 @@ enter the element queue of ``pip_lsu_ste`` (below).
   marks its walk done.
 - **B** (``o_axi_bready`` = 1): a response of ID x completes the oldest outstanding burst with ID
   x (the write table keeps, per entry, the older entries of the same ID). SLVERR/DECERR report a
-  bus error (burst address, write). The store is *memory done* when all its bursts are walked
+  bus error (the address of the store's first active element in the burst, write; see
+  "Errors"). The store is *memory done* when all its bursts are walked
   and acknowledged.
 - **Completion**: stores complete in order: when the oldest store is memory done, a completion
   token (no lane, ``last``, word 0) is sent; it has priority over a load token in the same cycle.
@@ -704,11 +705,13 @@ Errors
   drained.
 - SLVERR/DECERR: the instruction completes; bytes of an errored read beat are written as zero;
   errored write bursts are not retried. ``o_buserr`` pulses (registered, one cycle after the
-  event) with ``addr`` (the physical address of the errored beat for span reads, the physical
-  address of the element for element reads, the AWADDR of the burst or element write for
-  writes), ``resp``, ``write`` and the instruction's ``pc``. Each instruction reports
-  its first error only (a load its first errored beat or element, a store its first errored B
-  response). A
+  event) with ``addr``, ``resp``, ``write`` and the instruction's ``pc``. ``addr`` is the
+  bus-error address of the architecture's error rule (register map, ``BUS_ADDR``): the physical
+  address of the first byte of the instruction's first errored element, that is the first
+  active body element, in element order, with a byte in an errored read beat or an errored
+  write burst; ``resp`` and ``write`` are that element's. An instruction none of whose active
+  body elements is errored (a masked span read whose errored beat holds only inactive or tail
+  bytes) reports nothing. Each instruction reports one event at most. A
   read and a write error in the same cycle: the read is reported first, the write in the next
   cycle (one write event is held; a further write event while one is held is dropped: the control
   block logs only the first).

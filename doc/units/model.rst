@@ -126,8 +126,10 @@ Memory, translation, faults, bus errors
 - ``add_bus_error(lo, hi, resp)`` (physical range, SLVERR or DECERR): the instruction completes.
   A load byte whose aligned ``axi_bytes`` beat intersects a range reads as zero; a store byte
   inside a range is not written. The result reports ``bus_error``, read/write, the response and
-  the physical address of the first errored byte in element order. Only active elements are
-  accessed; a testbench that places ranges on whole beats gets the same answer as the AXI agent.
+  the address of the first errored element: the physical address of the first byte of the first
+  active body element, in element order, that has an errored byte (the bus-error address of the
+  register map, ``BUS_ADDR``). Only active elements are accessed; a testbench that places ranges
+  on whole beats gets the same answer as the AXI agent.
 
 Results and history
 -------------------

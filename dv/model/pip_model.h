@@ -178,7 +178,7 @@ struct Result {
   bool bus_error = false;    // an AXI error response happened (instruction completed)
   bool bus_error_write = false;
   uint8_t bus_error_resp = RESP_OKAY;
-  uint64_t bus_error_addr = 0;  // physical address of the first errored byte in element order
+  uint64_t bus_error_addr = 0;  // physical address of the first errored element (its byte 0)
   std::vector<EgWrite> writes;  // EG words written, in increasing (reg, eg) order
 };
 

@@ -5,7 +5,8 @@
 // [vstart, k) are accessed, nothing at or past k changes. Element addresses must be aligned to
 // the element size (address-misaligned trap otherwise, checked before the page fault of the
 // same element). Bus errors complete the instruction: errored read beats return zeros and
-// errored write bytes are not written; the first one in element order is reported.
+// errored write bytes are not written. The first errored element in element order (active
+// body elements only) is reported, with the physical address of its first byte.
 #include "pip_model_int.h"
 
 namespace pip_model {
@@ -70,7 +71,7 @@ void Exec::run_mem() {
             r.bus_error = true;
             r.bus_error_write = true;
             r.bus_error_resp = (uint8_t)e;
-            r.bus_error_addr = pa;
+            r.bus_error_addr = m.translate(addr);  // the errored element's first byte
           }
           continue;
         }
@@ -86,7 +87,7 @@ void Exec::run_mem() {
             r.bus_error = true;
             r.bus_error_write = false;
             r.bus_error_resp = (uint8_t)e;
-            r.bus_error_addr = pa;
+            r.bus_error_addr = m.translate(addr);  // the errored element's first byte
           }
           continue;  // byte of an errored beat reads as zero
         }
