@@ -22,6 +22,7 @@ class env;
   virtual tb_apb_if       pvif;
   virtual tb_wb_probe_if  wvif;
   virtual tb_vrf_probe_if rvif;
+  virtual tb_bus_probe_if bvif;
 
   int                     h;  // reference model (scoreboard)
   int                     hdec;  // reference model used as decoder by the sequences
@@ -59,6 +60,8 @@ class env;
     rvif = tb_probe_pkg::g_vrf_vif;
     if (wvif == null) return "writeback probe not bound (no pip_wb in pip_top)";
     if (rvif == null) return "VRF probe not bound (no pip_vrf_ctrl in pip_top)";
+    bvif = tb_probe_pkg::g_bus_vif;
+    if (bvif == null) return "bus-error probe not bound (no pip_ctrl in pip_top)";
     h = pip_model_dpi_pkg::pip_model_new_cfg();
     hdec = pip_model_dpi_pkg::pip_model_new_cfg();
     if (h < 0 || hdec < 0) return "reference model rejects the configuration";
@@ -81,7 +84,7 @@ class env;
     sreq_mon = new(hvif, cvif, cfg);
     host = new(hvif, cvif, cfg, hooks, sreq_drv);
     host_mon = new(hvif, cvif, sb);
-    probe_mon = new(wvif, rvif, cvif, sb);
+    probe_mon = new(wvif, rvif, bvif, cvif, sb);
     return "";
   endfunction
 
@@ -202,6 +205,7 @@ class env;
       probe_mon.sample();
       host_mon.sample_rest();
       sreq_mon.sample(cyc);
+      if (sreq_mon.fp_rsp_now) sb.on_sreq_fp_rsp();
       axi_mon.sample();
       host.step(cyc);
       sreq_drv.step(cyc);

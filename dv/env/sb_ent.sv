@@ -23,7 +23,9 @@ class sb_ent;
   longint unsigned alloc_cyc;
   longint unsigned cpl_cyc;
   longint unsigned wr_cyc[int];  // VRF word -> cycle of its write
-  longint unsigned first_rd[int];  // VRF word -> first operand read request (ARITH0)
+  bit dup_idx;  // indexed store with duplicate element addresses
+  longint unsigned b_reorder0;  // the AXI agent's reordered write responses at its commit
+  longint unsigned first_rd[int];  // VRF word -> first operand read request (any requester)
 
   function string sprint();
     return $sformatf(

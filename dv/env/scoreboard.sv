@@ -8,6 +8,8 @@
 //   instruction; lanes not written must already hold it; only words the model writes, once;
 // - completions in order with partial, fflags, vxsat and the scalar result, after every
 //   word the model wrote;
+// - the LSU's bus-error events (probe into pip_ctrl): one per instruction that the model
+//   reports with a bus error, with its response, direction, address and PC;
 // - dispatch tags, resolution order, memory idle, quiesce and the ordering handshake;
 // - at the end, the whole VRF and the final memory image against the model.
 // The linter's usage analysis does not follow class members that are read or written through
@@ -50,6 +52,17 @@ class scoreboard extends host_listener;
   int unsigned n_partial;
   int unsigned n_illegal;
   int unsigned n_buserr;
+  // Respin corner cases of the requirements (doc/test-plan.rst, "Corner cases"): counts that
+  // prove a run made them
+  int unsigned n_flush_ld_rd;  // loads killed with AXI reads of their range outstanding
+  int unsigned n_partial_wr;  // partial completions (trap at k > vstart) after VRF writes
+  int unsigned n_dup_st;  // committed indexed stores with duplicate element addresses
+  int unsigned n_dup_st_reord;  // ... during whose execution write responses were reordered
+  int unsigned n_sreq_mid;  // scalar FP responses while a vector FP instruction with flags runs
+  int unsigned n_bus_evt;  // bus-error events seen
+  int unsigned n_bus_ok;  // bus-error events equal to the model's
+  sb_ent bus_exp[$];  // committed, the model reports a bus error, no event yet
+  localparam int unsigned BUS_GRACE = 8;
   int unsigned n_ord;
   int unsigned n_quiesce_ack;
   int unsigned n_reset;
@@ -83,6 +96,7 @@ class scoreboard extends host_listener;
     by_sb.delete();
     shadow.delete();
     ord_pend = 0;
+    bus_exp.delete();
     fence_wr = 0;
     fence_rd = 0;
     n_reset++;
@@ -171,6 +185,11 @@ class scoreboard extends host_listener;
     end
     e = ib.pop_front();
     if (!e.resolved) tb_log::error($sformatf("commit of %s before its resolution", e.sprint()));
+    if (e.is_store && e.disp.insn[26] && dup_indices(e.disp)) begin
+      e.dup_idx = 1;
+      e.b_reorder0 = axi.n_b_reorder;
+      n_dup_st++;
+    end
     seq = pip_model_dpi_pkg::pip_model_execute_disp(h, e.disp, 1);
     e.seq = seq;
     e.commit_cyc = cyc;
@@ -187,7 +206,10 @@ class scoreboard extends host_listener;
         ) != 0) begin
       n_partial++;
     end
-    if (pip_model_dpi_pkg::pip_model_res(h, seq, pip_model_dpi_pkg::RES_BUS_ERROR) != 0) n_buserr++;
+    if (pip_model_dpi_pkg::pip_model_res(h, seq, pip_model_dpi_pkg::RES_BUS_ERROR) != 0) begin
+      n_buserr++;
+      bus_exp.push_back(e);
+    end
     nw = int'(pip_model_dpi_pkg::pip_model_res(h, seq, pip_model_dpi_pkg::RES_NUM_WRITES));
     for (int i = 0; i < nw; i++) begin
       int w = pip_model_dpi_pkg::pip_model_res_write_reg(
@@ -203,6 +225,71 @@ class scoreboard extends host_listener;
     if (cov != null) cov.sample(h, e.disp);
   endfunction
 
+  // Byte b of the model's register group starting at register r (VRF layout: EG j holds bytes
+  // [j * DLEN/8, (j + 1) * DLEN/8) of a register, lane L bytes [8L, 8L + 8) of each EG).
+  local function bit [7:0] model_vbyte(int r, int unsigned b);
+    int unsigned vlenb = pip_cfg_pkg::VLEN / 8;
+    int unsigned rb = b % vlenb;
+    longint unsigned w = pip_model_dpi_pkg::pip_model_vreg_word(
+        h, r + int'(b / vlenb), int'(rb / pip_pkg::DLEN_BYTES), int'((rb % pip_pkg::DLEN_BYTES) / 8)
+    );
+    return 8'(w >> (8 * (rb % 8)));
+  endfunction
+
+  // An indexed store whose active body elements have two equal index values (the same element
+  // address), from the model's register state before it executes.
+  local function bit dup_indices(pip_pkg::pip_disp_t d);
+    int unsigned ixb;
+    bit seen[longint unsigned];
+    case (d.insn[14:12])
+      pip_isa_pkg::MW_E8: ixb = 1;
+      pip_isa_pkg::MW_E16: ixb = 2;
+      pip_isa_pkg::MW_E32: ixb = 4;
+      default: ixb = 8;
+    endcase
+    for (int unsigned i = int'(d.vstart); i < int'(d.vl); i++) begin
+      longint unsigned v = 0;
+      bit [7:0] mb = model_vbyte(0, i / 8);
+      if (!d.insn[25] && !mb[i%8]) continue;
+      for (int unsigned k = 0; k < ixb; k++) begin
+        v |= longint'(model_vbyte(int'(d.insn[24:20]), i * ixb + k)) << (8 * k);
+      end
+      if (seen.exists(v)) return 1;
+      seen[v] = 1;
+    end
+    return 0;
+  endfunction
+
+  // A unit-stride load with an AXI read outstanding inside its byte range (physical, through
+  // the page table): run-ahead reads of that load still returning.
+  local function bit load_reads_outstanding(sb_ent e);
+    int unsigned eb;
+    longint unsigned lo;
+    longint unsigned hi;
+    if (!e.is_mem || e.is_store || e.disp.insn[27:26] != pip_isa_pkg::MOP_UNIT) return 0;
+    case (e.disp.insn[14:12])
+      pip_isa_pkg::MW_E8: eb = 1;
+      pip_isa_pkg::MW_E16: eb = 2;
+      pip_isa_pkg::MW_E32: eb = 4;
+      default: eb = 8;
+    endcase
+    lo = e.disp.opa;
+    hi = e.disp.opa + longint'(e.disp.vl) * longint'(eb);
+    if (hi <= lo) return 0;
+    foreach (axi.rd[k]) begin
+      longint unsigned blo = axi.rd[k].addr;
+      longint unsigned bytes = 64'd1 << axi.rd[k].size;
+      longint unsigned bhi = axi.rd[k].addr + (longint'(axi.rd[k].len) + 1) * bytes;
+      for (longint unsigned pg = lo >> 12; pg <= (hi - 1) >> 12; pg++) begin
+        longint unsigned plo = xl.tbl.ppn_of(pg) << 12;
+        longint unsigned s0 = (pg == lo >> 12) ? plo + (lo & 64'hfff) : plo;
+        longint unsigned s1 = (pg == (hi - 1) >> 12) ? plo + ((hi - 1) & 64'hfff) + 1 : plo + 4096;
+        if (blo < s1 && s0 < bhi) return 1;
+      end
+    end
+    return 0;
+  endfunction
+
   // ---- flush
   virtual function void on_flush(pip_pkg::pip_tag_t f);
     int i = -1;
@@ -213,6 +300,7 @@ class scoreboard extends host_listener;
       end
     end
     if (i < 0) return;  // the dispatch tag: kills only a dispatch of this cycle
+    for (int j = i; j < ib.size(); j++) if (load_reads_outstanding(ib[j])) n_flush_ld_rd++;
     if (i == 0 && ib[0].resolved) begin
       // The oldest entry: every older instruction has executed in the model, so its
       // resolution can be checked with a non-committing execute.
@@ -308,6 +396,8 @@ class scoreboard extends host_listener;
           w
       ) != 0);
     end
+    if (c.partial && e.got_word.size() != 0) n_partial_wr++;
+    if (e.dup_idx && axi.n_b_reorder != e.b_reorder0) n_dup_st_reord++;
     if (e.sb_id >= 0 && by_sb.exists(e.sb_id) && by_sb[e.sb_id] == e) by_sb.delete(e.sb_id);
     if (e.sb_id < 0) tb_log::error($sformatf("completion of %s that was never issued", e.sprint()));
     n_cpl++;
@@ -424,12 +514,108 @@ class scoreboard extends host_listener;
     end
   endfunction
 
-  // An ARITH0 operand read request (benchmark latency probes).
+  // An operand read request of any requester (benchmark latency probes): the first request
+  // of each word per instruction.
   function void on_rreq(pip_pkg::pip_vrf_rreq_t q);
     sb_ent e;
     if (!q.valid || !by_sb.exists(int'(q.sb_id))) return;
     e = by_sb[int'(q.sb_id)];
     if (!e.first_rd.exists(int'(q.word))) e.first_rd[int'(q.word)] = cyc;
+  endfunction
+
+  // A scalar FP response in this cycle (scalar port monitor): counted when an issued vector
+  // instruction that raises FP flags (model) has not completed yet.
+  function void on_sreq_fp_rsp();
+    foreach (ex[i]) begin
+      if (ex[i].sb_id >= 0 && pip_model_dpi_pkg::pip_model_res(
+              h, ex[i].seq, pip_model_dpi_pkg::RES_FFLAGS
+          ) != 0) begin
+        n_sreq_mid++;
+        return;
+      end
+    end
+  endfunction
+
+  // ---- bus errors: the LSU's event to the control block (bus-error probe) against the model.
+  // Every committed instruction that the model reports with a bus error must report one event,
+  // at most BUS_GRACE cycles after its completion, with the model's response, direction and
+  // address (the physical byte address of its first errored element, register map, BUS_ADDR)
+  // and its PC; no other event may come. Events are matched by PC to the oldest such
+  // instruction still waiting.
+  function void on_buserr(pip_pkg::pip_buserr_t b);
+    int i = -1;
+    sb_ent e;
+    longint unsigned s;
+    n_bus_evt++;
+    foreach (bus_exp[j]) begin
+      if (bus_exp[j].disp.pc == b.pc) begin
+        i = j;
+        break;
+      end
+    end
+    if (i < 0) begin
+      tb_log::error($sformatf(
+                    {
+                      "bus-error event (address %h, response %0d, write %0d, PC %h) for no ",
+                      "instruction the model reports with a bus error"
+                    },
+                    b.addr,
+                    b.resp,
+                    b.write,
+                    b.pc
+                    ));
+      return;
+    end
+    e = bus_exp[i];
+    bus_exp.delete(i);
+    s = e.seq;
+    if (longint'(b.addr) != pip_model_dpi_pkg::pip_model_res(
+            h, s, pip_model_dpi_pkg::RES_BUS_ERROR_ADDR
+        ) || longint'(b.resp) != pip_model_dpi_pkg::pip_model_res(
+            h, s, pip_model_dpi_pkg::RES_BUS_ERROR_RESP
+        ) || longint'(b.write) != pip_model_dpi_pkg::pip_model_res(
+            h, s, pip_model_dpi_pkg::RES_BUS_ERROR_WRITE
+        )) begin
+      tb_log::error($sformatf(
+                    "bus-error event of %s: address %h response %0d write %0d, model %h %0d %0d",
+                    e.sprint(),
+                    b.addr,
+                    b.resp,
+                    b.write,
+                    pip_model_dpi_pkg::pip_model_res(
+                        h, s, pip_model_dpi_pkg::RES_BUS_ERROR_ADDR
+                    ),
+                    pip_model_dpi_pkg::pip_model_res(
+                        h, s, pip_model_dpi_pkg::RES_BUS_ERROR_RESP
+                    ),
+                    pip_model_dpi_pkg::pip_model_res(
+                        h, s, pip_model_dpi_pkg::RES_BUS_ERROR_WRITE
+                    )
+                    ));
+    end else begin
+      n_bus_ok++;
+    end
+  endfunction
+
+  // Once per cycle: an instruction whose event is more than BUS_GRACE cycles late.
+  function void bus_tick();
+    for (int j = 0; j < bus_exp.size(); j++) begin
+      if (bus_exp[j].cpl_cyc != 0 && cyc > bus_exp[j].cpl_cyc + longint'(BUS_GRACE)) begin
+        tb_log::error($sformatf(
+                      {
+                        "no bus-error event for %s within %0d cycles of its completion (model: ",
+                        "address %h)"
+                      },
+                      bus_exp[j].sprint(),
+                      BUS_GRACE,
+                      pip_model_dpi_pkg::pip_model_res(
+                          h, bus_exp[j].seq, pip_model_dpi_pkg::RES_BUS_ERROR_ADDR
+                      )
+                      ));
+        bus_exp.delete(j);
+        j--;
+      end
+    end
   endfunction
 
   // ---- ordering handshake: safety when granted, and a bounded wait once it may proceed
@@ -542,6 +728,9 @@ class scoreboard extends host_listener;
           "end of test with %0d uncommitted and %0d uncompleted instructions", ib.size(), ex.size()
           ));
     end
+    foreach (bus_exp[j]) begin
+      tb_log::error($sformatf("end of test: no bus-error event for %s", bus_exp[j].sprint()));
+    end
     for (int r = 0; r < 32; r++) begin
       for (int g = 0; g < pip_pkg::EGS_PER_REG; g++) begin
         for (int l = 0; l < pip_pkg::NLANES; l++) begin
@@ -576,8 +765,12 @@ class scoreboard extends host_listener;
     tb_log::info($sformatf(
                  {
                    "scoreboard: %0d commits, %0d completions, %0d VRF writes, %0d resolutions ",
-                   "checked, %0d partial, %0d illegal, %0d bus-error instructions, %0d ordering ",
-                   "grants, %0d quiesce acks, %0d resets, %0d memory pages compared"
+                   "checked, %0d partial, %0d illegal, %0d bus-error instructions (%0d events, ",
+                   "%0d equal to the model), %0d ordering grants, %0d quiesce acks, %0d resets, ",
+                   "%0d memory pages compared; corner cases: %0d loads killed with their reads ",
+                   "returning, %0d partial completions after VRF writes, %0d indexed stores with ",
+                   "duplicate indices (%0d with reordered write responses), %0d scalar FP ",
+                   "responses while a vector FP instruction with flags ran"
                  },
                  n_commit,
                  n_cpl,
@@ -586,10 +779,17 @@ class scoreboard extends host_listener;
                  n_partial,
                  n_illegal,
                  n_buserr,
+                 n_bus_evt,
+                 n_bus_ok,
                  n_ord,
                  n_quiesce_ack,
                  n_reset,
-                 pg.size()
+                 pg.size(),
+                 n_flush_ld_rd,
+                 n_partial_wr,
+                 n_dup_st,
+                 n_dup_st_reord,
+                 n_sreq_mid
                  ));
   endfunction
 endclass : scoreboard

@@ -3,4 +3,5 @@
 package tb_probe_pkg;
   virtual tb_wb_probe_if g_wb_vif;
   virtual tb_vrf_probe_if g_vrf_vif;
+  virtual tb_bus_probe_if g_bus_vif;
 endpackage : tb_probe_pkg

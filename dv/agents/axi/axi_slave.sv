@@ -46,6 +46,7 @@ class axi_slave;
   longint unsigned n_wr;
   longint unsigned n_rerr;
   longint unsigned n_werr;
+  longint unsigned n_b_reorder;  // write responses that overtook an older burst's response
   longint unsigned r_cycles[$];  // cycles with a read beat (for the benchmarks)
   bit record_r = 0;
 
@@ -237,6 +238,7 @@ class axi_slave;
       if (d_bb.resp != 2'b00) n_werr++;
       foreach (wr[i]) begin
         if (wr[i] == d_bb) begin
+          if (i != 0) n_b_reorder++;  // an older write burst is still waiting for its response
           wr.delete(i);
           break;
         end

@@ -10,6 +10,10 @@
 //   most sreq_lat_max cycles after its handshake (shared cluster specification, "Scalar
 //   port": input register, at most one wait for a vector slot, the unit's 5-cycle slot, the
 //   output register; 9 cycles), whatever the vector load;
+// - a divide or square root must be answered within the bound of check_div_bound (the
+//   divider's latency for its operand width behind the vector element in progress, from its
+//   handshake or the previous divide's response, plus the port's registers and the
+//   pipelined-unit responses that go first);
 // - a request outstanding for more than sreq_timeout cycles is an error;
 // - after a reset no response may come for a request made before it.
 // It keeps the latency (response cycle minus handshake cycle) of every answered request for
@@ -68,6 +72,13 @@ class host_sreq_monitor;
   int unsigned n_fflags;  // responses with a flag raised
   int unsigned max_lat_pipe;  // largest latency of a pipelined-unit operation
   int unsigned max_lat_div;  // largest latency of a divide or square root
+  // Divide and square-root bound (check_div_bound)
+  localparam int unsigned DIV_VEC_DIGITS = 32;  // the longest vector element (integer SEW 64)
+  longint unsigned last_div_rsp;  // cycle of the last divide or square-root response
+  longint unsigned pipe_rsp_cyc[$];  // cycles of recent pipelined-unit responses
+  int unsigned n_div_checked;
+  bit fp_rsp_now;  // an FP operation was answered in the sampled cycle
+  int unsigned max_div_service;  // largest response cycle minus start
 
   function new(virtual tb_host_if v, virtual tb_clk_if c, env_cfg cf);
     vif = v;
@@ -82,10 +93,13 @@ class host_sreq_monitor;
 
   function void sample (longint unsigned cyc);
     int id;
+    fp_rsp_now = 0;
     if (!cvif.rst_n) begin
       // The host forgets its requests; the VPU clears them.
       in_reset = 1;
       outst.delete();
+      pipe_rsp_cyc.delete();
+      last_div_rsp = 0;
       return;
     end
     in_reset = 0;
@@ -161,6 +175,9 @@ class host_sreq_monitor;
                     r.fl
                     ));
     end
+    fp_rsp_now = !(r.it.req.op inside {pip_pkg::SOP_MUL, pip_pkg::SOP_MULH, pip_pkg::SOP_MULHSU,
+                                       pip_pkg::SOP_MULHU, pip_pkg::SOP_DIV, pip_pkg::SOP_DIVU,
+                                       pip_pkg::SOP_REM, pip_pkg::SOP_REMU});
     l.op = r.it.req.op;
     l.fmt_d = r.it.req.fmt_d;
     l.pipelined = r.it.pipelined();
@@ -176,6 +193,11 @@ class host_sreq_monitor;
                     ));
     end
     if (!l.pipelined && l.lat > max_lat_div) max_lat_div = l.lat;
+    if (!l.pipelined) check_div_bound(r, cyc);
+    if (l.pipelined) begin
+      pipe_rsp_cyc.push_back(cyc);
+      if (pipe_rsp_cyc.size() > 256) void'(pipe_rsp_cyc.pop_front());
+    end
     lats.push_back(l);
     cv_op = int'(r.it.req.op);
     cv_fmt_d = r.it.req.fmt_d;
@@ -183,6 +205,50 @@ class host_sreq_monitor;
     cv_fl = vif.srsp.fflags;
     cg_sreq.sample();
     tb_log::debug($sformatf("scalar response to %s after %0d cycles", r.it.sprint(), l.lat));
+  endfunction
+
+  // Digits of a scalar divide or square root at most (divider specification, "Iteration counts
+  // and cycles"): integer 64-bit 32, 32-bit (W forms) 16; FP32 13; FP64 divide 28, square root 27.
+  function int unsigned div_digits(pip_pkg::pip_sreq_t q);
+    case (q.op)
+      pip_pkg::SOP_FDIV: return q.fmt_d ? 28 : 13;
+      pip_pkg::SOP_FSQRT: return q.fmt_d ? 27 : 13;
+      default: return q.word ? 16 : 32;
+    endcase
+  endfunction
+
+  // Bound of a divide or square root on the scalar port, from the shared cluster specification
+  // ("Scalar port": input register, lane 0's divider scalar port, the divider's result taken
+  // in a cycle without a pipelined result, output register) and the divider specification
+  // ("Scalar interleaving": from the divider's request handshake in cycle a, the result at the
+  // latest in a + 7 + d_s + max(d_v, 2), behind the vector element in progress of d_v <= 32
+  // digits). The request waits for the divider's scalar side while an older scalar divide is
+  // answered, so the count starts at its handshake or at the previous divide's response,
+  // whichever is later: response <= start + 1 + 7 + d_s + max(d_v, 2) + 1 + k, where k is the
+  // number of pipelined-unit responses since start (each can take the output register first).
+  local function void check_div_bound(rec_t r, longint unsigned cyc);
+    longint unsigned start = (r.hs_cyc > last_div_rsp) ? r.hs_cyc : last_div_rsp;
+    int unsigned k = 0;
+    longint unsigned bound;
+    foreach (pipe_rsp_cyc[i]) if (pipe_rsp_cyc[i] > start) k++;
+    bound = start + 9 + longint'(div_digits(r.it.req)) + longint'(DIV_VEC_DIGITS) + longint'(k);
+    n_div_checked++;
+    if (longint'(cyc) - longint'(start) > longint'(max_div_service))
+      max_div_service = int'(cyc - start);
+    if (cyc > bound) begin
+      tb_log::error($sformatf(
+                    {
+                      "scalar port: response to %s in cycle %0d, bound %0d (start %0d, %0d ",
+                      "pipelined responses since)"
+                    },
+                    r.it.sprint(),
+                    cyc,
+                    bound,
+                    start,
+                    k
+                    ));
+    end
+    last_div_rsp = cyc;
   endfunction
 
   // End of test: every accepted request has been answered.
@@ -198,13 +264,16 @@ class host_sreq_monitor;
     tb_log::info($sformatf(
                  {
                    "scalar port: %0d requests, %0d responses (%0d with flags), largest latency ",
-                   "%0d cycles (pipelined units) and %0d (divider)"
+                   "%0d cycles (pipelined units) and %0d (divider); %0d divides and square ",
+                   "roots checked against their bound, largest time from start to response %0d"
                  },
                  n_req,
                  n_rsp,
                  n_fflags,
                  max_lat_pipe,
-                 max_lat_div
+                 max_lat_div,
+                 n_div_checked,
+                 max_div_service
                  ));
   endfunction
 endclass : host_sreq_monitor

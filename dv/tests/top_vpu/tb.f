@@ -10,9 +10,11 @@ dv/tb/tb_xlate_if.sv
 dv/tb/tb_apb_if.sv
 dv/tb/tb_wb_probe_if.sv
 dv/tb/tb_vrf_probe_if.sv
+dv/tb/tb_bus_probe_if.sv
 dv/tb/tb_probe_pkg.sv
 dv/tb/tb_wb_probe.sv
 dv/tb/tb_vrf_probe.sv
+dv/tb/tb_bus_probe.sv
 dv/tests/top_vpu/tb_lane_clk_pkg.sv
 dv/tests/top_vpu/tb_lane_clk_probe.sv
 dv/tb/tb_harness.sv
