@@ -18,6 +18,10 @@ class env_cfg;
   int unsigned     flush_pm      = 0;  // random flush of speculative entries, per mille per cycle
   int unsigned     flush_disp_pm = 0;  // flush of the dispatch tag with a dispatch, per mille
   int unsigned     quiesce_pm    = 0;  // quiesce request start, per mille per cycle
+  int unsigned     quiesce_disp  = 0;  // quiesce requests raised with a dispatch (host_driver)
+  // Respin corner cases the test must make (comma-separated: flush_load, partial_write,
+  // dup_store, sreq_mid; test_base::corner_check)
+  string           need          = "";
   int unsigned     max_inflight  = 64;  // dispatched, not completed
 
   // AXI slave agent
@@ -129,6 +133,8 @@ class env_cfg;
     void'($value$plusargs("flush_pm=%d", flush_pm));
     void'($value$plusargs("flush_disp_pm=%d", flush_disp_pm));
     void'($value$plusargs("quiesce_pm=%d", quiesce_pm));
+    void'($value$plusargs("quiesce_disp=%d", quiesce_disp));
+    void'($value$plusargs("need=%s", need));
     void'($value$plusargs("max_inflight=%d", max_inflight));
     void'($value$plusargs("lat_min=%d", lat_min));
     void'($value$plusargs("lat_max=%d", lat_max));

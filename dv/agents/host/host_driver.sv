@@ -5,9 +5,13 @@
 //   are dispatched again, the illegal one is dropped;
 // - memory trap at element k: committed as partial, the younger entries are flushed; a page
 //   or access fault is repaired (hooks.fix_fault) and the instruction restarts with
-//   vstart = k, followed by the flushed ones; a misaligned access is dropped.
+//   vstart = k, followed by the flushed ones; a misaligned access is dropped;
+// - TRIM of a fault-only-first load to vl = k: committed, the younger entries are flushed
+//   and dispatched again, and they and the following instructions that used the old vl get
+//   vl = k (apply_trim), as the host's vl CSR now holds k.
 // It also flushes random speculative entries and re-dispatches them, raises quiesce
-// requests, performs scalar memory accesses through the ordering handshake, and hands the
+// requests (at random, and on purpose in the cycle of a dispatch offer, quiesce_disp),
+// performs scalar memory accesses through the ordering handshake, and hands the
 // program's scalar F, D and M instructions, at their place in program order and at most one
 // per cycle, to the scalar arithmetic port's driver (host_sreq_driver), which does not hold
 // up vector dispatch (the port is independent of the instruction buffer). step() is
@@ -54,6 +58,17 @@ class host_driver;
   longint unsigned quiesce_until;
   bit stop_dispatch;  // set by tests (for example before a reset)
   bit drop_head;  // the flushed head is an illegal instruction: not offered again
+  // Quiesce request raised with a dispatch (cfg.quiesce_disp)
+  bit q_meet_try;  // raised in the current cycle with a dispatch offer
+  bit q_meet_wait;  // met an accepted dispatch: held until the acknowledge
+  bit q_meet_done;  // that dispatch has completed
+  pip_pkg::pip_tag_t q_meet_tag;
+  longint unsigned q_meet_next;  // earliest cycle of the next one
+  // Fault-only-first trim of the cycle's commit (apply_trim)
+  bit trim_pending;
+  pip_pkg::pip_vl_t trim_vl;
+  pip_pkg::pip_vl_t trim_old_vl;
+  pip_pkg::pip_vtype_t trim_vtype;
 
   // Counters
   int unsigned n_disp;
@@ -65,6 +80,11 @@ class host_driver;
   int unsigned n_killed;
   int unsigned n_ord;
   int unsigned n_quiesce;
+  int unsigned n_q_meet;  // quiesce requests that met an accepted dispatch
+  int unsigned n_q_miss;  // ... whose dispatch offer was not accepted
+  int unsigned n_trim;  // fault-only-first loads committed after a TRIM
+  int unsigned n_trim_flush;  // ... with younger entries flushed for the trimmed vl
+  int unsigned n_trim_vl;  // instructions given the trimmed vl
 
   function new(virtual tb_host_if v, virtual tb_clk_if c, env_cfg cf, host_hooks h,
                host_sreq_driver sd);
@@ -110,8 +130,26 @@ class host_driver;
     d_quiesce = 0;
     restart = null;
     restart_fix = 0;
+    trim_pending = 0;
+    q_meet_try = 0;
+    q_meet_wait = 0;
     any_cmt = 0;
     drive_idle();
+  endfunction
+
+  // After a TRIM (the commit and the flush of the younger entries of the cycle that ended are
+  // applied): the instructions that follow the fault-only-first load in program order with
+  // its snapshot's vtype and old vl read the vl CSR that the trim changed, up to the first
+  // vector instruction with another vtype or vl (where the program set vl again): they get the
+  // trimmed vl. Scalar items in between do not end the run.
+  local function void apply_trim();
+    foreach (prog[i]) begin
+      if (prog[i].kind != host_item::VECTOR) continue;
+      if (prog[i].disp.vtype != trim_vtype || prog[i].disp.vl != trim_old_vl) break;
+      prog[i] = prog[i].copy();
+      prog[i].disp.vl = trim_vl;
+      n_trim_vl++;
+    end
   endfunction
 
   local function int find(pip_pkg::pip_tag_t t);
@@ -143,6 +181,33 @@ class host_driver;
         infl[i].res = vif.resol;
         infl[i].commit_at = cyc + longint'(host_rand_seq::urange(cfg.cdly_min, cfg.cdly_max));
       end
+    end
+    if (q_meet_try) begin
+      // The quiesce request rose in the cycle that ended, together with a dispatch offer.
+      q_meet_try = 0;
+      if (hs && !d_flush) begin
+        n_q_meet++;
+        q_meet_wait = 1;
+        q_meet_done = 0;
+        q_meet_tag  = vif.disp_tag;
+      end else begin
+        n_q_miss++;
+      end
+    end
+    if (q_meet_wait && vif.quiesce_ack) begin
+      // The dispatch accepted in the request's first cycle must have completed before the
+      // acknowledge (nothing in the IB or executing, host interface specification, "Quiesce").
+      if (!q_meet_done) begin
+        tb_log::error($sformatf(
+                      {
+                        "quiesce acknowledged before tag %0d, dispatched in the request's first ",
+                        "cycle, completed"
+                      },
+                      q_meet_tag
+                      ));
+      end
+      q_meet_wait   = 0;
+      quiesce_until = cyc + 4;  // release the request a few cycles after the acknowledge
     end
     if (hs && !d_flush) begin
       ent_t e;
@@ -179,11 +244,16 @@ class host_driver;
       if (d_ord) d_ord = 0;  // withdraw: its tag may be gone; asked again
     end
     drop_head = 0;
+    if (trim_pending) begin
+      apply_trim();
+      trim_pending = 0;
+    end
     if (restart != null) begin
       prog.push_front(restart);
       restart = null;
     end
     if (vif.cpl_valid && cplq.size() != 0) begin
+      if (q_meet_wait && cplq[0] == q_meet_tag) q_meet_done = 1;
       void'(cplq.pop_front());
       n_cpl++;
     end
@@ -223,6 +293,21 @@ class host_driver;
           fix_store = (r.cause == pip_isa_pkg::CAUSE_STORE_ACCESS ||
                        r.cause == pip_isa_pkg::CAUSE_STORE_PAGE_FAULT);
         end
+      end else if (r.kind == pip_pkg::RESOL_TRIM) begin
+        // Host rule for a fault-only-first load (host interface specification, "Resolution"):
+        // the host writes the trimmed vl to its vl CSR, so the younger instructions that were
+        // dispatched with the old vl are flushed and dispatched again with the trimmed one.
+        d_commit = 1;
+        n_trim++;
+        trim_vl = r.elem;
+        trim_vtype = infl[0].it.disp.vtype;
+        trim_old_vl = infl[0].it.disp.vl;
+        trim_pending = 1;
+        if (infl.size() > 1) begin
+          d_flush = 1;
+          d_flush_tag = infl[1].tag;
+          n_trim_flush++;
+        end
       end else begin
         d_commit = 1;
       end
@@ -235,8 +320,8 @@ class host_driver;
       d_flush_tag = (i < infl.size()) ? infl[i].tag : next_tag;
       n_rflush++;
     end
-    // Quiesce requests
-    if (d_quiesce && cyc >= quiesce_until) d_quiesce = 0;
+    // Quiesce requests; a request made to meet a dispatch is held until its acknowledge
+    if (d_quiesce && cyc >= quiesce_until && !q_meet_wait && !q_meet_try) d_quiesce = 0;
     else if (!d_quiesce && cfg.quiesce_pm != 0 && ($urandom % 1000) < cfg.quiesce_pm) begin
       d_quiesce = 1;
       quiesce_until = cyc + longint'(host_rand_seq::urange(10, 150));
@@ -265,10 +350,19 @@ class host_driver;
           vif.ord_tag   <= youngest();
         end
       end
-    end else if (prog.size() != 0 && !stop_dispatch && restart == null &&
+    end else if (prog.size() != 0 && !stop_dispatch && restart == null && !trim_pending &&
                  !(d_commit && d_flush) && !(d_commit && restart_fix) &&
                  inflight() < cfg.max_inflight && ($urandom % 100) >= cfg.disp_gap_pct) begin
       d_disp = !d_flush || (cfg.flush_disp_pm != 0 && ($urandom % 1000) < cfg.flush_disp_pm);
+      // A quiesce request raised in the cycle of a dispatch offer (cfg.quiesce_disp times), so
+      // that the request meets an accepted dispatch when the VPU is ready.
+      if (d_disp && !d_flush && !d_quiesce && n_q_meet < cfg.quiesce_disp &&
+          cyc >= q_meet_next) begin
+        d_quiesce = 1;
+        q_meet_try = 1;
+        quiesce_until = cyc + 2;
+        q_meet_next = cyc + longint'(host_rand_seq::urange(30, 200));
+      end
     end
     vif.disp_valid <= d_disp;
     if (d_disp) vif.disp <= prog[0].disp;

@@ -33,6 +33,42 @@ class test_base;
     return "";
   endfunction
 
+  // The requirements' respin corner cases that the scoreboard counts (doc/test-plan.rst,
+  // "Corner cases"); each name in cfg.need must have a count above zero in this run.
+  function string corner_check();
+    string names[4] = '{"flush_load", "partial_write", "dup_store", "sreq_mid"};
+    int unsigned cnt[4];
+    string why = "";
+    string rest = cfg.need;
+    cnt[0] = e.sb.n_flush_ld_rd;
+    cnt[1] = e.sb.n_partial_wr;
+    cnt[2] = e.sb.n_dup_st_reord;
+    cnt[3] = e.sb.n_sreq_mid;
+    tb_log::info($sformatf(
+                 "corner cases: flush_load %0d, partial_write %0d, dup_store %0d, sreq_mid %0d",
+                 cnt[0],
+                 cnt[1],
+                 cnt[2],
+                 cnt[3]
+                 ));
+    while (rest.len() != 0) begin
+      int k = 0;
+      string nm;
+      bit known = 0;
+      while (k < rest.len() && rest[k] != ",") k++;
+      nm   = rest.substr(0, k - 1);
+      rest = (k < rest.len()) ? rest.substr(k + 1, rest.len() - 1) : "";
+      foreach (names[i]) begin
+        if (names[i] == nm) begin
+          known = 1;
+          if (cnt[i] == 0) why = {why, (why == "") ? "" : "; ", "corner case ", nm, " never made"};
+        end
+      end
+      if (!known) why = {why, (why == "") ? "" : "; ", "unknown corner case +need=", nm};
+    end
+    return why;
+  endfunction
+
   // Coverage database of this test: build/<config>/top_vpu/<test>_<seed>.cov.dat (the test
   // runner's output folder), or /tmp when that folder is not there.
   function void set_coverage_file();
@@ -70,6 +106,8 @@ class test_base;
     e.sb.final_check();
     e.sreq_mon.final_check();
     why = check();
+    if (why != "") tb_log::error(why);
+    why = corner_check();
     if (why != "") tb_log::error(why);
     tb_log::finish();
   endtask

@@ -1,11 +1,13 @@
 // test_rand: constrained-random program (host_rand_seq) over random data, with the agents'
 // knobs from the test list: latency and backpressure, error ranges, faults, remapping,
-// flushes, quiesce, scalar ordering accesses and resets under traffic; with the cluster's
-// knobs, ARITH1/ARITH2 instructions over FP special values in memory (p_fpdata) and scalar
-// F/D/M requests on the scalar arithmetic port (w_sreq). Every check is the scoreboard's
-// (reference model), the scalar port monitor's (reference model) and the agents' protocol
-// checks. A requested instruction group that could not be generated (its class is not built)
-// or scalar requests that never got a response fail the test: the check could not run.
+// flushes, quiesce (also raised on purpose in the cycle of an accepted dispatch, quiesce_disp,
+// which must have happened that often), scalar ordering accesses and resets under traffic;
+// with the cluster's knobs, ARITH1/ARITH2 instructions over FP special values in memory
+// (p_fpdata) and scalar F/D/M requests on the scalar arithmetic port (w_sreq). Every check is
+// the scoreboard's (reference model), the scalar port monitor's (reference model) and the
+// agents' protocol checks. A requested instruction group that could not be generated (its
+// class is not built) or scalar requests that never got a response fail the test: the check
+// could not run.
 // The linter's usage analysis does not follow class members that are read or written through
 // object handles, nor arguments of pure virtual methods: its unused/undriven warnings are
 // waived for this class.
@@ -67,6 +69,23 @@ class test_rand extends test_base;
       end
     end
     if (cfg.w_sreq != 0 && e.sreq_mon.n_rsp == 0) return "no scalar request was answered";
+    if (cfg.quiesce_disp != 0) begin
+      tb_log::info($sformatf(
+                   {
+                     "quiesce requests raised with a dispatch offer: %0d met an accepted ",
+                     "dispatch, %0d did not"
+                   },
+                   e.host.n_q_meet,
+                   e.host.n_q_miss
+                   ));
+      if (e.host.n_q_meet < cfg.quiesce_disp) begin
+        return $sformatf(
+            "%0d of %0d quiesce requests met an accepted dispatch",
+            e.host.n_q_meet,
+            cfg.quiesce_disp
+        );
+      end
+    end
     if (cfg.w_sreq != 0 && cfg.resets != 0 && e.sreq_drv.n_lost == 0) begin
       return "no reset came with a scalar request outstanding";
     end

@@ -102,9 +102,22 @@ class test_rand_elem extends test_rand;
                    n_mis[k]
                    ));
     end
+    tb_log::info($sformatf(
+                 {
+                   "rand_elem: host rule after a TRIM: %0d trims committed, %0d with younger ",
+                   "instructions flushed, %0d instructions given the trimmed vl"
+                 },
+                 e.host.n_trim,
+                 e.host.n_trim_flush,
+                 e.host.n_trim_vl
+                 ));
     if (why != "") return why;
     if (cfg.w_fof != 0 && cfg.fault_pages != 0 && n_trim[K_FOF] == 0) begin
       return "no fault-only-first load was trimmed";
+    end
+    // The host rule (flush and re-dispatch with the trimmed vl) must have been exercised.
+    if (n_trim[K_FOF] >= 3 && (e.host.n_trim_flush == 0 || e.host.n_trim_vl == 0)) begin
+      return "no TRIM with younger instructions in flight that had to take the trimmed vl";
     end
     if (cfg.w_fof != 0 && cfg.fault_pages != 0 && n_trap0[K_FOF] == 0) begin
       return "no fault-only-first load trapped at element 0";
