@@ -65,6 +65,10 @@ dv/tests/top_vpu/test_bench_sfma.sv
 dv/tests/top_vpu/test_bench_bank.sv
 dv/tests/top_vpu/test_perm_ecc.sv
 dv/tests/top_vpu/test_rand_elem.sv
+dv/tests/top_vpu/test_bench_perm.sv
+dv/tests/top_vpu/test_bench_red.sv
+dv/tests/top_vpu/test_bench_stride.sv
+dv/tests/top_vpu/test_bench_index.sv
 dv/tests/top_vpu/test_factory.sv
 dv/tests/top_vpu/tb_top_vpu.sv
 dv/model/pip_model.cpp

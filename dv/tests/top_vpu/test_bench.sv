@@ -130,6 +130,33 @@ class test_bench extends test_base;
     return n_eg;
   endfunction
 
+  // Rate of a stream of completed records v in steady state: units per record over the
+  // cycles from the completion of record skip to that of record v.size() - skip - 1 (the
+  // records in between, and the last one, completed in that window). Returns 0 when the
+  // window is empty.
+  function real cpl_rate(sb_ent v[$], int unsigned skip, real units_per_record);
+    longint unsigned c0;
+    longint unsigned c1;
+    if (v.size() < 2 * skip + 2) return 0.0;
+    c0 = v[skip].cpl_cyc;
+    c1 = v[v.size()-skip-1].cpl_cyc;
+    if (c1 <= c0) return 0.0;
+    return real'(v.size() - 2 * skip - 1) * units_per_record / real'(c1 - c0);
+  endfunction
+
+  // Appends a failure reason (the test fails with every reason listed).
+  function void add_fail(string why);
+    fails = {fails, (fails == "") ? "" : "; ", why};
+  endfunction
+
+  // Writes n 32-bit values vals into memory from address a (the agents' memory and the model).
+  function void put_words32(longint unsigned a, int unsigned vals[$]);
+    foreach (vals[i]) begin
+      for (int j = 0; j < 4; j++)
+      e.hooks.init8(a + 4 * longint'(i) + longint'(j), 8'(vals[i] >> (8 * j)));
+    end
+  endfunction
+
   // Completed records of the last n instructions (keep_done set before they ran).
   function void take_done(int unsigned n, ref sb_ent v[$]);
     v.delete();

@@ -5,8 +5,13 @@
 // all starting in bank 0 (test_bench::add_stream). Figures per phase:
 // - bank-conflict cycles per EG micro-op: the control block's BANK_CONFLICTS counter (read
 //   requests that lost only to a bank conflict) over the phase, read through APB before and
-//   after, divided by the phase's EG micro-ops; target: at most the start-up skew of three
-//   streams in one bank (2 + 1 lost requests) per phase, over its micro-ops;
+//   after, divided by the phase's EG micro-ops; target: the start-up skew only, over the
+//   phase's micro-ops. The VRF specification ("Requester queues") derives it: S operand
+//   streams that start in the same bank from idle lose S - 1 requests in their first cycle,
+//   S - 2 in the next, and so on, S (S - 1) / 2 in all, and then run conflict-free, across
+//   instruction boundaries too, as long as each operand queue holds VRF_RD_LAT + 2 + (S - 1)
+//   entries (pip_seq's OPQ_DEPTH = VRF_RD_LAT + 4 covers S = 3). With S = 3 (vs2, vs1, vd):
+//   3 lost requests per phase;
 // - EG micro-ops per cycle in steady state (VRF writes from instruction SKIP to N - SKIP -
 //   1); target 1.0 (no bubble between instructions in a channel, architecture section 4).
 // The counter is also checked against an independent count from the VRF read-request probe:
@@ -22,7 +27,8 @@ class test_bench_bank extends test_bench;
   localparam int unsigned N = 48;
   localparam int unsigned SKIP = 8;
   localparam logic [11:0] A_BANK_CONFLICTS = 12'h140;  // register map, "Summary"
-  localparam int unsigned START_SKEW_LOST = 3;
+  localparam int unsigned STREAMS = 3;  // vs2, vs1 and vd of vmacc.vv / vfmacc.vv
+  localparam int unsigned START_SKEW_LOST = STREAMS * (STREAMS - 1) / 2;
 
   function new();
     super.new();

@@ -20,6 +20,10 @@ class test_factory;
     test_bench_bank   t_bbank;
     test_perm_ecc     t_permecc;
     test_rand_elem    t_relem;
+    test_bench_perm   t_bperm;
+    test_bench_red    t_bred;
+    test_bench_stride t_bstride;
+    test_bench_index  t_bindex;
     case (name)
       "directed": begin
         t_dir = new();
@@ -76,6 +80,22 @@ class test_factory;
       "perm_ecc": begin
         t_permecc = new();
         return t_permecc;
+      end
+      "bench_perm": begin
+        t_bperm = new();
+        return t_bperm;
+      end
+      "bench_red": begin
+        t_bred = new();
+        return t_bred;
+      end
+      "bench_stride": begin
+        t_bstride = new();
+        return t_bstride;
+      end
+      "bench_index": begin
+        t_bindex = new();
+        return t_bindex;
       end
       default: return null;
     endcase
