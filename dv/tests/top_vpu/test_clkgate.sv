@@ -1,9 +1,14 @@
 // test_clkgate: the per-lane clock gates, written from the control block's specification
 // ("Lane clock gates") and the register map, through the APB4 agent and the host agent. The
 // lanes' gated clocks are counted by tb_lane_clk_probe. Checked:
-// - after reset LANE_CG reads 0 and every lane clock runs;
-// - in every cycle of the test: no dispatch handshake is possible (o_disp_ready low) in a
-//   cycle whose closing edge a lane's gate blocks;
+// - after reset LANE_CG reads 0;
+// - gating without a quiesce (architecture, "Control block, DFT, clocking, reset"), with
+//   LANE_CG.EN clear: when idle (after reset, after a program) no lane clock rises in 200
+//   cycles; with scalar requests only, lane 0's clock runs and no other lane's does; under a
+//   random program every lane's clock runs, and the results are checked as everywhere;
+// - during a gating round's quiesce: no dispatch handshake is possible (o_disp_ready low) in a
+//   cycle whose closing edge a lane's gate blocks (outside a quiesce the wake-up is hidden
+//   behind decode and dispatch continues);
 // - LANE_CG.EN alone gates nothing: with every bit set, a program runs with every lane clock
 //   running in every cycle and LANE_CG.OFF reads 0;
 // - gating while quiesced, for every lane at once and for random subsets: after QUIESCE.ACK,
@@ -38,12 +43,15 @@ class test_clkgate extends test_base;
   host_rand_seq    seq;
   rd_lat_monitor   lat_mon;
   // Background watch of the lane clocks (sampled at the falling edge)
-  longint unsigned prev_edges  [NL];
+  longint unsigned prev_edges                                                           [NL];
   bit              prev_ready;
   bit              prev_valid;
-  longint unsigned gated_cycles[NL];
+  longint unsigned gated_cycles                                                         [NL];
   int unsigned     n_apb;
   int unsigned     n_rounds;
+  bit              q_gating;  // inside a gating round's quiesce (dispatch must be held)
+  localparam int unsigned IDLE_SETTLE = 32;  // cycles after the last activity
+  localparam int unsigned IDLE_WINDOW = 200;
 
   function new();
     super.new();
@@ -123,7 +131,7 @@ class test_clkgate extends test_base;
           bit ticked = (edges(l) != prev_edges[l]);
           if (prev_valid && !ticked) begin
             gated_cycles[l]++;
-            if (prev_ready) begin
+            if (prev_ready && q_gating) begin
               tb_log::error($sformatf(
                             "cycle %0d: o_disp_ready high while lane %0d's clock is gated",
                             e.cvif.cycle - 1,
@@ -223,6 +231,7 @@ class test_clkgate extends test_base;
     wr32(A_LANE_CG, {24'h0, mask});
     expect_lane_cg({what, ", before the quiesce"}, mask, 8'h0);
     quiesce_on();
+    q_gating = 1;
     e.wait_cycles(4);
     expect_lane_cg({what, ", quiesced"}, mask, 8'(lanes));
     n0 = e.host.n_disp;
@@ -260,6 +269,7 @@ class test_clkgate extends test_base;
           "%s: %0d instructions dispatched while lanes were gated", what, e.host.n_disp - n0));
     end
     wr32(A_QUIESCE, 32'h0);
+    q_gating = 0;
     expect_lane_cg({what, ", after the quiesce"}, mask, 8'h0);
     e.wait_idle();
     if (e.host.n_disp != n0 + s.items.size()) begin
@@ -298,6 +308,63 @@ class test_clkgate extends test_base;
         "random quiesce: %0d pin quiesces, %0d gated lane cycles", e.host.n_quiesce, g1 - g0));
     if (g1 == g0) tb_log::error("random quiesce: no lane clock was ever gated");
     wr32(A_LANE_CG, 32'h0);
+  endtask
+
+  // ---- gating without a quiesce (architecture, "Control block, DFT, clocking, reset": a
+  // lane's gate closes on its own whenever the lane has nothing in flight and the IB holds
+  // nothing for it, lane 0 stays clocked while the scalar port is busy)
+  // Idle: after IDLE_SETTLE quiet cycles no lane clock rises in IDLE_WINDOW cycles.
+  task automatic idle_phase(string what);
+    e.wait_idle();
+    e.wait_cycles(IDLE_SETTLE);
+    expect_clocks({what, ": idle, not quiesced"}, 8'((1 << NL) - 1), IDLE_WINDOW);
+  endtask
+
+  // Scalar requests only: lane 0's clock runs for them, no other lane's clock rises.
+  task automatic scalar_phase();
+    longint unsigned e0[NL];
+    int unsigned k;
+    e.wait_idle();
+    e.wait_cycles(IDLE_SETTLE);
+    for (int unsigned l = 0; l < NL; l++) e0[l] = edges(l);
+    for (int unsigned i = 0; i < 12; i++) e.sreq_drv.push_random();
+    for (k = 0; k < 3000; k++) begin
+      e.wait_cycles(1);
+      if (e.sreq_drv.idle() && e.sreq_mon.outstanding() == 0) break;
+    end
+    if (k == 3000) tb_log::error("scalar-only phase: requests not answered in 3000 cycles");
+    if (edges(0) == e0[0]) tb_log::error("scalar-only phase: lane 0 clock did not run");
+    for (int unsigned l = 1; l < NL; l++) begin
+      if (edges(l) != e0[l]) begin
+        tb_log::error(
+            $sformatf(
+            "scalar-only phase: lane %0d clock rose %0d times (no vector work)", l, edges(l) - e0[l]
+            ));
+      end
+    end
+    idle_phase("after the scalar-only phase");
+  endtask
+
+  // Traffic after an idle phase: every lane clock runs again, every result checked.
+  task automatic traffic_phase();
+    host_rand_seq s3;
+    longint unsigned e0[NL];
+    e.cfg.n_insns = 120;
+    e.cfg.w_sreq = 0;
+    s3 = new(e.cfg, e.hdec);
+    if (s3.randomize() == 0) begin
+      tb_log::error("host_rand_seq: randomize() failed (traffic phase)");
+      return;
+    end
+    for (int unsigned l = 0; l < NL; l++) e0[l] = edges(l);
+    e.host.load(s3);
+    e.wait_idle();
+    for (int unsigned l = 0; l < NL; l++) begin
+      if (edges(l) == e0[l]) begin
+        tb_log::error($sformatf("traffic phase: lane %0d clock never ran", l));
+      end
+    end
+    idle_phase("after the traffic phase");
   endtask
 
   task automatic check_counters();
@@ -340,10 +407,13 @@ class test_clkgate extends test_base;
                      ));
     end
     expect_lane_cg("after reset", 8'h0, 8'h0);
-    expect_clocks("after reset", 8'h0, 20);
+    idle_phase("after reset");
     // The random program fills the VRF.
     e.host.load(seq);
     e.wait_idle();
+    idle_phase("after the first program");
+    scalar_phase();
+    traffic_phase();
     // EN alone gates nothing.
     wr32(A_LANE_CG, 32'(all));
     e.host.load(store_all(8));
