@@ -2,14 +2,19 @@
 // iterative divide/square root; CH = 2: ARITH2, FMA and FP miscellaneous) with one
 // pip_cluster_lane per lane and pip_cluster_a1, checked against the reference model
 // (the sequencer and shared cluster specifications). It reuses seq_test (the ARITH0 bench): the
-// scheduler (in-order issue, at most SB_DEPTH executing), the hazard responder (RAW and WAW on
-// the words an older instruction still has to write, the v0 rule, random stalls), the VRF
+// scheduler (in-order issue, at most SB_DEPTH executing), the hazard responder (cl_sb: the
+// scheduler specification's ranges and progress pointers with RAW, WAW, WAR and the v0 rules,
+// combined with seq_test's exact-word RAW/WAW check; random stalls), the VRF
 // (random grants, data VRF_RD_LAT cycles after the grant, seq_vrf_rd) and the writeback
 // (per-byte merge, result credits after a random delay). Every token is checked as there
 // (seq_tok): instruction, element
 // order, whole-word lane enables, the merged word against the model's value of that EG, no
 // word the model does not write, vxsat; in addition every instruction's fflags (OR of its
-// tokens) against the model's, and xres = 0.
+// tokens) against the model's, and xres = 0; every lane response against the model's element
+// semantics (ARITH2: pip_model_fu_pkg::fp_expect; ARITH1: imul_ref for the multiplier and
+// div_ref for the divider, probes of the RVV instruction each micro-op implements over DPI).
+// In random mode two ARITH1 instructions in SAT_EVERY are forced (forced_a1): a vsmul.vx that
+// saturates and a vfdiv.vf that raises OF, UF, DZ, NV or NX in turn.
 // Functional-unit bus checks (lane 0 of the channel, every cycle): no micro-op in a cycle after
 // one with i_fu_ready low; one response per micro-op, in order, the multiplier's 3 and ARITH2's
 // 5 cycles after it; ARITH1: no micro-op in the cycle after an iterative one nor before the
@@ -36,6 +41,10 @@ class cl_test extends seq_test;
   int unsigned ch;
   cl_gen cgen;
   cl_scalar sc;
+  cl_sb csb;  // hazard model
+  imul_ref iref;  // ARITH1 multiplier responses: the reference model over DPI
+  div_ref dref;  // ARITH1 divider responses: the reference model over DPI
+  int unsigned n_a1_checked;
   bit use_scalar;
   int unsigned lat_fu;
   int unsigned p_rdy;
@@ -77,6 +86,9 @@ class cl_test extends seq_test;
   int unsigned cov_frm[8];
   int unsigned cov_vxrm_smul[4];
   int unsigned n_vxsat;
+  localparam int unsigned SAT_EVERY = 100;  // random mode, ARITH1: one saturating vsmul per 100
+  int unsigned n_forced_sat;
+  int unsigned n_forced_fl;  // forced FP divides that raise one flag each (forced_a1)
   bit prev_iter_insn;
 
   function new(virtual seq_if inst_vif, virtual seq_if inst_idle, virtual cl_if inst_cif,
@@ -90,7 +102,12 @@ class cl_test extends seq_test;
     cgen = new(h, ch, sweep);
     // +lmul=<1|2|4|8>: LMUL of the throughput stream
     if ($value$plusargs("lmul=%d", l)) cgen.lmul_stream = $clog2(l);
-    sc = new(cif, ch);
+    sc  = new(cif, ch);
+    csb = new();
+    if (ch == 1) begin
+      iref = new();
+      dref = new();
+    end
     lat_fu = (ch == 1) ? 3 : 5;
     p_rdy = 100;
     p_reseed = 0;
@@ -149,6 +166,112 @@ class cl_test extends seq_test;
     n_reseed++;
   endfunction
 
+  // The lowest register (v1 .. v31) that no issued or offered instruction reads or writes, or
+  // -1: the bench may give it new values in its VRF and in the model (as reseed does).
+  function int free_reg();
+    logic [31:0] used;
+    used = '0;
+    foreach (inflight[k]) used |= as_cl(inflight[k]).regs;
+    if (offer != null) used |= as_cl(offer).regs;
+    for (int k = 1; k < 32; k++) if (!used[k]) return k;
+    return -1;
+  endfunction
+
+  // Every lane word of register r set to v, in the bench VRF and in the model.
+  function void fill_reg(int r, logic [63:0] v);
+    for (int unsigned j = 0; j < EGS; j++) begin
+      for (int unsigned l = 0; l < NL; l++) begin
+        vrf[r*EGS+j][l] = v;
+        pip_model_dpi_pkg::pip_model_set_vreg_word(h, r, int'(j), int'(l), v);
+      end
+    end
+  endfunction
+
+  // An ARITH1 instruction whose outcome does not depend on the seed, on a free register r
+  // (free_reg) filled with one value per element, LMUL 1, vl = VLMAX, unmasked, random
+  // policies, vxrm and frm (0..4); returns 0 when no register is free.
+  // - sat = 1: vsmul.vx with every element and the scalar -2^(SEW-1), the one product that
+  //   saturates (RISC-V "V" Vector Extension 1.0, section 12.3), SEW stepping through 8..64;
+  // - sat = 0: vfdiv.vf at FP32 that raises one FP flag in turn (IEEE 754, section 7): OF
+  //   (largest finite / 0.5), UF (smallest normal / 2^24), DZ (1 / 0), NV (0 / 0), NX (1 / 3).
+  function bit forced_a1(bit sat, output pip_pkg::pip_disp_t d, output pip_pkg::pip_dec_t dec);
+    logic [2:0] sew;
+    logic [63:0] v;
+    logic [31:0] el;
+    logic [31:0] scal;
+    int r;
+    d   = '0;
+    dec = '0;
+    r   = free_reg();
+    if (r < 0) return 1'b0;
+    if (sat) begin
+      sew = 3'(n_forced_sat % 4);
+      v   = '0;
+      for (int unsigned e = 0; e < 64 / (8 << sew); e++) v |= 64'(1) << ((8 << sew) * (e + 1) - 1);
+      d.insn = {
+        pip_isa_pkg::F6_VSMUL,
+        1'b1,
+        5'(r),
+        5'd10,
+        pip_isa_pkg::F3_OPIVX,
+        5'($urandom_range(31)),
+        pip_isa_pkg::OPC_OP_V
+      };
+      d.opa = 64'(1) << ((8 << sew) - 1);
+    end else begin
+      sew = pip_isa_pkg::SEW_32;
+      case (n_forced_fl % 5)
+        0: begin  // OF
+          el   = 32'h7f7f_ffff;
+          scal = 32'h3f00_0000;
+        end
+        1: begin  // UF
+          el   = 32'h0080_0000;
+          scal = 32'h4b80_0000;
+        end
+        2: begin  // DZ
+          el   = 32'h3f80_0000;
+          scal = 32'h0000_0000;
+        end
+        3: begin  // NV
+          el   = 32'h0000_0000;
+          scal = 32'h0000_0000;
+        end
+        default: begin  // NX
+          el   = 32'h3f80_0000;
+          scal = 32'h4040_0000;
+        end
+      endcase
+      v = {el, el};
+      d.insn = {
+        pip_isa_pkg::F6_VFDIV,
+        1'b1,
+        5'(r),
+        5'd10,
+        pip_isa_pkg::F3_OPFVF,
+        5'($urandom_range(31)),
+        pip_isa_pkg::OPC_OP_V
+      };
+      d.opa = {32'hffff_ffff, scal};
+    end
+    fill_reg(r, v);
+    d.vtype.vsew = sew;
+    d.vtype.vlmul = pip_isa_pkg::LMUL_1;
+    d.vtype.vta = 1'($urandom());
+    d.vtype.vma = 1'($urandom());
+    d.vl = pip_pkg::pip_vl_t'(int'(pip_cfg_pkg::VLEN) >> (3 + sew));
+    d.vxrm = 2'($urandom());
+    d.frm = 3'($urandom_range(4));
+    d.priv = 2'd3;
+    dec = pip_model_dpi_pkg::pip_model_decode_disp(h, d);
+    if (!cgen.keep(dec)) begin
+      fail($sformatf(
+           "forced instruction %h at SEW %0d is not a legal ARITH1 instruction", d.insn, 8 << sew));
+      return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
   function int unsigned stream_uops(seq_insn i);
     return EGS << i.d.vtype.vlmul;
   endfunction
@@ -164,6 +287,14 @@ class cl_test extends seq_test;
     if (mode == "throughput") begin
       cgen.next_stream(n_insn, i.d, i.dec);
       n_uops += stream_uops(i);
+    end else if (ch == 1 && mode == "random" && n_insn % SAT_EVERY == SAT_EVERY / 2 && forced_a1(
+            1'b1, i.d, i.dec
+        )) begin
+      n_forced_sat++;
+    end else if (ch == 1 && mode == "random" && n_insn % SAT_EVERY == 0 && n_insn != 0 && forced_a1(
+            1'b0, i.d, i.dec
+        )) begin
+      n_forced_fl++;
     end else begin
       cgen.next(i.d, i.dec);
     end
@@ -190,6 +321,7 @@ class cl_test extends seq_test;
     i.v0_rd = !i.dec.vm;
     i.last_word = -1;
     i.set_regs();
+    csb.load(i);
     n_insn++;
     if (nw == 0) n_empty++;
     if (!i.dec.vm) n_masked++;
@@ -242,6 +374,7 @@ class cl_test extends seq_test;
       n_words++;
       vrf[r.word] = v;  // applied at the end of this cycle: the caller reads before it
     end
+    csb.write_progress(i, int'(r.word));
     if (r.last) begin
       msg = seq_tok::check_last(i);
       if (msg != "") fail(msg);
@@ -254,6 +387,36 @@ class cl_test extends seq_test;
       end
       i.done = 1'b1;
       n_done++;
+    end
+  endfunction
+
+  // ---- scoreboard side: the hazard answer of the cycle from cl_sb (ranges and progress
+  // pointers, RAW, WAW, WAR and the v0 rules, as the scheduler specification gives them),
+  // combined with seq_test's exact-word check (RAW and WAW on the words an older instruction
+  // still has to write; v0 also for an older masked instruction with an empty body): a
+  // micro-op proceeds only when both let it, then at random (p_ok).
+  function void cl_answer_hazard();
+    vif.hz_ok = 1'b0;
+    if (vif.hz_req.valid === 1'b1) begin
+      cl_insn me = as_cl(find(vif.hz_req.sb_id));
+      if (hz_first == 0) hz_first = cyc;
+      hz_last = cyc;
+      if (me == null) begin
+        fail($sformatf(
+             "hazard request of scoreboard entry %0d, which is not executing", vif.hz_req.sb_id));
+        return;
+      end
+      if (!csb.blocked(
+              inflight, me, vif.hz_req
+          ) && hazard_free(
+              vif.hz_req
+          ) && $urandom_range(
+              99
+          ) < p_ok) begin
+        vif.hz_ok = 1'b1;
+      end else begin
+        n_hz_stall++;
+      end
     end
   endfunction
 
@@ -356,7 +519,39 @@ class cl_test extends seq_test;
       else if (rq.eact == 0 && rs.fflags != 0) what = "fflags without an active element";
       else if (ch == 1 && rq.op < 7'(pip_pkg::MUL_FDIV) && rs.fflags != 0)
         what = "fflags of an integer operation";
-      else if (ch == 2) begin
+      else if (ch == 1 && rq.op < 7'(pip_pkg::MUL_DIV)) begin
+        // multiplier: the element semantics of the RVV instruction it implements (imul_ref)
+        imul_item it = new();
+        it.req = rq;
+        n_a1_checked++;
+        if (!iref.predict(it)) what = "the model refused the mapped instruction";
+        else if (((rs.data ^ it.exp.data) & it.dmask) != 0 || rs.vxsat !== it.exp.vxsat) begin
+          what = $sformatf(
+              "data %h vxsat %b, model %h vxsat %b (active bits %h)",
+              rs.data,
+              rs.vxsat,
+              it.exp.data,
+              it.exp.vxsat,
+              it.dmask
+          );
+        end
+      end else if (ch == 1) begin
+        // divider: integer and FP divide, remainder and square root (div_ref)
+        div_item it = new();
+        it.req = rq;
+        n_a1_checked++;
+        if (!dref.predict(it)) what = "the model refused the mapped instruction";
+        else if (((rs.data ^ it.exp_data) & it.dmask) != 0 || rs.fflags != it.exp_flags) begin
+          what = $sformatf(
+              "data %h fflags %b, model %h fflags %b (active bits %h)",
+              rs.data,
+              rs.fflags,
+              it.exp_data,
+              it.exp_flags,
+              it.dmask
+          );
+        end
+      end else if (ch == 2) begin
         /* verilator lint_off UNUSEDSIGNAL */
         pip_model_fu_pkg::fp_exp_t x;  // the per-element results are not needed here
         /* verilator lint_on UNUSEDSIGNAL */
@@ -462,8 +657,14 @@ class cl_test extends seq_test;
     offer_insn();
     #4;
     accept_insn();
-    answer_hazard();
+    cl_answer_hazard();
     grant_reads();
+    for (int unsigned q = 0; q < 3; q++) begin
+      if (vif.rgnt[q]) begin
+        cl_insn g = as_cl(find(vif.rreq[q].sb_id));
+        if (g != null) csb.read_progress(g, int'(q), int'(vif.rreq[q].word));
+      end
+    end
     // the token is written at the end of the cycle
     if (take) take_token(r);
     vrd.after_write(vrf);
@@ -639,7 +840,14 @@ class cl_test extends seq_test;
       end
       if (n_unboxed == 0) fail("coverage: no FP32 scalar that is not NaN-boxed");
       if (ch == 1) begin
-        if (n_vxsat == 0) fail("coverage: no instruction sets vxsat");
+        if (n_a1_checked == 0) fail("no ARITH1 lane response checked against the model");
+        if (n_vxsat == 0 || n_vxsat < n_forced_sat) begin
+          fail($sformatf(
+               "coverage: %0d instructions set vxsat, %0d forced saturating vsmul",
+               n_vxsat,
+               n_forced_sat
+               ));
+        end
         for (int m = 0; m < 4; m++) begin
           if (cov_vxrm_smul[m] == 0) fail($sformatf("coverage: vsmul never with vxrm %0d", m));
         end
@@ -691,7 +899,11 @@ class cl_test extends seq_test;
         cov_fflag[0],
         n_flag_insn
         ));
-    say($sformatf("%0d FP32 scalars not NaN-boxed, %0d instructions set vxsat", n_unboxed, n_vxsat
+    say($sformatf(
+        "%0d FP32 scalars not NaN-boxed, %0d instructions set vxsat (%0d forced)",
+        n_unboxed,
+        n_vxsat,
+        n_forced_sat
         ));
     say($sformatf(
         "vsmul with vxrm 0..3: %0d %0d %0d %0d",
@@ -723,9 +935,10 @@ class cl_test extends seq_test;
         ));
     say($sformatf(
         "%0d lane responses checked against the model's element functions, %0d wrong",
-        n_fu_checked,
+        n_fu_checked + n_a1_checked,
         n_fu_bad
         ));
+    say($sformatf("hazard model: %0d requests held by a WAR hazard alone", csb.n_war));
     say($sformatf("%0d lane-cycles without a response carry fflags or vxsat bits", n_idle_flags));
     say($sformatf(
         "%0d latencies checked; %0d stream micro-ops in %0d hazard cycles",

@@ -11,7 +11,12 @@ dv/tests/seq/seq_vrf_rd.sv
 dv/tests/seq/seq_test.sv
 dv/tests/seq_cluster/cl_if.sv
 dv/tests/seq_cluster/cl_fpval.sv
+dv/tests/imul/imul_item.sv
+dv/tests/imul/imul_ref.sv
+dv/tests/div/div_item.sv
+dv/tests/div/div_ref.sv
 dv/tests/seq_cluster/cl_insn.sv
+dv/tests/seq_cluster/cl_sb.sv
 dv/tests/seq_cluster/cl_gen.sv
 dv/tests/seq_cluster/cl_scalar.sv
 dv/tests/seq_cluster/cl_test.sv
