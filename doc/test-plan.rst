@@ -25,7 +25,8 @@ folder                     content
 ``dv/tb``                  ``tb_harness`` (clock, interfaces, the ``pip_top`` instance connected
                            by name to the ports of :doc:`integration`), the interfaces, and the
                            probes bound into ``pip_wb`` (VRF write channels, write progress,
-                           allocation) and ``pip_vrf_ctrl`` (VRF read requests)
+                           allocation), ``pip_vrf_ctrl`` (VRF read requests) and ``pip_ctrl``
+                           (the LSU's bus-error events)
 ``dv/agents/host``         host agent: items, RVV encoders and FP/integer operand values,
                            directed / constrained-random / Spike-trace programs, driver (the
                            host's side of :doc:`host-interface`), monitor; the scalar
@@ -56,9 +57,16 @@ Host agent
   illegal-instruction trap is flushed with everything younger, which is dispatched again; a
   memory trap at element k is committed as partial, the younger entries are flushed, a page or
   access fault is repaired and the instruction restarts with vstart = k; a misaligned access is
-  dropped. It flushes random speculative entries (``flush_pm``, including unresolved ones and
-  the dispatch tag together with a dispatch, ``flush_disp_pm``) and dispatches them again,
-  raises quiesce requests (``quiesce_pm``), performs scalar loads and stores through the
+  dropped. A fault-only-first load resolved as TRIM (vl = k) is committed and, by the host rule
+  of :doc:`host-interface` ("Resolution"), the younger entries, dispatched with the old vl, are
+  flushed and dispatched again with vl = k; so are the following instructions of the program
+  that carry the load's vtype and old vl, up to the first one with another vtype or vl (where
+  the program set vl again). It flushes random speculative entries (``flush_pm``, including
+  unresolved ones and the dispatch tag together with a dispatch, ``flush_disp_pm``) and
+  dispatches them again, raises quiesce requests (``quiesce_pm``; and ``quiesce_disp`` times on
+  purpose in a cycle in which it offers a dispatch, then held until the acknowledge: if the
+  dispatch of that cycle is accepted, that instruction must have completed when
+  ``o_quiesce_ack`` rises), performs scalar loads and stores through the
   ordering handshake (``w_scalar``), with ``i_ord_tag`` = the youngest dispatched instruction,
   and hands the program's scalar F, D and M instructions, at their place in program order, to
   the scalar arithmetic port's driver without holding up vector dispatch. Programs:
@@ -157,6 +165,13 @@ re-synchronized from the AXI memory). Checked:
   model's value; only words the model writes are written, and each once;
 - completions in order, with partial, fflags, vxsat and the scalar result, after every word the
   model wrote; issue in order;
+- bus errors (probe bound into ``pip_ctrl``, the LSU's event to the control block): every
+  committed instruction that the model reports with a bus error reports exactly one event, at
+  most 8 cycles after its completion, with the model's response, direction and address (the
+  bus-error address of :doc:`registers`, ``BUS_ADDR``: the physical address of the first byte of
+  the instruction's first errored active body element, in element order) and its PC; an event
+  for no such instruction is an error (events are matched to the oldest waiting instruction
+  with their PC);
 - ``o_mem_idle`` never high while a vector memory instruction is in flight or an AXI or
   translation transaction is outstanding; ``o_quiesce_ack`` only after a request, with nothing in
   the IB, executing or outstanding; ``o_disp_ready`` low during a quiesce request;
@@ -174,8 +189,19 @@ re-synchronized from the AXI memory). Checked:
   no vector flag can reach a scalar response; vector completions are compared with the vector
   model only, so no scalar flag can reach a vector instruction; no response may come for a
   request made before a reset; every request must be answered within ``sreq_timeout`` cycles
-  and by the end of the test. The latency of every answered request is kept for the
-  benchmarks.
+  and by the end of the test. A request of a pipelined unit must be answered within
+  ``sreq_lat_max`` (9) cycles of its handshake. A divide or square root must be answered within
+  its bound (``check_div_bound``), derived from :doc:`units/cluster` ("Scalar port": input
+  register, lane 0's divider scalar port, the divider's result taken in a cycle without a
+  pipelined result, output register) and :doc:`units/div` ("Scalar interleaving": the
+  result at most ``a + 7 + d_s + max(d_v, 2)`` cycles after the divider's request handshake in
+  cycle a, behind the vector element in progress): response cycle <= start + 9 + d_s + 32 + k,
+  with start the request's handshake or the previous divide's response, whichever is later
+  (the divider's scalar side takes one operation at a time), d_s the largest digit count of its
+  operation and width (integer 32, W forms 16, FP32 13, FP64 divide 28, FP64 square root 27),
+  32 the largest vector element (integer SEW 64), and k the pipelined-unit responses since
+  start (each may take the output register first). The latency of every answered request is
+  kept for the benchmarks.
 
 Agnostic elements are written as all ones by the project's documented choice, so every
 comparison is exact.
@@ -221,6 +247,10 @@ illegal          a quarter of the program illegal encodings
 reset_traffic    three resets asserted under traffic; the run must then complete cleanly
 ordering         scalar loads and stores through the ordering handshake
 quiesce          random quiesce requests
+quiesce_disp     20 quiesce requests raised in a cycle in which the host offers a dispatch that
+                 the VPU accepts (fails with fewer): the acknowledge only after that instruction
+                 completed (host driver) with nothing in the IB or executing (scoreboard), no
+                 dispatch while the request is held, the rest of the program after the release
 ctrl             the control block through the APB4 agent (:doc:`units/ctrl`, :doc:`registers`):
                  ID, VERSION, CONFIG0/1 against the configuration package and the reset values,
                  zero wait states; PSLVERR with PRDATA 0 on reads and writes of 24 unmapped
@@ -270,8 +300,17 @@ rand_fof,        fault-only-first (faults at element 0 and at k > 0) and indexed
 rand_index,      patterns with duplicates, misaligned) loads and stores; rand_elem_mix adds xlate
 rand_elem_mix    faults, AXI errors, latency 40..200 and flushes and fails if a configured trap or
                  trim never happened
-clkgate          per-lane clock gates while quiesced: gated edges counted per lane, dispatch
-                 held, VRF contents kept, scalar requests open lane 0 only
+rand_fof_flush   the host rule after a TRIM (younger instructions flushed and dispatched again
+                 with the trimmed vl) under random flushes, a slow back-pressured MMU and faults
+                 on 12 pages; fails when three or more trims happened and none had younger
+                 instructions in flight that took the trimmed vl (any rand_elem test does)
+clkgate          per-lane clock gates: gating without a quiesce (architecture, "Control block,
+                 DFT, clocking, reset"; LANE_CG.EN clear): no lane clock edge in 200 cycles when
+                 idle after reset and after a program, lane 0 alone clocked under scalar requests
+                 only, every lane clocked under a random program (every result checked); gating
+                 while quiesced: gated edges counted per lane, dispatch held, VRF contents kept,
+                 scalar requests open lane 0 only. The gated-cycle counters of the control block
+                 are not read yet (their registers are not in :doc:`registers`)
 trace_<program>  Spike traces of every program of dv/tests/cases (``make traces`` first): the
                  kernels fir, fir32, conv, matrix, fft, fft32, sigconv, variance and the programs
                  ldst_unit, ldst_fof, ldst_stride_index, int_arith, fp_arith, perm; every VRF write
@@ -282,11 +321,38 @@ bench_vadd       Edge-DSP only: back-to-back independent vadd.vv, SEW 32, LMUL 4
                  resident: EG micro-ops per cycle in steady state, target 1.0
 bench_vle        Edge-DSP only: back-to-back vle32.v at LMUL 8, fixed 40-cycle memory: R busy
                  cycles / cycles in steady state, target >= 0.85
-bench_chain,     Edge-DSP only: chained vle32.v/vfmul.vf/vse32.v loop (bench_chain_vadd:
-bench_chain_vadd vadd.vx in place of vfmul.vf) at LMUL 8, 40-cycle memory:
-                 loaded EGs per cycle over the port bound (one EG per cycle and direction), target
-                 >= 0.75; cycles from the load's first EG write to the dependent instruction's first
-                 operand read request of that EG (VRF read-request probe), target <= 3
+bench_chain,     Edge-DSP only: chained vle32.v/<consumer>/vse32.v loop at LMUL 8, 40-cycle
+bench_chain_vadd memory, the consumer in each arithmetic channel: vfmul.vf (ARITH2, bench_chain),
+bench_chain_vmul vadd.vx (ARITH0), vmul.vx (ARITH1): loaded EGs per cycle over the port bound (one
+                 EG per cycle and direction, from the stores' completions), target >= 0.75; the
+                 dependent start over every steady-state iteration (4 .. 27 of 32), whenever the
+                 consumer was issued: largest number of cycles from the load's first EG VRF write
+                 to the consumer's first operand read request of that EG (writeback and VRF
+                 read-request probes), target <= 3
+bench_perm       Edge-DSP only: 16 back-to-back independent instructions per operation, SEW 32,
+                 vl = VLMAX, operands resident; EG per cycle from the completions of instructions
+                 3 .. 12: vslidedown.vx, vslideup.vx, vslide1up.vx, vslide1down.vx at LMUL 8
+                 (destination EGs, target >= 0.9); vcompress.vm at LMUL 8, tail agnostic and tail
+                 undisturbed (source EGs, target >= 0.5); vrgather.vv at LMUL 1 (destination EGs,
+                 target the rate of :doc:`units/perm`, "Read rate": n x (1 + NSRC) steps for n
+                 destination EGs, 1 / (1 + EGS_PER_REG) = 0.333 at Edge-DSP)
+bench_red        Edge-DSP only: reductions one at a time into an idle VPU, v8..v15 loaded with
+                 FP32 values of nearby magnitudes and random signs; largest of 4 runs of the
+                 cycles from issue (allocation broadcast) to the VRF write of the result:
+                 vfredusum.vs FP32 LMUL 8 vl 128 (target <= 80), vfredosum.vs the same shape
+                 (cycles per element, target <= 5), vredsum.vs SEW 32 LMUL 8 vl = VLMAX (target
+                 <= 32)
+bench_stride     Edge-DSP only: 12 back-to-back vlse32.v, then 12 vsse32.v, LMUL 8, vl = VLMAX,
+                 stride 8 bytes, each on its own 1 KiB block, fixed 40-cycle memory: elements per
+                 cycle from the completions of instructions 2 .. 9, target >= 3 each (port bound 4)
+bench_index      Edge-DSP only: 12 back-to-back vluxei32.v, then 12 vsuxei32.v, data LMUL 4, SEW
+                 32, 64 random word-aligned indices inside one 4 KiB page, fixed 40-cycle memory:
+                 elements per cycle from the completions of instructions 2 .. 9, target >= 0.5
+                 each; 8 pairs of vand.vx (ARITH0, writes the index register) and a vluxei32.v
+                 that reads it: largest number of cycles, over pairs 1 .. 7, from the writer's
+                 first EG write of the index register to the first LSU index read request of that
+                 EG (the index reads name no scoreboard entry, so the first request of that word
+                 after the write is taken), target <= 3
 bench_vfmacc     Edge-DSP only: back-to-back independent vfmacc.vv, FP32, LMUL 4, operands
                  resident, every operand group starting in bank 0: FP32 FMAs per cycle in steady
                  state (EG writes x DLEN/32 over the cycles), target >= 7
@@ -297,14 +363,60 @@ bench_sfma       Edge-DSP only: host fmadd.d requests, one at a time, while a st
 bench_bank       Edge-DSP only: back-to-back vmacc.vv (ARITH1), then vfmacc.vv (ARITH2), SEW 32,
                  LMUL 4, vs2, vs1 and vd all starting in bank 0: bank-conflict cycles per EG
                  micro-op from the control block's BANK_CONFLICTS counter (read through APB
-                 before and after each phase), target at most the start-up skew of three
-                 streams (3 lost requests) over the phase's micro-ops; EG micro-ops per cycle in
+                 before and after each phase), target the start-up skew only, over the phase's
+                 micro-ops. The bar is derived from :doc:`units/vrf` ("Requester queues"), not
+                 measured: S operand streams that start in one bank from idle lose S - 1
+                 requests in their first cycle, S - 2 in the next and so on, S (S - 1) / 2 in
+                 all, and then run conflict-free across instruction boundaries as long as each
+                 operand queue holds ``VRF_RD_LAT + 2 + (S - 1)`` entries (``pip_seq``'s
+                 ``OPQ_DEPTH = VRF_RD_LAT + 4`` covers S = 3); vmacc.vv and vfmacc.vv have S = 3
+                 (vs2, vs1, vd), so 3 lost requests per phase, 3 / 384 = 0.0078 per micro-op
+                 at Edge-DSP; EG micro-ops per cycle in
                  steady state, target 1.0; the counter must equal the VRF read-request probe's
                  own count of requests lost to a same-bank grant
 ================ ==================================================================================
 
 Benchmarks print ``BENCH <name> <figure> target <target>``; a missed target fails the test and
 is listed in :doc:`known-issues`.
+
+Corner cases
+~~~~~~~~~~~~
+
+The requirements name five corner cases that would cost a respin. Each is made by a test of
+``tests.list`` at both configurations, and a count of the run proves that it happened: the
+scoreboard's counts are printed by every test (``corner cases: ...``), and a test lists the
+ones it exists for in ``+need=``: it fails when one of them is zero (``test_base::corner_check``).
+
+=========================== ================ ==================================================
+corner case                 test             count that proves it (fails the test when zero)
+=========================== ================ ==================================================
+a flush while that          ``flush_random`` ``flush_load``: loads killed by a flush while an AXI
+instruction's loads are     (``+need=        read burst inside their byte range (physical,
+still returning             flush_load``)    through the page table) was outstanding
+                                             (scoreboard ``n_flush_ld_rd``); their data must
+                                             not reach the VRF (every write is checked)
+a fault at element k after  ``xlate_faults`` ``partial_write``: partial completions (trap at
+earlier elements were       (``+need=        element k > vstart) of instructions that wrote VRF
+written                     partial_write``) words before the trap (``n_partial_wr``); nothing at
+                                             or past k may change
+duplicate indices in an     ``rand_index``   ``dup_store``: committed indexed stores with two
+indexed store with          (``+need=        active elements of equal index (from the model's
+reordered write responses   dup_store``)     registers at commit) during whose execution the
+                                             AXI agent returned a write response before an
+                                             older burst's (``n_dup_st_reord``); the final
+                                             memory image must equal the model's
+a scalar FP op arriving     ``rand_sreq``    ``sreq_mid``: scalar FP responses while an issued
+mid-sequence, which must    (``+need=        vector instruction that raises FP flags had not
+keep fflags order           sreq_mid``)      completed (``n_sreq_mid``); each scalar response
+                                             against the scalar model and each vector
+                                             completion against the vector model, so no flag
+                                             crosses between them
+a chained slide reading a   ``perm_ecc``     ``n_chained``: rounds whose slide read the
+group still being written,                   corrupted word after the producer wrote it and
+with an ECC correction on                    before its last EG write; the test fails unless
+that operand                                 all 8 rounds chained; ECC_CE_CNT grows by the
+                                             granted reads of that word
+=========================== ================ ==================================================
 
 Results
 ~~~~~~~
@@ -366,20 +478,72 @@ format 50 of 58 (the eight M operations have no format), operation x rounding mo
 With the extra seeds above added, ARITH2 operation x SEW reaches 96, operation x vstart 112 of
 112 and the scalar operation x rounding mode 145 of 145.
 
+Throughput benchmarks and the checks added with them
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Run: ``python3 dv/run_tests.py --bench top_vpu --config edge_dsp`` with the tests
+``bench_*``, ``flush_random``, ``xlate_faults``, ``rand_index``, ``rand_sreq``, ``quiesce_disp``,
+``rand_fof_flush``, ``axi_errors``, ``clkgate`` and ``rand_div``, on the RTL of the main line
+before the throughput work of the other units landed. Figures at Edge-DSP (``BENCH`` lines; a
+missed target fails its test):
+
+======================================================= ========== ==========
+figure                                                  measured   target
+======================================================= ========== ==========
+chain, vfmul.vf consumer: port fraction                 0.941      >= 0.75
+chain, vfmul.vf: first EG write to consumer read        2 cycles   <= 3
+chain, vadd.vx consumer: port fraction                  0.941      >= 0.75
+chain, vadd.vx: first EG write to consumer read         2 cycles   <= 3
+chain, vmul.vx consumer: port fraction                  0.880      >= 0.75
+chain, vmul.vx: first EG write to consumer read         7 cycles   <= 3
+vslidedown.vx LMUL 8, EG per cycle                      0.667      >= 0.9
+vslideup.vx LMUL 8, EG per cycle                        0.667      >= 0.9
+vslide1up.vx LMUL 8, EG per cycle                       0.667      >= 0.9
+vslide1down.vx LMUL 8, EG per cycle                     0.667      >= 0.9
+vcompress.vm LMUL 8, tail agnostic, source EG per cycle 0.372      >= 0.5
+vcompress.vm LMUL 8, tail undisturbed                   0.267      >= 0.5
+vrgather.vv LMUL 1, EG per cycle                        0.333      >= 0.333
+vfredusum.vs FP32 LMUL 8 vl 128, issue to result        799 cycles <= 80
+vfredosum.vs same shape, cycles per element             6.24       <= 5
+vredsum.vs SEW 32 LMUL 8, issue to result               37 cycles  <= 32
+vlse32.v LMUL 8 stride 8 B, elements per cycle          0.571      >= 3
+vsse32.v LMUL 8 stride 8 B, elements per cycle          0.190      >= 3
+vluxei32.v LMUL 4 one page, elements per cycle          0.267      >= 0.5
+vsuxei32.v LMUL 4 one page, elements per cycle          0.143      >= 0.5
+index writer's first EG write to first index read       147 cycles <= 3
+vmacc.vv / vfmacc.vv bank-conflict cycles per micro-op  0.008      <= 0.008
+======================================================= ========== ==========
+
+In every steady-state iteration of the vfmul.vf and vadd.vx loops the consumer was issued before
+its load's first EG write (24 of 24), in the vmul.vx loop in 18 of 24. The earlier figure
+"not measured" of the vfmul.vf loop came from the read-request probe, which then reported the
+requests of ARITH0 only. The index reads start only after the writer retired, as the LSU does
+today (listed in :doc:`known-issues`); the slides reach 8 tokens per 12 cycles, the PERM credit
+loop's bound.
+
+Checks of the same run: ``flush_random`` made ``flush_load`` 17 times, ``xlate_faults``
+``partial_write`` once, ``rand_index`` ``dup_store`` 5 times, ``rand_sreq`` ``sreq_mid`` 36 times
+and checked 12 scalar divides and square roots against their bound (largest 39 cycles from the
+start); ``rand_fof_flush`` committed 5 trims, each with younger instructions flushed, and gave
+6 instructions the trimmed vl; ``quiesce_disp`` failed with 8 of 20 meetings (the attempt was
+then made without looking at the previous cycle's ``o_disp_ready``, since changed) and one
+acknowledge reported before an instruction that had been killed as illegal (the driver now
+counts a killed instruction as done); ``axi_errors`` fails as expected: the LSU logs the errored
+beat's address (for example ``0x8000f000`` where the model gives the element's ``0x8000f006``);
+``clkgate`` fails as expected: the lane clocks run while idle.
+
 Not covered at the top level yet
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 - Segment accesses (not built): their instructions are only checked to resolve as illegal.
-- The host's flush of younger instructions after a fault-only-first TRIM (the host driver
-  commits the trimmed load without it).
 - Shared cluster: the softfloat corner-vector file (requirements, use case 3) is not used at
   the top level; the FP operands there are drawn special values and random bit patterns. The
-  bounded wait of a scalar divide behind the vector element in progress is checked only
-  against ``sreq_timeout``, not against a cycle bound; the order in which the host merges
-  scalar and vector fflags is the host's and is not modelled. The benchmarks are measured at
-  Edge-DSP only.
-- Control block: the stall counters, CNT_CTRL, counter wrap, the bus-error log, APB write
-  strobes; MBIST and the scan enable (tied off by the harness). The read-latency histogram is
+  divide bound is checked with the largest digit count of each operation and width, not the
+  digits of the operands; the order in which the host merges scalar and vector fflags is the
+  host's and is not modelled. The benchmarks are measured at Edge-DSP only.
+- Control block: the stall counters, CNT_CTRL, counter wrap, the bus-error log registers
+  (BUS_LOG, BUS_ADDR, BUS_PC: the scoreboard compares the LSU's events that feed them, not the
+  registers), the gated-cycle counters of the clock gates, APB write strobes; MBIST and the scan enable (tied off by the harness). The read-latency histogram is
   checked by ``ctrl`` against the bench's own count of AXI handshakes, LANE_CG by
   ``clkgate``, ECC injection under traffic by ``perm_ecc``. The
   bank-conflict counter is checked only by ``bench_bank`` (single streams, against the
@@ -661,6 +825,39 @@ throughput    300 independent vmseq.vv at LMUL 2..8 back to back with no stall: 
 Not covered: the throughput of emitting micro-ops (limited by ``RES_CREDITS`` = 4, see
 :doc:`units/seq`), ARITH1/ARITH2 instances.
 
+Sequencer with the shared cluster (``dv/tests/seq_cluster``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Bench ``tb_seq_cluster``: ``pip_seq`` as ARITH1 and ARITH2 with one ``pip_cluster_lane`` per
+lane and ``pip_cluster_a1`` (``cl_test``, on ``seq_test``'s scheduler, VRF and writeback
+stand-ins). The hazard answers come from ``cl_sb``, the scoreboard as :doc:`units/sched` gives
+it: per executing instruction a write range and three read ranges in VRF words from the
+decoded fields, a write pointer moved by its tokens and in-order read pointers moved by its VRF
+grants; a micro-op waits while an older live instruction has not written a word it reads or
+writes (RAW, WAW), has not read a word it writes (WAR) or breaks a v0 rule. The answer is the
+conjunction of that model and ``seq_test``'s exact-word RAW/WAW check (which also holds a v0
+writer behind an older masked instruction with an empty body); the run reports the requests
+held by a WAR hazard alone. Every lane response of the functional-unit bus is checked against the reference model element by element: ARITH2 with
+``pip_model_fu_pkg::fp_expect``, ARITH1 with the multiplier and divider benches' references
+(``imul_ref``, ``div_ref``: the RVV instruction each micro-op implements, probed in the model
+over DPI), on the active elements (data, vxsat of the multiplier, fflags of the divider). In the
+random mode two ARITH1 instructions in 100 are forced, on a register that no issued instruction
+uses (given its values in the bench VRF and the model): a vsmul.vx whose elements and scalar are
+all -2^(SEW-1), at SEW 8, 16, 32 and 64 in turn, so that vxsat is set whatever the seed, and an
+FP32 vfdiv.vf that raises OF, UF, DZ, NV and NX in turn (largest finite / 0.5, smallest normal /
+2^24, 1 / 0, 0 / 0, 1 / 3), so that the check "every fflags bit raised" does not depend on the
+seed either; the run fails when fewer instructions set vxsat than were forced, or when no
+ARITH1 response was checked.
+
+Permute and reduction unit (``dv/tests/perm``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Stimulus rule added to the bench (``perm_test``, ``perm_gen``): in the random mode the first
+PERM instructions sweep every (operation, LMUL) pair, in a random order, before the free draw,
+so that the coverage check "every operation at every LMUL with a legal SEW" does not depend on
+the seed; a pair that no SEW or register choice makes legal is given up after 500 candidates
+(the FP operations at LMUL 1/8 and 1/4).
+
 Fault planting (VRF, writeback, VALU, sequencer)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -731,6 +928,15 @@ random      300,000 random words (45 % OP-V, 35 % vector memory) and snapshots
 kill        200,000 random words with 30 % idle cycles, kills on 12 % of the cycles (tags
             rewound as the IB does), two resets under traffic
 =========== ==========================================================================
+
+The random streams (``random``, ``kill``) hold one unit-stride segment load or store of a shape
+that RVV 1.0 allows (nf 2 .. 8, EMUL x NF <= 8, aligned groups inside v0..v31, vl <= VLMAX) in
+every 64 records while segment accesses are not built, whatever the seed; they must decode as
+illegal. A sweep fails as "stimulus too thin" when it compared no legal record; ``opv`` also when
+it saw no RVV-legal record of an unbuilt class while one of the four OP-V classes is not built,
+``random`` and ``kill`` likewise while a class that the model's RVV decode can call legal (every
+class but segment accesses, which the model calls illegal in this release) is not built, and
+``kill`` when it killed nothing or did not reset twice.
 
 Results (both configurations, seeds of ``tests.list``): 275,456 (opv), 173,312 (mem), 300,000
 (random) and about 160,000 (kill, plus about 54,000 killed) records compared, no mismatch. At
