@@ -663,7 +663,8 @@ enter the element queue of ``pip_lsu_ste`` (below).
   marks its walk done.
 - **B** (``o_axi_bready`` = 1): a response of ID x completes the oldest outstanding burst with ID
   x (the write table keeps, per entry, the older entries of the same ID). SLVERR/DECERR report a
-  bus error (burst address, write). The store is *memory done* when all its bursts are walked
+  bus error (the address of the store's first active element in the burst, write; see
+  "Errors"). The store is *memory done* when all its bursts are walked
   and acknowledged.
 - **Completion**: stores complete in order: when the oldest store is memory done, a completion
   token (no lane, ``last``, word 0) is sent; it has priority over a load token in the same cycle.

@@ -9,9 +9,11 @@ dv/tb/tb_xlate_if.sv
 dv/tb/tb_apb_if.sv
 dv/tb/tb_wb_probe_if.sv
 dv/tb/tb_vrf_probe_if.sv
+dv/tb/tb_bus_probe_if.sv
 dv/tb/tb_probe_pkg.sv
 dv/tb/tb_wb_probe.sv
 dv/tb/tb_vrf_probe.sv
+dv/tb/tb_bus_probe.sv
 dv/tests/top_vpu/tb_lane_clk_pkg.sv
 dv/tests/top_vpu/tb_lane_clk_probe.sv
 -f rtl/top/pip_top_checker.f
@@ -63,6 +65,10 @@ dv/tests/top_vpu/test_bench_sfma.sv
 dv/tests/top_vpu/test_bench_bank.sv
 dv/tests/top_vpu/test_perm_ecc.sv
 dv/tests/top_vpu/test_rand_elem.sv
+dv/tests/top_vpu/test_bench_perm.sv
+dv/tests/top_vpu/test_bench_red.sv
+dv/tests/top_vpu/test_bench_stride.sv
+dv/tests/top_vpu/test_bench_index.sv
 dv/tests/top_vpu/test_factory.sv
 dv/tests/top_vpu/tb_top_vpu.sv
 dv/model/pip_model.cpp
