@@ -482,8 +482,8 @@ How it is measured
 Figures
 ~~~~~~~
 
-``python3 dv/coverage/cov_report.py --config sensor_hub --no-run`` (the report of ``make
-coverage`` on the data there was), Sensor-Hub, from the 46 top-level tests and the unit benches
+``make coverage``'s report on the data there was (``python3 dv/coverage/cov_report.py --config
+sensor_hub --no-run``), Sensor-Hub, from the 46 top-level tests and the unit benches
 ``lsu`` (51 tests) and the eight ``common_*`` benches (21 tests); the other unit benches had no
 current data when it ran (the shared machine did not finish them in the time available), so
 the figures are a lower bound for the full run. 38 of the 46 top-level tests were run with
@@ -523,8 +523,25 @@ these figures. Toggle coverage is not measured.
 
 Cost. The instrumentation is in every test build, so ``make test`` pays for it once and
 ``make coverage`` after it only merges and counts: 10 s for the Sensor-Hub data (118 data
-files, 9 s of it in ``verilator_coverage``). The slow-down of instrumented builds and runs is
-given under "CI run time".
+files, 9 s of it in ``verilator_coverage``); alone, with no data, it runs the test suite
+first (the tests without data), so it then takes as long as ``make test``. Slow-down of
+instrumented builds against the same runner without ``--coverage-line`` (Sensor-Hub, same
+options otherwise, on the shared machine, so wall times vary with its load):
+
+- ``lsu`` bench: Verilator run 11.3 s CPU against 10.3 s; C++ compile 454 s CPU against
+  280 s (1.6 x); its 49 tests that ran undisturbed in both take 137 s against 100 s in sum
+  (1.37 x; 1.1 x to 2.1 x per test).
+- ``top_vpu`` bench: the tests ``directed``, ``rand_mem`` and ``trace_matrix`` take 1.2 s,
+  2.7 s and 8.4 s instrumented against 0.6 s, 1.2 s and 3.8 s (2.0 x to 2.25 x). The
+  uninstrumented build took 70 s CPU in Verilator and 924 s CPU to compile; the instrumented
+  one is not compared, because its compile was finished by hand (next item).
+- Compile of the construction code: with coverage, Verilator puts the registration of every
+  coverage point into one function of the construction (``__Slow``) code, 18,256 calls for the
+  Sensor-Hub ``top_vpu`` build. The bench's ``-CFLAGS -O2`` compiled that code at ``-O2``, where
+  this one file did not finish in 60 minutes; at ``-O0`` it took 35 s. The bench's ``tb.f``
+  therefore no longer passes ``-O2`` (evaluation code and the reference model keep ``-O2``
+  from the runner's ``OPT_FAST``); that build has not been timed again. The other benches with
+  ``-CFLAGS -O2`` have far fewer points (``lsu`` compiled in 454 s CPU in all).
 
 Cover-point bin names
 ~~~~~~~~~~~~~~~~~~~~~
@@ -721,9 +738,11 @@ of the checker fired only ``R_CPL_ORDER``, in 38 tests, and only because it comp
 and completion pointers, which meet both when nothing and when every tag is committed and not
 completed; the IB and the scoreboard together hold 16 instructions, the whole tag circle at
 Sensor-Hub. The rule now counts them, and the bench's legal sequence fills the tag circle
-before it completes. No other rule fired in any top-level test. The corrected checker has not
-been run in the top-level tests yet (the next ``make test`` runs it); the Edge-DSP top-level
-tests have not run with either version.
+before it completes. No other rule fired in any top-level test. The corrected checker ran in
+four Sensor-Hub top-level tests (``directed``, ``rand_s1``, which had fired ``R_CPL_ORDER``,
+``rand_mem`` and ``trace_matrix``, in the uninstrumented build used for the slow-down figures):
+no rule fired and all four passed. The other top-level tests and every Edge-DSP top-level
+test have not run with the corrected checker yet.
 
 CI run time
 -----------
