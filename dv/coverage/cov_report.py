@@ -12,9 +12,10 @@ test writes <build>/<config>/<bench>/<test>.cov.dat. For each configuration this
 - counts, for every unit (folder rtl/<unit>) and in total, the source lines and branches of
   the RTL: a branch is one arm of an if, else-if, case or conditional operator (every point
   of --coverage-line other than a plain block; Verilator files some arms under "line"); a line
-  is a source line that a block or an arm spans. A line or branch is covered when any instance in any test
-  reached it. Files named by the coverage_off lines of dv/coverage/coverage.vlt (the target's
-  one exclusion list, each with its reason) are left out and printed;
+  is a source line that a block or an arm spans. A line or branch is covered when any
+  instance in any test reached it. Files named by the coverage_off lines and regions named by
+  the report-region lines of dv/coverage/coverage.vlt (the target's one exclusion list, each
+  with its reason) are left out and printed;
 - checks each figure against its bar (90 %): check id <config>/coverage/<unit>, and
   <config>/coverage/total; a figure below its bar fails unless that id is listed under
   "Failing tests" in doc/known-issues.rst (then it is an expected failure);
