@@ -1144,3 +1144,67 @@ is not an error at the fault's own line. A survivor's row names its resolution: 
 that module from the repository and from the mutant's copy, ``dv/mutants/proofs/equiv.sby.in``,
 and sby with abc pdr must prove every output equal in every cycle from the same initial state
 under any inputs, resets included), or a waiver with its reason.
+
+Results. ``make mutants`` at Sensor-Hub on the tree of commit b90e3eb plus this target's
+commits, on the shared 8-core machine at a load of 20 to 30 with 3 job slots (``make -j3``,
+then ``-j2`` beside one mutant run outside make; the run was split to put the cheap benches
+first), outcomes recorded in ``dv/mutants/mutants.tsv`` by ``run.py summary --record
+--no-proofs``: ``mutants: 21 killed, 6 survived, 0 equivalent, 2 waived``, and M16 without an
+outcome (below). Killed: 9 of 15 control and 12 of 15 datapath mutants; 10 kills came from the
+RTL's own assertions, 11 from the benches' checks against the reference model or an
+independent computation, or from their watchdog. The target therefore fails today, on M06, M14, M15, M16, M21 and,
+until ``make mutants`` runs again with their new tests, M01 and M08.
+
+Survivors and what was done (each row's resolution column):
+
+- M01 (``pip_vrf_ctrl``, reset value of the double-error count): the VRF checks skip the cycles
+  right after a reset. New test ``vrf/reset_s26`` (``vrf_reset_test``): after drained random
+  traffic with errors, a reset with every port idle; in init cycle 0 to the end of init the
+  specification leaves nothing to report, so both counts, the ECC event and the bank-conflict
+  count are zero and nothing is granted. It passes on the unmutated tree and fails on M01's
+  copy ("o_ecc_double_cnt 15"), both built and run through ``dv/run_tests.py`` at Sensor-Hub
+  (``--src-root`` of M01's copy); not run at Edge-DSP.
+- M08 (``pip_lsu_res``, the held write bus-error event refilled with ones): no test makes a read
+  and a write bus error in the same cycle, which the LSU specification ("Errors") defines. New
+  test ``lsu/buserr_rw`` (a ``tests.list`` line: dense error ranges, loads and stores on eight
+  pages in flight together, short latency). On M08's simulator it reports bus-error events of no
+  instruction (PC all ones); the unmutated simulator passes it (seeds 26 and 27). It was run on
+  the simulators of this run by hand with the line's plusargs, not yet through ``make
+  mutants``; the bench has no cover point that proves the same-cycle case in a passing run.
+- M06 (``pip_hif``, reset value of the entry wrap bits): equivalent by inspection (the bits are
+  read only together with the entry valid flags, which reset clears, and every allocation
+  writes both). Resolution ``equivalent: pip_hif``: the miter of ``pip_hif`` (2,194 flops
+  after signal correspondence) did not end: abc pdr alone ran 5 minutes, after scorr 15 minutes
+  (sby time-out), so the proof fails and the summary of this run skipped it (``--no-proofs``).
+- M13 (``pip_lsu_fe``, reset value of ``mk_cond_r``) and M27 (``pip_seq_align``, ones instead of
+  zero for a vs2 operand the micro-op does not read): waived, the two allowed, reasons in the
+  table. Both are equivalent in the design but not at unit level, where the input that makes
+  them equivalent (the IB tail after reset, the decoded micro-op) is free, so neither a test
+  nor a unit-level proof can settle them.
+- M14 (``pip_lsu_eag``, ``o_busy`` as an AND of state and output valid): not resolved. The
+  element walker then looks idle while it translates with no output pending, so a new element
+  walk may be started while it drains a killed one, and the LSU may report idle early. No test
+  of the bench makes that case; a test needs a kill of an element load with its translation
+  request in flight followed at once by another element load, and a check of ``o_idle``.
+- M21 (``pip_lsu_lda``, ``1 >>`` for ``1 <<`` in the element byte mask of element loads, so
+  the mask covers every byte from the element's offset up): not resolved. The strided and
+  indexed tests pass with it, so no check looks at the bytes above an element; whether it is
+  equivalent (later elements or the merge overwriting those bytes) was not worked out.
+- M15 (``pip_ctrl``, reset value of ``irq_r``): not resolved. The control specification
+  ("Reset") makes ``o_irq`` zero after reset; none of the nine top-level tests checks it in the
+  cycles after a reset. A top-level check of ``o_irq`` from reset until an enabled interrupt is
+  pending would kill it (not written: the ``top_vpu`` bench is being changed by others and a
+  Sensor-Hub top-level build takes 25 minutes on this machine).
+- M16 (``pip_cluster_sport``, NaN-box check inverted): the draw mapped it to ``seq_cluster``,
+  which does not instantiate the scalar port, and it passed there; the mapping now sends it to
+  the top-level set (``rand_cluster_mix`` issues scalar FP requests). Its top-level run was
+  started and stopped for lack of time; no outcome.
+
+Cost. Build CPU seconds at ``-O1`` measured in this run (``times:`` lines of the runner):
+``top_vpu`` 825, ``lsu`` 275, ``seq_cluster`` 205, ``perm`` 146, ``fma`` 72, ``fpmisc`` 54,
+``seq`` 52, ``vrf`` 47, ``hif`` 44, ``dec`` 37, ``wb`` 37, ``common_ram`` 11. The 11 unmutated
+benches and the 30 mutants (12 of them in ``lsu``, 2 at the top level) add up to about 7,600
+CPU seconds of builds and 500 of tests: about 17 minutes on 8 free cores and 68 on 2, twice
+the 8 minutes aimed at on 8 cores. Wall time of this run: 112 minutes (12:50 to 14:42 UTC) for the 12 unmutated benches and 29
+mutant outcomes, at most 3 job slots on a machine at a load of 20 to 30, split as above. Not done: a build shared by several mutants of
+one bench (each fault behind a run-time switch), which would cut the 12 ``lsu`` builds to one.

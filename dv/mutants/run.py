@@ -13,6 +13,7 @@
                       fails on a survivor neither proved equivalent nor waived, on more than
                       two waivers, on a missing result or a build failure
   run.py summary --record   also writes this run's outcomes into dv/mutants/mutants.tsv
+  run.py summary --no-proofs   runs no equivalence proof (their survivors count as survived)
 
 Killed: some test fails. A time-out (5 times the bench's longest test on the unmutated tree,
 at least 60 s) is not a kill. Builds and tests go through dv/run_tests.py at CONFIG with the
@@ -323,11 +324,12 @@ def cmd_summary(opts):
         outcome = res["outcome"]
         if outcome == "killed":
             counts["killed"] += 1
-            row["outcome"] = f"killed by {res['detail']}"[:150]
+            detail = re.sub(r" \(build/[^)]*\)?$|\s+", " ", res["detail"]).strip()
+            row["outcome"] = f"killed by {detail}"[:120]
         elif outcome == "survived":
             reso = row["resolution"]
             row["outcome"] = f"survived ({res['detail']})"
-            if reso.startswith("equivalent:") and proved(row, opts):
+            if reso.startswith("equivalent:") and not opts.no_proofs and proved(row, opts):
                 counts["equivalent"] += 1
             elif reso.startswith("waived:"):
                 counts["waived"] += 1
@@ -370,6 +372,9 @@ def main():
     parser.add_argument("--dir", default="build/mutants", help="output folder")
     parser.add_argument("--record", action="store_true",
                         help="summary: write the outcomes into dv/mutants/mutants.tsv")
+    parser.add_argument("--no-proofs", action="store_true",
+                        help="summary: run no equivalence proof (their survivors count as "
+                        "survived)")
     opts = parser.parse_args()
     opts.dir = (ROOT / opts.dir).resolve()
     opts.dir.mkdir(parents=True, exist_ok=True)
