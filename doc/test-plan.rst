@@ -1168,7 +1168,7 @@ Survivors and what was done (each row's resolution column):
   and a write bus error in the same cycle, which the LSU specification ("Errors") defines. New
   test ``lsu/buserr_rw`` (a ``tests.list`` line: dense error ranges, loads and stores on eight
   pages in flight together, short latency). On M08's simulator it reports bus-error events of no
-  instruction (PC all ones); the unmutated simulator passes it (seeds 26 and 27). It was run on
+  instruction (PC all ones); the unmutated Sensor-Hub simulator passes it (seeds 26 and 27); not run at Edge-DSP. It was run on
   the simulators of this run by hand with the line's plusargs, not yet through ``make
   mutants``; the bench has no cover point that proves the same-cycle case in a passing run.
 - M06 (``pip_hif``, reset value of the entry wrap bits): equivalent by inspection (the bits are
