@@ -68,6 +68,8 @@ COV_SUFFIX = ".cov.dat"
 # Ids of the coverage target's checks, <config>/coverage/<unit>: they may be listed under
 # "Failing tests" like test ids, but are not tests of this runner.
 COV_BENCH = "coverage"
+# Ids of surviving mutants, <config>/mutants/<id> (make mutants, dv/mutants/run.py).
+MUT_BENCH = "mutants"
 # Mutant runs (dv/mutants/run.py; set by the options of that group in main()): the folder where
 # Verilator runs (a copy of the tree whose rtl/ holds one planted fault), the C++ level appended
 # after the benches' own flags, and a folder of shared objects compiled by an earlier run.
@@ -747,8 +749,8 @@ def main():
             failed += 1
     all_ids = {f"{cfg}/{b.name}/{t}" for cfg, b, t, _ in universe}
     for pattern in sorted(known):
-        if pattern.split("/")[1] == COV_BENCH:
-            continue  # a coverage check (make coverage reports it)
+        if pattern.split("/")[1] in (COV_BENCH, MUT_BENCH):
+            continue  # a coverage check or a mutant (make coverage, make mutants report them)
         if not any(fnmatch.fnmatchcase(tid, pattern) for tid in all_ids):
             print(f"listed in known issues but no such test: {pattern}")
     print(f"{passed} passed, {failed} failed")

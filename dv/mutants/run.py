@@ -312,6 +312,12 @@ def cmd_summary(opts):
     counts = {"killed": 0, "survived": 0, "equivalent": 0, "waived": 0}
     errors = []
     table = []
+    # A survivor listed under "Failing tests" of doc/known-issues.rst as
+    # <config>/mutants/<id> (a test still to be written) is an expected survivor: it is counted
+    # and printed, but does not fail the target; a listed mutant that is killed is reported so
+    # that its line can go.
+    known = run_tests.read_known_issues(errors)
+    expected = 0
     for row in rows:
         path = opts.dir / f"{row['id']}.json"
         if not path.is_file():
@@ -322,8 +328,12 @@ def cmd_summary(opts):
             continue
         res = json.loads(path.read_text())
         outcome = res["outcome"]
+        listed = run_tests.known_reason(known, f"{CONFIG}/mutants/{row['id']}")
         if outcome == "killed":
             counts["killed"] += 1
+            if listed is not None:
+                print(f"listed in known issues but killed (remove its line): "
+                      f"{CONFIG}/mutants/{row['id']}")
             detail = re.sub(r" \(build/[^)]*\)?$|\s+", " ", res["detail"]).strip()
             row["outcome"] = f"killed by {detail}"[:120]
         elif outcome == "survived":
@@ -335,8 +345,12 @@ def cmd_summary(opts):
                 counts["waived"] += 1
             else:
                 counts["survived"] += 1
-                errors.append(f"{row['id']}: survived and is neither proved equivalent nor "
-                              f"waived: {row['file']}: {row['faulty'].strip()}")
+                if listed is not None:
+                    expected += 1
+                    print(f"expected survivor: {CONFIG}/mutants/{row['id']} -- {listed}")
+                else:
+                    errors.append(f"{row['id']}: survived and is neither proved equivalent "
+                                  f"nor waived: {row['file']}: {row['faulty'].strip()}")
         else:
             errors.append(f"{row['id']}: {outcome}: {res['detail']}")
             row["outcome"] = outcome
@@ -350,7 +364,8 @@ def cmd_summary(opts):
         errors.append(f"{counts['waived']} waived, at most {MAX_WAIVED}")
     for err in errors:
         print(f"ERROR {err}")
-    print(f"mutants: {counts['killed']} killed, {counts['survived']} survived, "
+    print(f"mutants: {counts['killed']} killed, {counts['survived']} survived "
+          f"({expected} listed in known issues), "
           f"{counts['equivalent']} equivalent, {counts['waived']} waived")
     if opts.record:
         text = draw.TABLE.read_text().splitlines(keepends=True)
