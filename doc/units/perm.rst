@@ -393,8 +393,7 @@ all are NaN), so the tree gives the element-order result for every non-NaN vs1[0
 Engine. SRC at D0 pushes the EG, its active-element bits (v0 bits selected a cycle earlier,
 ``e < hi_c``) and a last flag into a FIFO of FBUF_DEPTH entries (credit taken at launch). The
 operations run on NLANES private adders (``pip_fma`` with the operation limited to FP_ADD and
-FP_WADD: synthesis removes the multiplier array, see "FP reductions: where the operations
-run") and NLANES comparators (``pip_perm_fcmp``: RISC-V fmin/fmax of one lane word, one
+FP_WADD, driven as ``1.0 * a + c``, see "FP reductions: where the operations run") and NLANES comparators (``pip_perm_fcmp``: RISC-V fmin/fmax of one lane word, one
 binary64 or two binary32 slots, NV for a signalling NaN input, registered, one cycle). A *row*
 is one operation on NLANES lane words at once (lane word l on unit l). The requests are driven
 from the engine's registers and from the units' responses without a request register, so an
@@ -528,7 +527,9 @@ destination EGs; Sensor-Hub n = 8):
   per 6 cycles = 0.33 EG per cycle at Edge-DSP (0.5 at Sensor-Hub); at LMUL 8, 16 EGs in
   ``16 x 17`` steps, 0.059 EG per cycle.
 
-FP reductions. Ordered sums: 5 cycles per active element after the first source EG. Unordered:
+FP reductions. Ordered sums: 5 cycles per active element, also across EG boundaries (an EG
+leaves the buffer with its last element), plus a fixed 13 cycles from acceptance to the token
+(first read, FIN and result stage). Unordered:
 source EGs are read at one per cycle (FBUF_DEPTH = 6), and the result is ready about
 ``5 x (log2(n) + log2(NLANES) + 2)`` cycles after the last source EG is taken (min/max: 1
 instead of 5). vfredusum.vs FP32 at LMUL 8 and vl 128 at Edge-DSP (n = 16): reads end near
@@ -555,11 +556,13 @@ private adders:
   back to PERM and a slot tag. Private units leave both figures untouched by construction.
 * Ordered sums at 5 cycles per element need the FMA's result back at its input in the cycle
   it appears; that loop stays inside this unit, not across the lanes and ``pip_top``.
-* Area: the adders are ``pip_fma`` instances whose operation input only selects FP_ADD or
-  FP_WADD (the multiplicand is the constant 1.0), so synthesis removes their multiplier
-  array; min/max use ``pip_perm_fcmp`` instead of ``pip_fpmisc``. Their cells are in
-  :doc:`syn`. The earlier private ``pip_fma`` and ``pip_fpmisc`` pair (about 44,000 cells) is
-  gone.
+* Area: the adders are ``pip_fma`` instances driven as ``1.0 * a + c`` (FP_MACC, FP_WMACC with
+  the multiplier operand the constant 1.0), so that synthesis can reduce the Booth rows of their
+  multiplier array to constants; min/max use ``pip_perm_fcmp`` instead of ``pip_fpmisc``. How
+  far synthesis reduces the array was not measured on its own: the unit as a whole grew from
+  83,692 to 101,565 cells at Sensor-Hub (:doc:`syn`), which replaces one ``pip_fma`` and one
+  ``pip_fpmisc`` (about 44,000 cells) by NLANES adder-only ``pip_fma``, NLANES comparators,
+  the FP source buffer and the partials. A narrower private adder is the next step for area.
 * Tests: the unit's bench needs no cluster model.
 
 Reset, idle
@@ -615,7 +618,8 @@ Run on this RTL (designer's checks):
   vfredmax.vs FP32 LMUL 8 vl 128        token in cycle 37
   vfredusum.vs FP64 LMUL 8 vl 64        token in cycle 61
   vfwredusum.vs FP32 LMUL 4 vl 64       token in cycle 56
-  vfredosum.vs FP32 LMUL 8 vl 128       ORDERED_FIGURE
+  vfredosum.vs FP32 LMUL 8 vl 128       token in cycle 651 (VRF write 653): 5 cycles per
+                                        active element plus 13
   vredsum.vs SEW 32 LMUL 8 vl 128       token in cycle 30 (VRF write 32; target 32)
   vslidedown.vx, vslideup.vx,           16 tokens in 16 consecutive cycles (first in
   vslide1down.vx, vslide1up.vx LMUL 8   cycle 12 or 13)
@@ -625,12 +629,18 @@ Run on this RTL (designer's checks):
                                         cycle 279 (EG-squared)
   ===================================== ===========================================
 
-* Top-level bench at Sensor-Hub (``top_vpu``: rand_perm, rand_perm_mix, perm_ecc,
-  trace_perm) and Edge-DSP (bench_vfmacc, bench_sfma): see the figures in the commit that
-  lands this revision (:doc:`syn` for synthesis).
+* Top-level bench ``top_vpu`` at Sensor-Hub, on the RTL before the last change (ordered-sum
+  buffer pop and early FIN of ordered sums, checked by the unit bench copy above): rand_perm,
+  rand_perm_mix, perm_ecc and trace_perm passed (every VRF write and completion checked
+  against the model).
+* ``spike_model`` (model against Spike on every program) and ``model_dpi`` at both
+  configurations: passed; the comparison lists its waived check (the results of the unordered
+  FP reductions: 93 in fp_arith, 196 in sigconv at Sensor-Hub, 93 and 56 at Edge-DSP).
+* Synthesis: :doc:`syn` ("pip_perm at Sensor-Hub").
 
-Not run: the unit tests that are to be written from this revision, formal checks of the FP
-engine's control.
+Not run: the unit tests that are to be written from this revision (``bench_perm``,
+``bench_red``), the Edge-DSP top-level tests on this RTL, formal checks of the FP engine's
+control, synthesis at Edge-DSP.
 
 Not built
 ---------

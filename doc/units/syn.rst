@@ -298,7 +298,7 @@ before: element-order FP         83,692   8,389      23     618     650      23 
 reductions on one private
 ``pip_fma`` and ``pip_fpmisc``,
 8 result credits
-after: tree-ordered FP           AFTER_CELLS
+after: tree-ordered FP          101,565  11,161      -8     603     461      -8     -12
 reductions (NLANES adder-only
 ``pip_fma``, ``pip_perm_fcmp``),
 12 credits, v0 bits a cycle
@@ -307,7 +307,17 @@ early, vcompress packed count
 
 Before, the worst paths were ``i_v0`` -> ``u_red.a_x_r`` (input to register, +23 ps at WC: the
 v0 bit select of the step's EG, the active mask and the first accumulation step in one cycle)
-and ``u_rdq.dl_r`` -> ``u_red.a_x_r`` (+650 ps register to register). AFTER_PATHS
+and ``u_rdq.dl_r`` -> ``u_red.a_x_r`` (+650 ps register to register). After (the RTL before
+the ordered-sum pop change, which adds a few control flops), ``i_v0`` no longer appears among
+the worst paths; the worst is ``i_rrsp`` -> ``u_mask.c_pc_r`` (-8 ps input to register at WC,
+TNS -8 ps: the VRF read data through vcpop's per-lane population count), judged in pip_top,
+where ``i_rrsp`` leaves the VRF's correction register; the worst register path is the FP
+engine's row selection into a comparator (+461 ps, ``u_fred`` -> ``u_fred.gen_unit[0].u_cmp``).
+The unit grew by 17,873 cells and 2,772 flops: the two adder-only ``pip_fma`` instances and
+the comparators replace one ``pip_fma`` and one ``pip_fpmisc``, and the FP source buffer (6
+entries) and the partials (3 levels of DLEN bits) are new; the multiplier arrays of the
+adder-only instances were not measured on their own (no per-instance report was run).
+Edge-DSP was not synthesized.
 
 Cell counts and Sensor-Hub partitions
 -------------------------------------
@@ -329,7 +339,7 @@ pip_valu_lane       10,665      = Edge-DSP   2
 pip_vrf_slice       34,745 e     22,383      2 (half the rows of Edge-DSP)
 pip_seq (CH 0)      63,360 e     37,540      3 (ARITH0, 1, 2: three parameter sets)
 pip_wb             161,751       73,862      1 (17,157 flops)
-pip_perm           138,761 e    PERM_SH      1 (see "pip_perm at Sensor-Hub")
+pip_perm           138,761 e    101,565      1 (see "pip_perm at Sensor-Hub")
 pip_lsu            128,559 e    116,848      1 (read data buffer in flops, no macro)
 pip_hif             60,415       31,274      1 (IB of 8 entries instead of 16)
 pip_sched           18,410 e    not run      1
