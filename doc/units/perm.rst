@@ -508,7 +508,7 @@ slides                1 + n + o
 vrgather.vv           n x (1 + NSRC) + o (+ n for vrgatherei16 at SEW 8): EG-squared
 vrgather.vx/.vi       n x 2 + o
 vcompress             (mask words) + m + 1 (wait) + max(n - D, 1) + (n - D if vta = 0)
-integer reductions    1 + m + 1; the FIN's token leaves ``log2(NLANES) + 3 - w + 5`` cycles
+integer reductions    1 + m + 1; the FIN's token leaves about ``log2(NLANES) + 3 - w + 5`` cycles
                       after the last SRC's D0
 FP reductions         1 + m + 1 steps; see below for the result
 vcpop, vfirst         mask words; vmsbf/vmsif/vmsof: words + o; viota: n + words + o
