@@ -534,7 +534,8 @@ source EGs are read at one per cycle (FBUF_DEPTH = 6), and the result is ready a
 ``5 x (log2(n) + log2(NLANES) + 2)`` cycles after the last source EG is taken (min/max: 1
 instead of 5). vfredusum.vs FP32 at LMUL 8 and vl 128 at Edge-DSP (n = 16): reads end near
 cycle 22 after acceptance, the tree (4 pairing levels, 2 lane steps, the word step, the root)
-ends near cycle 63, the FIN token leaves about 6 cycles later; the target is at most 80 cycles
+follows, and the FIN, granted while the root row is in flight, puts the token on ``o_res`` in
+cycle 66 (measured, "Status"), the VRF write 2 cycles later; the target is at most 80 cycles
 from issue to the result's VRF write.
 
 Latency from acceptance (cycle 0): first hazard check in cycle 2; with the check passing and
