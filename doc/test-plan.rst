@@ -238,8 +238,9 @@ rand_mem         mostly loads and stores, 40 % across page boundaries
 axi_latency_bp   latency 40..200, ready backpressure on AR/AW/W, reordering and interleaving
 axi_fixed_bp     fixed 40-cycle latency, heavy backpressure, in-order returns
 axi_errors       12 random SLVERR/DECERR ranges under a load/store-heavy program
-xlate_faults     faults on 5 random pages (precise traps, partial execution, restart), remapped
-                 pages, a slow back-pressured MMU
+xlate_faults     faults on 8 random pages (precise traps, partial execution, restart), remapped
+                 pages, a slow back-pressured MMU, mostly loads, 40 % of the accesses across a
+                 page boundary (so that loads trap at k > vstart after writing earlier elements)
 xlate_device     device (non-idempotent) pages, non-cacheable attribute
 flush_random     random flushes of speculative entries, dispatch in the flush cycle, long commit
                  delays
@@ -521,16 +522,33 @@ requests of ARITH0 only. The index reads start only after the writer retired, as
 today (listed in :doc:`known-issues`); the slides reach 8 tokens per 12 cycles, the PERM credit
 loop's bound.
 
-Checks of the same run: ``flush_random`` made ``flush_load`` 17 times, ``xlate_faults``
-``partial_write`` once, ``rand_index`` ``dup_store`` 5 times, ``rand_sreq`` ``sreq_mid`` 36 times
-and checked 12 scalar divides and square roots against their bound (largest 39 cycles from the
-start); ``rand_fof_flush`` committed 5 trims, each with younger instructions flushed, and gave
+Checks of the same run: ``flush_random`` made ``flush_load`` 17 times, ``rand_index``
+``dup_store`` 5 times, ``rand_sreq`` ``sreq_mid`` 36 times and checked 12 scalar divides and
+square roots against their bound (largest 39 cycles from the start); ``xlate_faults``, run
+again on the same simulator with its present knobs (8 fault pages, mostly loads, page
+crossings), made ``partial_write`` twice; ``rand_fof_flush`` committed 5 trims, each with younger instructions flushed, and gave
 6 instructions the trimmed vl; ``quiesce_disp`` failed with 8 of 20 meetings (the attempt was
 then made without looking at the previous cycle's ``o_disp_ready``, since changed) and one
 acknowledge reported before an instruction that had been killed as illegal (the driver now
 counts a killed instruction as done); ``axi_errors`` fails as expected: the LSU logs the errored
 beat's address (for example ``0x8000f000`` where the model gives the element's ``0x8000f006``);
 ``clkgate`` fails as expected: the lane clocks run while idle.
+
+At Sensor-Hub the tests were run on a simulator built from the same sources with the host
+driver's two ``quiesce_disp`` changes (the runner's link of that build failed on a stale archive
+list left by a stopped build, so the simulator was linked again with make and each test of
+``tests.list`` was run with its plusargs and judged as the runner judges it): ``quiesce_disp``
+(20 of 20 meetings), ``rand_fof_flush`` (3 trims, each with younger instructions flushed, 4
+instructions given the trimmed vl), ``flush_random`` (``flush_load`` 10), ``xlate_faults``
+(``partial_write`` 3), ``rand_index`` (``dup_store`` 3), ``rand_sreq`` (``sreq_mid`` 31, 9 divides
+within their bound), ``perm_ecc`` (8 of 8 rounds chained, also at Edge-DSP), ``rand_s1``,
+``rand_s2``, ``rand_valu``, ``rand_mem``, ``directed``, ``ctrl``, ``rand_div``, ``rand_perm``,
+``rand_cluster_mix``, ``rand_fof``, ``rand_stride``, ``reset_traffic``, ``illegal``, ``quiesce``,
+``ordering``, ``axi_latency_bp`` and ``axi_fixed_bp`` passed; ``axi_errors`` fails as expected
+(an event for a masked load whose errored beat holds no active element, which the new
+definition excludes), ``rand_elem_mix`` likewise (a store's AWADDR where the model gives its
+first errored element) and ``clkgate`` (lane clocks running while idle). ``quiesce_disp`` was not
+run again at Edge-DSP after the driver changes.
 
 Not covered at the top level yet
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

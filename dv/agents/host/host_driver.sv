@@ -235,6 +235,7 @@ class host_driver;
       if (i >= 0) begin
         for (int j = infl.size() - 1; j >= i; j--) begin
           if (j != i || !drop_head) prog.push_front(infl[j].it);
+          if (q_meet_wait && infl[j].tag == q_meet_tag) q_meet_done = 1;  // killed: no completion
           n_killed++;
         end
         while (infl.size() > i) void'(infl.pop_back());
@@ -356,12 +357,12 @@ class host_driver;
       d_disp = !d_flush || (cfg.flush_disp_pm != 0 && ($urandom % 1000) < cfg.flush_disp_pm);
       // A quiesce request raised in the cycle of a dispatch offer (cfg.quiesce_disp times), so
       // that the request meets an accepted dispatch when the VPU is ready.
-      if (d_disp && !d_flush && !d_quiesce && n_q_meet < cfg.quiesce_disp &&
+      if (d_disp && !d_flush && !d_quiesce && vif.disp_ready && n_q_meet < cfg.quiesce_disp &&
           cyc >= q_meet_next) begin
         d_quiesce = 1;
         q_meet_try = 1;
         quiesce_until = cyc + 2;
-        q_meet_next = cyc + longint'(host_rand_seq::urange(30, 200));
+        q_meet_next = cyc + longint'(host_rand_seq::urange(20, 100));
       end
     end
     vif.disp_valid <= d_disp;
