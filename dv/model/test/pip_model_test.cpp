@@ -572,10 +572,11 @@ void test_mem() {
           "bus error reported, instruction completes");
     check_eq<uint64_t>(elem(m, 4, 0, 8), 0x0807060504030201ULL, "element outside errored beat");
     check_eq<uint64_t>(elem(m, 4, 1, 8), 0, "element in errored beat reads zero");
-    // an errored write is reported and the byte in the error range is not written
+    // an errored write is reported with its first errored element's address (the element at
+    // 0xa018, whose byte 0xa01f is errored) and the byte in the error range is not written
     set_elem(m, 4, 0, 8, 0x8877665544332211ULL);
     const Result& w = m.execute(mk(vmem(true, 0, 0, 1, 0, W64, 4), snap(3, 0, 1), 0xa018));
-    check(w.bus_error && w.bus_error_write && w.bus_error_addr == 0xa01f,
+    check(w.bus_error && w.bus_error_write && w.bus_error_addr == 0xa018,
           "errored write reported");
     check_eq<uint64_t>(m.mem_read64(0xa018), 0x0077665544332211ULL, "errored byte not written");
   }
