@@ -544,11 +544,19 @@ instructions given the trimmed vl), ``flush_random`` (``flush_load`` 10), ``xlat
 within their bound), ``perm_ecc`` (8 of 8 rounds chained, also at Edge-DSP), ``rand_s1``,
 ``rand_s2``, ``rand_valu``, ``rand_mem``, ``directed``, ``ctrl``, ``rand_div``, ``rand_perm``,
 ``rand_cluster_mix``, ``rand_fof``, ``rand_stride``, ``reset_traffic``, ``illegal``, ``quiesce``,
-``ordering``, ``axi_latency_bp`` and ``axi_fixed_bp`` passed; ``axi_errors`` fails as expected
+``ordering``, ``axi_latency_bp``, ``axi_fixed_bp``, ``xlate_device``, ``rand_mul``, ``rand_fp``,
+``directed_fp``, ``illegal_frm``, ``rand_cluster_reset`` and ``rand_perm_mix`` passed; ``axi_errors`` fails as expected
 (an event for a masked load whose errored beat holds no active element, which the new
 definition excludes), ``rand_elem_mix`` likewise (a store's AWADDR where the model gives its
 first errored element) and ``clkgate`` (lane clocks running while idle). ``quiesce_disp`` was not
-run again at Edge-DSP after the driver changes.
+run again at Edge-DSP after the driver changes. At Edge-DSP the same simulator as above also
+passed ``directed``, ``rand_s1``, ``rand_s2``, ``rand_valu``, ``rand_mem``, ``ctrl``, ``perm_ecc``,
+``rand_perm``, ``rand_perm_mix``, ``rand_cluster_mix``, ``rand_cluster_reset``, ``rand_mul``,
+``rand_fp``, ``directed_fp``, ``illegal_frm``, ``illegal``, ``reset_traffic``, ``quiesce``,
+``ordering``, ``rand_fof``, ``rand_stride``, ``axi_latency_bp``, ``axi_fixed_bp`` and
+``xlate_device``; ``rand_elem_mix`` fails as expected there too (the LSU reports another errored
+beat than the model's first errored element, with another response). The trace tests were not
+run (they need ``make traces``).
 
 Not covered at the top level yet
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
