@@ -135,6 +135,39 @@ RTL: ``pip_fma`` about 34,000 cells, +53 ps on its request inputs (in-reg), ``pi
 24,000 cells, +186 ps, ``pip_div`` about 16,500 cells, +524 ps, ``pip_fpmisc`` about 10,000
 cells, +344 ps.
 
+Writeback and sequencer storage, the same unit before and after the result queues and operand
+streams were sized to their loops (:doc:`wb`, "Result queues and credits"; :doc:`seq`, "Operand
+streams"), measured with ``flock /tmp/pip-synth.lock make synth CONFIG=<config>
+SYN_TOP=<unit> BUILD=build-syn`` on the two versions of the RTL (``pip_seq`` with its default
+parameters, ARITH0). Worst setup slack (ps) at WC and BC, and WC register to register:
+
+================ =========== ======= ======= ======= ======= ======= ===================
+unit             config      RTL     cells   flops   WC      BC      WC reg-reg
+                                                     worst   worst
+================ =========== ======= ======= ======= ======= ======= ===================
+pip_wb           Sensor-Hub  before   73,862  17,157     252     723     943
+pip_wb           Sensor-Hub  after    45,085   7,997     273     725     934
+pip_seq (CH 0)   Sensor-Hub  before   37,540   6,653     679     925   1,183
+pip_seq (CH 0)   Sensor-Hub  after    34,239   5,693     645     901   1,142
+================ =========== ======= ======= ======= ======= ======= ===================
+
+The worst path of ``pip_wb`` in both versions starts at ``i_sb_head`` (the age reference, a
+register of ``pip_sched`` inside pip_top, so about 800 ps more there) and ends in the channel's
+codeword register ``wst_code_r``. Its worst register-to-register path is the stage before the
+VRF write: after the change it runs from a queue's head-source register ``hd_ram_r`` through
+the head select, the bank compare and age arbitration of the write channel, the one-hot select
+and the SECDED encode into ``wst_code_r`` (+934 ps at WC), as before the change from the head
+register through the merge (+943 ps): the merge left the stage, the head select entered it.
+The stage holds about 1,000 ps of logic, less than a 64-bit add's worth; it is not split.
+Hold before CTS: +50 ps (WC) and +1 ps (BC) in both versions of ``pip_wb``. The worst path of
+``pip_seq`` after the change is an input path, ``i_iss`` into the instruction queue of
+``pip_seq_ctrl`` (+645 ps, judged in pip_top), as before (``i_rrsp`` into a data queue, +679
+ps); its worst register-to-register path now ends in the result register ``res_data_r`` of
+``pip_seq_res``, which applies the merge (+1,142 ps). Hold +49 ps (WC), +1 ps (BC).
+Edge-DSP was not run for these two units on either version (the synthesis lock was held by
+other units' runs until the end of this work); the Edge-DSP figures above are of the version
+before.
+
 pip_top, post-synthesis, 2,000 ps. The only complete pip_top figures are those of the earlier
 RTL (``make synth CONFIG=sensor_hub``, before the shared cluster and the permute unit were
 integrated; its largest inferred array had 2,960 bits):
@@ -244,7 +277,8 @@ RTL. Slack is at the slow corner before placement.
     ``pip_dec`` inside pip_top); register to register +890 ps (``u_ctrl.o_commit`` ->
     ``u_ctrl.o_resol``).
 
-11. ``pip_wb``, the stage before the VRF write (queue head, age arbitration of the write
+11. ``pip_wb``, the stage before the VRF write, as it was before the merge moved to the queue
+    push (queue head, age arbitration of the write
     channel, one-hot select of the merged head, SECDED encode into ``wst_code_r``): +969 ps
     register to register (``u_resq.o_head`` -> ``wst_code_r``, 967 ps of logic in 22
     levels). From ``i_sb_head`` it is +281 ps as a unit; ``i_sb_head`` is a flop output of
@@ -302,8 +336,9 @@ pip_fpmisc         ~10,000 e    = Edge-DSP   2 + 1 private in pip_perm_fred
 pip_cluster_lane    81,746      = Edge-DSP   2 (the four units above and their glue)
 pip_valu_lane       10,665      = Edge-DSP   2
 pip_vrf_slice       34,745 e     22,383      2 (half the rows of Edge-DSP)
-pip_seq (CH 0)      63,360 e     37,540      3 (ARITH0, 1, 2: three parameter sets)
-pip_wb             161,751       73,862      1 (17,157 flops)
+pip_seq (CH 0)      63,360 e     34,239      3 (ARITH0, 1, 2: three parameter sets; 37,540
+                                             before the queue sizing)
+pip_wb             161,751 b     45,085      1 (7,997 flops; 73,862 and 17,157 before)
 pip_perm           138,761      not run      1
 pip_lsu            128,559 e    116,848      1 (read data buffer in flops, no macro)
 pip_hif             60,415       31,274      1 (IB of 8 entries instead of 16)
@@ -313,7 +348,8 @@ pip_ctrl            12,681      not run      1
 pip_dec              1,975      = Edge-DSP   1
 ================== ============ ============ ================================================
 
-"e": the earlier RTL of the second units table. "= Edge-DSP": the unit's datapath is one 64-bit
+"e": the earlier RTL of the second units table. "b": before the result queues were sized to
+their loops (not run again at Edge-DSP, see below). "= Edge-DSP": the unit's datapath is one 64-bit
 lane or one instruction and has no parameter that differs between the configurations, so its
 netlist is the same. Sensor-Hub counts were measured with
 ``make synth CONFIG=sensor_hub SYN_TOP=<unit>`` where given; the measured
@@ -390,6 +426,10 @@ What was run and what was not
   ``i_commit_valid`` (the register ``commit_vld_r`` of ``pip_hif`` inside pip_top) into the
   AR and load issue state, +262 ps at BC, register to register +409 ps
   (``u_liq.snap_r`` -> ``u_liq.span_r``). The other Sensor-Hub units were not run.
+- ``flock /tmp/pip-synth.lock make synth CONFIG=sensor_hub SYN_TOP=<unit> BUILD=build-syn``
+  for ``pip_wb`` and ``pip_seq`` on the RTL before and after the result-queue and operand-stream
+  sizing (the table "Writeback and sequencer storage"). The same at Edge-DSP was queued behind
+  other runs and had not started when these figures were written.
 - ``make pnr`` (Sensor-Hub pip_top) was not run: it needs the partitions above, which the flow
   settings do not define yet. The target and ``syn/pnr_check.tcl`` were exercised on
   ``make pnr SYN_TOP=pip_dec`` only (4,889 cells after layout, earlier RTL): no unrouted net, no
