@@ -130,22 +130,29 @@ pip_lsu          128,559  16,368    -469     -36     372    -330  -469
 ================ ======= ======= ======= ======= ======= ======= =======================
 
 LSU and host interface at Sensor-Hub (``make synth CONFIG=sensor_hub SYN_TOP=pip_lsu`` and
-``SYN_TOP=pip_hif``), post-synthesis, 2,000 ps, before the port registers, the kill path and
-bus-error changes of the LSU and the flush decision of the host interface:
+``SYN_TOP=pip_hif``), post-synthesis, 2,000 ps; "before" is the RTL before the port registers,
+the kill path, PC table and bus-error changes of the LSU and the flush decision of the host
+interface, "after" the RTL with them:
 
 ================ ======= ======= ======= ======= ======= ======= ======= =======
 unit             cells   flops   WC      BC      WC      WC      WC      WC
                                  worst   worst   reg-reg in-reg  reg-out in-out
 ================ ======= ======= ======= ======= ======= ======= ======= =======
-pip_lsu          116,848  16,453    -244     262     409    -244     722     167
-pip_hif           31,185   4,168     306     746     984     306     639  --
+pip_lsu before   116,848  16,453    -244     262     409    -244     722     167
+pip_lsu after    114,357  15,759    -133     234     235    -133     661     111
+pip_hif before    31,185   4,168     306     746     984     306     639  --
 ================ ======= ======= ======= ======= ======= ======= ======= =======
 
 The worst ``pip_lsu`` paths of that run start at ``i_commit_valid`` and end in the AR
 generator's read-buffer tail (-244 ps), the LIQ's outstanding counters (-220 ps) and the AR
 pointer (-211 ps): the commit of the same cycle entered the kill decision. The worst
-``pip_hif`` path runs from ``i_flush_tag`` into the resolution pointer (+306 ps). The same
-targets have not yet been run on the changed RTL.
+``pip_hif`` path runs from ``i_flush_tag`` into the resolution pointer (+306 ps). After the change no ``i_commit_*`` or AXI input is among the ten worst ``pip_lsu`` paths; the
+worst (-133 ps at the unit's ports, TNS -2,371 ps, was -30,413 ps) runs from ``i_kill_tag``
+through the kill decision into the LIQ's outstanding counters. In pip_top ``i_kill_tag`` is
+``pip_hif``'s kill register, so the path has the whole cycle instead of the port budget (about
+800 ps more). The register-to-register worst fell from 409 to 235 ps (front-end span pointer into
+the LIQ's span fields; not touched by the change, still above the 150 ps placement margin).
+``pip_hif`` after the change was not run.
 
 ``pip_lsu`` holds the four fakeregfile_64x64 macros of the read data buffer. ``pip_lane`` was
 measured before it held ``pip_cluster_lane``. The cluster's units alone, on the same earlier
