@@ -141,6 +141,7 @@ unit             cells   flops   WC      BC      WC      WC      WC      WC
 pip_lsu before   116,848  16,453    -244     262     409    -244     722     167
 pip_lsu after    114,357  15,759    -133     234     235    -133     661     111
 pip_hif before    31,185   4,168     306     746     984     306     639  --
+pip_hif after     30,801   4,168     394     791   1,082     394     620  --
 ================ ======= ======= ======= ======= ======= ======= ======= =======
 
 The worst ``pip_lsu`` paths of that run start at ``i_commit_valid`` and end in the AR
@@ -152,7 +153,8 @@ through the kill decision into the LIQ's outstanding counters. In pip_top ``i_ki
 ``pip_hif``'s kill register, so the path has the whole cycle instead of the port budget (about
 800 ps more). The register-to-register worst fell from 409 to 235 ps (front-end span pointer into
 the LIQ's span fields; not touched by the change, still above the 150 ps placement margin).
-``pip_hif`` after the change was not run.
+``pip_hif``'s worst path now runs from ``i_flush_tag`` into the LSU-feed pointer (+394 ps);
+``i_commit_valid`` no longer reaches the flush decision or the resolution register.
 
 ``pip_lsu`` holds the four fakeregfile_64x64 macros of the read data buffer. ``pip_lane`` was
 measured before it held ``pip_cluster_lane``. The cluster's units alone, on the same earlier
