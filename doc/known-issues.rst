@@ -19,22 +19,40 @@ continuations of a reason, is an error.
 Failing tests
 -------------
 
-- ``*/dec/kill`` -- stimulus check: the test requires at least one RVV-legal instruction of a
-  class that is not built; since indexed accesses are built, only segment accesses are left and
-  its generator draws none, so it reports "stimulus too thin". The rule should apply only while
-  an unbuilt class is in its sweep; no decoder fault.
-- ``edge_dsp/top_vpu/bench_chain`` -- chain latency not measured for the requirements'
-  vle32/vfmul.vf/vse32 loop: in all 32 iterations the vfmul.vf is issued only after its load's
-  first EG write (also with a 200-cycle memory), so no iteration has a consumer waiting for
-  the load; the vadd.vx loop (``bench_chain_vadd``) is issued before and starts 2 cycles after
-  the first EG. The port fraction of the vfmul loop is 0.94 (target 0.75). Cause not traced
-  (an issue or unit-ready condition of ARITH2 instructions behind an older load).
-- ``edge_dsp/perm/random_s1`` -- stimulus check: with the VRF read latency at 3 the random draws
-  of seed 1 shift and no vslideup at LMUL 8 is generated ("PERM_SLIDEUP never generated at
-  LMUL 2^3"); the generator does not force every operation x LMUL point. No mismatch.
-- ``sensor_hub/seq_cluster/a1_random_s1`` -- stimulus check: with the VRF read latency at 3 no
-  instruction of seed 1 sets vxsat ("coverage: no instruction sets vxsat"); the generator does
-  not force a saturating case. No mismatch.
+- ``edge_dsp/top_vpu/bench_chain_vmul`` -- the chained vle32/vmul.vx/vse32 loop starts its
+  consumer up to 7 cycles after the load's first EG write (target at most 3) at 0.88 of the
+  port bound: the scoreboard is full in the loop, and a store frees its entry only at its last
+  write response, so from iteration 22 on the vmul.vx is issued after that write. The vfmul.vf
+  and vadd.vx loops start in 2 cycles.
+- ``edge_dsp/top_vpu/bench_stride`` -- strided accesses move one element per narrow transfer
+  (not coalesced per beat): vlse32 0.571 and vsse32 0.190 elements per cycle against 3.
+- ``edge_dsp/top_vpu/bench_index`` -- indexed accesses are not coalesced and read their indices
+  only once every older instruction has retired: vluxei32 0.267, vsuxei32 0.143 elements per
+  cycle against 0.5; 147 cycles from the index writer's first EG write to the first index read
+  against 3.
+- ``*/perm/throughput`` -- the permute unit bench checks the throughput of the previous permute
+  specification (8 result credits, FP reductions in element order); the unit now has 12 credits
+  and the tree-ordered FP reductions. The bench is to be rewritten from the current
+  specification.
+- ``*/perm/latency`` -- as ``throughput``: the expected FP reduction times are those of the
+  previous specification.
+- ``*/perm/random_s1`` -- the bench's step plan of vcompress follows the previous
+  specification (the tail now starts at the first word the pass left unwritten, from the packed
+  count), so its step checks fail; no data mismatch is reported.
+- ``*/perm/random_s2`` -- as ``random_s1``.
+- ``*/perm/random_s3`` -- as ``random_s1``.
+- ``*/perm/random_s4`` -- as ``random_s1``.
+- ``*/perm/reset`` -- as ``random_s1``.
+- ``*/perm/dec_ranges`` -- as ``random_s1``.
+- ``sensor_hub/mutants/M06`` -- survives: the reset value of the IB entries' wrap bits is
+  equivalent in the design by inspection (a wrap bit is read only with its entry's valid bit,
+  which resets), but the sby miter of pip_hif did not end within 15 minutes, so it is not proved.
+- ``sensor_hub/mutants/M14`` -- survives: no LSU bench test kills an element load during its
+  translation and then checks the unit's idle output.
+- ``sensor_hub/mutants/M15`` -- survives: no top-level check that the interrupt output is low
+  after reset, as the control-block specification requires.
+- ``sensor_hub/mutants/M21`` -- survives: the element byte mask of the load aligner's element
+  path is changed without a test failing; not analysed.
 
 Missed targets
 --------------
