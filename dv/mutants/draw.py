@@ -289,11 +289,14 @@ BENCHES = {
                "pip_fifo": "common_fifo", "pip_ram": "common_ram",
                "pip_secded": "common_secded", "pip_skid": "common_skid"},
     "ctrl": {"": "top_vpu"}, "top": {"": "top_vpu"},
-    "dec": {"": "dec"}, "hif": {"": "hif"}, "lsu": {"": "lsu"}, "perm": {"": "perm"},
+    "dec": {"": "dec"}, "hif": {"": "hif"}, "lsu": {"": "lsu"}, "perm": {"": "top_vpu"},
     "sched": {"": "sched"}, "seq": {"": "seq"}, "valu": {"": "valu"}, "vrf": {"": "vrf"},
     "wb": {"": "wb"},
 }
 TOP_TESTS = "directed,rand_s1,rand_mem,axi_errors,ordering,quiesce,ctrl,clkgate,rand_cluster_mix"
+# The permute unit's mutants run the top-level permute tests: the unit bench (dv/tests/perm)
+# checks the previous permute specification and fails on the unmutated tree (known issues).
+PERM_TOP_TESTS = "rand_perm,rand_perm_mix,perm_ecc"
 # Tests of a bench that fail on the unmutated tree (doc/known-issues.rst): never run.
 SKIP_TESTS = {"seq_cluster": ["a1_random_s1"], "dec": ["kill"]}
 
@@ -309,9 +312,9 @@ def bench_of(unit, rel):
     return table[""]
 
 
-def tests_of(bench):
+def tests_of(bench, unit=""):
     if bench == "top_vpu":
-        return TOP_TESTS
+        return PERM_TOP_TESTS if unit == "perm" else TOP_TESTS
     skip = SKIP_TESTS.get(bench, [])
     return "all" if not skip else "all-" + ",".join(skip)
 
@@ -334,7 +337,7 @@ def pick(rng, pool, taken, drawn_id, rejects):
         return {"unit": cand["unit"], "file": cand["file"], "line": str(cand["line"]),
                 "occurrence": cand["occurrence"], "class": cand["class"],
                 "original": cand["text"], "faulty": faulty, "bench": bench,
-                "tests": tests_of(bench), "outcome": "not run", "resolution": "-"}
+                "tests": tests_of(bench, cand["unit"]), "outcome": "not run", "resolution": "-"}
 
 
 def git_commit():
