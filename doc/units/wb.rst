@@ -221,6 +221,9 @@ tests per configuration; it holds ``resq_depth(s)`` credits per source and sends
 ``dv/tests/seq``, ``dv/tests/seq_cluster`` and ``dv/tests/perm`` benches and the top-level bench
 ``dv/tests/top_vpu`` (the random tests at Sensor-Hub, the benchmarks at Edge-DSP). The results
 and the synthesis figures of ``make synth CONFIG=<config> SYN_TOP=pip_wb`` are in :doc:`syn`.
+The LSU unit bench ``dv/tests/lsu`` at Sensor-Hub was run with the LSU's 4 credits: 50 of 51
+tests pass; ``imixed`` fails (the bench sees an index read of a vsoxei16 before the bench took
+its index values), and passes with 8 credits; the cause was not traced.
 The body of every queue stays below the RAM wrapper's macro threshold at both configurations,
 so the wrapper builds it from flops; its MBIST port is tied off (elaboration stops if a body
 would need a macro).
