@@ -221,6 +221,11 @@ tests per configuration; it holds ``resq_depth(s)`` credits per source and sends
 ``dv/tests/seq``, ``dv/tests/seq_cluster`` and ``dv/tests/perm`` benches and the top-level bench
 ``dv/tests/top_vpu`` (the random tests at Sensor-Hub, the benchmarks at Edge-DSP). The results
 and the synthesis figures of ``make synth CONFIG=<config> SYN_TOP=pip_wb`` are in :doc:`syn`.
+At Edge-DSP the ``top_vpu`` benchmarks keep their figures with these depths (``make test``,
+bench ``top_vpu``): bench_vadd 1.00 EG per cycle, bench_vle R busy 100%, bench_chain 0.94 of the
+port bound (its chain latency still unmeasured), bench_chain_vadd 0.94 and 2 cycles,
+bench_vfmacc 8.0 FMAs per cycle, bench_sfma 8 cycles, bench_bank 3 conflict cycles per 384
+micro-ops and 1.00 micro-ops per cycle. The Sensor-Hub ``top_vpu`` random tests (16) pass.
 The LSU unit bench ``dv/tests/lsu`` at Sensor-Hub was run with the LSU's 4 credits: 50 of 51
 tests pass; ``imixed`` fails (the bench sees an index read of a vsoxei16 before the bench took
 its index values), and passes with 8 credits; the cause was not traced.
