@@ -149,7 +149,14 @@ pip_wb           Sensor-Hub  before   73,862  17,157     252     723     943
 pip_wb           Sensor-Hub  after    45,085   7,997     273     725     934
 pip_seq (CH 0)   Sensor-Hub  before   37,540   6,653     679     925   1,183
 pip_seq (CH 0)   Sensor-Hub  after    34,239   5,693     645     901   1,142
+pip_wb           Edge-DSP    before  161,751  29,976     281     732     969
+pip_wb           Edge-DSP    after    80,776  14,620     219     701     897
+pip_seq (CH 0)   Edge-DSP    before   63,360  10,534     628     900   1,165
+pip_seq (CH 0)   Edge-DSP    after    60,686   9,676     612     895   1,127
 ================ =========== ======= ======= ======= ======= ======= ===================
+
+The Edge-DSP "before" rows are the first and second units tables above (``pip_seq`` from the
+earlier RTL).
 
 The worst path of ``pip_wb`` in both versions starts at ``i_sb_head`` (the age reference, a
 register of ``pip_sched`` inside pip_top, so about 800 ps more there) and ends in the channel's
@@ -164,9 +171,9 @@ Hold before CTS: +50 ps (WC) and +1 ps (BC) in both versions of ``pip_wb``. The 
 ``pip_seq_ctrl`` (+645 ps, judged in pip_top), as before (``i_rrsp`` into a data queue, +679
 ps); its worst register-to-register path now ends in the result register ``res_data_r`` of
 ``pip_seq_res``, which applies the merge (+1,142 ps). Hold +49 ps (WC), +1 ps (BC).
-Edge-DSP was not run for these two units on either version (the synthesis lock was held by
-other units' runs until the end of this work); the Edge-DSP figures above are of the version
-before.
+At Edge-DSP the same paths are the worst: ``pip_wb`` +219 ps from ``i_sb_head`` and +897 ps
+register to register (``hd_ram_r`` -> ``wst_code_r``); ``pip_seq`` +612 ps from ``i_rrsp`` into
+a data queue and +1,127 ps into ``res_data_r``.
 
 pip_top, post-synthesis, 2,000 ps. The only complete pip_top figures are those of the earlier
 RTL (``make synth CONFIG=sensor_hub``, before the shared cluster and the permute unit were
@@ -338,7 +345,7 @@ pip_valu_lane       10,665      = Edge-DSP   2
 pip_vrf_slice       34,745 e     22,383      2 (half the rows of Edge-DSP)
 pip_seq (CH 0)      63,360 e     34,239      3 (ARITH0, 1, 2: three parameter sets; 37,540
                                              before the queue sizing)
-pip_wb             161,751 b     45,085      1 (7,997 flops; 73,862 and 17,157 before)
+pip_wb              80,776       45,085      1 (7,997 flops; 73,862 and 17,157 before)
 pip_perm           138,761      not run      1
 pip_lsu            128,559 e    116,848      1 (read data buffer in flops, no macro)
 pip_hif             60,415       31,274      1 (IB of 8 entries instead of 16)
@@ -348,8 +355,7 @@ pip_ctrl            12,681      not run      1
 pip_dec              1,975      = Edge-DSP   1
 ================== ============ ============ ================================================
 
-"e": the earlier RTL of the second units table. "b": before the result queues were sized to
-their loops (not run again at Edge-DSP, see below). "= Edge-DSP": the unit's datapath is one 64-bit
+"e": the earlier RTL of the second units table. "= Edge-DSP": the unit's datapath is one 64-bit
 lane or one instruction and has no parameter that differs between the configurations, so its
 netlist is the same. Sensor-Hub counts were measured with
 ``make synth CONFIG=sensor_hub SYN_TOP=<unit>`` where given; the measured
@@ -428,8 +434,8 @@ What was run and what was not
   (``u_liq.snap_r`` -> ``u_liq.span_r``). The other Sensor-Hub units were not run.
 - ``flock /tmp/pip-synth.lock make synth CONFIG=sensor_hub SYN_TOP=<unit> BUILD=build-syn``
   for ``pip_wb`` and ``pip_seq`` on the RTL before and after the result-queue and operand-stream
-  sizing (the table "Writeback and sequencer storage"). The same at Edge-DSP was queued behind
-  other runs and had not started when these figures were written.
+  sizing, and ``CONFIG=edge_dsp`` for both on the RTL after (the table "Writeback and sequencer
+  storage").
 - ``make pnr`` (Sensor-Hub pip_top) was not run: it needs the partitions above, which the flow
   settings do not define yet. The target and ``syn/pnr_check.tcl`` were exercised on
   ``make pnr SYN_TOP=pip_dec`` only (4,889 cells after layout, earlier RTL): no unrouted net, no
