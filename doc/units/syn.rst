@@ -343,7 +343,7 @@ pip_fpmisc         ~10,000 e    = Edge-DSP   2 + 1 private in pip_perm_fred
 pip_cluster_lane    81,746      = Edge-DSP   2 (the four units above and their glue)
 pip_valu_lane       10,665      = Edge-DSP   2
 pip_vrf_slice       34,745 e     22,383      2 (half the rows of Edge-DSP)
-pip_seq (CH 0)      63,360 e     34,239      3 (ARITH0, 1, 2: three parameter sets; 37,540
+pip_seq (CH 0)      60,686       34,239      3 (ARITH0, 1, 2: three parameter sets; 37,540
                                              before the queue sizing)
 pip_wb              80,776       45,085      1 (7,997 flops; 73,862 and 17,157 before)
 pip_perm           138,761      not run      1
