@@ -57,58 +57,61 @@ Failing tests
 Missed targets
 --------------
 
-- Chained vle32/vfmul/vse32 loop at Edge-DSP: the dependent-start figure (target at most 3
-  cycles) is not measured, see the ``bench_chain`` item above; with vadd.vx as the consumer it
-  is 2 cycles (``make test``, ``top_vpu/bench_chain_vadd``).
-
-- Timing at 500 MHz is not signed off: no current ``pip_top`` figure exists at either
-  configuration. ``make synth CONFIG=sensor_hub`` was stopped by the machine's out-of-memory
-  killer (other builds held most of its memory) and ``make synth CONFIG=edge_dsp`` did not
-  finish mapping in the time available. Units synthesized alone (``make synth
-  SYN_TOP=<unit>``, Edge-DSP, slow corner, before placement; 40% port delays on every port)
-  have no failing register-to-register path; failing port-to-port or port-to-register paths,
-  which become internal paths in ``pip_top``: ``pip_vrf_ctrl`` request to grant -184 ps (the
-  grant is combinational by protocol), ``pip_sched`` hazard request to ``o_hz_ok`` -241 ps,
-  ``pip_cluster_lane`` scalar request input -240 ps, ``pip_perm`` ``i_v0`` to the reduction
-  register -108 ps, ``pip_lsu`` ``i_commit_tag`` to the LSU queue's outstanding counters and the
-  read buffer tail -298 ps (the ordering-handshake path ``i_ord_tag`` to ``o_ord_ready`` is now
-  pipelined: +145 ps, measured before its last two fixes). Figures per unit in
-  doc/units/syn.rst.
-- ``make pnr`` on Sensor-Hub was not run: ``pip_top`` is estimated at about 700,000 cells at
-  Sensor-Hub, at least 18 partitions of the flow's 40,000 cells; a partitioning with the flow's
-  hierarchical mode is proposed in doc/units/syn.rst but not built (it needs per-block
-  constraints and wrapper modules).
-- CI time: ``.ci/run`` in a fresh clone took 17 minutes on 8 cores with no other builds (405
-  tests), against the aim of ten (31 minutes before, on a loaded machine). The test runner
-  schedules Verilator runs, C++ compiles and tests longest first in make's job slots and
-  compiles shared objects once (doc/test-plan.rst "CI run time"). The Verilator run
-  of the Edge-DSP top-level bench (about 6 minutes, most of it in one optimization pass over
-  the combinational vectors of ``pip_lzc``, ``pip_fma_csa`` and ``pip_popcount``) bounds it.
+- Chained vle32/vmul.vx/vse32 loop at Edge-DSP: 7 cycles from the load's first EG write to the
+  consumer's first read request (target at most 3), 0.88 of the port bound (``make test``,
+  ``top_vpu/bench_chain_vmul``); see its item above. vfmul.vf and vadd.vx consumers: 2 cycles.
+- Strided and indexed accesses at memory rate (``bench_stride``, ``bench_index``): not coalesced;
+  see their items above.
+- vcompress.vm at LMUL 8 below 0.5 EG per cycle when few elements are selected (0.47 with none
+  selected, and 0.47 with vta = 0 and half selected, measured by the permute unit's designer on
+  the unit alone): the tail steps after the pass take their own cycles.
+- Area: Sensor-Hub ``pip_top`` is far above its 350,000-cell target and Edge-DSP above 700,000
+  (see the ``pip_top`` figure in doc/units/syn.rst, ``make synth CONFIG=sensor_hub``). Units at
+  Sensor-Hub after this round (``make synth CONFIG=sensor_hub SYN_TOP=<unit>``): ``pip_wb``
+  45,085 (was 73,862), ``pip_seq`` 34,239 (was 37,540, three instances), ``pip_lsu`` 114,357
+  (was 116,848), ``pip_hif`` 30,801 (was 31,185), ``pip_perm`` 101,565 (was 83,692: NLANES
+  adder-only ``pip_fma`` instances for the tree-ordered reductions; a narrower private adder is
+  the next step), ``pip_cluster_lane`` 83,566 (two instances). Storage not yet sized: the LSU's
+  read table addresses and 4-entry stage queues, the IB records (need port-type changes), the
+  sequencers' result-stage mask shifters.
+- Timing at 500 MHz is not signed off. Units synthesized alone at Sensor-Hub (slow corner,
+  before placement, 40% port budgets): ``pip_sched`` hazard request to ``o_hz_ok`` -221 ps (port
+  to port, judged in ``pip_top``; the look-ahead answer is not built), ``pip_cluster_lane``
+  -108 ps from the registered scalar slot select (input to register), ``pip_lsu`` -133 ps from
+  ``i_kill_tag`` (a register of ``pip_hif`` in ``pip_top``), ``pip_perm`` -8 ps ``i_rrsp`` to the
+  vcpop register; ``pip_vrf_ctrl`` request to grant not measured after the changes. Edge-DSP
+  ``pip_top`` was not synthesized (the machine's one synthesis slot was taken by unit runs).
+- ``make pnr`` on Sensor-Hub was not run: the design is several times the 40,000 cells of a
+  partition the flow routes in an hour, and the hierarchical partitioning proposed in
+  doc/units/syn.rst (per-block constraints, wrapper modules) is not built. No netlist smoke
+  test exists yet: the top-level bench compares VRF writes through probes bound into
+  ``pip_wb`` and ``pip_vrf_ctrl``, which a netlist does not have; a probe-free mode checking
+  completions and the memory image is needed.
+- Coverage at Edge-DSP: the figures of doc/test-plan.rst "Coverage" are Sensor-Hub's; the
+  Edge-DSP figures come from the CI run only.
+- CI time: see doc/test-plan.rst "CI run time" for the figure of the last ``.ci/run``; the aim
+  is 30 minutes on 8 cores. ``make mutants`` alone costs about 8,000 CPU seconds (five mutants
+  rebuild the top-level bench, twelve the LSU bench); building all mutants of one bench behind
+  run-time switches is not built.
 
 Features not yet built
 ----------------------
 
-- Indexed accesses read their index register only once every older instruction has retired
-  (the condition of the masked fault scan), not once every older writer of the index register
-  has written it, so each indexed access first drains the older work; ordered and unordered
-  forms both run in element order, one narrow transfer per element.
-- FP reductions use a private FMA and FP miscellaneous unit inside the permute unit, not lane
-  FMAs borrowed through the cluster arbiter (a deviation from the architecture's section 7,
-  argued in doc/units/perm.rst "Deviation"); ordered and unordered sums both run in element
-  order, about 6 cycles per active element (4 for min/max).
-- Permute unit throughput: slides and vcompress send at most 8 result tokens per 12 cycles,
-  because a PERM result credit returns 11 cycles after it is taken (VRF read latency 3) and
-  ``RESQ_DEPTH`` is 8 for PERM; vcompress with ``vta`` = 0 reads the old value of every
-  destination word.
-- Segment loads and stores: next release; their encodings resolve as illegal.
-- Per-lane clock gates close only while the block is quiesced and drained (doc/units/ctrl.rst,
-  "Not built"): gating an idle lane without a quiesce needs an IB-empty status that
-  ``pip_hif`` does not report. Scan and MBIST opening the gates are checked by the ICG bench
-  and by construction only (the top-level harness ties them off).
-- Coverage, formal and mutant targets: every feature of the first release now runs at the top
-  level, so the requirements add these three CI targets; they are not set up yet. Their
-  covergroups sample PERM as one bin and strided, indexed and fault-only-first accesses as
-  unit-stride ones.
+- Strided and indexed accesses are not coalesced: every element is its own narrow single-beat
+  transfer; indexed accesses read their index register only once every older instruction has
+  retired, not once every older writer of the index register has written it.
+- Stores complete (and free their scoreboard entry) only at their last write response; with a
+  full scoreboard this delays the next consumer (``bench_chain_vmul``). Completing a store once
+  its VRF reads are done, with the LSU keeping the write response for the ordering rules, is
+  proposed in doc/units/sched.rst.
+- Segment loads and stores: next release; specified (doc/units/lsu.rst) and executed by the
+  model, checked against Spike by ``spike_model``; not built in the RTL, where their encodings
+  resolve as illegal.
+- The scheduler's hazard answer is combinational from the sequencers' request registers
+  (``pip_sched`` -221 ps as a unit); the look-ahead compare of the next micro-op's words is not
+  built.
+- Scan and MBIST opening the lane and unit clock gates are checked by the ICG bench and by
+  construction only (the top-level harness ties them off).
 
 Waived or skipped checks
 ------------------------
@@ -118,50 +121,68 @@ Waived or skipped checks
 - Test builds waive Verilator warnings inside ``rtl/`` (``lint/verilator-test.vlt``): the RTL is
   checked by ``make lint``; class-based bench files carry inline waivers of UNUSEDSIGNAL and
   UNDRIVEN because Verilator does not see class members used through object handles.
+- Coverage builds waive Verilator UNOPTFLAT in ``rtl/`` (``dv/coverage/coverage.vlt``):
+  instrumented conditional operators that drive bits of a vector from other bits of it (the VRF
+  arbiter's priority matrix) are evaluated by iteration.
+- ``pip_lzc``, ``pip_popcount`` and ``pip_fma_csa`` are not instrumented for coverage:
+  instrumented, their bit-level cycles made the FMA bench's normalization assertion fail;
+  ``common_count`` and ``fma`` check their function. Line and branch coverage have no points on
+  continuous assignments without a conditional operator; toggle coverage is not measured.
 - The Spike build used here raises an illegal-instruction trap for vector arithmetic with
   vstart != 0 (allowed by the vector specification), and its commit log has no line for a
   trapping instruction: vstart != 0 arithmetic and traps are checked against the reference
   model only, by the constrained-random tests, not against Spike.
 - Spike does not log scalar fflags, so the model-versus-Spike comparison checks vector FP flags
   only where Spike reports them.
+- Model versus Spike: the result element and the flags of vfredusum, vfwredusum, vfredmin and
+  vfredmax are not compared: the model follows the permute unit's documented tree order, Spike
+  its own order (``spike_model`` prints a waiver line per result).
 - The model's FP arithmetic was compared with the host FPU in four rounding modes; the RMM mode,
   which the host lacks, has directed checks only.
+- The ``pip_wb`` proof of ``make formal`` is bounded (depth 16), not k-induction: it needs the
+  result queues' occupancy, which ``pip_wb_resq`` does not show. ``pip_vrf_ctrl``'s registered
+  grant stage is not proved. ``pip_arb_age`` is proved at N = 5 and N = 8 only. ``make eqy``
+  (restructured counting cells against their earlier version) needs the repository's history
+  and is not part of CI.
+- Mutants M13 and M27 are waived (equivalent in the design, not provable at unit level; reasons
+  in ``dv/mutants/mutants.tsv``).
 
 Weaknesses found by review, not yet fixed
 -----------------------------------------
 
-- ``pip_top`` (about 850 lines) exceeds the coding standard's guide of about 600 lines per
+- ``pip_top`` (about 900 lines) exceeds the coding standard's guide of about 600 lines per
   module; it is mostly port lists and instance connections.
-- The bus-error event's address is the errored beat's address for reads and the burst's AWADDR
-  for writes, while the reference model reports the byte address of the first errored element;
-  the top-level scoreboard does not compare the address yet.
+- The bus-error address of a store with two errored write bursts: the RTL reports the first
+  errored B response in arrival order (B responses of different IDs may return in any order),
+  the model the first errored element in element order; the LSU bench accepts any address in the
+  errored burst's 16-beat block.
 - The VRF read arbiter grants as in two stages (logical port, then bank; now computed in one
   flat stage with the same grants): a request that loses at its port is not granted even when
   its bank is free.
 - Instruction field positions in the decoder are literals.
-- The writeback's stage before the VRF write (queue read, byte merge, age arbitration, SECDED
+- The writeback's stage before the VRF write (head select, age arbitration, select, SECDED
   encode) and the VALU's narrowing-clip stage 2 hold more than one 64-bit add's worth of logic;
-  synthesized alone they meet timing before placement (+969 ps and +764 ps register to
+  synthesized alone they meet timing before placement (+934 ps and +764 ps register to
   register, doc/units/syn.rst), which placement has not confirmed.
 - Tags in flight are unique only while ``SB_DEPTH <= IB_DEPTH``; Sensor-Hub sits at that limit.
+- The writeback's queue bodies are flop arrays with MBIST tied off; elaboration stops if one
+  would need a macro. The sequencer's metadata queue keeps FU_LAT + 2 entries, one more than its
+  loop needs (``pip_fifo`` takes no push into a full queue in the cycle it is popped).
+- ``pip_top_checker``'s X rules (``R_AXI_X``, ``R_HOST_X``, ``R_APB_X``) cannot fire in the
+  two-state simulator and have not been exercised.
 - The ``duplicates`` tool finds repeated blocks beyond port lists: the EG stepping of
   ``pip_lsu_ld`` and ``pip_lsu_st``, the bench harnesses of ``tb_harness`` and ``tb_lsu``, the
   directed-program scaffolding of the LSU bench's strided, fault-only-first and indexed tests,
-  and the address-pattern code of ``host_rand_seq`` and ``lsu_rand_seq``; they are to be factored
-  into shared modules and classes. ``host_rand_seq`` is one class of about 1,500 lines.
-- The verification sources (benches, agents, reference model, runner: about 38,000 lines) are
-  larger than the RTL (about 32,000 lines).
+  the address-pattern code of ``host_rand_seq`` and ``lsu_rand_seq``, and the range helpers of
+  ``cl_sb`` and ``perm_sb``; they are to be factored into shared modules and classes.
+  ``host_rand_seq`` is one class of about 1,500 lines.
+- The verification sources (benches, agents, reference model, runner) are larger than the RTL.
 - The FP units check an invalid ``frm`` (5 .. 7) and the FP16 operation shapes only by
   assertions; the decoder keeps both from reaching them.
-- The scalar port's divide latency (the wait behind the vector element in progress) is checked
-  at the top level against a time-out only; the unit bench checks a bound of twice the unit's
-  own latency.
-- The sequencer-with-cluster bench (``seq_cluster``) answers hazard checks with an exact-word
-  model (no WAR), and its ARITH1 lane responses have no element-level reference.
-- The top-level host driver commits a fault-only-first load after its TRIM without flushing
-  the younger instructions dispatched with the old vl (doc/host-interface.rst "Resolution");
-  every snapshot is self-consistent, so the RTL and the model agree, but that host rule is not
-  exercised at the top level.
-- ``o_quiesce_ack`` could rise for one cycle while a dispatch accepted in the request's first
-  cycle entered the IB; fixed in ``pip_hif`` and its bench's reference, but no test makes that
-  cycle on purpose.
+- ``clkgate`` does not read the gated lane-cycle and unit-cycle counters (``CG_LANE_GATED``,
+  ``CG_UNIT_GATED``).
+- Two stimulus-gap entries of the test plan's list of cover-point bins not hit are broad
+  patterns (scalar operation x rounding mode, ARITH2 x vstart), so a new gap in those crosses
+  would pass unnoticed.
+- ``sensor_hub/seq_cluster/a1_scalar``'s coverage check (fflags bit 2 raised) depends on the
+  instruction mix of its seed's timing.
