@@ -19,23 +19,30 @@ continuations of a reason, is an error.
 Failing tests
 -------------
 
-- ``edge_dsp/top_vpu/bench_chain_vmul`` -- the chained vle32/vmul.vx/vse32 loop starts its
-  consumer up to 7 cycles after the load's first EG write (target at most 3) at 0.88 of the
-  port bound: the scoreboard is full in the loop, and a store frees its entry only at its last
-  write response, so from iteration 22 on the vmul.vx is issued after that write. The vfmul.vf
-  and vadd.vx loops start in 2 cycles.
+- ``*/top_vpu/clkgate`` -- the test expects the previous reset value of ``LANE_CG`` (EN = 0,
+  gates closing only while quiesced); the control block now resets EN to all ones and closes an
+  idle lane's gate without a quiesce (doc/registers.rst). The test is to be rewritten against
+  the current register map and read the gated-cycle counters.
+- ``edge_dsp/top_vpu/ctrl`` -- stimulus check: with the AXI R and B channels registered at the LSU's
+  port (one cycle more of read latency) the test's reads fill 7 of the read-latency histogram's 8
+  buckets ("the histogram check is incomplete"); the test does not force a latency for each
+  bucket. No mismatch of a counter or register.
+- ``edge_dsp/top_vpu/bench_perm`` -- vslideup.vx at LMUL 8 reaches 0.889 EG per cycle (target
+  0.9; the other slides meet it) and vcompress.vm with vta = 0 0.400 (target 0.5): the tail steps
+  after the pass take their own cycles.
+- ``edge_dsp/top_vpu/bench_red`` -- vfredosum.vs FP32 at LMUL 8, vl 128 takes 5.102 cycles per
+  element (target at most 5): 5 cycles per element plus the fixed start and end of the
+  instruction. vfredusum and vredsum meet their targets.
 - ``edge_dsp/top_vpu/bench_stride`` -- strided accesses move one element per narrow transfer
   (not coalesced per beat): vlse32 0.571 and vsse32 0.190 elements per cycle against 3.
 - ``edge_dsp/top_vpu/bench_index`` -- indexed accesses are not coalesced and read their indices
   only once every older instruction has retired: vluxei32 0.267, vsuxei32 0.143 elements per
   cycle against 0.5; 147 cycles from the index writer's first EG write to the first index read
   against 3.
-- ``*/perm/throughput`` -- the permute unit bench checks the throughput of the previous permute
-  specification (8 result credits, FP reductions in element order); the unit now has 12 credits
-  and the tree-ordered FP reductions. The bench is to be rewritten from the current
-  specification.
-- ``*/perm/latency`` -- as ``throughput``: the expected FP reduction times are those of the
-  previous specification.
+- ``*/perm/latency`` -- the permute unit bench checks the latencies of the previous permute
+  specification (FP reductions in element order on one private FMA); the unit now runs the
+  tree-ordered FP reductions of the current specification. The bench is to be rewritten from
+  it.
 - ``*/perm/random_s1`` -- the bench's step plan of vcompress follows the previous
   specification (the tail now starts at the first word the pass left unwritten, from the packed
   count), so its step checks fail; no data mismatch is reported.
@@ -44,6 +51,15 @@ Failing tests
 - ``*/perm/random_s4`` -- as ``random_s1``.
 - ``*/perm/reset`` -- as ``random_s1``.
 - ``*/perm/dec_ranges`` -- as ``random_s1``.
+- ``sensor_hub/top_vpu/rand_elem_mix`` -- bus-error address of a store: the RTL reports the first
+  strobed byte of the errored burst (AXI's response covers the whole burst, the LSU
+  specification's rule), the model the first element whose own bytes lie in the error range
+  (0x...3ec against 0x...3f0 in this run); the model has no burst boundaries. One of the two is
+  to change so that both follow the LSU specification's definition.
+- ``edge_dsp/lsu/buserr_rw`` -- the LSU bench expects a load's bus-error event before its
+  completion; the load check that finds the first errored element scans the errored beat's
+  elements and reports up to DB + 2 cycles after the beat, which can follow the completion, so
+  the bench sees an event of an instruction it has already retired.
 - ``sensor_hub/mutants/M06`` -- survives: the reset value of the IB entries' wrap bits is
   equivalent in the design by inspection (a wrap bit is read only with its entry's valid bit,
   which resets), but the sby miter of pip_hif did not end within 15 minutes, so it is not proved.
@@ -57,14 +73,11 @@ Failing tests
 Missed targets
 --------------
 
-- Chained vle32/vmul.vx/vse32 loop at Edge-DSP: 7 cycles from the load's first EG write to the
-  consumer's first read request (target at most 3), 0.88 of the port bound (``make test``,
-  ``top_vpu/bench_chain_vmul``); see its item above. vfmul.vf and vadd.vx consumers: 2 cycles.
+- Permute rates (``bench_perm``) and the ordered FP sum (``bench_red``): see their items above.
 - Strided and indexed accesses at memory rate (``bench_stride``, ``bench_index``): not coalesced;
   see their items above.
 - vcompress.vm at LMUL 8 below 0.5 EG per cycle when few elements are selected (0.47 with none
-  selected, and 0.47 with vta = 0 and half selected, measured by the permute unit's designer on
-  the unit alone): the tail steps after the pass take their own cycles.
+  selected, measured by the permute unit's designer on the unit alone).
 - Area: Sensor-Hub ``pip_top`` is far above its 350,000-cell target and Edge-DSP above 700,000
   (see the ``pip_top`` figure in doc/units/syn.rst, ``make synth CONFIG=sensor_hub``). Units at
   Sensor-Hub after this round (``make synth CONFIG=sensor_hub SYN_TOP=<unit>``): ``pip_wb``
@@ -100,10 +113,6 @@ Features not yet built
 - Strided and indexed accesses are not coalesced: every element is its own narrow single-beat
   transfer; indexed accesses read their index register only once every older instruction has
   retired, not once every older writer of the index register has written it.
-- Stores complete (and free their scoreboard entry) only at their last write response; with a
-  full scoreboard this delays the next consumer (``bench_chain_vmul``). Completing a store once
-  its VRF reads are done, with the LSU keeping the write response for the ordering rules, is
-  proposed in doc/units/sched.rst.
 - Segment loads and stores: next release; specified (doc/units/lsu.rst) and executed by the
   model, checked against Spike by ``spike_model``; not built in the RTL, where their encodings
   resolve as illegal.

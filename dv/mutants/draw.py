@@ -293,7 +293,8 @@ BENCHES = {
     "sched": {"": "sched"}, "seq": {"": "seq"}, "valu": {"": "valu"}, "vrf": {"": "vrf"},
     "wb": {"": "wb"},
 }
-TOP_TESTS = "directed,rand_s1,rand_mem,axi_errors,ordering,quiesce,ctrl,clkgate,rand_cluster_mix"
+# ctrl and clkgate are not among them: both fail on the unmutated tree (known issues).
+TOP_TESTS = "directed,rand_s1,rand_mem,axi_errors,ordering,quiesce,rand_cluster_mix"
 # The permute unit's mutants run the top-level permute tests: the unit bench (dv/tests/perm)
 # checks the previous permute specification and fails on the unmutated tree (known issues).
 PERM_TOP_TESTS = "rand_perm,rand_perm_mix,perm_ecc"
