@@ -60,6 +60,13 @@ Failing tests
   completion; the load check that finds the first errored element scans the errored beat's
   elements and reports up to DB + 2 cycles after the beat, which can follow the completion, so
   the bench sees an event of an instruction it has already retired.
+- ``edge_dsp/coverage/cover_points`` -- 2,760 of 3,265 cover-point bins hit; 95 bins not hit are
+  not in the test plan's list of bins not hit with a reason (crosses of ARITH1 operations with
+  LMUL and of scalar-port operations with their format at Edge-DSP, which the Sensor-Hub list
+  did not need). Line and branch coverage of every unit is above 90%.
+- ``sensor_hub/coverage/cover_points`` -- 2,752 of 3,265 bins hit; 5 bins not hit are not in the
+  test plan's list (vstart x one VALU operation, four scalar-port operation x format crosses):
+  the merged tests' instruction mix moved. Line and branch coverage of every unit is above 90%.
 - ``sensor_hub/mutants/M06`` -- survives: the reset value of the IB entries' wrap bits is
   equivalent in the design by inspection (a wrap bit is read only with its entry's valid bit,
   which resets), but the sby miter of pip_hif did not end within 15 minutes, so it is not proved.
@@ -100,8 +107,9 @@ Missed targets
   test exists yet: the top-level bench compares VRF writes through probes bound into
   ``pip_wb`` and ``pip_vrf_ctrl``, which a netlist does not have; a probe-free mode checking
   completions and the memory image is needed.
-- Coverage at Edge-DSP: the figures of doc/test-plan.rst "Coverage" are Sensor-Hub's; the
-  Edge-DSP figures come from the CI run only.
+- Coverage data files of size zero: in one ``make lint test elab coverage formal mutants`` run
+  of the merged tree (8 cores), 153 tests left an empty ``.cov.dat``; ``make coverage`` reran them
+  and then reported the figures of doc/test-plan.rst. The cause is not traced.
 - CI time: see doc/test-plan.rst "CI run time" for the figure of the last ``.ci/run``; the aim
   is 30 minutes on 8 cores. ``make mutants`` alone costs about 8,000 CPU seconds (five mutants
   rebuild the top-level bench, twelve the LSU bench); building all mutants of one bench behind
