@@ -483,11 +483,9 @@ With the extra seeds above added, ARITH2 operation x SEW reaches 96, operation x
 Throughput benchmarks and the checks added with them
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Run: ``python3 dv/run_tests.py --bench top_vpu --config edge_dsp`` with the tests
-``bench_*``, ``flush_random``, ``xlate_faults``, ``rand_index``, ``rand_sreq``, ``quiesce_disp``,
-``rand_fof_flush``, ``axi_errors``, ``clkgate`` and ``rand_div``, on the RTL of the main line
-before the throughput work of the other units landed. Figures at Edge-DSP (``BENCH`` lines; a
-missed target fails its test):
+Run: ``make -k -j8 lint test elab coverage formal mutants`` on the merged tree (all units'
+throughput work included), Edge-DSP ``top_vpu`` tests; the figures are the ``BENCH`` lines of
+the benchmarks (a missed target fails its test):
 
 ======================================================= ========== ==========
 figure                                                  measured   target
@@ -496,32 +494,33 @@ chain, vfmul.vf consumer: port fraction                 0.941      >= 0.75
 chain, vfmul.vf: first EG write to consumer read        2 cycles   <= 3
 chain, vadd.vx consumer: port fraction                  0.941      >= 0.75
 chain, vadd.vx: first EG write to consumer read         2 cycles   <= 3
-chain, vmul.vx consumer: port fraction                  0.880      >= 0.75
-chain, vmul.vx: first EG write to consumer read         7 cycles   <= 3
-vslidedown.vx LMUL 8, EG per cycle                      0.667      >= 0.9
-vslideup.vx LMUL 8, EG per cycle                        0.667      >= 0.9
-vslide1up.vx LMUL 8, EG per cycle                       0.667      >= 0.9
-vslide1down.vx LMUL 8, EG per cycle                     0.667      >= 0.9
-vcompress.vm LMUL 8, tail agnostic, source EG per cycle 0.372      >= 0.5
-vcompress.vm LMUL 8, tail undisturbed                   0.267      >= 0.5
+chain, vmul.vx consumer: port fraction                  0.941      >= 0.75
+chain, vmul.vx: first EG write to consumer read         2 cycles   <= 3
+vslidedown.vx LMUL 8, EG per cycle                      0.941      >= 0.9
+vslideup.vx LMUL 8, EG per cycle                        0.889      >= 0.9
+vslide1up.vx LMUL 8, EG per cycle                       0.941      >= 0.9
+vslide1down.vx LMUL 8, EG per cycle                     0.941      >= 0.9
+vcompress.vm LMUL 8, tail agnostic, source EG per cycle 0.593      >= 0.5
+vcompress.vm LMUL 8, tail undisturbed                   0.400      >= 0.5
 vrgather.vv LMUL 1, EG per cycle                        0.333      >= 0.333
-vfredusum.vs FP32 LMUL 8 vl 128, issue to result        799 cycles <= 80
-vfredosum.vs same shape, cycles per element             6.24       <= 5
-vredsum.vs SEW 32 LMUL 8, issue to result               37 cycles  <= 32
-vlse32.v LMUL 8 stride 8 B, elements per cycle          0.571      >= 3
-vsse32.v LMUL 8 stride 8 B, elements per cycle          0.190      >= 3
-vluxei32.v LMUL 4 one page, elements per cycle          0.267      >= 0.5
-vsuxei32.v LMUL 4 one page, elements per cycle          0.143      >= 0.5
-index writer's first EG write to first index read       147 cycles <= 3
+vfredusum.vs FP32 LMUL 8 vl 128, issue to result        68 cycles  <= 80
+vfredosum.vs same shape, cycles per element             5.102      <= 5
+vredsum.vs SEW 32 LMUL 8, issue to result               32 cycles  <= 32
+vlse32.v LMUL 8 stride 8 B, elements per cycle          0.558      >= 3
+vsse32.v LMUL 8 stride 8 B, elements per cycle          0.186      >= 3
+vluxei32.v LMUL 4 one page, elements per cycle          0.263      >= 0.5
+vsuxei32.v LMUL 4 one page, elements per cycle          0.141      >= 0.5
+index writer's first EG write to first index read       150 cycles <= 3
 vmacc.vv / vfmacc.vv bank-conflict cycles per micro-op  0.008      <= 0.008
 ======================================================= ========== ==========
 
-In every steady-state iteration of the vfmul.vf and vadd.vx loops the consumer was issued before
-its load's first EG write (24 of 24), in the vmul.vx loop in 18 of 24. The earlier figure
-"not measured" of the vfmul.vf loop came from the read-request probe, which then reported the
-requests of ARITH0 only. The index reads start only after the writer retired, as the LSU does
-today (listed in :doc:`known-issues`); the slides reach 8 tokens per 12 cycles, the PERM credit
-loop's bound.
+Before the permute unit's and the writeback's throughput work (main line of the start of this
+round): slides 0.667, vcompress 0.372 / 0.267, vfredusum 799 cycles, vfredosum 6.24 per element,
+vredsum 37 cycles, and the vmul.vx loop 7 cycles at 0.880 (its consumer was issued after the
+load's first write in 6 of 24 iterations).
+The earlier figure "not measured" of the vfmul.vf loop came from the read-request probe, which
+then reported the requests of ARITH0 only. The index reads start only after the writer retired,
+as the LSU does today (listed in :doc:`known-issues`).
 
 Checks of the same run: ``flush_random`` made ``flush_load`` 17 times, ``rand_index``
 ``dup_store`` 5 times, ``rand_sreq`` ``sreq_mid`` 36 times and checked 12 scalar divides and
