@@ -110,10 +110,13 @@ Missed targets
 - Coverage data files of size zero: in one ``make lint test elab coverage formal mutants`` run
   of the merged tree (8 cores), 153 tests left an empty ``.cov.dat``; ``make coverage`` reran them
   and then reported the figures of doc/test-plan.rst. The cause is not traced.
-- CI time: see doc/test-plan.rst "CI run time" for the figure of the last ``.ci/run``; the aim
-  is 30 minutes on 8 cores. ``make mutants`` alone costs about 8,000 CPU seconds (five mutants
-  rebuild the top-level bench, twelve the LSU bench); building all mutants of one bench behind
-  run-time switches is not built.
+- CI time: no complete run of the six targets was measured (doc/test-plan.rst "CI run time":
+  37 minutes wall when the mutant runs were stopped after 18 of 30). The aim is 30 minutes on 8
+  cores and the limit 120 on 2 cores; ``make mutants`` alone costs about 8,000 CPU seconds (five
+  mutants rebuild the top-level bench, twelve the LSU bench), so the limit on 2 cores is expected
+  to be exceeded; building all mutants of one bench behind run-time switches is not built.
+- Mutants M07, M16, M17 and M23 (top-level tests) have no recorded outcome: their runs were
+  stopped with the others before they started.
 
 Features not yet built
 ----------------------

@@ -936,9 +936,17 @@ test have not run with the corrected checker yet.
 CI run time
 -----------
 
-CI (``.ci/run``) runs ``make -k -j$(nproc) lint test elab`` on both configurations. The
-requirements aim at ten minutes; the figures below say where the time goes and what was done
-about it. Every test of every ``tests.list`` still runs, from random initial state
+CI (``.ci/run``) runs ``make -k -j$(nproc) lint test elab coverage formal mutants`` on both
+configurations; the aim is 30 minutes on 8 cores, the limit 120 minutes on 2 cores. The one run
+of the merged tree with all six targets (``make -k -j8 lint test elab coverage formal mutants``
+in a fresh clone, 8 cores shared with one synthesis and other test runs) had spent 37 min wall
+(172 min user CPU) when its mutant runs were stopped after 18 of 30 mutants to free the machine
+for the tests: a complete figure does not exist yet. The test runner's builds now carry line
+coverage (the simulation runs about 1.1 to 2.2 times longer, the top-level compile about 1.6
+times) and ``make mutants`` adds about 8,000 CPU seconds (five top-level and twelve LSU bench
+builds), so the full suite is expected above the 30-minute aim on 8 cores and above the 120-minute
+limit on 2 cores; compiling all mutants of one bench into one build is the next step (listed).
+The figures below are those of the three-target suite and say where the time goes. Every test of every ``tests.list`` still runs, from random initial state
 (``--x-initial unique --x-assign unique``, ``+verilator+rand+reset+2``) with assertions on.
 
 How the runner spends the machine (``dv/run_tests.py``). Each bench build is a Verilator run
