@@ -232,7 +232,13 @@ paths inside the block kept about 400 ps. The VRF arbitration and hazard paths o
 and 3, which fail as unit ports, passed inside pip_top with more than 400 ps.
 
 pip_top of the current RTL (with the shared cluster and the permute unit) has no figures yet at
-either configuration; see "What was run and what was not".
+either configuration; see "What was run and what was not". ``make synth`` now keeps the unit
+modules (``SYNTH_HIERARCHICAL``, keep size 2,000 NAND2 equivalents) and prints cells, flops and
+area per unit instance (``synth: pip_top unit <instance> ...`` lines); checked on ``pip_dec``
+alone (``make synth CONFIG=sensor_hub SYN_TOP=pip_dec SYNTH_MINIMUM_KEEP_SIZE=100``: 2,963
+cells, of them 1,026 at its top level and 806 in ``u_chk``; flat it had 1,975).
+``make synth CONFIG=sensor_hub`` of the merged tree was started and had not finished its Yosys
+step after more than 35 minutes, on 8 cores shared with a full test run, when this round ended.
 
 Findings
 --------

@@ -123,10 +123,19 @@ The unit bench `lsu/perf` (`make test`) measures the same vle32 stream on the LS
 Edge-DSP; 33% at Sensor-Hub, whose 16-beat read data buffer limits it against a 40-cycle
 memory (the requirements set no Sensor-Hub figure).
 
-Timing at 500 MHz on ASAP7 is not signed off: `pip_top` has no current post-synthesis figure
-(`make synth` did not complete at either configuration on the shared machine); the units were
-synthesized alone (`make synth SYN_TOP=<unit>`, before placement) and show no failing
-register-to-register path. Layout (`make pnr`) has not been run. See doc/units/syn.rst and
+Coverage (`make coverage`, both configurations): lines 98.9% and branches 98.0% (Edge-DSP),
+98.9% and 97.9% (Sensor-Hub), every unit above 90%; cover-point bins 2,760 and 2,752 of 3,265 hit,
+the bins not hit listed with their reasons in doc/test-plan.rst apart from 95 (Edge-DSP) and 5
+(Sensor-Hub), which are listed as known issues. `make formal`: 20 SymbiYosys proofs pass (common
+cells and the VRF arbiter by k-induction, the writeback's allocation and credits bounded at depth
+16). `make mutants`: 30 planted faults in copies of the RTL; of those recorded, the survivors
+without a test are listed as known issues.
+
+Area and timing on ASAP7 are not signed off. Units at Sensor-Hub (`make synth CONFIG=sensor_hub
+SYN_TOP=<unit>`, before placement): pip_wb 45,085 cells (73,862 before), pip_seq 34,239 (three
+instances), pip_lsu 114,357, pip_hif 30,801, pip_perm 101,565, pip_cluster_lane 83,566 (two
+instances); the Sensor-Hub target for pip_top is 350,000. `pip_top` has no current
+post-synthesis figure, and layout (`make pnr`) has not been run. See doc/units/syn.rst and
 doc/known-issues.rst.
 
 ## Documents
