@@ -126,7 +126,7 @@ memory (the requirements set no Sensor-Hub figure).
 Coverage (`make coverage`, both configurations): lines 98.9% and branches 98.0% (Edge-DSP),
 98.9% and 97.9% (Sensor-Hub), every unit above 90%; cover-point bins 2,760 and 2,752 of 3,265 hit,
 the bins not hit listed with their reasons in doc/test-plan.rst apart from 95 (Edge-DSP) and 5
-(Sensor-Hub), which are listed as known issues. `make formal`: 20 SymbiYosys proofs pass (common
+(Sensor-Hub), which are listed as known issues. `make formal`: 17 SymbiYosys proofs pass (common
 cells and the VRF arbiter by k-induction, the writeback's allocation and credits bounded at depth
 16). `make mutants`: 30 planted faults in copies of the RTL; of those recorded, the survivors
 without a test are listed as known issues.
