@@ -108,8 +108,9 @@ Missed targets
   ``pip_wb`` and ``pip_vrf_ctrl``, which a netlist does not have; a probe-free mode checking
   completions and the memory image is needed.
 - Coverage data files of size zero: in one ``make lint test elab coverage formal mutants`` run
-  of the merged tree (8 cores), 153 tests left an empty ``.cov.dat``; ``make coverage`` reran them
-  and then reported the figures of doc/test-plan.rst. The cause is not traced.
+  of the merged tree (8 cores), 153 tests left an empty ``.cov.dat``; ``make coverage`` now
+  treats an empty file as missing data and runs the test again (it then reported the figures of
+  the README). The cause is not traced.
 - CI time: no complete run of the six targets was measured (doc/test-plan.rst "CI run time":
   37 minutes wall when the mutant runs were stopped after 18 of 30). The aim is 30 minutes on 8
   cores and the limit 120 on 2 cores; ``make mutants`` alone costs about 8,000 CPU seconds (five

@@ -103,11 +103,13 @@ def excluded(path, globs):
 
 
 def data_state(cfg, bench, test, build_dir):
-    """The test's data file if it is newer than its bench's last build, else None."""
+    """The test's data file if it is newer than its bench's last build and not empty, else
+    None (an empty file holds no data: the test runs again)."""
     out = build_dir / cfg / bench
     dat = out / f"{test}{rt.COV_SUFFIX}"
     log = out / "build.log"
-    if dat.is_file() and log.is_file() and dat.stat().st_mtime >= log.stat().st_mtime:
+    if (dat.is_file() and log.is_file() and dat.stat().st_size > 0 and
+            dat.stat().st_mtime >= log.stat().st_mtime):
         return dat
     return None
 
