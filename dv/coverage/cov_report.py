@@ -103,13 +103,17 @@ def excluded(path, globs):
 
 
 def data_state(cfg, bench, test, build_dir):
-    """The test's data file if it is newer than its bench's last build and not empty, else
-    None (an empty file holds no data: the test runs again)."""
+    """The test's data file if it is newer than its bench's simulator and not empty, else
+    None (an empty file holds no data: the test runs again). The simulator's time, not the build
+    log's: a build found up to date rewrites its log but not the simulator, and must not make the
+    data of the other tests stale."""
     out = build_dir / cfg / bench
     dat = out / f"{test}{rt.COV_SUFFIX}"
-    log = out / "build.log"
-    if (dat.is_file() and log.is_file() and dat.stat().st_size > 0 and
-            dat.stat().st_mtime >= log.stat().st_mtime):
+    sim = out / "obj" / rt.EXE
+    if not sim.is_file():
+        sim = out / "build.log"  # a build that runs its tests on another build's simulator
+    if (dat.is_file() and sim.is_file() and dat.stat().st_size > 0 and
+            dat.stat().st_mtime >= sim.stat().st_mtime):
         return dat
     return None
 
