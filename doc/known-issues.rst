@@ -85,8 +85,9 @@ Missed targets
   see their items above.
 - vcompress.vm at LMUL 8 below 0.5 EG per cycle when few elements are selected (0.47 with none
   selected, measured by the permute unit's designer on the unit alone).
-- Area: Sensor-Hub ``pip_top`` is far above its 350,000-cell target and Edge-DSP above 700,000
-  (see the ``pip_top`` figure in doc/units/syn.rst, ``make synth CONFIG=sensor_hub``). Units at
+- Area: Sensor-Hub ``pip_top`` has 801,254 cells (hierarchical synthesis, ``make synth
+  CONFIG=sensor_hub``) against its 350,000-cell target; Edge-DSP (target 700,000) was not
+  synthesized. Units at
   Sensor-Hub after this round (``make synth CONFIG=sensor_hub SYN_TOP=<unit>``): ``pip_wb``
   45,085 (was 73,862), ``pip_seq`` 34,239 (was 37,540, three instances), ``pip_lsu`` 114,357
   (was 116,848), ``pip_hif`` 30,801 (was 31,185), ``pip_perm`` 101,565 (was 83,692: NLANES
@@ -94,7 +95,10 @@ Missed targets
   the next step), ``pip_cluster_lane`` 83,566 (two instances). Storage not yet sized: the LSU's
   read table addresses and 4-entry stage queues, the IB records (need port-type changes), the
   sequencers' result-stage mask shifters.
-- Timing at 500 MHz is not signed off. Units synthesized alone at Sensor-Hub (slow corner,
+- Timing at 500 MHz is not signed off. Sensor-Hub ``pip_top`` before placement (``make synth
+  CONFIG=sensor_hub``): -436 ps at the slow corner, TNS -140,546 ps, register to register inside
+  ``pip_perm``: the FP reduction engine drives the next level's adder requests straight from the
+  results into the first stage of its adder-only ``pip_fma`` instances. Units synthesized alone at Sensor-Hub (slow corner,
   before placement, 40% port budgets): ``pip_sched`` hazard request to ``o_hz_ok`` -221 ps (port
   to port, judged in ``pip_top``; the look-ahead answer is not built), ``pip_cluster_lane``
   -108 ps from the registered scalar slot select (input to register), ``pip_lsu`` -133 ps from

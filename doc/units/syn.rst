@@ -237,8 +237,49 @@ modules (``SYNTH_HIERARCHICAL``, keep size 2,000 NAND2 equivalents) and prints c
 area per unit instance (``synth: pip_top unit <instance> ...`` lines); checked on ``pip_dec``
 alone (``make synth CONFIG=sensor_hub SYN_TOP=pip_dec SYNTH_MINIMUM_KEEP_SIZE=100``: 2,963
 cells, of them 1,026 at its top level and 806 in ``u_chk``; flat it had 1,975).
-``make synth CONFIG=sensor_hub`` of the merged tree was started and had not finished its Yosys
-step after more than 35 minutes, on 8 cores shared with a full test run, when this round ended.
+
+
+Sensor-Hub ``pip_top`` of the current RTL (``make synth CONFIG=sensor_hub``, hierarchical,
+49 minutes wall, Yosys 46 minutes and 2.3 GB peak, on 8 cores shared with a test run):
+
+============ ======== ======= ======== ======= ======= ======= ======= ======= ========
+config       cells    flops   area     WC      BC      WC      WC      WC      WC
+                              um^2     worst   worst   reg-reg in-reg  reg-out in-out
+============ ======== ======= ======== ======= ======= ======= ======= ======= ========
+Sensor-Hub   801,254  82,375  102,873  -436    257     -436    140     470     162
+============ ======== ======= ======== ======= ======= ======= ======= ======= ========
+
+WC TNS -140,546 ps; hold before CTS +24 ps (WC) and -12 ps (BC). The failing paths are all
+register to register inside ``pip_perm``: from a register of the FP reduction engine
+(``u_perm/u_fred``) into the first stage of its adder-only ``pip_fma`` instances (``u_add.u_core64``
+``sh1_r``, ``e_top1_r``): the engine drives the next level's requests straight from the results
+so that a level costs 5 cycles, which puts its operand selection in front of the FMA's own first
+stage. The other classes pass. Cells per unit instance (kept hierarchy; the hierarchical netlist
+is larger than a flat one, which optimizes across module boundaries: the flat run of the issue
+gave 651,440 cells on the RTL before this round):
+
+================================ ======== ======= ========
+instance                         cells    flops   um^2
+================================ ======== ======= ========
+u_perm                           159,631  11,962  20,242
+u_lsu                            118,826  16,197  15,621
+g_lane[i].u_lane.u_cluster_lane  112,043   5,835  13,833  (x2)
+u_wb                              44,408   7,997   6,421
+u_cluster_top.u_seq_a2            38,051   6,570   5,234
+u_cluster_top.u_seq_a1            36,139   6,175   4,963
+u_seq_a0                          35,212   5,839   4,750
+u_hif                             31,016   4,168   3,874
+g_lane[i].u_lane.u_vrf_slice      22,416   2,892   2,814  (x2)
+u_ctrl                            13,513   2,506   2,038
+g_lane[i].u_lane.u_valu_lane      11,118     349   1,194  (x2)
+u_vrf_ctrl                         9,058     466   1,025
+u_sched (issue, sb, six hz)       18,083   1,372   2,186
+u_cluster_top.u_sport              3,340     774     513
+u_dec                              2,095     185     256
+================================ ======== ======= ========
+
+In ``pip_cluster_lane``: ``u_imul`` 37,107 cells, ``u_fma.u_core64`` 33,052, ``u_fma.u_core32``
+9,997, the divider 17,504, the FP miscellaneous unit 10,254.
 
 Findings
 --------

@@ -134,8 +134,11 @@ without a test are listed as known issues.
 Area and timing on ASAP7 are not signed off. Units at Sensor-Hub (`make synth CONFIG=sensor_hub
 SYN_TOP=<unit>`, before placement): pip_wb 45,085 cells (73,862 before), pip_seq 34,239 (three
 instances), pip_lsu 114,357, pip_hif 30,801, pip_perm 101,565, pip_cluster_lane 83,566 (two
-instances); the Sensor-Hub target for pip_top is 350,000. `pip_top` has no current
-post-synthesis figure, and layout (`make pnr`) has not been run. See doc/units/syn.rst and
+instances); the Sensor-Hub target for pip_top is 350,000. Sensor-Hub pip_top (`make synth
+CONFIG=sensor_hub`, hierarchical, before placement): 801,254 cells, 82,375 flops, 102,873 um^2;
+worst setup slack -436 ps at the slow corner (register to register in the permute unit's FP
+reduction engine), +257 ps at the fast corner. Edge-DSP pip_top was not synthesized, and layout
+(`make pnr`) has not been run. See doc/units/syn.rst and
 doc/known-issues.rst.
 
 ## Documents
