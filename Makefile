@@ -60,8 +60,9 @@ lint-format:
 # in make's jobserver) runs its Verilator runs, C++ compiles and tests in make's job slots, so
 # make -jN runs them beside the lint and elab jobs.
 test: traces
+	@rm -f $(BUILD)/test.summary
 	+python3 dv/run_tests.py --build-dir $(BUILD) --timeout $(TIMEOUT) $(CONFIG:%=--config %) \
-	  $(BENCH:%=--bench '%')
+	  $(BENCH:%=--bench '%') --summary $(BUILD)/test.summary
 
 # A wire left undriven is read as 'x by read_slang; after flatten it shows as a module-level
 # connection to an x constant.

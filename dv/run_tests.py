@@ -54,9 +54,12 @@ VERILATOR_FLAGS = [
     "--cc", "--exe", "--main", "--timing", "--assert", "-Wall", "--x-initial", "unique",
     "--x-assign", "unique", "-O3", "-CFLAGS", f"-I{ROOT}", "--quiet-stats",
 ]
-# C++ optimization of the Verilator output (make variables of verilated.mk). A bench's own
-# -CFLAGS in its tb.f come later on the compiler's command line and take precedence.
-MAKE_VARS = ["OPT_FAST=-O2"]
+# C++ optimization of the Verilator output and of the benches' own C++ (make variables of
+# verilated.mk): -O1 for the per-cycle code, -O0 for construction and initial values. The
+# compile is most of a build's CPU time, the test runs a small part of the suite's
+# (doc/test-plan.rst, "CI run time"). A bench's own -CFLAGS in its tb.f come later on the
+# compiler's command line and take precedence, so no tb.f sets an optimization level.
+MAKE_VARS = ["OPT_FAST=-O1", "OPT_SLOW=-O0"]
 EXE = "sim"
 # Line and branch coverage (doc/test-plan.rst, "Coverage"): every build is instrumented with
 # --coverage-line, restricted by dv/coverage/coverage.vlt (the target's one exclusion file),
@@ -564,6 +567,7 @@ def main():
                         help="job slots when not run by make -jN (default: all CPUs)")
     parser.add_argument("--build-dir", default="build", help="output folder (default: build)")
     parser.add_argument("--list", action="store_true", help="print the test ids and stop")
+    parser.add_argument("--summary", help="also write the last line to this file (.ci/run reads it)")
     mut = parser.add_argument_group("mutant runs (dv/mutants/run.py)")
     mut.add_argument("--src-root", help="run Verilator in this copy of the tree (its rtl/ holds "
                      "a planted fault; dv/ and lint/ link to the repository)")
@@ -754,6 +758,8 @@ def main():
         if not any(fnmatch.fnmatchcase(tid, pattern) for tid in all_ids):
             print(f"listed in known issues but no such test: {pattern}")
     print(f"{passed} passed, {failed} failed")
+    if opts.summary:
+        Path(opts.summary).write_text(f"{passed} passed, {failed} failed\n")
     return 1 if failed or errors or not selected else 0
 
 

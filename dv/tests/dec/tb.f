@@ -1,5 +1,4 @@
 --top-module tb_dec
--CFLAGS -O2
 -CFLAGS -frounding-math
 dv/tests/dec/dec.vlt
 dv/model/pip_model_dpi_pkg.sv

@@ -1,5 +1,4 @@
 --top-module tb_fma
--CFLAGS -O2
 -CFLAGS -frounding-math
 dv/model/pip_model_dpi_pkg.sv
 dv/model/pip_model_fu_pkg.sv

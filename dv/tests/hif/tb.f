@@ -1,5 +1,4 @@
 --top-module tb_hif
--CFLAGS -O2
 -CFLAGS -frounding-math
 dv/tests/hif/hif.vlt
 dv/model/pip_model_dpi_pkg.sv

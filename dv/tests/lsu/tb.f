@@ -1,6 +1,5 @@
 --top-module tb_lsu
 dv/tests/lsu/lsu.vlt
--CFLAGS -O2
 -CFLAGS -frounding-math
 dv/model/pip_model_dpi_pkg.sv
 dv/tb/tb_clk_if.sv

@@ -1,5 +1,4 @@
 --top-module tb_model_dpi
--CFLAGS -O2
 -CFLAGS -frounding-math
 -CFLAGS -DPIP_MODEL_DPI_TEST
 dv/model/pip_model_dpi_pkg.sv

@@ -1,5 +1,4 @@
 --top-module tb_sched
--CFLAGS -O2
 -CFLAGS -frounding-math
 dv/tests/sched/sched.vlt
 dv/model/pip_model_dpi_pkg.sv

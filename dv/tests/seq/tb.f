@@ -1,5 +1,4 @@
 --top-module tb_seq
--CFLAGS -O2
 -CFLAGS -frounding-math
 dv/model/pip_model_dpi_pkg.sv
 dv/tests/seq/seq_if.sv

@@ -1,5 +1,4 @@
 --top-module tb_valu
--CFLAGS -O2
 -CFLAGS -frounding-math
 dv/model/pip_model_dpi_pkg.sv
 dv/tests/valu/valu_if.sv
