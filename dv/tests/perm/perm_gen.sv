@@ -214,17 +214,12 @@ class perm_gen extends seq_gen;
   // magnitudes (sums round and cancel), and zeros, infinities, quiet and signalling NaNs,
   // subnormals, the largest finite values and random bit patterns.
   function logic [63:0] fp_value(int sew);
-    int eb;
-    int mb;
-    int bias;
-    logic [63:0] s;
+    int eb = (sew == 3) ? 11 : 8;
+    int mb = (sew == 3) ? 52 : 23;
+    int bias = (1 << (eb - 1)) - 1;
+    logic [63:0] s = 64'($urandom_range(1));
+    logic [63:0] m = {$urandom(), $urandom()} & ((64'd1 << mb) - 1);
     logic [63:0] e;
-    logic [63:0] m;
-    eb = (sew == 3) ? 11 : 8;
-    mb = (sew == 3) ? 52 : 23;
-    bias = (1 << (eb - 1)) - 1;
-    s = 64'($urandom_range(1));
-    m = {$urandom(), $urandom()} & ((64'd1 << mb) - 1);
     case ($urandom_range(
         19
     ))

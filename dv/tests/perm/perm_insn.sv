@@ -35,12 +35,12 @@ class perm_insn extends seq_insn;
   bit passed_wr[int];  // destination words of passed checks
   bit passed_rd[int];  // role * 4096 + word of passed checks
   int unsigned chk_at[int];  // cycle in which checked step n first appeared
-  int n_first;  // index of the first emitting step
-  int lc_first;
-  bit fixed_lat;  // first token at a fixed time (perm_plan)
-  bit steady;  // one step per cycle without waits (perm_plan)
-  int n_act;  // active elements of a reduction (latency mode)
+  int unsigned rd_at[$];  // cycle of the grant of each read, in order
   int n_old;  // OLD steps
+  int n_packed;  // vcompress: packed count P
+  int tail_idx;  // vcompress: index of the first step after the source pass
+  int src_last;  // index of the last SRC step (vcompress, reductions)
+  int mw_last;  // vcompress: index of the last MASKW step
   bit plan_ok;  // the step sequence matched so far (for error throttling)
 
   // Scoreboard entry (doc/units/sched.rst, "Scoreboard entry")
@@ -67,7 +67,6 @@ class perm_insn extends seq_insn;
 
   function new();
     plan_ok = 1'b1;
-    n_first = -1;
     fflags_seen = 5'b0;  // a 4-state member starts random under random initial state
   endfunction
 

@@ -4,6 +4,8 @@
 // of its hazard check and whether it emits. Where the specification names the checked word
 // only as "the destination EG (or mask word) of the step's iteration", the iteration of a
 // PRIME is j_lo and that of a MASKW is the j or k of the SRC or IOTA step it precedes.
+// vcompress needs the packed count P (the selected vs1 bits below vl), which the plan counts
+// from the model's register state before the instruction (perm_insn.pre).
 class perm_plan;
   localparam int DB = int'(pip_pkg::DLEN_BYTES);
   localparam int LDB = $clog2(pip_pkg::DLEN_BYTES);
@@ -31,8 +33,6 @@ class perm_plan;
   bit empty;
   int n_old;
   int n_emit;
-  bit fixed_lat;  // the first token follows the first emitting step's data cycle by Lc
-  bit steady;  // no credit, queue or result wait inside the instruction
   /* verilator lint_on UNUSEDSIGNAL */
 
   perm_insn cur;
@@ -40,17 +40,21 @@ class perm_plan;
   int vs1_b;
   int vs2_b;
 
-  function bit is_slide(pip_pkg::pip_perm_op_e o);
+  static function bit is_slide(pip_pkg::pip_perm_op_e o);
     return o inside {pip_pkg::PERM_SLIDEUP, pip_pkg::PERM_SLIDEDOWN, pip_pkg::PERM_SLIDE1UP,
                      pip_pkg::PERM_SLIDE1DOWN, pip_pkg::PERM_FSLIDE1UP,
                      pip_pkg::PERM_FSLIDE1DOWN};
   endfunction
 
-  function bit is_red(pip_pkg::pip_perm_op_e o);
+  static function bit is_red(pip_pkg::pip_perm_op_e o);
     return o >= pip_pkg::PERM_REDSUM && o <= pip_pkg::PERM_FWREDOSUM;
   endfunction
 
-  function bit is_wide_red(pip_pkg::pip_perm_op_e o);
+  static function bit is_fp_red(pip_pkg::pip_perm_op_e o);
+    return o >= pip_pkg::PERM_FREDUSUM && o <= pip_pkg::PERM_FWREDOSUM;
+  endfunction
+
+  static function bit is_wide_red(pip_pkg::pip_perm_op_e o);
     return o inside {pip_pkg::PERM_WREDSUMU, pip_pkg::PERM_WREDSUM, pip_pkg::PERM_FWREDUSUM,
                      pip_pkg::PERM_FWREDOSUM};
   endfunction
@@ -63,8 +67,20 @@ class perm_plan;
     return DB >> u;
   endfunction
 
+  // Token latency Lc of a step's path (doc/units/perm.rst, "Launched steps, VRF reads and
+  // ordering").
+  function int path_lc(int kind);
+    if (kind inside {perm_step::K_FIN, perm_step::K_MV, perm_step::K_CMPL})
+      return perm_timing::LC_FIN;
+    if (is_slide(op) || op == pip_pkg::PERM_COMPRESS) return perm_timing::LC_SLIDE;
+    if (op inside {pip_pkg::PERM_RGATHER, pip_pkg::PERM_RGATHEREI16}) return perm_timing::LC_GATHER;
+    if (op inside {pip_pkg::PERM_CPOP, pip_pkg::PERM_FIRST}) return perm_timing::LC_CPOP;
+    if (op == pip_pkg::PERM_IOTA) return perm_timing::LC_IOTA;
+    return perm_timing::LC_MSBF;
+  endfunction
+
   function void add(int kind, int iter, bit rd, int role, int rd_word, bit wr, int wr_word,
-                    bit emit, bit maybe, bit last, int lc);
+                    bit emit, bit maybe, bit last);
     perm_step s;
     s = new();
     s.kind = kind;
@@ -77,17 +93,19 @@ class perm_plan;
     s.wr_word = wr_word;
     s.emit = emit;
     s.maybe = maybe;
+    s.tok = emit;
     s.last = last;
-    s.lc = lc;
+    s.lc = path_lc(kind);
     if (kind == perm_step::K_OLD) n_old++;
     if (emit || maybe) n_emit++;
-    if (emit && cur.n_first < 0) begin
-      cur.n_first  = cur.steps.size();
-      cur.lc_first = lc;
-    end
     if (s.chk) cur.chk_idx.push_back(cur.steps.size());
     if (rd) cur.rd_idx.push_back(cur.steps.size());
     cur.steps.push_back(s);
+  endfunction
+
+  // An OLD step: the old destination word of iteration j (role vs3), checked as written.
+  function void add_old(int j);
+    add(perm_step::K_OLD, j, 1'b1, R_VS3, vd_b + j, 1'b1, vd_b + j, 1'b0, 1'b0, 1'b0);
   endfunction
 
   // need_old(j) of "Merge and tail" (element layouts), with offc for vslideup.
@@ -137,31 +155,25 @@ class perm_plan;
           src_hi = eg_of((vl - 1 + int'(offc) < vlmax - 1) ? vl - 1 + int'(offc) : vlmax - 1);
         end
       end
-      pip_pkg::PERM_SLIDE1UP, pip_pkg::PERM_FSLIDE1UP: begin
-        delta = 0;
-        if (vl >= 2) begin
-          src_ok = 1'b1;
-          src_hi = eg_of(vl - 2);
-        end
-      end
       default: begin
-        delta = 1;
-        if (vl >= 2) begin
-          src_ok = 1'b1;
-          src_hi = eg_of(vl - 1);
-        end
+        // vslide1up reads elements up to vl - 2, vslide1down up to vl - 1
+        bit up;
+        up = op inside {pip_pkg::PERM_SLIDE1UP, pip_pkg::PERM_FSLIDE1UP};
+        delta = up ? 0 : 1;
+        src_ok = vl >= 2;
+        src_hi = eg_of(vl - 1 - int'(up));
       end
     endcase
     c = j_lo + delta - 1;
     add(perm_step::K_PRIME, j_lo, src_ok && c >= 0 && c <= src_hi, R_VS2, vs2_b + c, 1'b1,
-        vd_b + j_lo, 1'b0, 1'b0, 1'b0, 5);
+        vd_b + j_lo, 1'b0, 1'b0, 1'b0);
     for (int j = j_lo; j <= j_hi; j++) begin
       if (need_old(j, offc)) begin
-        add(perm_step::K_OLD, j, 1'b1, R_VS3, vd_b + j, 1'b1, vd_b + j, 1'b0, 1'b0, 1'b0, 0);
+        add_old(j);
       end
       c = j + delta;
       add(perm_step::K_SRC, j, src_ok && c >= 0 && c <= src_hi, R_VS2, vs2_b + c, 1'b1, vd_b + j,
-          1'b1, 1'b0, j == j_hi, 5);
+          1'b1, 1'b0, j == j_hi);
     end
   endfunction
 
@@ -180,14 +192,14 @@ class perm_plan;
     s_seg = s_valid ? int'(index >> $clog2(epe(sew))) : 0;
     for (int j = j_lo; j <= j_hi; j++) begin
       if (need_old(j, 0)) begin
-        add(perm_step::K_OLD, j, 1'b1, R_VS3, vd_b + j, 1'b1, vd_b + j, 1'b0, 1'b0, 1'b0, 0);
+        add_old(j);
       end
       if (cur.dec.src1 != pip_pkg::SRC1_VREG) begin
         add(perm_step::K_IDX, j, 1'b0, R_VS1, 0, 1'b1, vd_b + j, !s_valid, 1'b0,
-            !s_valid && j == j_hi, 2);
+            !s_valid && j == j_hi);
         if (s_valid) begin
           add(perm_step::K_SRC, s_seg, 1'b1, R_VS2, vs2_b + s_seg, 1'b1, vd_b + j, 1'b1, 1'b0,
-              j == j_hi, 2);
+              j == j_hi);
         end
       end else begin
         if (rho >= 0) begin
@@ -195,55 +207,79 @@ class perm_plan;
             int g;
             g = (j << rho) + h;
             add(perm_step::K_IDX, j, g <= idx_hi, R_VS1, vs1_b + g, 1'b1, vd_b + j, 1'b0, 1'b0,
-                1'b0, 2);
+                1'b0);
           end
         end else begin
           int g;
           bit rd;
           g  = j >> (-rho);
           rd = (j == j_lo || j % (1 << (-rho)) == 0) && g <= idx_hi;
-          add(perm_step::K_IDX, j, rd, R_VS1, vs1_b + g, 1'b1, vd_b + j, 1'b0, 1'b0, 1'b0, 2);
+          add(perm_step::K_IDX, j, rd, R_VS1, vs1_b + g, 1'b1, vd_b + j, 1'b0, 1'b0, 1'b0);
         end
         for (int c = 0; c < nsrc; c++) begin
           add(perm_step::K_SRC, c, 1'b1, R_VS2, vs2_b + c, 1'b1, vd_b + j, c == nsrc - 1, 1'b0,
-              c == nsrc - 1 && j == j_hi, 2);
+              c == nsrc - 1 && j == j_hi);
         end
       end
     end
   endfunction
 
+  // Bit x of the vs1 mask as the model holds it before the instruction.
+  function bit vs1_bit(int x);
+    return cur.pre[vs1_b+x/int'(pip_pkg::DLEN)][(x%int'(pip_pkg::DLEN))/64][x%64];
+  endfunction
+
+  // vcompress ("Steps"): the source pass (MASKW where a mask word starts, SRC k, which emits
+  // destination EG cnt / EPE when the packed elements reach its end: "vcompress"), then,
+  // from D = P >> log2(EPE) with P the packed count, OLD/TAIL w = D .. j_hi, or one CMPL when
+  // the pass completed every destination EG.
   function void compress();
     int per_mw;
+    int e;
+    int cnt;
     per_mw = 1 << (3 + sew);  // source EGs per mask word
+    e = epe(sew);
+    cnt = 0;
     for (int k = 0; k <= j_hi; k++) begin
+      int c;
       if (k % per_mw == 0) begin
         add(perm_step::K_MASKW, k, 1'b1, R_VS1, vs1_b + k / per_mw, 1'b1, vd_b + k, 1'b0, 1'b0,
-            1'b0, 5);
+            1'b0);
+        cur.mw_last = cur.steps.size() - 1;
       end
-      add(perm_step::K_SRC, k, 1'b1, R_VS2, vs2_b + k, 1'b1, vd_b + k, 1'b0, 1'b1, 1'b0, 5);
+      c = 0;
+      for (int x = k * e; x < (k + 1) * e && x < vl; x++) c += int'(vs1_bit(x));
+      add(perm_step::K_SRC, k, 1'b1, R_VS2, vs2_b + k, 1'b1, vd_b + k, 1'b0, 1'b1, 1'b0);
+      cur.steps[$].tok = cnt % e + c >= e;
+      cur.src_last = cur.steps.size() - 1;
+      cnt += c;
     end
-    for (int w = 0; w <= j_hi; w++) begin
-      if (!cur.d.vtype.vta) begin
-        add(perm_step::K_OLD, w, 1'b1, R_VS3, vd_b + w, 1'b1, vd_b + w, 1'b0, 1'b0, 1'b0, 0);
+    cur.n_packed = cnt;
+    cur.tail_idx = cur.steps.size();
+    if (cnt / e <= j_hi) begin
+      for (int w = cnt / e; w <= j_hi; w++) begin
+        if (!cur.d.vtype.vta) add_old(w);
+        add(perm_step::K_TAIL, w, 1'b0, R_VS3, 0, 1'b1, vd_b + w, 1'b1, 1'b0, w == j_hi);
       end
-      add(perm_step::K_TAIL, w, 1'b0, R_VS3, 0, 1'b1, vd_b + w, 1'b0, 1'b1, w == j_hi, 5);
+    end else begin
+      add(perm_step::K_CMPL, 0, 1'b0, R_VS2, 0, 1'b0, 0, 1'b1, 1'b0, 1'b1);
     end
   endfunction
 
   function void reductions();
-    add(perm_step::K_VS1, 0, 1'b1, R_VS1, vs1_b, 1'b1, vd_b, 1'b0, 1'b0, 1'b0, 2);
+    add(perm_step::K_VS1, 0, 1'b1, R_VS1, vs1_b, 1'b1, vd_b, 1'b0, 1'b0, 1'b0);
     for (int c = 0; c <= eg_of(vl - 1); c++) begin
-      add(perm_step::K_SRC, c, 1'b1, R_VS2, vs2_b + c, 1'b1, vd_b, 1'b0, 1'b0, 1'b0, 2);
+      add(perm_step::K_SRC, c, 1'b1, R_VS2, vs2_b + c, 1'b1, vd_b, 1'b0, 1'b0, 1'b0);
+      cur.src_last = cur.steps.size() - 1;
     end
-    add(perm_step::K_FIN, 0, !cur.d.vtype.vta, R_VS3, vd_b, 1'b1, vd_b, 1'b1, 1'b0, 1'b1, 2);
+    add(perm_step::K_FIN, 0, !cur.d.vtype.vta, R_VS3, vd_b, 1'b1, vd_b, 1'b1, 1'b0, 1'b1);
   endfunction
 
   function void mask_ops();
     case (op)
       pip_pkg::PERM_CPOP, pip_pkg::PERM_FIRST: begin
         for (int k = 0; k <= k_hi; k++) begin
-          add(perm_step::K_MASKW, k, 1'b1, R_VS2, vs2_b + k, 1'b0, 0, k == k_hi, 1'b0, k == k_hi,
-              3);
+          add(perm_step::K_MASKW, k, 1'b1, R_VS2, vs2_b + k, 1'b0, 0, k == k_hi, 1'b0, k == k_hi);
         end
       end
       pip_pkg::PERM_IOTA: begin
@@ -251,23 +287,22 @@ class perm_plan;
         per_mw = 1 << (3 + sew);
         for (int j = 0; j <= j_hi; j++) begin
           if (need_old(j, 0)) begin
-            add(perm_step::K_OLD, j, 1'b1, R_VS3, vd_b + j, 1'b1, vd_b + j, 1'b0, 1'b0, 1'b0, 0);
+            add_old(j);
           end
           if (j % per_mw == 0) begin
             add(perm_step::K_MASKW, j, 1'b1, R_VS2, vs2_b + j / per_mw, 1'b1, vd_b + j, 1'b0, 1'b0,
-                1'b0, 4);
+                1'b0);
           end
-          add(perm_step::K_IOTA, j, 1'b0, R_VS2, 0, 1'b1, vd_b + j, 1'b1, 1'b0, j == j_hi, 4);
+          add(perm_step::K_IOTA, j, 1'b0, R_VS2, 0, 1'b1, vd_b + j, 1'b1, 1'b0, j == j_hi);
         end
       end
       default: begin
         // vmsbf, vmsif, vmsof
         for (int k = 0; k <= k_hi; k++) begin
           if (mask_en && !cur.d.vtype.vma) begin
-            add(perm_step::K_OLD, k, 1'b1, R_VS3, vd_b + k, 1'b1, vd_b + k, 1'b0, 1'b0, 1'b0, 0);
+            add_old(k);
           end
-          add(perm_step::K_MASKW, k, 1'b1, R_VS2, vs2_b + k, 1'b1, vd_b + k, 1'b1, 1'b0, k == k_hi,
-              2);
+          add(perm_step::K_MASKW, k, 1'b1, R_VS2, vs2_b + k, 1'b1, vd_b + k, 1'b1, 1'b0, k == k_hi);
         end
       end
     endcase
@@ -300,11 +335,13 @@ class perm_plan;
     i.steps.delete();
     i.chk_idx.delete();
     i.rd_idx.delete();
-    i.n_first = -1;
+    i.tail_idx = -1;
+    i.src_last = -1;
+    i.mw_last  = -1;
     if (empty) begin
-      add(perm_step::K_CMPL, 0, 1'b0, R_VS2, 0, 1'b0, 0, 1'b1, 1'b0, 1'b1, 2);
+      add(perm_step::K_CMPL, 0, 1'b0, R_VS2, 0, 1'b0, 0, 1'b1, 1'b0, 1'b1);
     end else if (op inside {pip_pkg::PERM_MV_XS, pip_pkg::PERM_FMV_FS}) begin
-      add(perm_step::K_MV, 0, 1'b1, R_VS2, vs2_b, 1'b0, 0, 1'b1, 1'b0, 1'b1, 2);
+      add(perm_step::K_MV, 0, 1'b1, R_VS2, vs2_b, 1'b0, 0, 1'b1, 1'b0, 1'b1);
     end else if (is_slide(op)) begin
       slides();
     end else if (op inside {pip_pkg::PERM_RGATHER, pip_pkg::PERM_RGATHEREI16}) begin
@@ -317,8 +354,5 @@ class perm_plan;
       mask_ops();
     end
     cur.n_old = n_old;
-    fixed_lat = !(op == pip_pkg::PERM_COMPRESS || is_red(op)) || empty;
-    steady = fixed_lat && n_old <= 4 &&
-        n_emit <= int'(pip_pkg::resq_depth(32'(pip_pkg::UNIT_PERM)));
   endfunction
 endclass

@@ -133,30 +133,23 @@ class perm_sb;
     return blocked(me, rv, rw, q.wr_valid, int'(q.wr_word));
   endfunction
 
-  // The scheduler's assertions: a granted read with a live older writer that has not
-  // written the word, and a write that an older writer or reader still forbids.
-  function string check_read(perm_insn me, int a);
-    foreach (list[k]) begin
-      perm_insn e;
-      e = list[k];
-      if (e == me) break;
-      if (!e.done && in_wr(e, a)) return $sformatf("older %s has not written it", e.describe());
-      if (!e.done && me.rv0 && e.wv0) return $sformatf("older %s writes v0", e.describe());
-    end
-    return "";
-  endfunction
-
-  function string check_write(perm_insn me, int a);
+  // The scheduler's assertions: a granted read (wr = 0) of a word that a live older writer
+  // has not written, or while an older writer of v0 is live and this instruction reads v0; a
+  // write (wr = 1) that an older writer or reader still forbids.
+  function string check_access(perm_insn me, int a, bit wr);
     foreach (list[k]) begin
       perm_insn e;
       e = list[k];
       if (e == me) break;
       if (e.done) continue;
       if (in_wr(e, a)) return $sformatf("older %s has not written it", e.describe());
-      for (int s = 0; s < 3; s++) begin
-        if (in_rd(e, s, a)) return $sformatf("older %s has not read it", e.describe());
+      if (!wr && me.rv0 && e.wv0) return $sformatf("older %s writes v0", e.describe());
+      if (wr) begin
+        for (int s = 0; s < 3; s++) begin
+          if (in_rd(e, s, a)) return $sformatf("older %s has not read it", e.describe());
+        end
+        if (a < EGS && e.rv0) return $sformatf("older %s reads v0", e.describe());
       end
-      if (a < EGS && e.rv0) return $sformatf("older %s reads v0", e.describe());
     end
     return "";
   endfunction

@@ -29,6 +29,7 @@ class perm_step;
   int wr_word;
   bit emit;  // always produces a token
   bit maybe;  // may produce a token (vcompress)
+  bit tok;  // produces a token, as the bench expects it (vcompress SRC: from the mask)
   bit last;
   int lc;  // cycles from the data cycle D0 to the token
   /* verilator lint_on UNDRIVEN */

@@ -17,12 +17,11 @@
 // the OR of the flags against the model, one completion token for an empty instruction, at
 // most RES_CREDITS tokens waiting for credits, and o_idle.
 // Modes: "random"; "reset" (random with a reset in the middle of traffic every 1500 cycles);
-// "latency" (one instruction into an idle unit with no refusals: the first check 2 cycles
-// after acceptance, one step per cycle, the first token 3 + VRF_RD_LAT + n + Lc cycles after
-// acceptance for step n, integer reduction result times, 6 and 4 cycles per active element of
-// FP sums and min/max, the credit loop of long slides); "throughput" (streams of gathers, vcpop and
-// slides back to back: one step per cycle across instruction boundaries; long slides: token
-// RES_CREDITS VRF_RD_LAT + 9 cycles after token 0).
+// "latency" (one instruction into an idle unit with no refusals, credits back 2 cycles after
+// each token: the step, grant and token cycles, reduction result times and vcompress waits of
+// perm_lat); "throughput" (streams of gathers, vcpop and slides back to back: one step per
+// cycle across instruction boundaries; long slides one at a time with credits back after 2
+// and 4 cycles: the credit loop of perm_lat).
 // The linter's usage analysis does not follow class members used through object handles, nor
 // the fields of a dispatch record or token a check ignores: its unused and undriven warnings
 // are waived for this class.
@@ -35,7 +34,6 @@ class perm_test;
   localparam int unsigned SBD = pip_cfg_pkg::SB_DEPTH;
   localparam int unsigned CRED = pip_pkg::resq_depth(32'(pip_pkg::UNIT_PERM));
   localparam int unsigned RDL = pip_pkg::VRF_RD_LAT;
-  localparam int unsigned SLIDE_SPAN = RDL + 9;
 
   virtual perm_if vif;
   bit rnd;  // random traffic (modes random and reset)
@@ -62,6 +60,7 @@ class perm_test;
   int unsigned p_ph;
   int unsigned p_other;
   int unsigned p_shape;
+  int unsigned cred_min;  // credit return, cycles after the token
   int unsigned cred_max;
 
   // Port state of the previous cycle
@@ -95,7 +94,6 @@ class perm_test;
   int unsigned n_shape;
   int unsigned n_hz_block;
   int unsigned n_hz_hold;
-  int unsigned n_lat;
   int unsigned n_steps_chk;
   int unsigned n_reads;
   int unsigned err_kind[string];
@@ -107,16 +105,7 @@ class perm_test;
   int unsigned cov_pol[int];
   int unsigned cov_off[int];  // slide offsets: 0 zero, 1 below vl, 2 at or above vl, 3 >= 2^32
   int unsigned cov_idx[int];  // scalar gather index: 0 in range, 1 out of range
-  int unsigned lat_int[int];  // integer reductions: token cycles after the last source D0
-  int unsigned slide_gap[int];  // long slides: cycles from token 0 to token RES_CREDITS
-  int unsigned n_slide_rate;  // long slides measured
-  // FP reductions of at most one register, sums (0) and min/max (1): least-squares fit of the
-  // token time after the first source's D0 over the number of active elements
-  real fit_n[2];
-  real fit_x[2];
-  real fit_y[2];
-  real fit_xy[2];
-  real fit_xx[2];
+  perm_lat lat;  // timing checks (modes latency and throughput)
 
   function new(virtual perm_if inst_vif, string inst_mode);
     vif  = inst_vif;
@@ -127,6 +116,7 @@ class perm_test;
     plan = new();
     sb   = new();
     vrd  = new();
+    lat  = new();
   endfunction
 
   // An error, counted by kind (its first words without numbers); the first few of each kind
@@ -215,8 +205,6 @@ class perm_test;
     pip_model_dpi_pkg::pip_model_release_before(h, seq);
     i.last_word = -1;
     plan.build(i);
-    i.fixed_lat = plan.fixed_lat;
-    i.steady = plan.steady;
     n_perm++;
     op = pip_pkg::pip_perm_op_e'(dec.op);
     if (plan.empty) n_empty++;
@@ -598,7 +586,7 @@ class perm_test;
            me.describe()
            ));
     end
-    o = sb.check_read(me, w);
+    o = sb.check_access(me, w, 1'b0);
     if (o != "") fail($sformatf("VRF read of word %0d by %s: %s", w, me.describe(), o));
   endfunction
 
@@ -644,7 +632,7 @@ class perm_test;
       if (!i.passed_wr.exists(w)) begin
         fail($sformatf("word %0d written by %s without a passed hazard check", w, i.describe()));
       end
-      o = sb.check_write(i, w);
+      o = sb.check_access(i, w, 1'b1);
       if (o != "") fail($sformatf("word %0d written by %s: %s", w, i.describe(), o));
       o = sb.write_progress(i, w);
       if (o != "") fail($sformatf("%s: %s", i.describe(), o));
@@ -731,7 +719,7 @@ class perm_test;
     if (take) begin
       n_wbq++;
       if (n_wbq > CRED) fail($sformatf("token with %0d tokens waiting for credits", n_wbq - 1));
-      credit_due.push_back(cyc + $urandom_range(rnd ? 1 : 2, cred_max));
+      credit_due.push_back(cyc + $urandom_range(cred_min, cred_max));
     end
     vif.res_credit = credit_due.size() > 0 && credit_due[0] <= cyc;
     if (vif.res_credit) begin
@@ -786,11 +774,6 @@ class perm_test;
     vif.iss = (offer != null) ? iss_of(offer) : pip_pkg::pip_iss_t'('x);
     #4;
     if (vif.iss_valid && vif.iss_ready) begin
-      offer.n_act = 0;
-      for (int e = 0; e < int'(offer.dec.evl); e++) begin
-        if (offer.dec.vm || vrf[e/int'(pip_pkg::DLEN)][(e%int'(pip_pkg::DLEN))/64][e%64])
-          offer.n_act++;
-      end
       offer.accepted   = 1'b1;
       offer.cyc_accept = cyc;
       sb.load_perm(offer);
@@ -820,6 +803,7 @@ class perm_test;
       end else if ($urandom_range(99) < p_gnt) begin
         gnt = 1'b1;
         check_read(me, rq);
+        me.rd_at.push_back(cyc);
         vrd.grant(0, int'(rq.word));
         rp_i = me;
         rp_role = int'(rq.role);
@@ -864,124 +848,12 @@ class perm_test;
                i.describe()
                ));
         end
-        if (mode == "latency") check_latency(i);
-        if (mode == "latency" || phase == 3) check_slide_rate(i);
+        if (mode == "latency") lat.check(i);
+        if (mode == "latency" || phase == 3) lat.check_slide_rate(i, int'(cred_min));
+        while (lat.errs.size() != 0) fail(lat.errs.pop_front());
       end
     end
   endtask
-
-  // A slide of more than RES_CREDITS tokens without OLD steps, issued into an idle unit with
-  // credits back W = 2 cycles after each token. doc/units/perm.rst ("Credits, throughput and
-  // latency"): the credit taken at launch L returns 1 + VRF_RD_LAT + Lc + W cycles later
-  // (Lc = 5, W = 2; token in L + 1 + VRF_RD_LAT + Lc); like every credit counter
-  // (doc/units/seq.rst, "Credits and completion") it can be taken again in the cycle after the
-  // pulse, so token RES_CREDITS follows token 0 by SLIDE_SPAN = VRF_RD_LAT + 9 cycles (8 tokens
-  // per 11 cycles at VRF_RD_LAT = 2, per 12 at 3).
-  function void check_slide_rate(perm_insn i);
-    if (!plan.is_slide(
-            pip_pkg::pip_perm_op_e'(i.dec.op)
-        ) || i.tok_cyc.size() <= CRED || i.n_old != 0)
-      return;
-    n_slide_rate++;
-    slide_gap[i.tok_cyc[CRED]-i.tok_cyc[0]]++;
-    if (i.tok_cyc[CRED] - i.tok_cyc[0] != SLIDE_SPAN) begin
-      fail($sformatf(
-           "%s: token %0d %0d cycles after token 0, expected %0d",
-           i.describe(),
-           CRED,
-           i.tok_cyc[CRED] - i.tok_cyc[0],
-           SLIDE_SPAN
-           ));
-    end
-  endfunction
-
-  // Latency of one instruction issued into an idle unit with no refusal (doc/units/perm.rst,
-  // "Credits, throughput and latency"): first check in cycle 2, step n in cycle 2 + n, D0
-  // of step n in cycle 5 + n, its token Lc cycles later.
-  function void check_latency(perm_insn i);
-    int lg;
-    lg = $clog2(NL);
-    n_lat++;
-    if (i.steps[0].chk) begin
-      if (!i.chk_at.exists(0) || i.chk_at[0] - i.cyc_accept != 2) begin
-        fail($sformatf("first hazard check of %s not 2 cycles after acceptance", i.describe()));
-      end
-    end
-    if (i.steady) begin
-      foreach (i.chk_at[n]) begin
-        if (n < i.chk_idx.size() && int'(i.chk_at[n] - i.cyc_accept) != 2 + i.chk_idx[n]) begin
-          fail($sformatf(
-               "step %0d of %s checked %0d cycles after acceptance, expected %0d",
-               i.chk_idx[n],
-               i.describe(),
-               i.chk_at[n] - i.cyc_accept,
-               2 + i.chk_idx[n]
-               ));
-          break;
-        end
-      end
-    end
-    if (i.fixed_lat && i.n_first >= 0) begin
-      int exp;
-      exp = 3 + int'(RDL) + i.n_first + i.lc_first;
-      if (int'(i.cyc_res - i.cyc_accept) != exp) begin
-        fail($sformatf(
-             "first token of %s %0d cycles after acceptance, expected %0d",
-             i.describe(),
-             i.cyc_res - i.cyc_accept,
-             exp
-             ));
-      end
-    end
-    if (!i.fixed_lat && plan.is_red(pip_pkg::pip_perm_op_e'(i.dec.op))) begin
-      int d0_last;
-      int d0_first;
-      int n_act;
-      int t;
-      d0_last = int'(i.cyc_accept) + 3 + int'(RDL) + int'(i.steps.size()) - 2;
-      d0_first = int'(i.cyc_accept) + 3 + int'(RDL) + 1;
-      t = int'(i.cyc_last);
-      n_act = i.n_act;
-      if (i.dec.op <= 7'(pip_pkg::PERM_WREDSUM)) begin
-        // integer: the summary gives the result 4 + log2(NLANES) cycles after the last SRC's
-        // D0; the stage list (accumulate, log2(NLANES) lane stages, up to three in-word
-        // stages, the vs1 stage) gives at most 6 + log2(NLANES) to the registered result.
-        // The FIN is granted then, its D0 follows VRF_RD_LAT cycles later and its token 2
-        // after that.
-        if (t - d0_last > lg + 8 + int'(RDL) || t - d0_last < lg + 6 + int'(RDL)) begin
-          fail($sformatf(
-               "%s: token %0d cycles after the last source's data cycle, expected %0d to %0d",
-               i.describe(),
-               t - d0_last,
-               lg + 6 + int'(RDL),
-               lg + 8 + int'(RDL)
-               ));
-        end
-        lat_int[t-d0_last]++;
-      end else begin
-        int per;
-        per = (i.dec.op inside {pip_pkg::PERM_FREDMIN, pip_pkg::PERM_FREDMAX}) ? 4 : 6;
-        // each source EG also waits for one of FBUF_DEPTH (2) buffer credits
-        if (t - d0_first > per * n_act + 3 * int'(i.steps.size()) + 12) begin
-          fail($sformatf(
-               "%s: token %0d cycles after the first source's data cycle for %0d active elements",
-               i.describe(),
-               t - d0_first,
-               n_act
-               ));
-        end
-        if (i.d.vtype.vlmul == pip_isa_pkg::LMUL_1 || i.d.vtype.vlmul[2]) begin
-          int c;
-          c = (per == 4) ? 1 : 0;
-          fit_n[c] += 1.0;
-          fit_x[c] += real'(n_act);
-          fit_y[c] += real'(t - d0_first);
-          fit_xy[c] += real'(n_act) * real'(t - d0_first);
-          fit_xx[c] += real'(n_act) * real'(n_act);
-        end
-      end
-    end
-  endfunction
 
   task reset();
     vif.rst_n = 1'b0;
@@ -1020,11 +892,17 @@ class perm_test;
     if (vif.idle !== 1'b1) fail("o_idle low after a reset");
   endtask
 
+  // Percentages of cycles with an issue offered, a hazard check passed, a read granted and
+  // other-unit progress.
+  function void knobs(int unsigned iss, int unsigned ok, int unsigned gnt, int unsigned ph);
+    p_iss = iss;
+    p_ok  = ok;
+    p_gnt = gnt;
+    p_ph  = ph;
+  endfunction
+
   task drain();
-    p_iss = 0;
-    p_ok  = 100;
-    p_gnt = 100;
-    p_ph  = 100;
+    knobs(0, 100, 100, 100);
     for (int unsigned c = 0; c < 3000 && (sb.list.size() > 0 || offer != null); c++) step();
     repeat (12) step();
   endtask
@@ -1041,11 +919,9 @@ class perm_test;
     phase = -1;
     reset();
     init_state();
-    cred_max = 2;
-    p_iss = 100;
-    p_ok = 100;
-    p_gnt = 100;
-    p_ph = 100;
+    cred_min = rnd ? 1 : lat.W_BENCH;
+    cred_max = lat.W_BENCH;
+    knobs(100, 100, 100, 100);
     p_other = 20;
     p_shape = 40;
     if (mode == "throughput") begin
@@ -1056,15 +932,17 @@ class perm_test;
         ph_new   = 0;
         ph_gaps  = 0;
         ph_steps = 0;
-        p_iss    = 100;
-        p_ok     = 100;
-        p_gnt    = 100;
+        knobs(100, 100, 100, p_ph);
         for (int unsigned k = 0; k < n; k++) begin
           refill();
           ph_steps += prog[0].chk_idx.size();
           while (prog.size() != 0) step();
-          // long slides one at a time
+          // long slides one at a time, credits back after W_BENCH and W_BENCH + 2 cycles
           while (phase == 3 && sb.list.size() != 0) step();
+          if (phase == 3) begin
+            cred_min = lat.W_BENCH + 2 * ((k + 1) % 2);
+            cred_max = cred_min;
+          end
         end
         drain();
         if (phase != 3) begin
@@ -1073,9 +951,9 @@ class perm_test;
         end
         if (phase == 3) begin
           $display("perm throughput: %0d long slides, cycles from token 0 to token %0d: %p",
-                   n_slide_rate, CRED, slide_gap);
-          if (n_slide_rate != n)
-            fail($sformatf("%0d of %0d long slides measured", n_slide_rate, n));
+                   lat.n_slide_rate, CRED, lat.slide_gap);
+          if (lat.n_slide_rate != n)
+            fail($sformatf("%0d of %0d long slides measured", lat.n_slide_rate, n));
           continue;
         end
         if (ph_new != ph_steps || ph_gaps != 0 || ph_last - ph_first + 1 != ph_new) begin
@@ -1094,10 +972,8 @@ class perm_test;
       while (n_perm < n) begin
         if (mode == "reset" && cyc % 1500 == 700) reset_traffic();
         if (rnd && cyc % 300 == 0) begin
-          p_iss = $urandom_range(20, 100);
-          p_ok = $urandom_range(30, 100);
-          p_gnt = $urandom_range(30, 100);
-          p_ph = $urandom_range(10, 90);
+          knobs($urandom_range(20, 100), $urandom_range(30, 100), $urandom_range(30, 100),
+                $urandom_range(10, 90));
           cred_max = $urandom_range(1, 6);
         end
         step();
@@ -1171,32 +1047,8 @@ class perm_test;
       if (n_resets == 0) fail("no reset in traffic");
     end
     if (mode == "latency") begin
-      $display("perm latency: %0d instructions; integer reduction token after last source D0: %p",
-               n_lat, lat_int);
-      $display("perm latency: %0d long slides, cycles from token 0 to token %0d: %p", n_slide_rate,
-               CRED, slide_gap);
-      // doc/units/perm.rst: an active element costs 6 cycles (sums) or 4 (min/max)
-      for (int c = 0; c < 2; c++) begin
-        real den;
-        real slope;
-        den = fit_n[c] * fit_xx[c] - fit_x[c] * fit_x[c];
-        if (fit_n[c] < 10.0 || den <= 0.0) begin
-          fail($sformatf(
-               "FP reduction timing: %0.0f samples of class %0d, too few to fit", fit_n[c], c));
-          continue;
-        end
-        slope = (fit_n[c] * fit_xy[c] - fit_x[c] * fit_y[c]) / den;
-        $display("perm latency: FP %s: %0.2f cycles per active element (%0.0f instructions)",
-                 (c == 0) ? "sums" : "min/max", slope, fit_n[c]);
-        if (slope < ((c == 0) ? 5.5 : 3.5) || slope > ((c == 0) ? 6.5 : 4.5)) begin
-          fail($sformatf(
-               "FP reduction %s take %0.2f cycles per active element, specified %0d",
-               (c == 0) ? "sums" : "min/max",
-               slope,
-               (c == 0) ? 6 : 4
-               ));
-        end
-      end
+      lat.report();
+      while (lat.errs.size() != 0) fail(lat.errs.pop_front());
     end
     foreach (err_kind[k]) $display("perm %s: %0d errors of kind '%s'", mode, err_kind[k], k);
     $display("perm %s: %0d errors", mode, errors);

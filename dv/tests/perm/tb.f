@@ -7,11 +7,13 @@ dv/tests/seq/seq_tok.sv
 dv/tests/seq/seq_vrf_rd.sv
 dv/tests/seq/seq_gen.sv
 dv/tests/perm/perm_if.sv
+dv/tests/perm/perm_timing.sv
 dv/tests/perm/perm_step.sv
 dv/tests/perm/perm_insn.sv
 dv/tests/perm/perm_plan.sv
 dv/tests/perm/perm_sb.sv
 dv/tests/perm/perm_gen.sv
+dv/tests/perm/perm_lat.sv
 dv/tests/perm/perm_test.sv
 dv/tests/perm/tb_perm.sv
 dv/model/pip_model.cpp

@@ -16,17 +16,22 @@ module tb_perm;
   pip_perm u_dut (
       .i_clk       (clk),
       .i_rst_n     (if_perm.rst_n),
+      // issue (the bench as the scheduler)
       .i_iss_valid (if_perm.iss_valid),
       .o_iss_ready (if_perm.iss_ready),
       .i_iss       (if_perm.iss),
+      // hazard check (perm_sb)
       .o_hz_req    (if_perm.hz_req),
       .i_hz_ok     (if_perm.hz_ok),
+      // VRF read port and v0 copy
       .o_rreq      (if_perm.rreq),
       .i_rgnt      (if_perm.rgnt),
       .i_rrsp      (if_perm.rrsp),
       .i_v0        (if_perm.v0),
+      // writeback
       .o_res       (if_perm.res),
       .i_res_credit(if_perm.res_credit),
+      // status
       .o_idle      (if_perm.idle)
   );
 
