@@ -937,7 +937,14 @@ CI run time
 -----------
 
 CI (``.ci/run``) runs ``make -k -j$(nproc) lint test elab coverage formal mutants`` on both
-configurations; the aim is 30 minutes on 8 cores, the limit 120 minutes on 2 cores. The one run
+configurations; the aim is 30 minutes on 8 cores, the limit 120 minutes on 2 cores. Its output is
+kept in ``build/ci.log`` and ``.ci/summary.py`` ends it with one ``N passed, N failed`` line
+over all six targets: the test runner's tests (from the summary file it writes), the coverage
+checks, one check per proof and per mutant (killed, proved equivalent or waived; a survivor
+listed in doc/known-issues.rst is expected and counted in neither, as a listed failing test),
+and lint and elab as one check each. A target that failed under make without a failed check of
+its own, or whose summary line is missing, counts as failed, so a target that could not run
+never passes. The line before it gives the passed/total count per target. The one run
 of the merged tree with all six targets (``make -k -j8 lint test elab coverage formal mutants``
 in a fresh clone, 8 cores shared with one synthesis and other test runs) had spent 37 min wall
 (172 min user CPU) when its mutant runs were stopped after 18 of 30 mutants to free the machine
