@@ -38,6 +38,7 @@ dv/tests/lsu/lsu_elem_test.sv
 dv/tests/lsu/lsu_perf_test.sv
 dv/tests/lsu/lsu_partial_test.sv
 dv/tests/lsu/lsu_stride_test.sv
+dv/tests/lsu/lsu_drain_test.sv
 dv/tests/lsu/lsu_fof_test.sv
 dv/tests/lsu/lsu_index_test.sv
 dv/tests/lsu/lsu_idx_test.sv

@@ -148,6 +148,7 @@ module tb_lsu;
     lsu_partial_test q;
     lsu_elem_test el;
     lsu_stride_test sd;
+    lsu_drain_test dr;
     lsu_fof_test fd;
     lsu_index_test ix;
     lsu_idx_test id;
@@ -159,6 +160,9 @@ module tb_lsu;
     end else if (test inside {"sdirect", "strap0", "skill", "kback", "kstale"}) begin
       sd = new(u_lsu_if, u_clk_if, u_axi_if, u_xlate_if);
       t  = sd;
+    end else if (test == "sdrain") begin
+      dr = new(u_lsu_if, u_clk_if, u_axi_if, u_xlate_if);
+      t  = dr;
     end else if (lsu_index_test::handles(test)) begin
       ix = new(u_lsu_if, u_clk_if, u_axi_if, u_xlate_if);
       t  = ix;
