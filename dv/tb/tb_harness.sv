@@ -168,4 +168,15 @@ module tb_harness;
   // ports are connected to the pip_top ports of the same names.
   bind pip_top pip_top_checker u_pip_top_checker (.*);
 
+  // Control block specification, "Reset": o_irq is zero from the first clock edge of a reset on
+  // (a flop with reset), also under traffic. Checked at every edge that follows an edge with
+  // reset asserted, from the second edge of the simulation on (cycle counts the edges).
+  logic irq_rst_r;  // reset was asserted at the previous clock edge
+  always_ff @(posedge u_clk_if.clk) begin
+    irq_rst_r <= !u_clk_if.rst_n;
+    if (u_clk_if.cycle != 0 && irq_rst_r && u_apb_if.irq) begin
+      $error("TEST FAILED: o_irq high in the cycle after a reset edge (control block, Reset)");
+    end
+  end
+
 endmodule : tb_harness
