@@ -313,6 +313,7 @@ class Build:
         self.same_as = None  # a build with identical Verilator output, compiled once
         self.shared = []  # (Shared, object name)
         self.vtime = self.vcpu = self.ctime = self.ccpu = 0.0
+        self.make_vars = MAKE_VARS
 
     def sim(self):
         src = self.same_as if self.same_as else self
@@ -324,11 +325,18 @@ class Build:
         # A mutant run (a copy of the tree) is not instrumented: its coverage is not measured.
         cov = [] if MUTANT["src_root"] != ROOT else [*COV_FLAGS]
         cov_vlt = [] if MUTANT["src_root"] != ROOT else [COV_VLT]
+        words = tb_f.read_text().split()
+        # --quick-compile: a bench without its own C++ level gets -O1 through OPT_FAST only, so
+        # the rarely run code (Verilator's __Slow files) stays unoptimized; a bench with its
+        # own -CFLAGS -O<n> gets -CFLAGS -O1 after it (all files at -O1).
+        own_opt = any(a == "-CFLAGS" and b.startswith("-O") for a, b in zip(words, words[1:]))
+        cflags = MUTANT["cflags"] if own_opt or not MUTANT["cflags"] else []
+        self.make_vars = MAKE_VARS if not MUTANT["cflags"] or own_opt else \
+            ["OPT_FAST=-O1", "OPT_GLOBAL=-O1"]
         cmd = ["verilator", *VERILATOR_FLAGS, *cov, "--Mdir", str(self.obj), "-o", EXE,
                "lint/verilator.vlt", "lint/verilator-test.vlt", *cov_vlt,
                "-f", f"rtl/{self.cfg}.f",
-               "-f", str(tb_f.relative_to(ROOT)), *MUTANT["cflags"]]
-        words = tb_f.read_text().split()
+               "-f", str(tb_f.relative_to(ROOT)), *cflags]
         if "--top-module" in words:
             top = words[words.index("--top-module") + 1]
         else:
@@ -347,7 +355,7 @@ class Build:
         self.digest = digest.hexdigest()
 
     def make_cmd(self):
-        return ["make", "-C", str(self.obj), "-f", f"{self.prefix}.mk", *MAKE_VARS, EXE]
+        return ["make", "-C", str(self.obj), "-f", f"{self.prefix}.mk", *self.make_vars, EXE]
 
     def dry_run(self):
         """The compiler commands make would run, by object file."""
@@ -568,7 +576,8 @@ def main():
     mut.add_argument("--src-root", help="run Verilator in this copy of the tree (its rtl/ holds "
                      "a planted fault; dv/ and lint/ link to the repository)")
     mut.add_argument("--quick-compile", action="store_true",
-                     help="compile all C++ at -O1 (builds that run their tests once)")
+                     help="compile at -O1, Verilator's rarely run code unoptimized where the bench "
+                     "sets no C++ level of its own (builds that run their tests once)")
     mut.add_argument("--shared-from", help="copy shared objects from this folder of an earlier "
                      "run (its <build-dir>/shared) instead of compiling them")
     mut.add_argument("--stop-on-failure", action="store_true",

@@ -1,23 +1,27 @@
 #!/usr/bin/env python3
 """Runs the mutants of dv/mutants/mutants.tsv (doc/test-plan.rst, "Mutants"); `make mutants`.
 
-  run.py check        parse the table, find every original line exactly as recorded
-  run.py list         <id>:<bench> of every mutant, most expensive bench first (for make)
-  run.py base BENCH   the bench's selected tests on the unmutated tree: they must pass; their
-                      run times give the mutants' time-out
-  run.py one ID       the mutant in a copy of the tree (build/mutants/ID/src: rtl/ copied with
-                      the fault, dv/ and lint/ linked), its bench built once, its tests run
-                      until the first failure
+  run.py check        parse the table, find every original line exactly as recorded and
+                      check that each can be guarded
+  run.py list         <id>:<bench> of every mutant (for make)
+  run.py build        mutant schemata: one copy of rtl/ (build/mutants/src, dv/ and lint/
+                      linked) holding every mutant behind a run-time guard, each bench with
+                      mutants built once from it (dv/run_tests.py --src-root, -O1); the
+                      mutants' tests run there with no mutant selected, the unmutated design:
+                      they must pass, and their run times give each test's time-out
+  run.py one ID       the mutant's tests on its bench's simulator with +pip_mutant=ID, the
+                      test that killed it last time first, then the shortest, until the first
+                      failure
   run.py summary      the table with this run's outcomes (build/mutants/mutants.tsv), the
                       survivors and `mutants: N killed, N survived, N equivalent, N waived`;
                       fails on a survivor neither proved equivalent nor waived, on more than
-                      two waivers, on a missing result or a build failure
+                      two waivers or on a missing result
   run.py summary --record   also writes this run's outcomes into dv/mutants/mutants.tsv
   run.py summary --no-proofs   runs no equivalence proof (their survivors count as survived)
 
-Killed: some test fails. A time-out (5 times the bench's longest test on the unmutated tree,
-at least 60 s) is not a kill. Builds and tests go through dv/run_tests.py at CONFIG with the
-mutant options; under make -jN it takes part in make's jobserver.
+Killed: some test fails. A time-out (5 times the test's run time on the unmutated copy, at
+least 60 s) is not a kill. The build goes through dv/run_tests.py at CONFIG and takes part in
+make's jobserver under make -jN; each `one` runs its tests one after another in one job slot.
 """
 
 import argparse
@@ -27,6 +31,7 @@ import re
 import shutil
 import subprocess
 import sys
+import types
 from pathlib import Path
 
 HERE = Path(__file__).resolve().parent
@@ -175,34 +180,103 @@ def cmd_check(_opts):
         fail(f"{len(errors)} mutant(s) not found as recorded in the tree")
     for row in rows:
         selected_tests(row)
+        if guarded(row, row["original"]) is None:
+            fail(f"{row['id']}: no guard for the line (fault outside the right-hand side of "
+                 f"an assignment or return)")
     print(f"mutants: table of {len(rows)} mutants parsed, every original line found")
-
-
-def bench_cost(bench):
-    return run_tests.source_bytes(run_tests.Bench(bench, ROOT / "dv" / "tests" / bench))
 
 
 def cmd_list(_opts):
     rows = read_rows()
-    rows.sort(key=lambda r: (-bench_cost(r["bench"]), r["id"]))
     print(" ".join(f"{r['id']}:{r['bench']}" for r in rows))
 
 
-def cmd_base(opts):
-    rows = [r for r in read_rows() if r["bench"] == opts.name]
-    if not rows:
-        fail(f"no mutant of bench {opts.name}")
+def guarded(row, text):
+    """The mutant's line behind its run-time guard (mutant schemata): the right-hand side of
+    its assignment (or return) becomes `(pip_mut_pkg::sel == N) ? (faulty) : (original)`, so
+    the copy runs the original unless the simulator gets +pip_mutant=M<N>."""
+    orig, faulty = row["original"], row["faulty"]
+    if text != orig:
+        return None
+    code = orig.split("//", 1)[0].rstrip()
+    depth = 0
+    op = None
+    for m in draw.TOKEN_RE.finditer(code):
+        tok = m.group(0)
+        if tok in "([{":
+            depth += 1
+        elif tok in ")]}":
+            depth -= 1
+        elif depth == 0 and tok in ("=", "<=", "return"):
+            op = m.end()
+            break
+    tail = len(code) - len(code.rstrip(";")) if code.endswith(";") else None
+    if op is None or tail != 1:
+        return None
+    fcode = faulty.split("//", 1)[0].rstrip()
+    # The fault must lie in the right-hand side, which both lines then share around it.
+    if fcode[:op] != code[:op] or not fcode.endswith(";"):
+        return None
+    rhs_o, rhs_f = code[op:-1].strip(), fcode[op:-1].strip()
+    num = int(row["id"][1:])
+    return f"{code[:op]} (pip_mut_pkg::sel == {num}) ? ({rhs_f}) : ({rhs_o});"
+
+
+MUT_PKG = """// Generated by dv/mutants/run.py (mutant schemata, doc/test-plan.rst "Mutants"),
+// only in the mutants' copy of the tree, never in rtl/. sel is N of +pip_mutant=M<N>, else 0.
+package pip_mut_pkg;
+  function automatic int unsigned active_id();
+    int unsigned v;
+    if (!$value$plusargs("pip_mutant=M%d", v)) v = 0;
+    return v;
+  endfunction
+  int unsigned sel = active_id();
+endpackage
+"""
+
+
+def schemata(rows, src):
+    """Copies rtl/ to src/rtl with every mutant of rows behind its guard; dv/ and lint/ linked."""
+    shutil.rmtree(src, ignore_errors=True)
+    src.mkdir(parents=True)
+    shutil.copytree(ROOT / "rtl", src / "rtl")
+    for name in ("dv", "lint"):
+        (src / name).symlink_to(ROOT / name)
+    for row in rows:
+        idx, err = locate(row, src)
+        if err:
+            fail(err)
+        path = src / row["file"]
+        lines = path.read_text().splitlines(keepends=True)
+        line = guarded(row, lines[idx].rstrip("\n"))
+        if line is None:
+            fail(f"{row['id']}: no guard for the line (fault outside the right-hand side of an "
+                 f"assignment or return)")
+        lines[idx] = line + "\n"
+        path.write_text("".join(lines))
+    (src / "rtl" / "pip_mut_pkg.sv").write_text(MUT_PKG)
+    for cfg in run_tests.CONFIGS:
+        flist = src / "rtl" / f"{cfg}.f"
+        flist.write_text("rtl/pip_mut_pkg.sv\n" + flist.read_text())
+
+
+def cmd_build(opts):
+    """One mutated copy holding every mutant, each bench built once from it; the tests of the
+    bench's mutants run there with no mutant selected (the unmutated design): they must pass,
+    and their run times give each test's time-out."""
+    rows = read_rows()
     tests = sorted({t for r in rows for t in selected_tests(r)})
-    out = opts.dir / "base" / opts.name
-    out.mkdir(parents=True, exist_ok=True)
-    results, build_failed = runner(out / "build", tests, ["--timeout", "600"], out / "run.log")
+    schemata(rows, opts.dir / "src")
+    results, build_failed = runner(opts.dir / "build", tests,
+                                   ["--src-root", str(opts.dir / "src"), "--timeout", "600"],
+                                   opts.dir / "build.log")
     bad = [t for t in tests if results.get(t, ("none",))[0] != "PASS"]
     if build_failed or bad:
-        fail(f"unmutated {opts.name} at {CONFIG}: {build_failed or ''} tests not passing: "
-             f"{', '.join(bad)} ({out / 'run.log'})")
+        fail(f"unmutated copy at {CONFIG}: {build_failed or ''} tests not passing: "
+             f"{', '.join(bad)} ({opts.dir / 'build.log'})")
     times = {t: results[t][1] for t in tests}
-    (out / "times.json").write_text(json.dumps(times, indent=1))
-    print(f"mutants: unmutated {opts.name}: {len(tests)} tests passed, longest "
+    (opts.dir / "times.json").write_text(json.dumps(times, indent=1))
+    print(f"mutants: unmutated copy: {len(tests)} tests passed, longest "
           f"{max(times.values()):.1f} s")
 
 
@@ -211,53 +285,41 @@ def cmd_one(opts):
     row = rows.get(opts.name)
     if row is None:
         fail(f"no mutant {opts.name}")
+    times = json.loads((opts.dir / "times.json").read_text())
     tests = selected_tests(row)
-    base = opts.dir / "base" / row["bench"]
-    times = json.loads((base / "times.json").read_text())
-    timeout = max(TIMEOUT_MIN, TIMEOUT_FACTOR * max(times[t] for t in tests))
+    # The test that killed it last time first, then the shortest.
+    last = re.match(r"killed by (\w+):", row["outcome"])
+    tests.sort(key=lambda t: (not last or t.split("/")[-1] != last[1], times[t]))
+    bench = {b.name: b for b in run_tests.read_benches([])}[row["bench"]]
+    plusargs = {t: p for t, _, p in bench.tests}
     out = opts.dir / row["id"]
     shutil.rmtree(out, ignore_errors=True)
-    src = out / "src"
-    src.mkdir(parents=True)
-    shutil.copytree(ROOT / "rtl", src / "rtl")
-    for name in ("dv", "lint"):
-        (src / name).symlink_to(ROOT / name)
-    idx, err = locate(row, src)
-    if err:
-        fail(err)
-    path = src / row["file"]
-    lines = path.read_text().splitlines(keepends=True)
-    lines[idx] = row["faulty"] + "\n"
-    path.write_text("".join(lines))
-    results, build_failed = runner(
-        out / "build", tests,
-        ["--src-root", str(src), "--shared-from", str(base / "build" / "shared"),
-         "--stop-on-failure", "--timeout", f"{timeout:.0f}"], out / "run.log")
-    res = {"id": row["id"], "tests": len(tests), "timeout": round(timeout)}
-    fails = [t for t in tests if results.get(t, ("",))[0] == "FAIL" and
-             not results[t][2].startswith("time-out")]
-    touts = [t for t in tests if results.get(t, ("",))[0] == "FAIL" and
-             results[t][2].startswith("time-out")]
-    if build_failed:
-        log = (out / "build" / CONFIG / row["bench"] / "build.log").read_text(errors="replace")
-        own = re.search(rf"%Error: [^\n]*{re.escape(row['file'])}:{idx + 1}:", log)
-        res["outcome"] = "invalid" if own else "build failed"
-        res["detail"] = build_failed
-    elif fails:
-        first = fails[0]
-        res["outcome"] = "killed"
-        res["detail"] = f"{first.split('/')[-1]}: {results[first][2]}"
-    else:
-        res["outcome"] = "survived"
-        missing = [t for t in tests if t not in results]
-        res["detail"] = (f"time-out: {', '.join(t.split('/')[-1] for t in touts)}"
-                         if touts else f"{len(tests) - len(missing)} tests passed")
-        if missing:
-            res["detail"] += f"; no result: {', '.join(missing)}"
+    out.mkdir(parents=True)
+    sim = opts.dir / "build" / CONFIG / row["bench"] / "obj" / run_tests.EXE
+    build = types.SimpleNamespace(sim=lambda: sim, out=out)
+    res = {"id": row["id"], "tests": len(tests), "outcome": "survived"}
+    touts = []
+    passed = 0
+    for tid in tests:
+        test = tid.split("/")[-1]
+        timeout = round(max(TIMEOUT_MIN, TIMEOUT_FACTOR * times[tid]))
+        ok, why, elapsed, _ = run_tests.run_test(
+            build, test, plusargs[test] + [f"+pip_mutant={row['id']}"], timeout)
+        print(f"{'PASS' if ok else 'FAIL'} {row['id']} {tid} {elapsed:.1f} s"
+              f"{': ' + why if why else ''}", flush=True)
+        if ok:
+            passed += 1
+        elif why.startswith("time-out"):
+            touts.append(tid.split("/")[-1])
+        else:
+            res["outcome"] = "killed"
+            res["detail"] = f"{tid.split('/')[-1]}: {why}"
+            break
+    if res["outcome"] == "survived":
+        res["detail"] = (f"time-out: {', '.join(touts)}; " if touts else "") + \
+            f"{passed} tests passed"
     (opts.dir / f"{row['id']}.json").write_text(json.dumps(res))
     print(f"mutants: {row['id']} {row['bench']} {res['outcome']}: {res['detail']}", flush=True)
-    if res["outcome"] == "build failed":
-        fail(f"{row['id']}: the mutated copy does not build ({out / 'run.log'})")
 
 
 def flat_files(tree, flist):
@@ -278,23 +340,39 @@ def flat_files(tree, flist):
 
 
 def proved(row, opts):
-    """Runs the equivalence proof of a survivor (resolution `equivalent: <module>`: a miter of
-    that module from the repository and from the mutant's copy, dv/mutants/proofs/equiv.sby.in);
-    True when sby proves it."""
+    """Runs the equivalence proof of a survivor (resolution `equivalent: <module>`); True when
+    sby proves it. With dv/mutants/proofs/<id>.sby.in, that proof: @GOLD@ is the file list of
+    the repository's rtl/, @GATE@ the mutated file with its module renamed <module>_mutant,
+    @PROOFS@ dv/mutants/proofs. Otherwise equiv.sby.in: a miter of <module> from the repository
+    (@GOLD@) and from a copy of rtl/ with the fault (@GATE@)."""
     top = row["resolution"].split(":", 1)[1].strip()
-    src = opts.dir / row["id"] / "src"
-    if not (src / row["file"]).is_file():
-        print(f"ERROR {row['id']}: no mutated copy {src} (run.py one {row['id']})")
-        return False
     out = opts.dir / "proofs" / row["id"]
     shutil.rmtree(out, ignore_errors=True)
-    out.mkdir(parents=True)
-    text = (HERE / "proofs" / "equiv.sby.in").read_text()
-    for key, tree in (("@GOLD@", ROOT), ("@GATE@", src)):
-        flist = out / f"{key.strip('@').lower()}.f"
-        flist.write_text("\n".join(flat_files(tree, f"rtl/{CONFIG}.f")) + "\n")
-        text = text.replace(key, str(flist))
-    text = text.replace("@TOP@", top)
+    src = out / "src"
+    shutil.copytree(ROOT / "rtl", src / "rtl")
+    idx, err = locate(row, src)
+    if err:
+        print(f"ERROR {err}")
+        return False
+    path = src / row["file"]
+    lines = path.read_text().splitlines(keepends=True)
+    lines[idx] = row["faulty"] + "\n"
+    path.write_text("".join(lines))
+    own = HERE / "proofs" / f"{row['id']}.sby.in"
+    gold = out / "gold.f"
+    gold.write_text("\n".join(flat_files(ROOT, f"rtl/{CONFIG}.f")) + "\n")
+    if own.is_file():
+        mod = path.stem
+        gate = out / f"{mod}_mutant.sv"
+        gate.write_text(re.sub(rf"\b(module|endmodule :) {mod}\b", rf"\1 {mod}_mutant",
+                               path.read_text()))
+        text = own.read_text().replace("@GATE@", str(gate)).replace("@PROOFS@",
+                                                                     str(HERE / "proofs"))
+    else:
+        flist = out / "gate.f"
+        flist.write_text("\n".join(flat_files(src, f"rtl/{CONFIG}.f")) + "\n")
+        text = (HERE / "proofs" / "equiv.sby.in").read_text().replace("@GATE@", str(flist))
+    text = text.replace("@GOLD@", str(gold)).replace("@TOP@", top)
     cfg = out / f"{row['id']}.sby"
     cfg.write_text(text)
     env = dict(os.environ, TMPDIR="/tmp", TERM="xterm")
@@ -382,8 +460,8 @@ def cmd_summary(opts):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
-    parser.add_argument("command", choices=("check", "list", "base", "one", "summary"))
-    parser.add_argument("name", nargs="?", help="bench (base) or mutant id (one)")
+    parser.add_argument("command", choices=("check", "list", "build", "one", "summary"))
+    parser.add_argument("name", nargs="?", help="mutant id (one)")
     parser.add_argument("--dir", default="build/mutants", help="output folder")
     parser.add_argument("--record", action="store_true",
                         help="summary: write the outcomes into dv/mutants/mutants.tsv")
@@ -393,9 +471,9 @@ def main():
     opts = parser.parse_args()
     opts.dir = (ROOT / opts.dir).resolve()
     opts.dir.mkdir(parents=True, exist_ok=True)
-    if opts.command in ("base", "one") and not opts.name:
+    if opts.command == "one" and not opts.name:
         parser.error(f"{opts.command} needs a name")
-    {"check": cmd_check, "list": cmd_list, "base": cmd_base, "one": cmd_one,
+    {"check": cmd_check, "list": cmd_list, "build": cmd_build, "one": cmd_one,
      "summary": cmd_summary}[opts.command](opts)
     return 0
 
