@@ -1932,7 +1932,9 @@ Survivors of the earlier runs and what was done (each row's resolution column):
   first reset and every reset under traffic). In this run it killed M15 in ``directed``, the
   first test run, at the first reset; by hand on the schemata build at Sensor-Hub,
   ``reset_traffic`` (three resets under traffic) and ``ctrl`` pass unmutated and fail with M15.
-  Edge-DSP: not yet run (a top-level build of the unmutated tree is under way).
+  Edge-DSP, a build of an unmodified copy of the tree (``dv/run_tests.py --src-root
+  --quick-compile``): ``directed`` and ``reset_traffic`` pass with the check; ``ctrl`` fails
+  only on its listed known issue (the read-latency histogram stimulus), not on the check.
 - M21 (``pip_lsu_lda``, ``1 >>`` for ``1 <<`` in the element byte mask of element loads): not
   resolved. Every element load (strided and indexed, at every EEW) goes through that mask: the
   mutant writes each element's bytes and every byte above them in the EG being assembled. The
