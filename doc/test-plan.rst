@@ -1857,8 +1857,8 @@ added to the copy's file lists and set at time 0 from the plusarg ``+pip_mutant=
 without it). The guard exists only in the copy; ``rtl/`` never holds a fault. ``run.py check``
 fails when a mutant's fault does not lie in such a right-hand side (all 30 do). The build then
 builds every bench with mutants once from the copy through ``dv/run_tests.py --src-root`` at
-``-O1`` (``--quick-compile``; objects compiled outside the Verilator output are shared between
-the benches), in make's job slots, and runs the mutants' tests on it with no mutant selected,
+the runner's C++ levels (objects compiled outside the Verilator output are shared between the
+benches), in make's job slots, and runs the mutants' tests on it with no mutant selected,
 the unmutated design: they must pass, and each test's run time gives its time-out for the
 mutants (5 times that, at least 60 s). ``run.py one <id>`` then runs the mutant's tests on its
 bench's simulator with ``+pip_mutant=<id>``, one after another in one job slot: the test that
@@ -1939,8 +1939,7 @@ Survivors of the earlier runs and what was done (each row's resolution column):
   first reset and every reset under traffic). In this run it killed M15 in ``directed``, the
   first test run, at the first reset; by hand on the schemata build at Sensor-Hub,
   ``reset_traffic`` (three resets under traffic) and ``ctrl`` pass unmutated and fail with M15.
-  Edge-DSP, a build of an unmodified copy of the tree (``dv/run_tests.py --src-root
-  --quick-compile``): ``directed`` and ``reset_traffic`` pass with the check; ``ctrl`` fails
+  Edge-DSP, a build of an unmodified copy of the tree (``dv/run_tests.py --src-root``): ``directed`` and ``reset_traffic`` pass with the check; ``ctrl`` fails
   only on its listed known issue (the read-latency histogram stimulus), not on the check.
 - M21 (``pip_lsu_lda``, ``1 >>`` for ``1 <<`` in the element byte mask of element loads): not
   resolved. Every element load (strided and indexed, at every EEW) goes through that mask: the

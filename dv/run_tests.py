@@ -18,10 +18,9 @@ from outside the Verilator output (the Verilator run-time library, the reference
 compiled once per distinct compiler command. Before its last line the runner prints `times:`
 lines: wall and CPU seconds per build and in total.
 
-Mutant runs (dv/mutants/run.py, doc/test-plan.rst "Mutants") add four options: --src-root runs
-Verilator in a copy of the tree with a planted fault, --quick-compile compiles at -O1,
---shared-from reuses the shared objects of an earlier run, --stop-on-failure ends at the first
-failing test.
+Mutant runs (dv/mutants/run.py, doc/test-plan.rst "Mutants") add three options: --src-root runs
+Verilator in a copy of the tree with planted faults, --shared-from reuses the shared objects of an
+earlier run, --stop-on-failure ends at the first failing test.
 """
 
 import argparse
@@ -76,7 +75,7 @@ MUT_BENCH = "mutants"
 # Mutant runs (dv/mutants/run.py; set by the options of that group in main()): the folder where
 # Verilator runs (a copy of the tree whose rtl/ holds one planted fault), the C++ level appended
 # after the benches' own flags, and a folder of shared objects compiled by an earlier run.
-MUTANT = {"src_root": ROOT, "cflags": [], "shared_from": None}
+MUTANT = {"src_root": ROOT, "shared_from": None}
 # Estimates for the order of work (seconds): a build takes about its bench's source bytes / 500
 # (both configurations alike), a test run RUN_GUESS.
 RUN_GUESS = 5.0
@@ -316,7 +315,6 @@ class Build:
         self.same_as = None  # a build with identical Verilator output, compiled once
         self.shared = []  # (Shared, object name)
         self.vtime = self.vcpu = self.ctime = self.ccpu = 0.0
-        self.make_vars = MAKE_VARS
 
     def sim(self):
         src = self.same_as if self.same_as else self
@@ -329,17 +327,10 @@ class Build:
         cov = [] if MUTANT["src_root"] != ROOT else [*COV_FLAGS]
         cov_vlt = [] if MUTANT["src_root"] != ROOT else [COV_VLT]
         words = tb_f.read_text().split()
-        # --quick-compile: a bench without its own C++ level gets -O1 through OPT_FAST only, so
-        # the rarely run code (Verilator's __Slow files) stays unoptimized; a bench with its
-        # own -CFLAGS -O<n> gets -CFLAGS -O1 after it (all files at -O1).
-        own_opt = any(a == "-CFLAGS" and b.startswith("-O") for a, b in zip(words, words[1:]))
-        cflags = MUTANT["cflags"] if own_opt or not MUTANT["cflags"] else []
-        self.make_vars = MAKE_VARS if not MUTANT["cflags"] or own_opt else \
-            ["OPT_FAST=-O1", "OPT_GLOBAL=-O1"]
         cmd = ["verilator", *VERILATOR_FLAGS, *cov, "--Mdir", str(self.obj), "-o", EXE,
                "lint/verilator.vlt", "lint/verilator-test.vlt", *cov_vlt,
                "-f", f"rtl/{self.cfg}.f",
-               "-f", str(tb_f.relative_to(ROOT)), *cflags]
+               "-f", str(tb_f.relative_to(ROOT))]
         if "--top-module" in words:
             top = words[words.index("--top-module") + 1]
         else:
@@ -358,7 +349,7 @@ class Build:
         self.digest = digest.hexdigest()
 
     def make_cmd(self):
-        return ["make", "-C", str(self.obj), "-f", f"{self.prefix}.mk", *self.make_vars, EXE]
+        return ["make", "-C", str(self.obj), "-f", f"{self.prefix}.mk", *MAKE_VARS, EXE]
 
     def dry_run(self):
         """The compiler commands make would run, by object file."""
@@ -579,9 +570,6 @@ def main():
     mut = parser.add_argument_group("mutant runs (dv/mutants/run.py)")
     mut.add_argument("--src-root", help="run Verilator in this copy of the tree (its rtl/ holds "
                      "a planted fault; dv/ and lint/ link to the repository)")
-    mut.add_argument("--quick-compile", action="store_true",
-                     help="compile at -O1, Verilator's rarely run code unoptimized where the bench "
-                     "sets no C++ level of its own (builds that run their tests once)")
     mut.add_argument("--shared-from", help="copy shared objects from this folder of an earlier "
                      "run (its <build-dir>/shared) instead of compiling them")
     mut.add_argument("--stop-on-failure", action="store_true",
@@ -589,8 +577,6 @@ def main():
     opts = parser.parse_args()
     if opts.src_root:
         MUTANT["src_root"] = Path(opts.src_root).resolve()
-    if opts.quick_compile:
-        MUTANT["cflags"] = ["-CFLAGS", "-O1"]
     if opts.shared_from:
         MUTANT["shared_from"] = Path(opts.shared_from).resolve()
     stop = threading.Event()

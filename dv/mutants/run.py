@@ -143,7 +143,7 @@ def selected_tests(row):
 def runner(build_dir, tests, extra, log):
     """dv/run_tests.py on the given tests; returns {test id: (state, seconds, detail)}."""
     cmd = [sys.executable, str(ROOT / "dv" / "run_tests.py"), "--config", CONFIG,
-           "--build-dir", str(build_dir), "--quick-compile", *extra]
+           "--build-dir", str(build_dir), *extra]
     for tid in tests:
         cmd += ["--test", tid]
     # Under make the jobserver decides (its pipe descriptors, if any, are passed on); outside
