@@ -223,16 +223,17 @@ cycle stage                       action
                                   loaded into the hazard stage
 2+j   hazard / launch             ``o_hz_req`` valid; with ``i_hz_ok`` and a credit in each stream
                                   it reads, the micro-op launches: its reads enter the stream
-                                  request queues, its descriptor (with element status and v0
-                                  bits) enters the micro-op queue
+                                  request queues, its descriptor (with the v0 bits of its
+                                  elements) enters the micro-op queue
 3+j   VRF request                 ``o_rreq[role]`` valid (earliest); held until ``i_rgnt``
 g+R   data                        ``i_rrsp[role]`` valid, g = grant cycle, R = ``VRF_RD_LAT``;
                                   into the stream queue
 a     align                       all operands the micro-op uses at their queue heads (data may
                                   pass in the cycle it arrives), a result credit if it emits,
                                   ``i_fu_ready``, metadata queue not full, and (ARITH1) no
-                                  iterative micro-op fired in cycle a-1: operands aligned,
-                                  ``o_fu_req`` loaded; earliest a = g+R, or 3+j with no reads
+                                  iterative micro-op fired in cycle a-1: element status formed,
+                                  operands aligned, ``o_fu_req`` loaded; earliest a = g+R, or
+                                  3+j with no reads
 a+1   FU                          ``o_fu_req[L].valid``
 a+1+L FU result                   ``i_fu_rsp[L].valid``: result packed, merged, token formed
 a+2+L writeback                   ``o_res.valid`` (emitting micro-ops only)
@@ -383,6 +384,15 @@ tail            ones if vta,   1 (always tail-agnostic)
   placed at bits ``[(k mod 2^dsh)*EPE +: EPE]`` of the mask word. Bits below the first
   micro-op of the instruction are prestart (old), bits above the last are tail (1). The
   sequencer merges the word bit by bit (with old) and sends it with ``be_new`` all ones.
+  The placement has no shifter: bit i of the mask word belongs to chunk ``i >> log2(EPE)``
+  and takes bit ``i mod EPE`` of the micro-op, fixed wires at each of the four element
+  widths, so every bit selects among four widths (the micro-op's ``u``) and then between the
+  micro-op (its chunk is ``seg``, decoded once into a one-hot and a thermometer over the
+  ``2^UOP_K_W`` chunks ``seg`` can name) and the word accumulated so far. The accumulator
+  keeps two bits per mask bit: *keep old* (prestart bits and inactive bits with ``vma = 0``)
+  and the *value* otherwise (the result bit of an active element, 1 for agnostic and tail
+  bits); the emitting micro-op takes the old destination bit where *keep old* is set. This
+  is the table above in another encoding (new: value = result; ones: value = 1; old: keep).
 * MLOGIC: the lane words are the result bits; bits below vstart are old, bits at or above vl
   are 1; merged as for MASKD.
 * The sequencer applies the merge rule itself, per byte for NORM and NARROW (``be_new`` byte:
@@ -430,7 +440,7 @@ Queue storage
 -------------
 
 Queues of one sequencer, their depth and what each entry holds (``VRF_RD_LAT`` = 3; bits at
-Sensor-Hub / Edge-DSP):
+Sensor-Hub / Edge-DSP). Each queue holds what its one consumer reads, once:
 
 =================== ======================== ===================================== ===========
 queue               depth                    entry                                 bits
@@ -438,12 +448,25 @@ queue               depth                    entry                              
 vs2 data            ``VRF_RD_LAT + 3`` = 6   one EG                                128 / 256
 vs1, vd data        ``VRF_RD_LAT + 2`` = 5   one EG                                128 / 256
 stream requests     ``OPQ_DEPTH`` = 7        ``sb_id``, word                       8 / 9
-micro-op queue      ``OPQ_DEPTH`` = 7        ``pip_seq_exe_t`` (``pip_seq_ctrl``)  --
+micro-op queue      ``OPQ_DEPTH`` = 7        ``pip_seq_exe_t`` (``pip_seq_ctrl``): 153 / 175
+                                             the step fields, the scalar, and of
+                                             the element status only the v0 bit
+                                             of each element
 metadata queue      ``FU_LAT + 2``           ``pip_seq_md_t``: result-stage fields
                                              and the old destination EG
 result register     1                        merged EG, ``sb_id``, word, write     139-144 /
                                              flag, ``last``, the channel's flags   268-273
 =================== ======================== ===================================== ===========
+
+The micro-op queue keeps one v0 bit per element (``DLEN_BYTES`` bits) with ``mask_en``,
+``ebit_mode`` and ``vma``; the element status (new, ones, ebit, eact: four sets of
+``DLEN_BYTES`` bits, of which new and eact are equal; stored, they would make the entry 197 /
+267 bits) is formed from them and the body range
+``[lo_c, hi_c)`` at the alignment stage (``pip_seq_elem``), where the lane requests take ebit
+and eact and the metadata queue takes new and ones. ``i_v0`` is still sampled at launch, so
+the scoreboard's v0 rule is unchanged. The logic moved is comparisons of the element index
+with ``lo_c`` and ``hi_c`` and AND/OR gates, beside the operand alignment multiplexers of the
+same stage and not behind them.
 
 The metadata queue needs ``FU_LAT + 1`` micro-ops in flight (pushed at the alignment stage,
 popped by the response ``FU_LAT + 1`` cycles later) and one more entry because ``pip_fifo``

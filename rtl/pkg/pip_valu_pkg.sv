@@ -136,7 +136,9 @@ package pip_valu_pkg;
     logic [OFS_W-1:0]   hi_c;
   } pip_seq_step_t;
 
-  // Micro-op queue entry: launched, waiting for its operands.
+  // Micro-op queue entry: launched, waiting for its operands. It keeps the v0 bits of its
+  // elements once; the element status (new, ones, ebit, eact) follows from them and the body
+  // range at the alignment stage (pip_seq_elem).
   typedef struct packed {
     pip_sbid_t             sb_id;
     logic [6:0]            op;
@@ -160,10 +162,10 @@ package pip_valu_pkg;
     pip_word_t             wd;
     logic [UOP_K_W-1:0]    seg;
     pip_vl_t               ebase;
-    logic [DLEN_BYTES-1:0] el_new;      // per micro-op element: result is written
-    logic [DLEN_BYTES-1:0] el_one;      // per micro-op element: written as ones
-    logic [DLEN_BYTES-1:0] el_bit;      // per micro-op element: ebit to the FU
-    logic [DLEN_BYTES-1:0] el_act;      // per micro-op element: active body element
+    logic [DLEN_BYTES-1:0] el_v0;       // per micro-op element: its v0 bit (sampled at launch)
+    logic                  mask_en;     // v0 decides element activity
+    pip_seq_ebit_e         ebit_mode;
+    logic                  vma;
     logic [OFS_W-1:0]      lo_c;
     logic [OFS_W-1:0]      hi_c;
     logic                  vta;

@@ -88,6 +88,27 @@ module pip_seq_align
   assign d1 = i_uop.use1 ? i_opd[ROLE_VS1] : '0;
   assign d3 = i_uop.use3 ? i_opd[ROLE_VS3] : '0;
 
+  // Element status of the micro-op, from the v0 bits it took at launch and its body range.
+  logic [DLEN_BYTES-1:0] el_new;
+  logic [DLEN_BYTES-1:0] el_one;
+  logic [DLEN_BYTES-1:0] el_bit;
+  logic [DLEN_BYTES-1:0] el_act;
+
+  pip_seq_elem u_elem (
+      .i_empty    (i_uop.empty),
+      .i_lo_c     (i_uop.lo_c),
+      .i_hi_c     (i_uop.hi_c),
+      .i_mask_en  (i_uop.mask_en),
+      .i_ebit_mode(i_uop.ebit_mode),
+      .i_vma      (i_uop.vma),
+      .i_vta      (i_uop.vta),
+      .i_v0sl     (i_uop.el_v0),
+      .o_new      (el_new),
+      .o_one      (el_one),
+      .o_bit      (el_bit),
+      .o_act      (el_act)
+  );
+
   // ---------------------------------------------------------------------------------------
   // Per-lane alignment
   // ---------------------------------------------------------------------------------------
@@ -96,8 +117,8 @@ module pip_seq_align
     localparam int unsigned N = EL_SLOTS >> s;
     logic [NLANES-1:0][N-1:0] vbit;
     logic [NLANES-1:0][N-1:0] vact;
-    assign vbit = i_uop.el_bit[NLANES*N-1:0];
-    assign vact = i_uop.el_act[NLANES*N-1:0];
+    assign vbit = el_bit[NLANES*N-1:0];
+    assign vact = el_act[NLANES*N-1:0];
     for (genvar l = 0; l < NLANES; l++) begin : gen_l
       if (s == 0) begin : gen_full
         assign bit_ls[s][l] = vbit[l];
@@ -186,8 +207,8 @@ module pip_seq_align
     o_md.word_first = i_uop.word_first;
     o_md.wd         = i_uop.wd;
     o_md.seg        = i_uop.seg;
-    o_md.el_new     = i_uop.el_new;
-    o_md.el_one     = i_uop.el_one;
+    o_md.el_new     = el_new;
+    o_md.el_one     = el_one;
     o_md.lo_c       = i_uop.lo_c;
     o_md.hi_c       = i_uop.hi_c;
     o_md.vta        = i_uop.vta;

@@ -7,8 +7,8 @@
 //   the next cycle.
 // Hazard stage: o_hz_req from the register; with i_hz_ok (same cycle), a credit in every stream
 //   the micro-op reads (i_opq_avail) and a free micro-op queue entry, the micro-op launches:
-//   o_opq_push per role, and its execution descriptor with element status enters the micro-op
-//   queue (pop side o_uop_valid/i_uop_pop/o_uop, visible in the next cycle).
+//   o_opq_push per role, and its execution descriptor with its elements' v0 bits enters the
+//   micro-op queue (pop side o_uop_valid/i_uop_pop/o_uop, visible in the next cycle).
 module pip_seq_ctrl
   import pip_cfg_pkg::*;
   import pip_pkg::*;
@@ -50,45 +50,45 @@ module pip_seq_ctrl
     $error("pip_seq_ctrl: UOPQ_DEPTH must be at least 2");
   end
 
-  pip_seq_ins_t                   ins_new;
-  pip_seq_ins_t                   head;
-  logic                           head_valid;
-  logic                           ins_push;
-  logic                           ins_pop;
-  logic          [INSQ_CNT_W-1:0] insq_count;
-  logic                           insq_full;
-  logic                           insq_empty;
-  logic          [   UOP_K_W-1:0] k_r;
-  logic          [   UOP_K_W-1:0] k_cur;
-  logic                           fresh_r;
-  pip_seq_step_t                  step;
-  logic          [   UOP_K_W-1:0] m2;
-  logic          [   UOP_K_W-1:0] md;
-  logic          [   UOP_K_W-1:0] dw;
-  logic                           dw_first;
-  logic                           dw_last;
-  logic                           need3;
-  logic                           live_head;
-  logic                           s_valid_r;
-  pip_seq_ins_t                   s_ins_r;
-  pip_seq_step_t                  s_step_r;
-  logic                           s_adv;
-  logic                           load;
-  logic                           live;
-  logic                           hz_pass;
-  logic          [    NROLES-1:0] rd_now;
-  logic                           cred_ok;
-  logic                           launch;
-  logic          [DLEN_BYTES-1:0] el_new;
-  logic          [DLEN_BYTES-1:0] el_one;
-  logic          [DLEN_BYTES-1:0] el_bit;
-  logic          [DLEN_BYTES-1:0] el_act;
-  pip_seq_exe_t                   exe;
-  logic                           uopq_ready;
-  logic          [UOPQ_CNT_W-1:0] uopq_count;
-  logic                           uopq_full;
-  logic                           uopq_empty;
-  logic                           unused_status;
+  pip_seq_ins_t                                   ins_new;
+  pip_seq_ins_t                                   head;
+  logic                                           head_valid;
+  logic                                           ins_push;
+  logic                                           ins_pop;
+  logic          [INSQ_CNT_W-1:0]                 insq_count;
+  logic                                           insq_full;
+  logic                                           insq_empty;
+  logic          [   UOP_K_W-1:0]                 k_r;
+  logic          [   UOP_K_W-1:0]                 k_cur;
+  logic                                           fresh_r;
+  pip_seq_step_t                                  step;
+  logic          [   UOP_K_W-1:0]                 m2;
+  logic          [   UOP_K_W-1:0]                 md;
+  logic          [   UOP_K_W-1:0]                 dw;
+  logic                                           dw_first;
+  logic                                           dw_last;
+  logic                                           need3;
+  logic                                           live_head;
+  logic                                           s_valid_r;
+  pip_seq_ins_t                                   s_ins_r;
+  pip_seq_step_t                                  s_step_r;
+  logic                                           s_adv;
+  logic                                           load;
+  logic                                           live;
+  logic                                           hz_pass;
+  logic          [    NROLES-1:0]                 rd_now;
+  logic                                           cred_ok;
+  logic                                           launch;
+  // v0 bits of the micro-op's elements at each micro-op width, and at its own: the only
+  // element information in the micro-op queue (the status is derived at the alignment stage).
+  logic          [           3:0][DLEN_BYTES-1:0] v0_eew;
+  logic          [DLEN_BYTES-1:0]                 el_v0;
+  pip_seq_exe_t                                   exe;
+  logic                                           uopq_ready;
+  logic          [UOPQ_CNT_W-1:0]                 uopq_count;
+  logic                                           uopq_full;
+  logic                                           uopq_empty;
+  logic                                           unused_status;
 
   // ---------------------------------------------------------------------------------------
   // Instruction queue
@@ -229,21 +229,19 @@ module pip_seq_ctrl
   assign o_opq_word[ROLE_VS1] = s_step_r.w1;
   assign o_opq_word[ROLE_VS3] = s_step_r.wd;
 
-  pip_seq_elem u_elem (
-      .i_eew      (s_ins_r.eew),
-      .i_k        (s_step_r.k),
-      .i_lo_c     (s_step_r.lo_c),
-      .i_hi_c     (s_step_r.hi_c),
-      .i_mask_en  (s_ins_r.mask_en),
-      .i_ebit_mode(s_ins_r.ebit_mode),
-      .i_vma      (s_ins_r.vma),
-      .i_vta      (s_ins_r.vta),
-      .i_v0       (i_v0),
-      .o_new      (el_new),
-      .o_one      (el_one),
-      .o_bit      (el_bit),
-      .o_act      (el_act)
-  );
+  // v0 bits of the micro-op's elements, [k*EPE +: EPE] at the micro-op width (EPE =
+  // DLEN_BYTES >> eew), sampled at launch; the element status follows at the alignment stage.
+  for (genvar s = 0; s < 4; s++) begin : gen_v0
+    localparam int unsigned EPE = DLEN_BYTES >> s;
+    logic [VLEN/EPE-1:0][EPE-1:0] view;
+    assign view = i_v0;
+    if (s == 0) begin : gen_full
+      assign v0_eew[s] = view[s_step_r.k];
+    end else begin : gen_part
+      assign v0_eew[s] = {{(DLEN_BYTES - EPE) {1'b0}}, view[s_step_r.k]};
+    end
+  end
+  assign el_v0 = v0_eew[s_ins_r.eew];
 
   always_comb begin
     exe            = '0;
@@ -269,11 +267,10 @@ module pip_seq_ctrl
     exe.wd         = s_step_r.wd;
     exe.seg        = s_step_r.seg;
     exe.ebase      = s_step_r.ebase;
-    // The empty micro-op has no active element.
-    exe.el_new     = s_ins_r.empty ? '0 : el_new;
-    exe.el_one     = s_ins_r.empty ? '0 : el_one;
-    exe.el_bit     = el_bit;
-    exe.el_act     = s_ins_r.empty ? '0 : el_act;
+    exe.el_v0      = el_v0;
+    exe.mask_en    = s_ins_r.mask_en;
+    exe.ebit_mode  = s_ins_r.ebit_mode;
+    exe.vma        = s_ins_r.vma;
     exe.lo_c       = s_step_r.lo_c;
     exe.hi_c       = s_step_r.hi_c;
     exe.vta        = s_ins_r.vta;

@@ -33,6 +33,8 @@ module pip_seq_res
 
   localparam int unsigned HALF_W = DLEN / 2;
   localparam int unsigned HALF_B = DLEN_BYTES / 2;
+  // Micro-op positions in a mask word that seg can name.
+  localparam int unsigned SEG_N = 1 << UOP_K_W;
 
   logic                                       rsp_v;
   pip_eg_t                                    rdata;
@@ -55,25 +57,28 @@ module pip_seq_res
   logic      [DLEN_BYTES-1:0]                 nw_n;
   logic      [DLEN_BYTES-1:0]                 nw_o;
   // MASKD and MLOGIC
-  logic      [   DLEN_L2-1:0]                 off;
-  logic      [DLEN_BYTES-1:0]                 slot;
-  logic      [      DLEN-1:0]                 pos_msk;
+  logic      [DLEN_BYTES-1:0]                 ch_v;  // micro-op bits: value unless kept old
+  logic      [DLEN_BYTES-1:0]                 ch_k;  // micro-op bits: keep the old bit
+  logic      [     SEG_N-1:0]                 seg_oh;  // chunk seg of the mask word
+  logic      [     SEG_N-1:0]                 seg_ge;  // chunks at or above seg
+  logic      [           3:0][      DLEN-1:0] pos_s;
+  logic      [           3:0][      DLEN-1:0] above_s;
+  logic      [           3:0][      DLEN-1:0] rep_v_s;
+  logic      [           3:0][      DLEN-1:0] rep_k_s;
+  logic      [      DLEN-1:0]                 pos;
+  logic      [      DLEN-1:0]                 above;
+  logic      [      DLEN-1:0]                 rep_v;
+  logic      [      DLEN-1:0]                 rep_k;
   logic      [      DLEN-1:0]                 mk_base_v;
-  logic      [      DLEN-1:0]                 mk_base_n;
-  logic      [      DLEN-1:0]                 mk_base_o;
+  logic      [      DLEN-1:0]                 mk_base_k;
   logic      [      DLEN-1:0]                 mk_v;
-  logic      [      DLEN-1:0]                 mk_n;
-  logic      [      DLEN-1:0]                 mk_o;
+  logic      [      DLEN-1:0]                 mk_k;
   logic      [      DLEN-1:0]                 ml_n;
   logic      [      DLEN-1:0]                 ml_o;
-  logic      [      DLEN-1:0]                 bit_v;
-  logic      [      DLEN-1:0]                 bit_n;
-  logic      [      DLEN-1:0]                 bit_o;
   logic      [      DLEN-1:0]                 bit_merged;
   // Accumulators
   logic      [      DLEN-1:0]                 acc_d_r;
-  logic      [      DLEN-1:0]                 acc_bn_r;
-  logic      [      DLEN-1:0]                 acc_bo_r;
+  logic      [      DLEN-1:0]                 acc_k_r;
   logic      [DLEN_BYTES-1:0]                 acc_nn_r;
   logic      [DLEN_BYTES-1:0]                 acc_no_r;
   logic                                       vx_pend_r;
@@ -167,26 +172,55 @@ module pip_seq_res
   end
 
   // ---------------------------------------------------------------------------------------
-  // MASKD: EPE = DLEN_BYTES >> eew bits at bit offset seg * EPE of the mask word.
+  // MASKD: EPE = DLEN_BYTES >> eew bits in chunk seg of the mask word (bits [seg*EPE +: EPE]).
+  // No shifter: bit i belongs to chunk i >> log2(EPE) and takes micro-op bit i mod EPE, fixed
+  // wires per element width, so each bit selects among four widths and then between the
+  // micro-op and the accumulator. A bit is kept as (keep-old, value): keep-old for prestart
+  // and undisturbed inactive bits, else the value (result bit, or 1 for agnostic and tail).
   // ---------------------------------------------------------------------------------------
-  assign off     = DLEN_L2'(i_md.seg) << (DLENB_L2 - int'(i_md.eew));
-  assign slot    = ~({DLEN_BYTES{1'b1}} << (DLEN_BYTES >> i_md.eew));
-  assign pos_msk = DLEN'(slot) << off;
+  assign ch_v = cmp_bits | ~i_md.el_new;
+  assign ch_k = ~i_md.el_new & ~i_md.el_one;
+
+  always_comb begin
+    for (int unsigned c = 0; c < SEG_N; c++) begin
+      seg_oh[c] = (i_md.seg == UOP_K_W'(c));
+      seg_ge[c] = (UOP_K_W'(c) >= i_md.seg);
+    end
+  end
+
+  for (genvar w = 0; w < 4; w++) begin : gen_w
+    localparam int unsigned EPE_L2 = DLENB_L2 - w;
+    for (genvar i = 0; i < DLEN; i++) begin : gen_bit
+      localparam int unsigned C = i >> EPE_L2;
+      localparam int unsigned J = i & ((1 << EPE_L2) - 1);
+      if (C < SEG_N) begin : gen_in
+        assign pos_s[w][i]   = seg_oh[C];
+        assign above_s[w][i] = seg_ge[C];
+      end else begin : gen_out
+        assign pos_s[w][i]   = 1'b0;
+        assign above_s[w][i] = 1'b1;
+      end
+      assign rep_v_s[w][i] = ch_v[J];
+      assign rep_k_s[w][i] = ch_k[J];
+    end
+  end
+
+  assign pos   = pos_s[i_md.eew];
+  assign above = above_s[i_md.eew];
+  assign rep_v = rep_v_s[i_md.eew];
+  assign rep_k = rep_k_s[i_md.eew];
 
   always_comb begin
     if (i_md.word_first) begin
       // Bits below the first micro-op are prestart (old), bits above the last are tail (1).
-      mk_base_v = '0;
-      mk_base_n = '0;
-      mk_base_o = {DLEN{1'b1}} << off;
+      mk_base_v = '1;
+      mk_base_k = ~above;
     end else begin
       mk_base_v = acc_d_r;
-      mk_base_n = acc_bn_r;
-      mk_base_o = acc_bo_r;
+      mk_base_k = acc_k_r;
     end
-    mk_v = (mk_base_v & ~pos_msk) | (DLEN'(cmp_bits & slot) << off);
-    mk_n = (mk_base_n & ~pos_msk) | (DLEN'(i_md.el_new & slot) << off);
-    mk_o = (mk_base_o & ~pos_msk) | (DLEN'(i_md.el_one & slot) << off);
+    mk_v = (pos & rep_v) | (~pos & mk_base_v);
+    mk_k = (pos & rep_k) | (~pos & mk_base_k);
   end
 
   // MLOGIC: body bits [lo_c, hi_c) new, bits at or above hi_c (vl) one, below lo_c old.
@@ -195,15 +229,10 @@ module pip_seq_res
 
   always_comb begin
     if (i_md.mode == SEQ_MLOGIC) begin
-      bit_v = rdata;
-      bit_n = ml_n;
-      bit_o = ml_o;
+      bit_merged = (ml_n & rdata) | (~ml_n & ml_o) | (~ml_n & ~ml_o & i_md.old);
     end else begin
-      bit_v = mk_v;
-      bit_n = mk_n;
-      bit_o = mk_o;
+      bit_merged = (mk_k & i_md.old) | (~mk_k & mk_v);
     end
-    bit_merged = (bit_n & bit_v) | (~bit_n & bit_o) | (~bit_n & ~bit_o & i_md.old);
   end
 
   // ---------------------------------------------------------------------------------------
@@ -215,9 +244,8 @@ module pip_seq_res
       acc_nn_r <= nw_n;
       acc_no_r <= nw_o;
     end else if (rsp_v && (i_md.mode == SEQ_MASKD)) begin
-      acc_d_r  <= mk_v;
-      acc_bn_r <= mk_n;
-      acc_bo_r <= mk_o;
+      acc_d_r <= mk_v;
+      acc_k_r <= mk_k;
     end
   end
 
