@@ -117,9 +117,21 @@ Decode feed
 -----------
 
 In every cycle where ``dec != tail`` the entry at ``dec`` is sent (``o_dec_valid``; tag and
-disp from the IB, combinationally from flops) and ``dec`` advances; one entry per cycle, no
-back-pressure. An entry dispatched in cycle t is sent in cycle t+1 when the decoder feed is
-idle. The decoder returns the record two cycles later (``i_decd_valid`` in cycle t+3).
+disp from flops) and ``dec`` advances; one entry per cycle, no back-pressure. An entry
+dispatched in cycle t is sent in cycle t+1. The decoder returns the record two cycles later
+(``i_decd_valid`` in cycle t+3).
+
+**The decode feed reads no entry.** Let L = dist(tail) - dist(dec). A cycle with L >= 1 sends
+an entry, so L' = L - 1 + alloc <= L; a cycle with L = 0 gives L' = alloc <= 1; a flush sets
+``tail`` = F and moves ``dec`` back to F when it is younger, so L' <= L. Hence L <= 1 in every
+cycle, and L = 1 in cycle t+1 exactly when cycle t allocated: the entry at ``dec`` is always
+the one dispatched in the previous cycle. ``o_dec_disp`` is therefore a register loaded with
+``i_disp`` at every dispatch handshake (no read multiplexer over the entries); an assertion
+checks L <= 1. A returning record takes the instruction bits and vstart of its trap
+resolution from a two-stage delay line of the sent record: the decoder takes two cycles, drops
+the records of killed entries but delays none, and the record of a killed and re-dispatched
+tag is dropped here (see below), so a taken record is always the one sent two cycles earlier
+(asserted).
 
 A returning record is written when its entry is valid, has the same wrap bit, was sent (it is
 older than ``dec``) and is not yet decoded; otherwise it is dropped. This drops every record of
@@ -223,6 +235,43 @@ memory instruction was dispatched and ``i_lsu_idle`` was high. Requirement on th
 ``i_lsu_idle`` is low from the cycle after the LSU accepts an ``o_mfe`` entry or an issue until it
 has no entry, no translation request, no AXI transaction (including reads of killed entries)
 and no outstanding write response.
+
+Entry storage
+-------------
+
+What each entry field is read by, with the outputs as specified above (N entries; a read
+point is a multiplexer over the N entries):
+
+=========================== ================================ ===============================
+field                       written by                       read at
+=========================== ================================ ===============================
+``disp`` (every field)      dispatch (``tail``)              ``o_mfe_*`` load (``mfe``),
+                                                             ``o_iss_*`` load (``iss``)
+decoded record              decoder record (its tag)         ``mfe`` walk (legal, unit, and
+                                                             the register), ``iss`` load
+kind, elem                  decoder record or ``i_mres``     resolution (``resol``), ``iss``
+cause, tval                 decoder record or ``i_mres``     resolution (``resol``)
+valid, wrap, mem, decoded,  control (reset)                  every cycle (kill, checks,
+ill, at_lsu, resolved                                        walks, memory idle)
+=========================== ================================ ===============================
+
+The decode feed reads no entry (see "Decode feed"): ``o_dec_disp`` is the dispatch register,
+and the instruction bits and vstart of a decoder trap come from the delay line. Every other
+payload field is read at two points, except cause and tval, which are read at one but written
+by two sources in one cycle (a decoder trap and an LSU resolution of different entries). A
+two-port RAM wrapper (one read, one write port) therefore holds none of them: a field read at
+two points would be stored twice, and the second copy costs more than the second read
+multiplexer. The payload stays in flops with one multiplexer per read point; the control
+fields are flops by nature. ``disp`` is 256 bits at Sensor-Hub and 260 at Edge-DSP, the
+decoded record 78.
+
+Not built (it needs the port types of ``pip_pkg`` shared with the decoder, the LSU and the
+scheduler, and the unit bench, which compares the full records): ports that carry only the
+fields their consumer reads. The decoder reads insn, vtype, vl, vstart and frm; the LSU front
+end opa, opb, priv, vstart and ten decoded fields; the scheduler pc, opa, opb, vstart, vtype,
+vxrm, frm and the decoded record. Then insn and vl need no entry storage at all (the dispatch
+register), pc and vxrm are read at issue only and priv at the LSU feed only (RAM bodies read
+at one point), and the ``o_mfe_*`` register shrinks from 334 to 168 bits (Sensor-Hub).
 
 Reset
 -----

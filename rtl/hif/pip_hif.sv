@@ -169,20 +169,60 @@ module pip_hif
   // ---------------------------------------------------------------------------------------
   // Decoder feed and returning records
   // ---------------------------------------------------------------------------------------
-  logic    [IDX_W-1:0] di;
-  logic                decd_take;  // record written into its entry
-  logic                decd_final;  // and it resolves the entry (not a legal memory instruction)
-  logic    [     31:0] decd_insn;
-  pip_vl_t             decd_vstart;
+  logic      [IDX_W-1:0] di;
+  logic                  decd_take;  // record written into its entry
+  logic                  decd_final;  // and it resolves the entry (not a legal memory instruction)
+  logic      [     31:0] decd_insn;
+  pip_vl_t               decd_vstart;
 
-  assign dec_send = (dec_p != tail_p);
+  // The entry at dec is always the one dispatched in the previous cycle (dec lags tail by at
+  // most one entry, see the specification's "Decode feed"), so the feed is a register loaded
+  // at each dispatch, not a read of the entries.
+  pip_disp_t             dec_disp_r;
+  logic                  snd1_r;  // a record was sent one cycle ago
+  logic                  snd2_r;  // two cycles ago: its decoded record returns now
+  logic      [     31:0] snd1_insn_r;
+  logic      [     31:0] snd2_insn_r;
+  pip_vl_t               snd1_vstart_r;
+  pip_vl_t               snd2_vstart_r;
+
+  assign dec_send    = (dec_p != tail_p);
   assign o_dec_valid = dec_send;
-  assign o_dec_tag = dec_p;
-  assign o_dec_disp = ent_disp_r[dec_p[IDX_W-1:0]];
+  assign o_dec_tag   = dec_p;
+  assign o_dec_disp  = dec_disp_r;
+
+  always_ff @(posedge i_clk) begin
+    if (disp_fire) begin
+      dec_disp_r <= i_disp;
+    end
+  end
+
+  // Delay line of the sent record's instruction bits and vstart, aligned with the decoder's two
+  // cycles: the trap resolution of an illegal instruction reads them here.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      snd1_r <= 1'b0;
+      snd2_r <= 1'b0;
+    end else begin
+      snd1_r <= dec_send;
+      snd2_r <= snd1_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (dec_send) begin
+      snd1_insn_r   <= dec_disp_r.insn;
+      snd1_vstart_r <= dec_disp_r.vstart;
+    end
+    if (snd1_r) begin
+      snd2_insn_r   <= snd1_insn_r;
+      snd2_vstart_r <= snd1_vstart_r;
+    end
+  end
 
   assign di = i_decd_tag[IDX_W-1:0];
-  assign decd_insn = ent_disp_r[di].insn;
-  assign decd_vstart = ent_disp_r[di].vstart;
+  assign decd_insn = snd2_insn_r;
+  assign decd_vstart = snd2_vstart_r;
   // Only a record of a live entry that was sent and is not yet decoded is taken: records of
   // killed entries (returning in the flush cycle or later) are dropped, also after their tag
   // has been dispatched again, because the new entry is sent only after the flush.
@@ -450,6 +490,40 @@ module pip_hif
     (i_decd_valid && ent_valid_r[di] && (ent_wrap_r[di] == i_decd_tag[IDX_W]) &&
      ((i_decd_tag - free_p) < (dec_p - free_p))) |-> !ent_decoded_r[di])
   else $error("pip_hif: second decoder record for an entry");
+  // The decode feed: dec at most one entry behind tail, and the entry it sends is the one
+  // dispatched in the previous cycle; a record returns two cycles after its send.
+  logic     chk_disp_r;
+  pip_tag_t chk_snd1_tag_r;
+  pip_tag_t chk_snd2_tag_r;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      chk_disp_r <= 1'b0;
+    end else begin
+      chk_disp_r <= disp_fire;
+    end
+  end
+  always_ff @(posedge i_clk) begin
+    chk_snd1_tag_r <= dec_p;
+    chk_snd2_tag_r <= chk_snd1_tag_r;
+  end
+  a_dec_lag :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ((tail_p - dec_p) <= pip_tag_t'(1)) && (!dec_send || chk_disp_r))
+  else $error("pip_hif: decode feed more than one entry behind the dispatch");
+  a_dec_disp_entry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    dec_send |-> (dec_disp_r == ent_disp_r[dec_p[IDX_W-1:0]]))
+  else $error("pip_hif: decode feed register differs from the entry it sends");
+  // The decoder drops records of killed entries, but never delays one.
+  a_decd_timing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !i_decd_valid || (snd2_r && (i_decd_tag == chk_snd2_tag_r)))
+  else $error("pip_hif: decoder record not two cycles after its send");
+  a_decd_record :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    decd_take |-> ((snd2_insn_r == ent_disp_r[di].insn) &&
+                   (snd2_vstart_r == ent_disp_r[di].vstart)))
+  else $error("pip_hif: delayed instruction bits differ from the decoded entry");
   a_mres_entry :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (i_mres_valid && ent_valid_r[mi] && (ent_wrap_r[mi] == i_mres.tag[IDX_W])) |->
