@@ -16,7 +16,8 @@ Files: ``rtl/pkg/pip_valu_pkg.sv`` (functional-unit bus types, sequencer-interna
 ``rtl/seq/pip_seq.sv`` (top), ``pip_seq_ctrl.sv`` (instruction queue, stepping, hazard stage,
 launch), ``pip_seq_desc.sv`` (instruction descriptor at acceptance), ``pip_seq_elem.sv``
 (element status of a micro-op), ``pip_seq_opq.sv`` (one operand stream), ``pip_seq_align.sv``
-(alignment stage), ``pip_seq_res.sv`` (result stage). File list ``rtl/seq/seq.f``.
+(alignment stage), ``pip_seq_res.sv`` (result stage), ``pip_seq_mdq.sv`` (metadata queue).
+File list ``rtl/seq/seq.f``.
 
 Parameters
 ----------
@@ -32,13 +33,13 @@ OPQ_DEPTH       ``VRF_RD_LAT + 4``           launch credits and request-queue en
                                              ``VRF_RD_LAT + 2`` (vs1, vd), see "Operand
                                              streams"
 FU_LAT          2 / 3 / 5 for CH 0 / 1 / 2   largest fixed functional-unit latency; sizes
-                                             the metadata queue to ``FU_LAT + 2`` entries
+                                             the metadata queue to ``FU_LAT + 1`` entries
 RES_CREDITS     ``pip_pkg::resq_depth(CH)``  result-queue credits held at reset, >= 1: 7 for
                                              ARITH0, 8 for ARITH1, 10 for ARITH2 (the
                                              writeback's queue depth of that source)
 =============== ============================ =================================================
 
-Elaboration stops (``$error``) if CH > 2, OPQ_DEPTH < 3, FU_LAT < 1, RES_CREDITS < 1,
+Elaboration stops (``$error``) if CH > 2, OPQ_DEPTH < 3, FU_LAT < 2, RES_CREDITS < 1,
 NLANES is not a power of two >= 2 or EGS_PER_REG is not a power of two.
 
 Ports
@@ -79,7 +80,8 @@ o_idle             out   logic                    nothing held in the sequencer
 cycle a, it allows the alignment stage to fire in cycle a, so that ``o_fu_req`` is valid in
 cycle a+1. The VALU never delays, and ARITH0 ties it to 1. It must come from a register of the
 functional unit. ``i_fu_rsp[L].valid`` must be equal in all lanes; responses come back in
-request order, at any latency (the VALU's is fixed at 2 cycles).
+request order, at any latency of at least one cycle after ``o_fu_req`` (a response to a request
+valid in cycle a+1 comes in a+2 or later; the VALU's is fixed at 2 cycles).
 
 Channels in pip_top: ARITH0 drives the VALU lanes with ``i_fu_ready`` = 1. ARITH1 drives the
 cluster's multiplier (3 cycles) and divider (iterative) in every lane; its ``i_fu_ready`` is
@@ -401,6 +403,11 @@ tail            ones if vta,   1 (always tail-agnostic)
   The writeback's merge then takes every byte from ``data``; the output register holds only
   the merged word, ``sb_id``, ``word``, one write flag, ``last`` and the flags (no register
   for the old word or the byte enables).
+* Each channel builds only the modes its operations produce (see "Instruction classes"):
+  ARITH0 all four; ARITH1 NORM only (no ARITH1 operation has a mask destination or a vs2
+  wider than its destination); ARITH2 NORM, NARROW (the narrowing conversions) and MASKD (the
+  FP compares), no MLOGIC. The placement, accumulators and merge of the other modes are not
+  built; a micro-op of a mode its channel does not build is an assertion error.
 * ``lane_we`` is all ones for every written word (whole-word writes, as the reference model
   makes them; a word whose bytes all stay old is still written). A completion token has
   ``lane_we = 0``, ``be_new = be_one = 0``.
@@ -452,7 +459,7 @@ micro-op queue      ``OPQ_DEPTH`` = 7        ``pip_seq_exe_t`` (``pip_seq_ctrl``
                                              the step fields, the scalar, and of
                                              the element status only the v0 bit
                                              of each element
-metadata queue      ``FU_LAT + 2``           ``pip_seq_md_t``: result-stage fields
+metadata queue      ``FU_LAT + 1``           ``pip_seq_md_t``: result-stage fields 196 / 360
                                              and the old destination EG
 result register     1                        merged EG, ``sb_id``, word, write     139-144 /
                                              flag, ``last``, the channel's flags   268-273
@@ -468,13 +475,32 @@ the scoreboard's v0 rule is unchanged. The logic moved is comparisons of the ele
 with ``lo_c`` and ``hi_c`` and AND/OR gates, beside the operand alignment multiplexers of the
 same stage and not behind them.
 
-The metadata queue needs ``FU_LAT + 1`` micro-ops in flight (pushed at the alignment stage,
-popped by the response ``FU_LAT + 1`` cycles later) and one more entry because ``pip_fifo``
-does not take a push in the cycle it is popped while full. The largest body, ARITH2's metadata queue at
-Edge-DSP (7 entries of about 350 bits), is below the RAM wrapper's 4,096-bit macro threshold, where the wrapper
-builds the same flop array and read multiplexer as ``pip_fifo``; the queues therefore stay in
-``pip_fifo`` (pointer-addressed entries, no shift path). The data queues are fall-through, so
-an operand can be used in its arrival cycle.
+**Metadata queue: the response loop.** An entry is pushed when the alignment stage fires in
+cycle a and popped by the micro-op's response in a + 1 + L (L = the unit's latency, at most
+``FU_LAT`` for the pipelined units). A micro-op can fire in every cycle, so at a push the
+entries of the FU_LAT earlier fires are still in flight and the oldest of them may be popped
+in the same cycle: ``FU_LAT + 1`` entries cover the loop when the queue takes a push in the
+cycle its head is popped. ``pip_seq_mdq`` does: it is ready while it holds fewer than
+``FU_LAT + 1`` entries or its head is popped in this cycle (the response valid enters the
+alignment stage's fire condition through one OR gate). An iterative ARITH1 micro-op keeps
+``i_fu_ready`` low until its response, so it adds no entry; a unit that answers later than
+``FU_LAT`` while ``i_fu_ready`` stays high is held off by the queue's ready, not lost.
+
+Its body is ``FU_LAT`` words in the two-port RAM wrapper ``pip_ram_1r1w`` and its head is the
+wrapper's read register: every push writes the body, and the oldest body word is read into the
+head when the head is empty or popped. A word pushed in cycle a is the head from a+2 at the
+earliest, and its response comes in a+2 or later (see "Functional-unit buses"); after a pop
+in cycle p the next word is read in p and is the head in p+1, so back-to-back responses find
+their metadata. The result stage thus reads the metadata from a register, not through a read
+multiplexer. The largest body, ARITH2's at Edge-DSP (5 words of 360 bits), is below the
+wrapper's 4,096-bit macro threshold, so the wrapper builds it from flops (MBIST port tied off;
+elaboration stops if a body would need a macro).
+
+The other queues stay in ``pip_fifo`` (pointer-addressed flop entries, no shift path): the data
+queues are fall-through, so an operand can be used in its arrival cycle, and the micro-op queue
+is popped as early as the cycle after its push (micro-ops without reads), which a RAM read
+register cannot serve without a bypass register; below the macro threshold a wrapper body
+would be the same flop array and read multiplexer plus that register.
 
 Reset, flush, idle
 ------------------
@@ -490,9 +516,10 @@ Assertions
 
 Issued instruction belongs to unit CH; ``o_hz_req`` and ``o_rreq`` stable until accepted or
 granted; stream data only ``VRF_RD_LAT`` cycles after a grant; no queue overflow (credit errors); FU
-responses equal in all lanes and only with an entry in the metadata queue; result credit
-underflow or overflow; no fire in the cycle after an iterative ARITH1 micro-op; controls never
-unknown after reset.
+responses equal in all lanes and only with an entry in the metadata queue; metadata queue
+push only while ready, pop only while valid, counts consistent; result mode built in the
+channel; result credit underflow or overflow; no fire in the cycle after an iterative ARITH1
+micro-op; controls never unknown after reset.
 
 Status
 ------

@@ -51,8 +51,9 @@ module pip_seq
     output logic                     o_idle
 );
 
-  localparam int unsigned MD_DEPTH = FU_LAT + 2;
-  localparam int unsigned MD_CNT_W = $clog2(MD_DEPTH + 1);
+  // Micro-ops in the functional unit: fired in cycle a, answered in a + 1 + FU_LAT; the queue
+  // takes a push in the cycle its head is popped, so FU_LAT + 1 entries cover the loop.
+  localparam int unsigned MD_DEPTH = FU_LAT + 1;
   localparam int unsigned RC_CNT_W = $clog2(RES_CREDITS + 1);
 
   if (CH > 2) begin : gen_ch_check
@@ -61,8 +62,8 @@ module pip_seq
   if (OPQ_DEPTH < 3) begin : gen_opq_check
     $error("pip_seq: OPQ_DEPTH must be at least 3");
   end
-  if (FU_LAT < 1) begin : gen_lat_check
-    $error("pip_seq: FU_LAT must be at least 1");
+  if (FU_LAT < 2) begin : gen_lat_check
+    $error("pip_seq: FU_LAT must be at least 2");
   end
   if (RES_CREDITS < 1) begin : gen_credit_check
     $error("pip_seq: RES_CREDITS must be at least 1");
@@ -95,8 +96,6 @@ module pip_seq
   logic                        md_valid;
   logic                        md_pop;
   pip_seq_md_t                 md_head;
-  logic         [MD_CNT_W-1:0] md_count;
-  logic                        md_full;
   logic                        md_empty;
   logic                        align_busy;
   logic                        res_busy;
@@ -195,25 +194,19 @@ module pip_seq
   // ---------------------------------------------------------------------------------------
   // Metadata of micro-ops in the functional unit, popped by their responses
   // ---------------------------------------------------------------------------------------
-  pip_fifo #(
-      .DEPTH       (MD_DEPTH),
-      .T           (pip_seq_md_t),
-      .FALL_THROUGH(1'b0),
-      .CHECK_PUSH  (1'b1),
-      .CHECK_POP   (1'b1)
+  pip_seq_mdq #(
+      .DEPTH(MD_DEPTH),
+      .T    (pip_seq_md_t)
   ) u_mdq (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_flush     (1'b0),
-      .i_push_valid(md_push),
-      .o_push_ready(md_ready),
-      .i_push_data (md_in),
-      .o_pop_valid (md_valid),
-      .i_pop_ready (md_pop),
-      .o_pop_data  (md_head),
-      .o_count     (md_count),
-      .o_full      (md_full),
-      .o_empty     (md_empty)
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_push     (md_push),
+      .i_push_data(md_in),
+      .o_ready    (md_ready),
+      .o_valid    (md_valid),
+      .o_data     (md_head),
+      .i_pop      (md_pop),
+      .o_empty    (md_empty)
   );
 
   // ---------------------------------------------------------------------------------------
@@ -233,9 +226,8 @@ module pip_seq
   );
 
   assign o_idle = ctrl_idle && (&opq_empty) && md_empty && !align_busy && !res_busy;
-  // res_count is read by the assertions only; the metadata queue is sized for the FU latency
-  // and its push is guarded by md_ready, so its count and full flag are not needed.
-  assign unused_status = ^{res_count, md_count, md_full};
+  // res_count is read by the assertions only.
+  assign unused_status = ^res_count;
 
 `ifndef SYNTHESIS
   a_res_with_credit :

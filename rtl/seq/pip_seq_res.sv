@@ -35,8 +35,17 @@ module pip_seq_res
   localparam int unsigned HALF_B = DLEN_BYTES / 2;
   // Micro-op positions in a mask word that seg can name.
   localparam int unsigned SEG_N = 1 << UOP_K_W;
+  // Result modes of the channel's operations (the sequencer specification, "Instruction
+  // classes"): ARITH1 produces NORM words only, ARITH2 no mask-logical ones. The logic and
+  // accumulators of the other modes are not built.
+  localparam bit HAS_NARROW = (CH != 1);
+  localparam bit HAS_MASKD = (CH != 1);
+  localparam bit HAS_MLOGIC = (CH == 0);
 
   logic                                       rsp_v;
+  logic                                       sel_narrow;
+  logic                                       sel_maskd;
+  logic                                       sel_mlogic;
   pip_eg_t                                    rdata;
   logic      [    HALF_W-1:0]                 nres;  // narrow lane results, lane 0 lowest
   logic      [           3:0][DLEN_BYTES-1:0] cmp_s;
@@ -99,9 +108,12 @@ module pip_seq_res
   logic                                       res_vxsat_r;
   logic      [  FFLAGS_W-1:0]                 res_fflags_r;
 
-  assign rsp_v    = i_fu_rsp[0].valid;
-  assign o_md_pop = rsp_v;
-  assign half     = i_md.seg[0];
+  assign rsp_v      = i_fu_rsp[0].valid;
+  assign sel_narrow = HAS_NARROW && (i_md.mode == SEQ_NARROW);
+  assign sel_maskd  = HAS_MASKD && (i_md.mode == SEQ_MASKD);
+  assign sel_mlogic = HAS_MLOGIC && (i_md.mode == SEQ_MLOGIC);
+  assign o_md_pop   = rsp_v;
+  assign half       = i_md.seg[0];
 
   for (genvar l = 0; l < NLANES; l++) begin : gen_gather
     assign rdata[l]       = i_fu_rsp[l].data;
@@ -228,7 +240,7 @@ module pip_seq_res
   assign ml_n = ({DLEN{1'b1}} << i_md.lo_c) & ~ml_o;
 
   always_comb begin
-    if (i_md.mode == SEQ_MLOGIC) begin
+    if (sel_mlogic) begin
       bit_merged = (ml_n & rdata) | (~ml_n & ml_o) | (~ml_n & ~ml_o & i_md.old);
     end else begin
       bit_merged = (mk_k & i_md.old) | (~mk_k & mk_v);
@@ -239,11 +251,11 @@ module pip_seq_res
   // Accumulators and pending flags
   // ---------------------------------------------------------------------------------------
   always_ff @(posedge i_clk) begin
-    if (rsp_v && (i_md.mode == SEQ_NARROW)) begin
+    if (rsp_v && sel_narrow) begin
       acc_d_r  <= nw_d;
       acc_nn_r <= nw_n;
       acc_no_r <= nw_o;
-    end else if (rsp_v && (i_md.mode == SEQ_MASKD)) begin
+    end else if (rsp_v && sel_maskd) begin
       acc_d_r <= mk_v;
       acc_k_r <= mk_k;
     end
@@ -268,23 +280,19 @@ module pip_seq_res
   assign old_flat = i_md.old;
 
   always_comb begin
-    case (i_md.mode)
-      SEQ_NORM: begin
-        tok_d = rdata;
-        tok_n = nb_new;
-        tok_o = nb_one;
-      end
-      SEQ_NARROW: begin
-        tok_d = nw_d;
-        tok_n = nw_n;
-        tok_o = nw_o;
-      end
-      default: begin
-        tok_d = bit_merged;
-        tok_n = '1;
-        tok_o = '0;
-      end
-    endcase
+    if (sel_maskd || sel_mlogic) begin
+      tok_d = bit_merged;
+      tok_n = '1;
+      tok_o = '0;
+    end else if (sel_narrow) begin
+      tok_d = nw_d;
+      tok_n = nw_n;
+      tok_o = nw_o;
+    end else begin
+      tok_d = rdata;
+      tok_n = nb_new;
+      tok_o = nb_one;
+    end
     for (int b = 0; b < DLEN_BYTES; b++) begin
       if (tok_n[b]) begin
         byte_merged[8*b+:8] = tok_d[8*b+:8];
@@ -344,6 +352,10 @@ module pip_seq_res
   a_rsp_has_md :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rsp_v |-> i_md_valid)
   else $error("pip_seq_res: functional-unit response without a micro-op");
+  a_mode_built :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    rsp_v |-> ((i_md.mode == SEQ_NORM) || sel_narrow || sel_maskd || sel_mlogic))
+  else $error("pip_seq_res: result mode that this channel's operations do not produce");
   a_rsp_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(rsp_v))
   else $error("pip_seq_res: response valid unknown");

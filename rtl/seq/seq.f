@@ -4,4 +4,5 @@ rtl/seq/pip_seq_opq.sv
 rtl/seq/pip_seq_ctrl.sv
 rtl/seq/pip_seq_align.sv
 rtl/seq/pip_seq_res.sv
+rtl/seq/pip_seq_mdq.sv
 rtl/seq/pip_seq.sv
