@@ -524,15 +524,16 @@ micro-op; controls never unknown after reset.
 Status
 ------
 
-Run at both configurations: Verilator ``-Wall`` and slang lint of ``pip_seq`` with CH = 0, 1 and
-2 (with ``VRF_RD_LAT`` = 2 and 3), Yosys elaboration of ``pip_top`` (``make elab``) and Verible
-format; the ARITH0 unit bench ``dv/tests/seq`` (with ``VRF_RD_LAT`` = 2 and 3); the
-cluster-channel bench ``dv/tests/seq_cluster``; the top-level bench ``dv/tests/top_vpu``, which
-runs the ARITH1 and ARITH2 instances with the cluster's units against the reference model. The
-benches take the read latency from the package (``seq_vrf_rd``, shared with the cluster-channel
-and PERM benches, as is the token check ``seq_tok``). The synthesis figures of this version
-(data credits, merged tokens) are in :doc:`syn`; the launch-enable timing below was measured
-before it.
+Run at both configurations on this RTL (mask placement without shifters, v0 bits in the
+micro-op queue, ``pip_seq_mdq``, result modes per channel): ``make lint`` (Verilator ``-Wall``,
+slang, Verible format), ``make elab``, Verilator ``-Wall`` lint of ``pip_seq`` alone with CH =
+0, 1 and 2, the ARITH0 unit bench ``dv/tests/seq`` (4 tests) and the cluster-channel bench
+``dv/tests/seq_cluster`` (13 tests), and the top-level bench ``dv/tests/top_vpu`` (see
+:doc:`syn` and the test plan for the list and figures). The benches take the read latency from
+the package (``seq_vrf_rd``, shared with the cluster-channel and PERM benches, as is the token
+check ``seq_tok``). ``make synth`` was not run on this RTL; a generic-gate estimate of the
+change is in :doc:`syn`, "Sequencer and host interface storage". The launch-enable timing
+below was measured on an earlier version.
 
 Timing of the launch enable: in a measurement wrapper outside the suite (pip_sched,
 pip_vrf_ctrl and ``pip_seq #(0)`` connected as in pip_top, the flow of :doc:`syn`,

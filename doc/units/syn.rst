@@ -451,6 +451,63 @@ entries) and the partials (3 levels of DLEN bits) are new; the multiplier arrays
 adder-only instances were not measured on their own (no per-instance report was run).
 Edge-DSP was not synthesized.
 
+Sequencer and host interface storage
+------------------------------------
+
+The sequencer's result-stage mask placement without shifters, the micro-op queue with one v0
+bit per element, the metadata queue sized to its response loop (``FU_LAT + 1`` entries, RAM
+body with its read register as the head), the result modes built per channel (:doc:`seq`,
+"Result stage and byte enables" and "Queue storage"), and the host interface's decode feed
+from a dispatch register (:doc:`hif`, "Decode feed").
+
+``pip_seq`` (ARITH0, its default parameters) through the flow, ``TMPDIR=/tmp flock
+/tmp/pip-synth.lock make synth CONFIG=sensor_hub SYN_TOP=pip_seq`` in a copy of the committed
+tree (post-synthesis, 2,000 ps, slow corner WC, fast corner BC); "before" is the row of the
+table "Writeback and sequencer storage":
+
+============== ======= ======= ========= ======= ======= ======= =======
+RTL            cells   flops   area um^2 WC      BC      WC      WC
+                                         worst   worst   reg-reg in-reg
+============== ======= ======= ========= ======= ======= ======= =======
+before          34,239   5,693 --            645     901   1,142     645
+after           30,565   5,204 4,228         526     845     923     526
+============== ======= ======= ========= ======= ======= ======= =======
+
+TNS 0 at both corners, hold +51 ps (WC) and +1 ps (BC) before clock-tree synthesis. The worst
+path is input to register: ``i_fu_rsp`` (the response valid) -> the metadata queue's ready ->
+the alignment fire -> the enables of the vd data queue's entries (+526 ps with the SDC's 800 ps
+input budget; in pip_top the response valid leaves a functional unit's output register, so
+the path has about 700 ps more there). The worst register path runs from the micro-op queue
+through the fire into the same enables (+923 ps). Sub-module counts of this run: ``u_ctrl``
+8,385 cells (1,536 flops), ``u_res`` 4,926 (429), ``u_align`` 2,501 (315, of which
+``pip_seq_elem`` 193 cells), the rest (operand streams, metadata queue, credit counter) 14,753
+(2,924). ARITH1 and ARITH2 were not run through the flow (``SYN_TOP`` takes the default
+parameters); ``pip_hif`` was queued for the slot and had not run when this was written.
+
+The generic-gate estimate below covers all three channels and ``pip_hif``; it is not the flow:
+``yosys`` with ``read_slang -D SYNTHESIS -f
+rtl/sensor_hub.f --top <unit> [-G CH=<n>]``, ``synth -flatten``, ``stat`` (no Liberty file,
+no ABC mapping to the kit), on the RTL before (the commit of the pip_top figures above) and
+after. They compare the two versions with each other only; the flow's cell counts are about
+1.8 (``pip_seq``) and 2.3 (``pip_hif``) times these (CH 0 after: 30,565 in the flow, 17,063
+generic).
+
+===================== ================= ================= ===================
+unit (Sensor-Hub)     generic cells     flops             change
+                      before / after    before / after
+===================== ================= ================= ===================
+pip_seq CH 0 (ARITH0) 19,208 / 17,063   5,693 / 5,171     -11.2%
+pip_seq CH 1 (ARITH1) 19,609 / 13,619   5,930 / 5,079     -30.5%
+pip_seq CH 2 (ARITH2) 20,557 / 17,805   6,451 / 5,842     -13.4%
+pip_hif               13,602 / 11,468   4,168 / 4,505     -15.7%
+===================== ================= ================= ===================
+
+The flop counts before equal the flow's (``pip_seq`` CH 0 5,693, ``pip_hif`` 4,168, the table
+"Writeback and sequencer storage" and the LSU and host interface table above). ``pip_hif`` has
+337 more flops (the 256-bit dispatch register and the 80-bit delay line) and 2,134 fewer gates
+(the 256-bit read multiplexer over the entries is gone). ARITH1 loses most because its result
+stage is NORM only. No timing of ``pip_hif`` was measured on this RTL.
+
 Cell counts and Sensor-Hub partitions
 -------------------------------------
 
@@ -469,7 +526,8 @@ pip_fpmisc         ~10,000 e    = Edge-DSP   2
 pip_cluster_lane    81,746      = Edge-DSP   2 (the four units above and their glue)
 pip_valu_lane       10,665      = Edge-DSP   2
 pip_vrf_slice       34,745 e     22,383      2 (half the rows of Edge-DSP)
-pip_seq (CH 0)      60,686       34,239      3 (ARITH0, 1, 2: three parameter sets; 37,540
+pip_seq (CH 0)      60,686       30,565      3 (ARITH0, 1, 2: three parameter sets; 34,239
+                                             before this round's storage changes, 37,540
                                              before the queue sizing)
 pip_wb              80,776       45,085      1 (7,997 flops; 73,862 and 17,157 before)
 pip_perm           138,761 e    101,565      1 (see "pip_perm at Sensor-Hub")
@@ -569,4 +627,9 @@ What was run and what was not
   router DRC violation, setup +409 ps (WC) and +822 ps (BC), hold +51 ps (WC) and -0.4 ps (BC,
   ``o_dec[42]`` to itself), so the check failed as it should. ``HOLD_SLACK_MARGIN`` was added
   after that run and has not been run yet.
+- ``flock /tmp/pip-synth.lock make synth CONFIG=sensor_hub SYN_TOP=pip_seq`` on the RTL of
+  this round's sequencer storage changes (section "Sequencer and host interface storage");
+  ``SYN_TOP=pip_hif`` on the host interface's change was queued and did not run; Sensor-Hub
+  pip_top was not synthesized again after these changes, so its 801,254 cells are those of the
+  RTL before them.
 - No gate-level smoke test of a netlist has been run.
