@@ -16,7 +16,8 @@ Files: ``rtl/pkg/pip_valu_pkg.sv`` (functional-unit bus types, sequencer-interna
 ``rtl/seq/pip_seq.sv`` (top), ``pip_seq_ctrl.sv`` (instruction queue, stepping, hazard stage,
 launch), ``pip_seq_desc.sv`` (instruction descriptor at acceptance), ``pip_seq_elem.sv``
 (element status of a micro-op), ``pip_seq_opq.sv`` (one operand stream), ``pip_seq_align.sv``
-(alignment stage), ``pip_seq_res.sv`` (result stage). File list ``rtl/seq/seq.f``.
+(alignment stage), ``pip_seq_res.sv`` (result stage), ``pip_seq_mdq.sv`` (metadata queue).
+File list ``rtl/seq/seq.f``.
 
 Parameters
 ----------
@@ -32,13 +33,13 @@ OPQ_DEPTH       ``VRF_RD_LAT + 4``           launch credits and request-queue en
                                              ``VRF_RD_LAT + 2`` (vs1, vd), see "Operand
                                              streams"
 FU_LAT          2 / 3 / 5 for CH 0 / 1 / 2   largest fixed functional-unit latency; sizes
-                                             the metadata queue to ``FU_LAT + 2`` entries
+                                             the metadata queue to ``FU_LAT + 1`` entries
 RES_CREDITS     ``pip_pkg::resq_depth(CH)``  result-queue credits held at reset, >= 1: 7 for
                                              ARITH0, 8 for ARITH1, 10 for ARITH2 (the
                                              writeback's queue depth of that source)
 =============== ============================ =================================================
 
-Elaboration stops (``$error``) if CH > 2, OPQ_DEPTH < 3, FU_LAT < 1, RES_CREDITS < 1,
+Elaboration stops (``$error``) if CH > 2, OPQ_DEPTH < 3, FU_LAT < 2, RES_CREDITS < 1,
 NLANES is not a power of two >= 2 or EGS_PER_REG is not a power of two.
 
 Ports
@@ -79,7 +80,8 @@ o_idle             out   logic                    nothing held in the sequencer
 cycle a, it allows the alignment stage to fire in cycle a, so that ``o_fu_req`` is valid in
 cycle a+1. The VALU never delays, and ARITH0 ties it to 1. It must come from a register of the
 functional unit. ``i_fu_rsp[L].valid`` must be equal in all lanes; responses come back in
-request order, at any latency (the VALU's is fixed at 2 cycles).
+request order, at any latency of at least one cycle after ``o_fu_req`` (a response to a request
+valid in cycle a+1 comes in a+2 or later; the VALU's is fixed at 2 cycles).
 
 Channels in pip_top: ARITH0 drives the VALU lanes with ``i_fu_ready`` = 1. ARITH1 drives the
 cluster's multiplier (3 cycles) and divider (iterative) in every lane; its ``i_fu_ready`` is
@@ -223,16 +225,17 @@ cycle stage                       action
                                   loaded into the hazard stage
 2+j   hazard / launch             ``o_hz_req`` valid; with ``i_hz_ok`` and a credit in each stream
                                   it reads, the micro-op launches: its reads enter the stream
-                                  request queues, its descriptor (with element status and v0
-                                  bits) enters the micro-op queue
+                                  request queues, its descriptor (with the v0 bits of its
+                                  elements) enters the micro-op queue
 3+j   VRF request                 ``o_rreq[role]`` valid (earliest); held until ``i_rgnt``
 g+R   data                        ``i_rrsp[role]`` valid, g = grant cycle, R = ``VRF_RD_LAT``;
                                   into the stream queue
 a     align                       all operands the micro-op uses at their queue heads (data may
                                   pass in the cycle it arrives), a result credit if it emits,
                                   ``i_fu_ready``, metadata queue not full, and (ARITH1) no
-                                  iterative micro-op fired in cycle a-1: operands aligned,
-                                  ``o_fu_req`` loaded; earliest a = g+R, or 3+j with no reads
+                                  iterative micro-op fired in cycle a-1: element status formed,
+                                  operands aligned, ``o_fu_req`` loaded; earliest a = g+R, or
+                                  3+j with no reads
 a+1   FU                          ``o_fu_req[L].valid``
 a+1+L FU result                   ``i_fu_rsp[L].valid``: result packed, merged, token formed
 a+2+L writeback                   ``o_res.valid`` (emitting micro-ops only)
@@ -383,6 +386,15 @@ tail            ones if vta,   1 (always tail-agnostic)
   placed at bits ``[(k mod 2^dsh)*EPE +: EPE]`` of the mask word. Bits below the first
   micro-op of the instruction are prestart (old), bits above the last are tail (1). The
   sequencer merges the word bit by bit (with old) and sends it with ``be_new`` all ones.
+  The placement has no shifter: bit i of the mask word belongs to chunk ``i >> log2(EPE)``
+  and takes bit ``i mod EPE`` of the micro-op, fixed wires at each of the four element
+  widths, so every bit selects among four widths (the micro-op's ``u``) and then between the
+  micro-op (its chunk is ``seg``, decoded once into a one-hot and a thermometer over the
+  ``2^UOP_K_W`` chunks ``seg`` can name) and the word accumulated so far. The accumulator
+  keeps two bits per mask bit: *keep old* (prestart bits and inactive bits with ``vma = 0``)
+  and the *value* otherwise (the result bit of an active element, 1 for agnostic and tail
+  bits); the emitting micro-op takes the old destination bit where *keep old* is set. This
+  is the table above in another encoding (new: value = result; ones: value = 1; old: keep).
 * MLOGIC: the lane words are the result bits; bits below vstart are old, bits at or above vl
   are 1; merged as for MASKD.
 * The sequencer applies the merge rule itself, per byte for NORM and NARROW (``be_new`` byte:
@@ -391,6 +403,11 @@ tail            ones if vta,   1 (always tail-agnostic)
   The writeback's merge then takes every byte from ``data``; the output register holds only
   the merged word, ``sb_id``, ``word``, one write flag, ``last`` and the flags (no register
   for the old word or the byte enables).
+* Each channel builds only the modes its operations produce (see "Instruction classes"):
+  ARITH0 all four; ARITH1 NORM only (no ARITH1 operation has a mask destination or a vs2
+  wider than its destination); ARITH2 NORM, NARROW (the narrowing conversions) and MASKD (the
+  FP compares), no MLOGIC. The placement, accumulators and merge of the other modes are not
+  built; a micro-op of a mode its channel does not build is an assertion error.
 * ``lane_we`` is all ones for every written word (whole-word writes, as the reference model
   makes them; a word whose bytes all stay old is still written). A completion token has
   ``lane_we = 0``, ``be_new = be_one = 0``.
@@ -430,7 +447,7 @@ Queue storage
 -------------
 
 Queues of one sequencer, their depth and what each entry holds (``VRF_RD_LAT`` = 3; bits at
-Sensor-Hub / Edge-DSP):
+Sensor-Hub / Edge-DSP). Each queue holds what its one consumer reads, once:
 
 =================== ======================== ===================================== ===========
 queue               depth                    entry                                 bits
@@ -438,20 +455,52 @@ queue               depth                    entry                              
 vs2 data            ``VRF_RD_LAT + 3`` = 6   one EG                                128 / 256
 vs1, vd data        ``VRF_RD_LAT + 2`` = 5   one EG                                128 / 256
 stream requests     ``OPQ_DEPTH`` = 7        ``sb_id``, word                       8 / 9
-micro-op queue      ``OPQ_DEPTH`` = 7        ``pip_seq_exe_t`` (``pip_seq_ctrl``)  --
-metadata queue      ``FU_LAT + 2``           ``pip_seq_md_t``: result-stage fields
+micro-op queue      ``OPQ_DEPTH`` = 7        ``pip_seq_exe_t`` (``pip_seq_ctrl``): 153 / 175
+                                             the step fields, the scalar, and of
+                                             the element status only the v0 bit
+                                             of each element
+metadata queue      ``FU_LAT + 1``           ``pip_seq_md_t``: result-stage fields 196 / 360
                                              and the old destination EG
 result register     1                        merged EG, ``sb_id``, word, write     139-144 /
                                              flag, ``last``, the channel's flags   268-273
 =================== ======================== ===================================== ===========
 
-The metadata queue needs ``FU_LAT + 1`` micro-ops in flight (pushed at the alignment stage,
-popped by the response ``FU_LAT + 1`` cycles later) and one more entry because ``pip_fifo``
-does not take a push in the cycle it is popped while full. The largest body, ARITH2's metadata queue at
-Edge-DSP (7 entries of about 350 bits), is below the RAM wrapper's 4,096-bit macro threshold, where the wrapper
-builds the same flop array and read multiplexer as ``pip_fifo``; the queues therefore stay in
-``pip_fifo`` (pointer-addressed entries, no shift path). The data queues are fall-through, so
-an operand can be used in its arrival cycle.
+The micro-op queue keeps one v0 bit per element (``DLEN_BYTES`` bits) with ``mask_en``,
+``ebit_mode`` and ``vma``; the element status (new, ones, ebit, eact: four sets of
+``DLEN_BYTES`` bits, of which new and eact are equal; stored, they would make the entry 197 /
+267 bits) is formed from them and the body range
+``[lo_c, hi_c)`` at the alignment stage (``pip_seq_elem``), where the lane requests take ebit
+and eact and the metadata queue takes new and ones. ``i_v0`` is still sampled at launch, so
+the scoreboard's v0 rule is unchanged. The logic moved is comparisons of the element index
+with ``lo_c`` and ``hi_c`` and AND/OR gates, beside the operand alignment multiplexers of the
+same stage and not behind them.
+
+**Metadata queue: the response loop.** An entry is pushed when the alignment stage fires in
+cycle a and popped by the micro-op's response in a + 1 + L (L = the unit's latency, at most
+``FU_LAT`` for the pipelined units). A micro-op can fire in every cycle, so at a push the
+entries of the FU_LAT earlier fires are still in flight and the oldest of them may be popped
+in the same cycle: ``FU_LAT + 1`` entries cover the loop when the queue takes a push in the
+cycle its head is popped. ``pip_seq_mdq`` does: it is ready while it holds fewer than
+``FU_LAT + 1`` entries or its head is popped in this cycle (the response valid enters the
+alignment stage's fire condition through one OR gate). An iterative ARITH1 micro-op keeps
+``i_fu_ready`` low until its response, so it adds no entry; a unit that answers later than
+``FU_LAT`` while ``i_fu_ready`` stays high is held off by the queue's ready, not lost.
+
+Its body is ``FU_LAT`` words in the two-port RAM wrapper ``pip_ram_1r1w`` and its head is the
+wrapper's read register: every push writes the body, and the oldest body word is read into the
+head when the head is empty or popped. A word pushed in cycle a is the head from a+2 at the
+earliest, and its response comes in a+2 or later (see "Functional-unit buses"); after a pop
+in cycle p the next word is read in p and is the head in p+1, so back-to-back responses find
+their metadata. The result stage thus reads the metadata from a register, not through a read
+multiplexer. The largest body, ARITH2's at Edge-DSP (5 words of 360 bits), is below the
+wrapper's 4,096-bit macro threshold, so the wrapper builds it from flops (MBIST port tied off;
+elaboration stops if a body would need a macro).
+
+The other queues stay in ``pip_fifo`` (pointer-addressed flop entries, no shift path): the data
+queues are fall-through, so an operand can be used in its arrival cycle, and the micro-op queue
+is popped as early as the cycle after its push (micro-ops without reads), which a RAM read
+register cannot serve without a bypass register; below the macro threshold a wrapper body
+would be the same flop array and read multiplexer plus that register.
 
 Reset, flush, idle
 ------------------
@@ -467,22 +516,24 @@ Assertions
 
 Issued instruction belongs to unit CH; ``o_hz_req`` and ``o_rreq`` stable until accepted or
 granted; stream data only ``VRF_RD_LAT`` cycles after a grant; no queue overflow (credit errors); FU
-responses equal in all lanes and only with an entry in the metadata queue; result credit
-underflow or overflow; no fire in the cycle after an iterative ARITH1 micro-op; controls never
-unknown after reset.
+responses equal in all lanes and only with an entry in the metadata queue; metadata queue
+push only while ready, pop only while valid, counts consistent; result mode built in the
+channel; result credit underflow or overflow; no fire in the cycle after an iterative ARITH1
+micro-op; controls never unknown after reset.
 
 Status
 ------
 
-Run at both configurations: Verilator ``-Wall`` and slang lint of ``pip_seq`` with CH = 0, 1 and
-2 (with ``VRF_RD_LAT`` = 2 and 3), Yosys elaboration of ``pip_top`` (``make elab``) and Verible
-format; the ARITH0 unit bench ``dv/tests/seq`` (with ``VRF_RD_LAT`` = 2 and 3); the
-cluster-channel bench ``dv/tests/seq_cluster``; the top-level bench ``dv/tests/top_vpu``, which
-runs the ARITH1 and ARITH2 instances with the cluster's units against the reference model. The
-benches take the read latency from the package (``seq_vrf_rd``, shared with the cluster-channel
-and PERM benches, as is the token check ``seq_tok``). The synthesis figures of this version
-(data credits, merged tokens) are in :doc:`syn`; the launch-enable timing below was measured
-before it.
+Run at both configurations on this RTL (mask placement without shifters, v0 bits in the
+micro-op queue, ``pip_seq_mdq``, result modes per channel): ``make lint`` (Verilator ``-Wall``,
+slang, Verible format), ``make elab``, Verilator ``-Wall`` lint of ``pip_seq`` alone with CH =
+0, 1 and 2, the ARITH0 unit bench ``dv/tests/seq`` (4 tests) and the cluster-channel bench
+``dv/tests/seq_cluster`` (13 tests), and the top-level bench ``dv/tests/top_vpu`` (see
+:doc:`syn` and the test plan for the list and figures). The benches take the read latency from
+the package (``seq_vrf_rd``, shared with the cluster-channel and PERM benches, as is the token
+check ``seq_tok``). ``make synth`` was not run on this RTL; a generic-gate estimate of the
+change is in :doc:`syn`, "Sequencer and host interface storage". The launch-enable timing
+below was measured on an earlier version.
 
 Timing of the launch enable: in a measurement wrapper outside the suite (pip_sched,
 pip_vrf_ctrl and ``pip_seq #(0)`` connected as in pip_top, the flow of :doc:`syn`,

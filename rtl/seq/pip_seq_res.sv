@@ -33,8 +33,19 @@ module pip_seq_res
 
   localparam int unsigned HALF_W = DLEN / 2;
   localparam int unsigned HALF_B = DLEN_BYTES / 2;
+  // Micro-op positions in a mask word that seg can name.
+  localparam int unsigned SEG_N = 1 << UOP_K_W;
+  // Result modes of the channel's operations (the sequencer specification, "Instruction
+  // classes"): ARITH1 produces NORM words only, ARITH2 no mask-logical ones. The logic and
+  // accumulators of the other modes are not built.
+  localparam bit HAS_NARROW = (CH != 1);
+  localparam bit HAS_MASKD = (CH != 1);
+  localparam bit HAS_MLOGIC = (CH == 0);
 
   logic                                       rsp_v;
+  logic                                       sel_narrow;
+  logic                                       sel_maskd;
+  logic                                       sel_mlogic;
   pip_eg_t                                    rdata;
   logic      [    HALF_W-1:0]                 nres;  // narrow lane results, lane 0 lowest
   logic      [           3:0][DLEN_BYTES-1:0] cmp_s;
@@ -55,25 +66,28 @@ module pip_seq_res
   logic      [DLEN_BYTES-1:0]                 nw_n;
   logic      [DLEN_BYTES-1:0]                 nw_o;
   // MASKD and MLOGIC
-  logic      [   DLEN_L2-1:0]                 off;
-  logic      [DLEN_BYTES-1:0]                 slot;
-  logic      [      DLEN-1:0]                 pos_msk;
+  logic      [DLEN_BYTES-1:0]                 ch_v;  // micro-op bits: value unless kept old
+  logic      [DLEN_BYTES-1:0]                 ch_k;  // micro-op bits: keep the old bit
+  logic      [     SEG_N-1:0]                 seg_oh;  // chunk seg of the mask word
+  logic      [     SEG_N-1:0]                 seg_ge;  // chunks at or above seg
+  logic      [           3:0][      DLEN-1:0] pos_s;
+  logic      [           3:0][      DLEN-1:0] above_s;
+  logic      [           3:0][      DLEN-1:0] rep_v_s;
+  logic      [           3:0][      DLEN-1:0] rep_k_s;
+  logic      [      DLEN-1:0]                 pos;
+  logic      [      DLEN-1:0]                 above;
+  logic      [      DLEN-1:0]                 rep_v;
+  logic      [      DLEN-1:0]                 rep_k;
   logic      [      DLEN-1:0]                 mk_base_v;
-  logic      [      DLEN-1:0]                 mk_base_n;
-  logic      [      DLEN-1:0]                 mk_base_o;
+  logic      [      DLEN-1:0]                 mk_base_k;
   logic      [      DLEN-1:0]                 mk_v;
-  logic      [      DLEN-1:0]                 mk_n;
-  logic      [      DLEN-1:0]                 mk_o;
+  logic      [      DLEN-1:0]                 mk_k;
   logic      [      DLEN-1:0]                 ml_n;
   logic      [      DLEN-1:0]                 ml_o;
-  logic      [      DLEN-1:0]                 bit_v;
-  logic      [      DLEN-1:0]                 bit_n;
-  logic      [      DLEN-1:0]                 bit_o;
   logic      [      DLEN-1:0]                 bit_merged;
   // Accumulators
   logic      [      DLEN-1:0]                 acc_d_r;
-  logic      [      DLEN-1:0]                 acc_bn_r;
-  logic      [      DLEN-1:0]                 acc_bo_r;
+  logic      [      DLEN-1:0]                 acc_k_r;
   logic      [DLEN_BYTES-1:0]                 acc_nn_r;
   logic      [DLEN_BYTES-1:0]                 acc_no_r;
   logic                                       vx_pend_r;
@@ -94,9 +108,12 @@ module pip_seq_res
   logic                                       res_vxsat_r;
   logic      [  FFLAGS_W-1:0]                 res_fflags_r;
 
-  assign rsp_v    = i_fu_rsp[0].valid;
-  assign o_md_pop = rsp_v;
-  assign half     = i_md.seg[0];
+  assign rsp_v      = i_fu_rsp[0].valid;
+  assign sel_narrow = HAS_NARROW && (i_md.mode == SEQ_NARROW);
+  assign sel_maskd  = HAS_MASKD && (i_md.mode == SEQ_MASKD);
+  assign sel_mlogic = HAS_MLOGIC && (i_md.mode == SEQ_MLOGIC);
+  assign o_md_pop   = rsp_v;
+  assign half       = i_md.seg[0];
 
   for (genvar l = 0; l < NLANES; l++) begin : gen_gather
     assign rdata[l]       = i_fu_rsp[l].data;
@@ -167,26 +184,55 @@ module pip_seq_res
   end
 
   // ---------------------------------------------------------------------------------------
-  // MASKD: EPE = DLEN_BYTES >> eew bits at bit offset seg * EPE of the mask word.
+  // MASKD: EPE = DLEN_BYTES >> eew bits in chunk seg of the mask word (bits [seg*EPE +: EPE]).
+  // No shifter: bit i belongs to chunk i >> log2(EPE) and takes micro-op bit i mod EPE, fixed
+  // wires per element width, so each bit selects among four widths and then between the
+  // micro-op and the accumulator. A bit is kept as (keep-old, value): keep-old for prestart
+  // and undisturbed inactive bits, else the value (result bit, or 1 for agnostic and tail).
   // ---------------------------------------------------------------------------------------
-  assign off     = DLEN_L2'(i_md.seg) << (DLENB_L2 - int'(i_md.eew));
-  assign slot    = ~({DLEN_BYTES{1'b1}} << (DLEN_BYTES >> i_md.eew));
-  assign pos_msk = DLEN'(slot) << off;
+  assign ch_v = cmp_bits | ~i_md.el_new;
+  assign ch_k = ~i_md.el_new & ~i_md.el_one;
+
+  always_comb begin
+    for (int unsigned c = 0; c < SEG_N; c++) begin
+      seg_oh[c] = (i_md.seg == UOP_K_W'(c));
+      seg_ge[c] = (UOP_K_W'(c) >= i_md.seg);
+    end
+  end
+
+  for (genvar w = 0; w < 4; w++) begin : gen_w
+    localparam int unsigned EPE_L2 = DLENB_L2 - w;
+    for (genvar i = 0; i < DLEN; i++) begin : gen_bit
+      localparam int unsigned C = i >> EPE_L2;
+      localparam int unsigned J = i & ((1 << EPE_L2) - 1);
+      if (C < SEG_N) begin : gen_in
+        assign pos_s[w][i]   = seg_oh[C];
+        assign above_s[w][i] = seg_ge[C];
+      end else begin : gen_out
+        assign pos_s[w][i]   = 1'b0;
+        assign above_s[w][i] = 1'b1;
+      end
+      assign rep_v_s[w][i] = ch_v[J];
+      assign rep_k_s[w][i] = ch_k[J];
+    end
+  end
+
+  assign pos   = pos_s[i_md.eew];
+  assign above = above_s[i_md.eew];
+  assign rep_v = rep_v_s[i_md.eew];
+  assign rep_k = rep_k_s[i_md.eew];
 
   always_comb begin
     if (i_md.word_first) begin
       // Bits below the first micro-op are prestart (old), bits above the last are tail (1).
-      mk_base_v = '0;
-      mk_base_n = '0;
-      mk_base_o = {DLEN{1'b1}} << off;
+      mk_base_v = '1;
+      mk_base_k = ~above;
     end else begin
       mk_base_v = acc_d_r;
-      mk_base_n = acc_bn_r;
-      mk_base_o = acc_bo_r;
+      mk_base_k = acc_k_r;
     end
-    mk_v = (mk_base_v & ~pos_msk) | (DLEN'(cmp_bits & slot) << off);
-    mk_n = (mk_base_n & ~pos_msk) | (DLEN'(i_md.el_new & slot) << off);
-    mk_o = (mk_base_o & ~pos_msk) | (DLEN'(i_md.el_one & slot) << off);
+    mk_v = (pos & rep_v) | (~pos & mk_base_v);
+    mk_k = (pos & rep_k) | (~pos & mk_base_k);
   end
 
   // MLOGIC: body bits [lo_c, hi_c) new, bits at or above hi_c (vl) one, below lo_c old.
@@ -194,30 +240,24 @@ module pip_seq_res
   assign ml_n = ({DLEN{1'b1}} << i_md.lo_c) & ~ml_o;
 
   always_comb begin
-    if (i_md.mode == SEQ_MLOGIC) begin
-      bit_v = rdata;
-      bit_n = ml_n;
-      bit_o = ml_o;
+    if (sel_mlogic) begin
+      bit_merged = (ml_n & rdata) | (~ml_n & ml_o) | (~ml_n & ~ml_o & i_md.old);
     end else begin
-      bit_v = mk_v;
-      bit_n = mk_n;
-      bit_o = mk_o;
+      bit_merged = (mk_k & i_md.old) | (~mk_k & mk_v);
     end
-    bit_merged = (bit_n & bit_v) | (~bit_n & bit_o) | (~bit_n & ~bit_o & i_md.old);
   end
 
   // ---------------------------------------------------------------------------------------
   // Accumulators and pending flags
   // ---------------------------------------------------------------------------------------
   always_ff @(posedge i_clk) begin
-    if (rsp_v && (i_md.mode == SEQ_NARROW)) begin
+    if (rsp_v && sel_narrow) begin
       acc_d_r  <= nw_d;
       acc_nn_r <= nw_n;
       acc_no_r <= nw_o;
-    end else if (rsp_v && (i_md.mode == SEQ_MASKD)) begin
-      acc_d_r  <= mk_v;
-      acc_bn_r <= mk_n;
-      acc_bo_r <= mk_o;
+    end else if (rsp_v && sel_maskd) begin
+      acc_d_r <= mk_v;
+      acc_k_r <= mk_k;
     end
   end
 
@@ -240,23 +280,19 @@ module pip_seq_res
   assign old_flat = i_md.old;
 
   always_comb begin
-    case (i_md.mode)
-      SEQ_NORM: begin
-        tok_d = rdata;
-        tok_n = nb_new;
-        tok_o = nb_one;
-      end
-      SEQ_NARROW: begin
-        tok_d = nw_d;
-        tok_n = nw_n;
-        tok_o = nw_o;
-      end
-      default: begin
-        tok_d = bit_merged;
-        tok_n = '1;
-        tok_o = '0;
-      end
-    endcase
+    if (sel_maskd || sel_mlogic) begin
+      tok_d = bit_merged;
+      tok_n = '1;
+      tok_o = '0;
+    end else if (sel_narrow) begin
+      tok_d = nw_d;
+      tok_n = nw_n;
+      tok_o = nw_o;
+    end else begin
+      tok_d = rdata;
+      tok_n = nb_new;
+      tok_o = nb_one;
+    end
     for (int b = 0; b < DLEN_BYTES; b++) begin
       if (tok_n[b]) begin
         byte_merged[8*b+:8] = tok_d[8*b+:8];
@@ -316,6 +352,10 @@ module pip_seq_res
   a_rsp_has_md :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rsp_v |-> i_md_valid)
   else $error("pip_seq_res: functional-unit response without a micro-op");
+  a_mode_built :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    rsp_v |-> ((i_md.mode == SEQ_NORM) || sel_narrow || sel_maskd || sel_mlogic))
+  else $error("pip_seq_res: result mode that this channel's operations do not produce");
   a_rsp_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(rsp_v))
   else $error("pip_seq_res: response valid unknown");
