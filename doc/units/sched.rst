@@ -56,7 +56,9 @@ o_iss                 out   pip_iss_t      issue payload, common to all units
 o_alloc               out   pip_alloc_t    allocation broadcast (sb_id, tag, xres)
 *Hazard checks*
 i_hz_req[NHZ]         in    pip_hz_req_t   one micro-op check per port and cycle
-o_hz_ok[NHZ]          out   logic          the micro-op may proceed (same cycle)
+i_hz_nxt[NHZ]         in    pip_hz_req_t   look-ahead ports: the request of the next cycle
+o_hz_ok[NHZ]          out   logic          the micro-op may proceed (same cycle; a flop
+                                           output on a look-ahead port)
 *Progress*
 i_rprog[NRQ]          in    pip_rprog_t    granted VRF reads, one per requester
 i_rprog_nosb[NRQ]     in    logic          the read progress of requester q names no
@@ -74,6 +76,11 @@ o_stall               out   pip_stall_t    stall events of the previous cycle
 Hazard port numbering is ``HZ_*`` of ``pip_pkg`` (ARITH0, ARITH1, ARITH2, PERM, LSU load
 write, LSU store/index read); the ports are identical, so the numbering only matters for the
 integrator.
+
+Parameter ``HZ_AHEAD`` (``logic [NHZ-1:0]``, bit p = port ``HZ_*`` p): the look-ahead ports
+(see "Hazard check"). Default and pip_top: ARITH0, ARITH1 and ARITH2, whose sequencers present
+the look-ahead request (:doc:`seq`, "Hazard stage"). PERM and the LSU's two ports are
+same-cycle ports until their requesters present it; their ``i_hz_nxt`` is tied to zero.
 
 Issue
 -----
@@ -288,9 +295,10 @@ allocated, loaded, not yet done entries; in-order streams never go back
 Hazard check
 ------------
 
-A request ``i_hz_req[p]`` in cycle t is answered by ``o_hz_ok[p]`` in cycle t, combinationally
-from the request and the scoreboard state registered at the end of t-1 (so it includes every
-progress of cycle t-1 and earlier, and excludes progress of cycle t). With ``valid`` low,
+A request ``i_hz_req[p]`` in cycle t is answered by ``o_hz_ok[p]`` in cycle t, from the request
+and the scoreboard state registered at the end of t-1 (so it includes every progress of cycle
+t-1 and earlier, and excludes progress of cycle t). How the answer is formed depends on the
+port (below, "Same-cycle and look-ahead ports"); the answer is the same. With ``valid`` low,
 ``o_hz_ok`` is high. The request names its instruction I (``sb_id``), up to three read words
 ``rd_word[r]`` (``rd_valid[r]``, indexed by role) and one write word (``wr_valid``,
 ``wr_word``). ``o_hz_ok`` is high unless, for some entry E older than I, one of the following
@@ -325,6 +333,48 @@ The check is a comparison of each request word with two registered pointers of e
 entry (8 entries x (3 reads x 1 range + 1 write x 4 ranges)), an AND with the registered age
 row of I, and an OR over the entries: about one W-bit compare plus a 32-input AND-OR tree.
 
+Same-cycle and look-ahead ports
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+*Same-cycle port* (``HZ_AHEAD[p]`` = 0): ``o_hz_ok[p]`` is combinational from ``i_hz_req[p]``
+and the registered state. The path runs from the requester's hazard-stage register through
+the compares into the requester's launch logic: a port-to-port path of the unit.
+
+*Look-ahead port* (``HZ_AHEAD[p]`` = 1): in cycle c the requester presents on ``i_hz_nxt[p]``
+the request its hazard stage holds in cycle c+1 (the input of its hazard-stage register: the
+next micro-op when the current one launches in c or the stage is empty, else the current
+one; ``valid`` low when the stage will be empty). The scheduler checks that request in cycle c
+against the state its registers take at the end of c, and registers the result; in cycle c+1
+``o_hz_ok[p]`` and the port's wait flags are flop outputs. The state of the end of c is formed
+from the registered state and the events of c:
+
+- live flags (write range, read ranges, v0 read, v0 write): cleared by a ``last`` write
+  progress or a retirement of the entry in c, as registered at the end of c;
+- pointers: an entry whose write (or role's read) pointer advances in c to ``word + 1``
+  blocks a request word a when ``a > word`` (instead of ``a >= ptr``), with the same upper
+  bound ``hi``; the two compares run in parallel and the advance selects;
+- the requester's own reads-v0 flag: the value loaded at the end of c when its entry is loaded
+  in c;
+- the age row of I: the registered row. An entry that retires in c is still in it, but its
+  live flags are already clear. An entry loaded in c was allocated in c-1, after every
+  instruction that can present a look-ahead request in c (the earliest hazard-stage cycle is
+  t+2 for an instruction taken from the IB in cycle t, so its first look-ahead request is in
+  t+1), so it is never older than the requester and its load needs no look-ahead.
+
+The answer in c+1 is therefore the same, cycle for cycle, as the same-cycle answer to
+``i_hz_req[p]`` in c+1: a consumer's micro-op for EG j still proceeds in the cycle after the
+producer's write of j was reported, and chaining keeps its two cycles from write to read
+request. ``i_hz_req[p]`` of a look-ahead port is used by the assertions only. The paths are: the
+requester's look-ahead logic (its stepping registers, and its launch, which depends on
+``o_hz_ok`` of c from a flop) into ``i_hz_nxt`` (an input-to-register path of the unit), and
+the progress inputs ``i_wprog``/``i_rprog`` and the retirement through the entry decode and the
+compares into the answer register (input to register).
+
+Requirements on a look-ahead requester (checked by assertions): the request in the hazard
+stage in c+1 equals the look-ahead request of c (also when it is not valid); a valid
+look-ahead request names an allocated entry. The answer register is reset to "no request"
+(ok high, no wait flag).
+
 Status and stall events
 -----------------------
 
@@ -338,7 +388,7 @@ handshake exactly one is set, by priority:
 4. ``ib_empty``: else (``i_iss_valid`` and ``i_ib_wait`` low).
 
 ``raw_wait`` is set when some hazard port has a valid request refused with at least one RAW or
-v0-read blocker; ``war_waw_wait`` when some port has a valid request refused with at least one
+v0-read blocker (on a look-ahead port: its registered wait flags of the cycle); ``war_waw_wait`` when some port has a valid request refused with at least one
 WAW, WAR or v0-write blocker. Both can be set in the same cycle.
 
 Reset, flush, corner cases
@@ -366,7 +416,10 @@ and pointers within ``[lo, hi + 1]``; age matrix irreflexive, antisymmetric and 
 allocated entries; and the rules themselves at the VRF: a granted read of word a never has a
 live older writer with ``wr_ptr <= a <= wr_hi``, a write of word w never has a live older
 writer or in-order reader that has not passed w, nor a live older out-of-order reader of w,
-and the v0 rules hold at every progress event.
+and the v0 rules hold at every progress event; on each look-ahead port, the request equals
+last cycle's look-ahead request, and the registered answer equals the same-cycle rule applied
+to ``i_hz_req`` and the registered state (so every top-level test compares the two forms in
+every cycle).
 
 Timing estimate
 ---------------
@@ -411,12 +464,11 @@ the contract items on the decoder are: EMUL of whole-register accesses = number 
 the index operand in the vs2 fields, and the out-of-order flag on every source read outside
 the body order.
 
-Registered hazard answer (not built; it changes every requester). A requester would present
-in cycle c the micro-op that occupies its hazard stage in cycle c+1 (the input of its
-hazard-stage register: the next micro-op when the current one launches in c, else the current
-one), and the scheduler would register the check of that request against the state its
-registers take at the end of c, giving ``o_hz_ok`` in c+1 from a flop. The answer is then the
-same, cycle for cycle, as today's, so the chaining latency stays at two cycles; the scheduler's
-path becomes progress input to register (next-state pointers and the compares). Checking
-against the registered state instead shortens that path and adds one cycle to every chained
-consumer (three cycles from write to read request).
+Look-ahead requests from PERM and the LSU (not built in those units): their hazard ports are
+same-cycle ports, so ``pip_sched`` as a unit keeps three port-to-port paths (``i_hz_req[p]`` to
+``o_hz_ok[p]`` for ``HZ_PERM``, ``HZ_LSU_LD``, ``HZ_LSU_ST``). Each of those requesters holds its
+micro-op in registers (``pip_perm_step``: ``hz_r``; ``pip_lsu_ld``: ``cand_r``;
+``pip_lsu_st``: ``cand_sb_r`` and its word) and can present their inputs on ``i_hz_nxt``; the
+port then joins ``HZ_AHEAD``. Checking against the registered state instead of the next state
+would shorten the scheduler's path but add one cycle to every chained consumer (three cycles
+from write to read request); it is not used.

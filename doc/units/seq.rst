@@ -57,6 +57,7 @@ i_iss              in    pip_iss_t                the instruction
 *scoreboard*
 o_hz_req           out   pip_hz_req_t             hazard check of the micro-op in the hazard
                                                   stage (registered)
+o_hz_nxt           out   pip_hz_req_t             look-ahead: the request of the next cycle
 i_hz_ok            in    logic                    the check passes (same cycle)
 *VRF read*
 o_rreq[3]          out   pip_vrf_rreq_t           read request per role (0 vs2, 1 vs1, 2 vd),
@@ -284,8 +285,21 @@ Hazard stage
 ``o_hz_req`` is driven from the hazard-stage register: ``valid`` while a non-empty micro-op is
 held; ``sb_id``; ``rd_valid[role]`` for each read this micro-op issues (vs2, vs1, vd) with
 ``rd_word[role]``; ``wr_valid = 1`` and ``wr_word`` = its destination word (every micro-op of
-a word repeats the check). ``i_hz_ok`` is expected in the same cycle, combinational from the
-request and the scoreboard's registers. The request is held unchanged until the micro-op
+a word repeats the check). ``i_hz_ok`` is expected in the same cycle; it answers ``o_hz_req``
+against the scoreboard state registered at the end of the previous cycle.
+
+``o_hz_nxt`` is the look-ahead request: in cycle c, the request ``o_hz_req`` will show in c+1,
+formed from the input of the hazard-stage register. When the stage advances in c (it is empty,
+or its micro-op launches) it is the micro-op stepped from the queue head (``valid`` low when
+the queue is empty or the head's body is empty), else the current request. The scheduler
+checks it one cycle ahead and answers ``i_hz_ok`` in c+1 from a register (:doc:`sched`,
+"Same-cycle and look-ahead ports"), with the same value as a same-cycle answer to
+``o_hz_req``, so the sequencer's timing does not change. The step fields come from registers
+(queue head, step counter); only the select depends on ``i_hz_ok`` through the launch, so the
+path from ``i_hz_ok`` to ``o_hz_nxt`` is the launch AND and a two-input multiplexer per request
+bit. An assertion checks ``o_hz_req`` against the previous cycle's ``o_hz_nxt``. The unit
+benches (``dv/tests/seq``, ``dv/tests/seq_cluster``) answer ``o_hz_req`` in the same cycle and
+leave ``o_hz_nxt`` unused. The request is held unchanged until the micro-op
 launches; a micro-op that has passed the check launches in that cycle unless a stream it reads
 has no credit or the micro-op queue is full, and then repeats the check next cycle (the
 conditions are monotonic). ``i_v0`` is sampled in the launch cycle; the scoreboard's v0 rule

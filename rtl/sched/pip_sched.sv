@@ -9,13 +9,20 @@
 // An entry's word ranges are computed in the IB handshake cycle and loaded at the end of the
 // o_alloc cycle; progress (i_rprog, i_wprog) and retirement of cycle t are visible from t+1.
 // A read progress with i_rprog_nosb (a read made for no scoreboard entry) is ignored.
-// Hazard checks: NHZ ports, each answered in the cycle of its request (o_hz_ok) from the
-// registered state: RAW, WAR, WAW against older entries at word granularity, and the v0 rules.
+// Hazard checks: NHZ ports, each answered in the cycle of its request (o_hz_ok): RAW, WAR, WAW
+// against older entries at word granularity, and the v0 rules. A look-ahead port (HZ_AHEAD)
+// takes in i_hz_nxt the request of the next cycle and answers from a register: the check runs
+// one cycle ahead against the next state; the other ports answer combinationally from i_hz_req
+// and the registered state. Both give the same answer in the same cycle.
 // o_sb_head and o_sb_empty are flop outputs; o_stall reports the events of the previous cycle.
 // Specification: the scheduler specification, "Scheduler (pip_sched)".
 module pip_sched
   import pip_cfg_pkg::*, pip_pkg::*;
-(
+#(
+    // Hazard ports whose requester presents the look-ahead request (bit = HZ_* port number)
+    parameter logic [NHZ-1:0] HZ_AHEAD = NHZ'((1 << HZ_ARITH0) | (1 << HZ_ARITH1) |
+                                              (1 << HZ_ARITH2))
+) (
     // Clock and reset
     input  logic        i_clk,
     input  logic        i_rst_n,
@@ -34,6 +41,7 @@ module pip_sched
     output pip_alloc_t  o_alloc,
     // Hazard checks, one per micro-op requester
     input  pip_hz_req_t i_hz_req      [   NHZ],
+    input  pip_hz_req_t i_hz_nxt      [   NHZ],
     output logic        o_hz_ok       [   NHZ],
     // Progress: granted VRF reads, VRF writes and completion tokens
     input  pip_rprog_t  i_rprog       [   NRQ],
@@ -81,6 +89,16 @@ module pip_sched
   logic       [SB_DEPTH-1:0]                      sb_v0_rd;
   logic       [SB_DEPTH-1:0]                      sb_v0_rd_live;
   logic       [SB_DEPTH-1:0]                      sb_v0_wr_live;
+  // Scoreboard state of the next cycle, for the look-ahead ports
+  logic       [SB_DEPTH-1:0]                      sb_wr_live_nxt;
+  logic       [SB_DEPTH-1:0]                      sb_w_adv;
+  logic       [SB_DEPTH-1:0][       W-1:0]        sb_w_word;
+  logic       [SB_DEPTH-1:0][  NROLES-1:0]        sb_rd_live_nxt;
+  logic       [SB_DEPTH-1:0][  NROLES-1:0]        sb_r_adv;
+  logic       [SB_DEPTH-1:0][  NROLES-1:0][W-1:0] sb_r_word;
+  logic       [SB_DEPTH-1:0]                      sb_v0_rd_nxt;
+  logic       [SB_DEPTH-1:0]                      sb_v0_rd_live_nxt;
+  logic       [SB_DEPTH-1:0]                      sb_v0_wr_live_nxt;
 
   // Hazard ports
   logic       [     NHZ-1:0]                      hz_raw_wait;
@@ -127,64 +145,85 @@ module pip_sched
   // Scoreboard state
   // -----------------------------------------------------------------------------------------
   pip_sched_sb u_sb (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_acc         (acc),
-      .o_tail        (sb_tail),
-      .o_full        (sb_full),
-      .i_load        (alloc.valid),
-      .i_load_sb     (alloc.sb_id),
-      .i_ld_wr_vld   (wr_vld),
-      .i_ld_wr_lo    (wr_lo),
-      .i_ld_wr_hi    (wr_hi),
-      .i_ld_rd_vld   (rd_vld),
-      .i_ld_rd_ord   (rd_ord),
-      .i_ld_rd_lo    (rd_lo),
-      .i_ld_rd_hi    (rd_hi),
-      .i_ld_v0_rd    (v0_rd),
-      .i_ld_v0_wr    (v0_wr),
-      .i_rprog       (i_rprog),
-      .i_rprog_nosb  (i_rprog_nosb),
-      .i_wprog       (i_wprog),
-      .i_retire_valid(i_retire_valid),
-      .i_retire_sb   (i_retire_sb),
-      .o_head        (o_sb_head),
-      .o_empty       (o_sb_empty),
-      .o_alloc       (sb_alloc),
-      .o_older       (sb_older),
-      .o_wr_live     (sb_wr_live),
-      .o_wr_ptr      (sb_wr_ptr),
-      .o_wr_hi       (sb_wr_hi),
-      .o_rd_live     (sb_rd_live),
-      .o_rd_ptr      (sb_rd_ptr),
-      .o_rd_hi       (sb_rd_hi),
-      .o_v0_rd       (sb_v0_rd),
-      .o_v0_rd_live  (sb_v0_rd_live),
-      .o_v0_wr_live  (sb_v0_wr_live)
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_acc           (acc),
+      .o_tail          (sb_tail),
+      .o_full          (sb_full),
+      .i_load          (alloc.valid),
+      .i_load_sb       (alloc.sb_id),
+      .i_ld_wr_vld     (wr_vld),
+      .i_ld_wr_lo      (wr_lo),
+      .i_ld_wr_hi      (wr_hi),
+      .i_ld_rd_vld     (rd_vld),
+      .i_ld_rd_ord     (rd_ord),
+      .i_ld_rd_lo      (rd_lo),
+      .i_ld_rd_hi      (rd_hi),
+      .i_ld_v0_rd      (v0_rd),
+      .i_ld_v0_wr      (v0_wr),
+      .i_rprog         (i_rprog),
+      .i_rprog_nosb    (i_rprog_nosb),
+      .i_wprog         (i_wprog),
+      .i_retire_valid  (i_retire_valid),
+      .i_retire_sb     (i_retire_sb),
+      .o_head          (o_sb_head),
+      .o_empty         (o_sb_empty),
+      .o_alloc         (sb_alloc),
+      .o_older         (sb_older),
+      .o_wr_live       (sb_wr_live),
+      .o_wr_ptr        (sb_wr_ptr),
+      .o_wr_hi         (sb_wr_hi),
+      .o_rd_live       (sb_rd_live),
+      .o_rd_ptr        (sb_rd_ptr),
+      .o_rd_hi         (sb_rd_hi),
+      .o_v0_rd         (sb_v0_rd),
+      .o_v0_rd_live    (sb_v0_rd_live),
+      .o_v0_wr_live    (sb_v0_wr_live),
+      .o_wr_live_nxt   (sb_wr_live_nxt),
+      .o_w_adv         (sb_w_adv),
+      .o_w_word        (sb_w_word),
+      .o_rd_live_nxt   (sb_rd_live_nxt),
+      .o_r_adv         (sb_r_adv),
+      .o_r_word        (sb_r_word),
+      .o_v0_rd_nxt     (sb_v0_rd_nxt),
+      .o_v0_rd_live_nxt(sb_v0_rd_live_nxt),
+      .o_v0_wr_live_nxt(sb_v0_wr_live_nxt)
   );
 
   // -----------------------------------------------------------------------------------------
   // Hazard-check ports
   // -----------------------------------------------------------------------------------------
   for (genvar p = 0; p < NHZ; p++) begin : gen_hz
-    pip_sched_hz u_hz (
-        .i_clk         (i_clk),
-        .i_rst_n       (i_rst_n),
-        .i_req         (i_hz_req[p]),
-        .o_ok          (o_hz_ok[p]),
-        .o_raw_wait    (hz_raw_wait[p]),
-        .o_war_waw_wait(hz_war_waw_wait[p]),
-        .i_alloc       (sb_alloc),
-        .i_older       (sb_older),
-        .i_wr_live     (sb_wr_live),
-        .i_wr_ptr      (sb_wr_ptr),
-        .i_wr_hi       (sb_wr_hi),
-        .i_rd_live     (sb_rd_live),
-        .i_rd_ptr      (sb_rd_ptr),
-        .i_rd_hi       (sb_rd_hi),
-        .i_v0_rd       (sb_v0_rd),
-        .i_v0_rd_live  (sb_v0_rd_live),
-        .i_v0_wr_live  (sb_v0_wr_live)
+    pip_sched_hz #(
+        .AHEAD(HZ_AHEAD[p])
+    ) u_hz (
+        .i_clk           (i_clk),
+        .i_rst_n         (i_rst_n),
+        .i_req           (i_hz_req[p]),
+        .i_nxt           (i_hz_nxt[p]),
+        .o_ok            (o_hz_ok[p]),
+        .o_raw_wait      (hz_raw_wait[p]),
+        .o_war_waw_wait  (hz_war_waw_wait[p]),
+        .i_alloc         (sb_alloc),
+        .i_older         (sb_older),
+        .i_wr_live       (sb_wr_live),
+        .i_wr_ptr        (sb_wr_ptr),
+        .i_wr_hi         (sb_wr_hi),
+        .i_rd_live       (sb_rd_live),
+        .i_rd_ptr        (sb_rd_ptr),
+        .i_rd_hi         (sb_rd_hi),
+        .i_v0_rd         (sb_v0_rd),
+        .i_v0_rd_live    (sb_v0_rd_live),
+        .i_v0_wr_live    (sb_v0_wr_live),
+        .i_wr_live_nxt   (sb_wr_live_nxt),
+        .i_w_adv         (sb_w_adv),
+        .i_w_word        (sb_w_word),
+        .i_rd_live_nxt   (sb_rd_live_nxt),
+        .i_r_adv         (sb_r_adv),
+        .i_r_word        (sb_r_word),
+        .i_v0_rd_nxt     (sb_v0_rd_nxt),
+        .i_v0_rd_live_nxt(sb_v0_rd_live_nxt),
+        .i_v0_wr_live_nxt(sb_v0_wr_live_nxt)
     );
   end
 

@@ -8,8 +8,12 @@
 // (i_retire_valid) are registered: an event of cycle t is visible on the outputs in t+1.
 // The age matrix o_older[j][i] (entry i is allocated and older than entry j) is kept as
 // registers: a new entry's row is the set of allocated entries not retiring in that cycle,
-// and a retiring entry's column is cleared. All outputs are flop outputs; the "live" flags
-// are already qualified by allocated and not done, so the hazard checks start at registers.
+// and a retiring entry's column is cleared. The state outputs are flop outputs; the "live"
+// flags are already qualified by allocated and not done, so the hazard checks start at
+// registers. The look-ahead outputs (o_*_nxt, o_w_*, o_r_*) give the state of the next cycle
+// for the registered hazard answers: live flags and v0 flags as they will be registered, and
+// per entry the pointer advance of this cycle (advance flag and progress word; the pointer
+// becomes word + 1), combinational from this cycle's progress, retirement and load.
 // Assertions check the progress contract and the hazard rules at every VRF read and write.
 module pip_sched_sb
   import pip_cfg_pkg::*, pip_pkg::*;
@@ -34,9 +38,9 @@ module pip_sched_sb
     input  logic                                                      i_ld_v0_rd,
     input  logic                                                      i_ld_v0_wr,
     // Progress
-    input  pip_rprog_t                                                i_rprog       [ NRQ],
-    input  logic                                                      i_rprog_nosb  [ NRQ],
-    input  pip_wprog_t                                                i_wprog       [NWCH],
+    input  pip_rprog_t                                                i_rprog         [ NRQ],
+    input  logic                                                      i_rprog_nosb    [ NRQ],
+    input  pip_wprog_t                                                i_wprog         [NWCH],
     // Retirement of the head entry
     input  logic                                                      i_retire_valid,
     input  pip_sbid_t                                                 i_retire_sb,
@@ -54,7 +58,17 @@ module pip_sched_sb
     output logic       [SB_DEPTH-1:0][    NROLES-1:0][VRF_WORD_W-1:0] o_rd_hi,
     output logic       [SB_DEPTH-1:0]                                 o_v0_rd,
     output logic       [SB_DEPTH-1:0]                                 o_v0_rd_live,
-    output logic       [SB_DEPTH-1:0]                                 o_v0_wr_live
+    output logic       [SB_DEPTH-1:0]                                 o_v0_wr_live,
+    // Look-ahead: state of the next cycle (combinational from this cycle's events)
+    output logic       [SB_DEPTH-1:0]                                 o_wr_live_nxt,
+    output logic       [SB_DEPTH-1:0]                                 o_w_adv,
+    output logic       [SB_DEPTH-1:0][VRF_WORD_W-1:0]                 o_w_word,
+    output logic       [SB_DEPTH-1:0][    NROLES-1:0]                 o_rd_live_nxt,
+    output logic       [SB_DEPTH-1:0][    NROLES-1:0]                 o_r_adv,
+    output logic       [SB_DEPTH-1:0][    NROLES-1:0][VRF_WORD_W-1:0] o_r_word,
+    output logic       [SB_DEPTH-1:0]                                 o_v0_rd_nxt,
+    output logic       [SB_DEPTH-1:0]                                 o_v0_rd_live_nxt,
+    output logic       [SB_DEPTH-1:0]                                 o_v0_wr_live_nxt
 );
 
   localparam int unsigned W = VRF_WORD_W;
@@ -309,21 +323,40 @@ module pip_sched_sb
   // -----------------------------------------------------------------------------------------
   // Outputs
   // -----------------------------------------------------------------------------------------
-  assign o_tail       = tail_r;
-  assign o_full       = full_r;
-  assign o_head       = head_r;
-  assign o_empty      = empty_r;
-  assign o_alloc      = alloc_r;
-  assign o_older      = older_r;
-  assign o_wr_live    = wr_live_r;
-  assign o_wr_ptr     = wr_ptr_r;
-  assign o_wr_hi      = wr_hi_r;
-  assign o_rd_live    = rd_live_r;
-  assign o_rd_ptr     = rd_ptr_r;
-  assign o_rd_hi      = rd_hi_r;
-  assign o_v0_rd      = v0_rd_r;
-  assign o_v0_rd_live = v0_rd_live_r;
-  assign o_v0_wr_live = v0_wr_live_r;
+  assign o_tail           = tail_r;
+  assign o_full           = full_r;
+  assign o_head           = head_r;
+  assign o_empty          = empty_r;
+  assign o_alloc          = alloc_r;
+  assign o_older          = older_r;
+  assign o_wr_live        = wr_live_r;
+  assign o_wr_ptr         = wr_ptr_r;
+  assign o_wr_hi          = wr_hi_r;
+  assign o_rd_live        = rd_live_r;
+  assign o_rd_ptr         = rd_ptr_r;
+  assign o_rd_hi          = rd_hi_r;
+  assign o_v0_rd          = v0_rd_r;
+  assign o_v0_rd_live     = v0_rd_live_r;
+  assign o_v0_wr_live     = v0_wr_live_r;
+
+  // Look-ahead. A pointer that advances becomes word + 1; a load sets it to lo, but a loaded
+  // entry is never older than a requester of the next cycle (it was allocated in the previous
+  // cycle, after every instruction that can request in the next one), so the load only enters
+  // through the live flags, which the requester's age row masks.
+  assign o_wr_live_nxt    = wr_live_nxt;
+  assign o_w_adv          = w_adv;
+  assign o_w_word         = w_word;
+  assign o_rd_live_nxt    = rd_live_nxt;
+  assign o_r_adv          = r_adv;
+  assign o_r_word         = r_word;
+  assign o_v0_rd_live_nxt = v0_rd_live_nxt;
+  assign o_v0_wr_live_nxt = v0_wr_live_nxt;
+
+  always_comb begin
+    for (int unsigned i = 0; i < SB_DEPTH; i++) begin
+      o_v0_rd_nxt[i] = ld_oh[i] ? i_ld_v0_rd : v0_rd_r[i];
+    end
+  end
 
 `ifndef SYNTHESIS
   // -----------------------------------------------------------------------------------------

@@ -4,7 +4,7 @@
 //   queues, aligns operands across lanes, drives the lane functional units, packs and merges
 //   their results and sends credit-reserved tokens to the writeback.
 // Handshakes: issue valid/ready (ready registered); hazard request held until launch with
-//   i_hz_ok in the same cycle; VRF requests held until granted, data VRF_RD_LAT cycles after
+//   i_hz_ok in the same cycle, o_hz_nxt the request of the next cycle (look-ahead); VRF requests held until granted, data VRF_RD_LAT cycles after
 //   the grant; FU requests registered, i_fu_ready allows a request in the next cycle, responses
 //   in order; o_res sent only with a result credit, one credit back per i_res_credit.
 // Latency (no stalls): issue to first hazard request 2 cycles; hazard check to VRF request 1;
@@ -33,6 +33,7 @@ module pip_seq
     input  pip_iss_t                 i_iss,
     // Scoreboard hazard check
     output pip_hz_req_t              o_hz_req,
+    output pip_hz_req_t              o_hz_nxt,
     input  logic                     i_hz_ok,
     // VRF read ports (index = role: vs2, vs1, vd)
     output pip_vrf_rreq_t            o_rreq      [NROLES],
@@ -115,6 +116,7 @@ module pip_seq
       .o_iss_ready(o_iss_ready),
       .i_iss      (i_iss),
       .o_hz_req   (o_hz_req),
+      .o_hz_nxt   (o_hz_nxt),
       .i_hz_ok    (i_hz_ok),
       .i_opq_avail(opq_avail),
       .o_opq_push (opq_push),

@@ -5,10 +5,12 @@
 // Stepping: one micro-op per cycle from the head into the hazard-stage register; the last
 //   micro-op of an instruction pops it, and the next instruction's first micro-op follows in
 //   the next cycle.
-// Hazard stage: o_hz_req from the register; with i_hz_ok (same cycle), a credit in every stream
-//   the micro-op reads (i_opq_avail) and a free micro-op queue entry, the micro-op launches:
-//   o_opq_push per role, and its execution descriptor with element status enters the micro-op
-//   queue (pop side o_uop_valid/i_uop_pop/o_uop, visible in the next cycle).
+// Hazard stage: o_hz_req from the register, o_hz_nxt the request of the next cycle (the
+//   register's input: the next micro-op when this one launches or the stage is empty, else
+//   this one), so that the scoreboard answers from a register; with i_hz_ok (same cycle), a
+//   credit in every stream the micro-op reads (i_opq_avail) and a free micro-op queue entry,
+//   the micro-op launches: o_opq_push per role, and its execution descriptor with element
+//   status enters the micro-op queue (pop side o_uop_valid/i_uop_pop/o_uop, next cycle).
 module pip_seq_ctrl
   import pip_cfg_pkg::*;
   import pip_pkg::*;
@@ -26,6 +28,7 @@ module pip_seq_ctrl
     input  pip_iss_t                  i_iss,
     // Scoreboard hazard check
     output pip_hz_req_t               o_hz_req,
+    output pip_hz_req_t               o_hz_nxt,
     input  logic                      i_hz_ok,
     // Operand streams (index = role)
     input  logic         [NROLES-1:0] i_opq_avail,
@@ -223,6 +226,40 @@ module pip_seq_ctrl
     o_hz_req.wr_word           = s_step_r.wd;
   end
 
+  // Look-ahead request: what the hazard-stage register holds in the next cycle. The step and
+  // the queue head come from registers; only the select depends on i_hz_ok (through load).
+  logic                   s_valid_nxt;
+  logic                   ins_from_head;  // the descriptor register loads the head
+  pip_sbid_t              sb_nxt;
+  logic                   empty_nxt;
+  logic                   live_nxt;
+  logic      [NROLES-1:0] rd_now_nxt;
+  pip_word_t              w2_nxt;
+  pip_word_t              w1_nxt;
+  pip_word_t              wd_nxt;
+
+  assign s_valid_nxt   = s_adv ? head_valid : s_valid_r;
+  assign ins_from_head = load && fresh_r;
+  assign sb_nxt        = ins_from_head ? head.sb_id : s_ins_r.sb_id;
+  assign empty_nxt     = ins_from_head ? head.empty : s_ins_r.empty;
+  assign live_nxt      = s_valid_nxt && !empty_nxt;
+  assign rd_now_nxt    = load ? {step.rd3_now, step.rd1_now, step.rd2_now} : rd_now;
+  assign w2_nxt        = load ? step.w2 : s_step_r.w2;
+  assign w1_nxt        = load ? step.w1 : s_step_r.w1;
+  assign wd_nxt        = load ? step.wd : s_step_r.wd;
+
+  always_comb begin
+    o_hz_nxt                   = '0;
+    o_hz_nxt.valid             = live_nxt;
+    o_hz_nxt.sb_id             = sb_nxt;
+    o_hz_nxt.rd_valid          = live_nxt ? rd_now_nxt : '0;
+    o_hz_nxt.rd_word[ROLE_VS2] = w2_nxt;
+    o_hz_nxt.rd_word[ROLE_VS1] = w1_nxt;
+    o_hz_nxt.rd_word[ROLE_VS3] = wd_nxt;
+    o_hz_nxt.wr_valid          = live_nxt;
+    o_hz_nxt.wr_word           = wd_nxt;
+  end
+
   assign o_opq_push           = {NROLES{launch}} & rd_now;
   assign o_opq_sb_id          = s_ins_r.sb_id;
   assign o_opq_word[ROLE_VS2] = s_step_r.w2;
@@ -322,6 +359,13 @@ module pip_seq_ctrl
       o_hz_req
   ))
   else $error("pip_seq_ctrl: hazard request changed before its launch");
+  a_hz_nxt :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) |-> (o_hz_req == $past(
+      o_hz_nxt
+  )))
+  else $error("pip_seq_ctrl: hazard request differs from last cycle's look-ahead request");
   a_issue_unit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     ins_push |-> (i_iss.dec.unit == pip_unit_e'(CH)))

@@ -29,8 +29,10 @@ module pip_cluster_top
     input  pip_iss_t                                  i_iss,
     // Scoreboard hazard checks
     output pip_hz_req_t                               o_a1_hz_req,
+    output pip_hz_req_t                               o_a1_hz_nxt,
     input  logic                                      i_a1_hz_ok,
     output pip_hz_req_t                               o_a2_hz_req,
+    output pip_hz_req_t                               o_a2_hz_nxt,
     input  logic                                      i_a2_hz_ok,
     // VRF reads (index = role: vs2, vs1, vd) and the flop copy of v0
     output pip_vrf_rreq_t                             o_a1_rreq      [NROLES],
@@ -158,6 +160,7 @@ module pip_cluster_top
       .o_iss_ready (o_a1_iss_ready),
       .i_iss       (i_iss),
       .o_hz_req    (o_a1_hz_req),
+      .o_hz_nxt    (o_a1_hz_nxt),
       .i_hz_ok     (i_a1_hz_ok),
       .o_rreq      (o_a1_rreq),
       .i_rgnt      (i_a1_rgnt),
@@ -199,6 +202,7 @@ module pip_cluster_top
       .o_iss_ready (o_a2_iss_ready),
       .i_iss       (i_iss),
       .o_hz_req    (o_a2_hz_req),
+      .o_hz_nxt    (o_a2_hz_nxt),
       .i_hz_ok     (i_a2_hz_ok),
       .o_rreq      (o_a2_rreq),
       .i_rgnt      (i_a2_rgnt),

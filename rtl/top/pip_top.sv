@@ -215,6 +215,7 @@ module pip_top
   pip_iss_t                                    iss;
   pip_alloc_t                                  alloc;
   pip_hz_req_t                                 hz_req           [   NHZ];
+  pip_hz_req_t                                 hz_nxt           [   NHZ];
   logic                                        hz_ok            [   NHZ];
   pip_sbid_t                                   sb_head;
   logic                                        sb_empty;
@@ -242,6 +243,7 @@ module pip_top
 
   // ARITH0 sequencer to the lanes
   pip_hz_req_t                                 a0_hz_req;
+  pip_hz_req_t                                 a0_hz_nxt;
   pip_fu_req_t                                 a0_fu_req        [NLANES];
   pip_fu_rsp_t                                 a0_fu_rsp        [NLANES];
   pip_vrf_rreq_t                               a0_rreq          [NROLES];
@@ -251,7 +253,9 @@ module pip_top
 
   // Shared arithmetic cluster: control to the lanes and back
   pip_hz_req_t                                 a1_hz_req;
+  pip_hz_req_t                                 a1_hz_nxt;
   pip_hz_req_t                                 a2_hz_req;
+  pip_hz_req_t                                 a2_hz_nxt;
   pip_vrf_rreq_t                               a1_rreq          [NROLES];
   logic                                        a1_rgnt          [NROLES];
   pip_vrf_rrsp_t                               a1_rrsp          [NROLES];
@@ -377,6 +381,7 @@ module pip_top
       .o_iss         (iss),
       .o_alloc       (alloc),
       .i_hz_req      (hz_req),
+      .i_hz_nxt      (hz_nxt),
       .o_hz_ok       (hz_ok),
       .i_rprog       (rprog),
       .i_rprog_nosb  (rprog_nosb),
@@ -400,6 +405,16 @@ module pip_top
     hz_req[HZ_PERM]   = perm_hz_req;
   end
 
+  // Look-ahead requests of the hazard ports in the scheduler's HZ_AHEAD (the sequencers)
+  always_comb begin
+    for (int unsigned i = 0; i < NHZ; i++) begin
+      hz_nxt[i] = '0;
+    end
+    hz_nxt[HZ_ARITH0] = a0_hz_nxt;
+    hz_nxt[HZ_ARITH1] = a1_hz_nxt;
+    hz_nxt[HZ_ARITH2] = a2_hz_nxt;
+  end
+
   assign lsu_hz_ok[0] = hz_ok[HZ_LSU_LD];
   assign lsu_hz_ok[1] = hz_ok[HZ_LSU_ST];
 
@@ -415,6 +430,7 @@ module pip_top
       .o_iss_ready (unit_ready[UNIT_ARITH0]),
       .i_iss       (iss),
       .o_hz_req    (a0_hz_req),
+      .o_hz_nxt    (a0_hz_nxt),
       .i_hz_ok     (hz_ok[HZ_ARITH0]),
       .o_rreq      (a0_rreq),
       .i_rgnt      (a0_rgnt),
@@ -453,8 +469,10 @@ module pip_top
       .o_a2_iss_ready (unit_ready[UNIT_ARITH2]),
       .i_iss          (iss),
       .o_a1_hz_req    (a1_hz_req),
+      .o_a1_hz_nxt    (a1_hz_nxt),
       .i_a1_hz_ok     (hz_ok[HZ_ARITH1]),
       .o_a2_hz_req    (a2_hz_req),
+      .o_a2_hz_nxt    (a2_hz_nxt),
       .i_a2_hz_ok     (hz_ok[HZ_ARITH2]),
       .o_a1_rreq      (a1_rreq),
       .i_a1_rgnt      (a1_rgnt),

@@ -19,6 +19,7 @@ interface sched_if (
   pip_alloc_t  alloc;
   // Hazard checks
   pip_hz_req_t hz_req       [   NHZ];
+  pip_hz_req_t hz_nxt       [   NHZ];  // look-ahead requests: none presented
   logic        hz_ok        [   NHZ];
   // Progress and retirement
   pip_rprog_t  rprog        [   NRQ];

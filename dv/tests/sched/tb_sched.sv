@@ -30,6 +30,7 @@ module tb_sched;
       .o_iss         (sif.iss),
       .o_alloc       (sif.alloc),
       .i_hz_req      (sif.hz_req),
+      .i_hz_nxt      (sif.hz_nxt),
       .o_hz_ok       (sif.hz_ok),
       .i_rprog       (sif.rprog),
       .i_rprog_nosb  (sif.rprog_nosb),
@@ -40,6 +41,12 @@ module tb_sched;
       .o_sb_empty    (sif.sb_empty),
       .o_stall       (sif.stall)
   );
+
+  // The bench's micro-op engines present each request in its own cycle; they present no
+  // look-ahead request for the scheduler's look-ahead ports.
+  for (genvar p = 0; p < NHZ; p++) begin : gen_no_nxt
+    assign sif.hz_nxt[p] = '0;
+  end
 
   // packed copies of the unpacked port arrays for the assertions
   logic [NUNITS-1:0] unit_valid_v;

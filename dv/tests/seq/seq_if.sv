@@ -9,6 +9,7 @@ interface seq_if (
   logic iss_ready;
   pip_iss_t iss;
   pip_hz_req_t hz_req;
+  pip_hz_req_t hz_nxt;  // look-ahead request (the benches answer from hz_req)
   logic hz_ok;
   pip_vrf_rreq_t rreq[NROLES];
   logic rgnt[NROLES];

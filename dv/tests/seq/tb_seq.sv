@@ -27,6 +27,7 @@ module tb_seq;
       .o_iss_ready (if_seq.iss_ready),
       .i_iss       (if_seq.iss),
       .o_hz_req    (if_seq.hz_req),
+      .o_hz_nxt    (if_seq.hz_nxt),
       .i_hz_ok     (if_seq.hz_ok),
       .o_rreq      (if_seq.rreq),
       .i_rgnt      (if_seq.rgnt),
