@@ -233,10 +233,15 @@ access, fault-only-first, element access, stride, indexed access, index register
 privilege), the span (below), both page
 translations, the resolved vl, the scoreboard entry it was issued with, status bits (spanned,
 translated, ordered, resolved, committed, issued, AR walk done, memory done, done), a count of its
-outstanding AXI transfers, and one row of the ordering matrix.
+outstanding AXI transfers, and one row of the ordering matrix. The count takes up to two
+increments (AR, AW) and two decrements (last R beat, B response) per cycle; the counts plus and
+minus one and two are formed from the register and the cycle's net change selects one, so the
+AR issue of the cycle, which depends on the kill decision, passes one select.
 
 Pointers walk the LIQ in order: span, translation request, resolution, AR (loads only) and issue.
-A pointer left on a killed entry moves to the new tail. The head entry is freed when its back
+A pointer left on a killed entry moves to the new tail (the AR walk tests that from the kill
+vector: it is at or past the oldest killed entry when its own entry is killed or it is at the
+tail, since killed entries are a suffix). The head entry is freed when its back
 end is done and its AR walk has passed it (a load with no accessed page can finish before the
 walk reaches it).
 

@@ -291,7 +291,10 @@ module pip_lsu_ar
   assign o_inc_idx    = idx;
   assign rec_now = rec_pend_r && (ar_ptr_r != i_tail) && i_valid[idx];
 
-  assign rewind  = i_kill && (liq_dist(ar_ptr_r, i_head) >= liq_dist(i_new_tail, i_head));
+  // The walk is at or past the oldest killed entry. Killed entries are a suffix of the LIQ and
+  // the walk lies in [head, tail], so that is: the walk's entry is killed, or the walk is at
+  // the tail; the kill vector gives it without the survivor count behind i_new_tail.
+  assign rewind  = i_kill && ((ar_ptr_r == i_tail) || i_kill_vec[idx]);
   assign ptr_nxt = rewind ? i_new_tail : (advance ? ar_ptr_r + 1'b1 : ar_ptr_r);
 
   always_comb begin
@@ -398,6 +401,13 @@ module pip_lsu_ar
   // Assertions
   // ---------------------------------------------------------------------------------------
 `ifndef SYNTHESIS
+  a_rewind_suffix :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rewind == (i_kill && (liq_dist(
+      ar_ptr_r, i_head
+  ) >= liq_dist(
+      i_new_tail, i_head
+  ))))
+  else $error("pip_lsu_ar: kill rewind differs from the walk position against the new tail");
   a_ar_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (o_axi_arvalid && !i_axi_arready) |=> o_axi_arvalid && $stable(

@@ -202,6 +202,32 @@ module pip_lsu_liq
   // ---------------------------------------------------------------------------------------
   // Status bits and outstanding-burst counters
   // ---------------------------------------------------------------------------------------
+  // Up to two increments (AR, AW) and two decrements (last R beat, B) per entry and cycle.
+  // The counts out +- 1 and out +- 2 are formed from the registers and the net change of the
+  // cycle selects one, so the late events (the AR issue depends on the kill decision of the
+  // cycle) pass one select instead of four adders in series.
+  logic [OUT_W-1:0] out_cnt[D];
+
+  always_comb begin
+    for (int unsigned i = 0; i < D; i++) begin
+      logic [1:0] n_up;
+      logic [1:0] n_dn;
+      n_up = 2'(i_inc_valid[0] && (i_inc_idx[0] == liq_idx_t'(i))) +
+             2'(i_inc_valid[1] && (i_inc_idx[1] == liq_idx_t'(i)));
+      n_dn = 2'(i_dec_valid[0] && (i_dec_idx[0] == liq_idx_t'(i))) +
+             2'(i_dec_valid[1] && (i_dec_idx[1] == liq_idx_t'(i)));
+      case ({
+        n_up, n_dn
+      })
+        4'b10_00:           out_cnt[i] = out_r[i] + OUT_W'(2);
+        4'b01_00, 4'b10_01: out_cnt[i] = out_r[i] + OUT_W'(1);
+        4'b00_01, 4'b01_10: out_cnt[i] = out_r[i] - OUT_W'(1);
+        4'b00_10:           out_cnt[i] = out_r[i] - OUT_W'(2);
+        default:            out_cnt[i] = out_r[i];
+      endcase
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       valid_r     <= '0;
@@ -218,11 +244,7 @@ module pip_lsu_liq
         logic alloc_i;
         logic [OUT_W-1:0] cnt;
         alloc_i = i_alloc_valid && (tail_idx == liq_idx_t'(i));
-        cnt = out_r[i];
-        for (int unsigned s = 0; s < 2; s++) begin
-          if (i_inc_valid[s] && (i_inc_idx[s] == liq_idx_t'(i))) cnt = cnt + 1'b1;
-          if (i_dec_valid[s] && (i_dec_idx[s] == liq_idx_t'(i))) cnt = cnt - 1'b1;
-        end
+        cnt = out_cnt[i];
         if (alloc_i) begin
           valid_r[i]     <= 1'b1;
           spanned_r[i]   <= 1'b0;
