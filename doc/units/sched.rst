@@ -424,37 +424,33 @@ every cycle).
 Timing estimate
 ---------------
 
-Run: ``make synth SYN_TOP=pip_sched CONFIG=edge_dsp`` (:doc:`syn`: slang front end, the flow's
-ABC mapping at the slow corner, OpenSTA at 2,000 ps with 800 ps of the period outside each
-port), unplaced netlist. 18,652 cells. Worst setup slack at the slow corner: register to
-register +1,230 ps, input to register +443 ps (read progress ``i_rprog`` to the read pointers),
-register to output +436 ps, input to output -241 ps (``i_hz_req`` to ``o_hz_ok``, 591 ps of
-logic: the range compares of one request against the eight entries and their reduction). Fast
-corner: +67 ps worst.
+Sensor-Hub, the RTL with the look-ahead ports (``flock /tmp/pip-synth.lock make synth
+CONFIG=sensor_hub SYN_TOP=pip_sched``, :doc:`syn`: slang front end, the flow's ABC mapping at
+the slow corner, OpenSTA at 2,000 ps with 800 ps of the period outside each port), unplaced
+netlist: 20,162 cells (16,878 before), 1,384 flops. Each look-ahead port has 2,095 cells and
+its two answer flops, each same-cycle port about 1,500 cells. Worst setup slack at the slow
+corner by class: register to register +1,059 ps (``u_sb.wr_lo_r`` into a look-ahead answer
+register), input to register +127 ps (``i_wprog`` through the entry decode, the advance select
+and the compares into a look-ahead answer register), register to output +543 ps, input to
+output -145 ps: the three same-cycle ports (PERM, LSU load, LSU store: ``i_hz_req`` to
+``o_hz_ok``, -145, -145 and -96 ps; TNS -386 ps). Fast corner: +115 ps worst (the same
+port-to-port paths), hold +2 ps before clock-tree synthesis. Before the change (every port
+same-cycle) the worst was -221 ps on ``i_hz_req`` to ``o_hz_ok``, input to register +521 ps,
+register to output +483 ps, register to register +1,290 ps, fast corner +64 ps. So the three
+arithmetic ports meet the unit's port budgets; the unit as a whole does not until PERM and the
+LSU present look-ahead requests (see "Not built").
 
-The hazard answer is combinational by the protocol of the hazard port (the requester's
-registered micro-op, answered in the same cycle), so that path is a port-to-port path of the
-unit, which the unit-level budget of 350 ps cannot hold; inside pip_top it runs from the
-requester's hazard-stage register through the scheduler into the requester's launch logic.
-Evaluating the rules ahead into registered tables per entry and word (1,032 more flops, so that
-a check is a lookup) does not shorten it: synthesized the same way, that variant has 41,006
-cells and -374 ps on this path, because each request bit then drives far more gates. A
-registered answer needs requesters that present the micro-op one cycle ahead; see "Not
-built".
-
-Inside the block the path is register to register and meets 2,000 ps with margin. Run outside
-the suite (not a make target): pip_sched, pip_vrf_ctrl and the ARITH0 sequencer ``pip_seq
-#(0)`` connected as in pip_top in a measurement wrapper, synthesized and timed with the same
-flow settings and SDC, ``VRF_RD_LAT`` = 3, 93,222 cells. The worst path from the sequencer's
-hazard-request register (``o_hz_req``) through the hazard check of ``pip_sched_hz`` and the
-sequencer's launch enable into its micro-op queue has +1,059 ps at the slow corner (+1,522 ps
-at the fast corner), 877 ps of arrival including the launch logic; the worst
-register-to-register path of the whole wrapper has +1,044 ps. So ``pip_sched_hz`` and
-``pip_sched_range`` keep the combinational answer and its rules unchanged: the unit-level
-failure is the port budget of the SDC (350 ps for a port-to-port path), not a path of the
-block. The other hazard requesters (PERM, the LSU's two ports) were not in the wrapper; their
-launch logic after ``i_hz_ok`` has to stay below about 1,000 ps for the same margin.
-Not run: placement, routing, the Sensor-Hub configuration, Edge-DSP pip_top.
+Inside pip_top a look-ahead port's path runs from the answer flop through the sequencer's
+launch into its look-ahead multiplexer and back into the compares and the answer flop; a
+same-cycle port's path from the requester's hazard-stage register through the compares into
+the requester's launch logic. An earlier measurement of the latter (Edge-DSP, every port
+same-cycle; pip_sched, pip_vrf_ctrl and ``pip_seq #(0)`` connected as in pip_top in a
+measurement wrapper outside the suite, ``VRF_RD_LAT`` = 3, 93,222 cells) gave +1,059 ps at
+the slow corner from the sequencer's hazard-request register through the check and the launch
+enable into its micro-op queue. Evaluating the rules ahead into registered tables per entry and
+word (so that a check is a lookup) was tried before and does not shorten the same-cycle path
+(41,006 cells, -374 ps as a unit). Not run: the look-ahead ports in such a wrapper, Edge-DSP,
+placement, routing.
 
 Not built
 ---------

@@ -315,10 +315,16 @@ RTL. Slack is at the slow corner before placement.
    Sensor-Hub, the RTL unchanged (``flock /tmp/pip-synth.lock make synth CONFIG=sensor_hub
    SYN_TOP=pip_sched``): 16,878 cells, 1,290 flops, worst -221 ps (``i_hz_req`` ->
    ``o_hz_ok``, port to port; TNS -1,047 ps), input to register +521 ps, register to output
-   +483 ps, register to register +1,290 ps; fast corner +64 ps. The look-ahead answer is not
-   built: it needs every requester (the three sequencers, the permute unit and both LSU
-   ports) to present the micro-op of the next cycle beside the current one, and the
-   scheduler bench to model the registered answer.
+   +483 ps, register to register +1,290 ps; fast corner +64 ps.
+   The look-ahead answer is now built for the three arithmetic ports (:doc:`sched`,
+   "Same-cycle and look-ahead ports"): the sequencers present the next cycle's request and the
+   scheduler registers the answer. Sensor-Hub, the same command on that RTL (commit of the
+   change): 20,162 cells, 1,384 flops; worst -145 ps, TNS -386 ps, only on the three
+   same-cycle ports (PERM, LSU load, LSU store: ``i_hz_req`` -> ``o_hz_ok`` -145, -145 and
+   -96 ps); input to register +127 ps (``i_wprog`` -> a look-ahead answer register), register
+   to output +543 ps, register to register +1,059 ps; fast corner +115 ps, hold +2 ps. The
+   arithmetic ports meet the port budgets; PERM and the LSU need look-ahead requests of their
+   own (``pip_perm_step``, ``pip_lsu_ld``, ``pip_lsu_st``) before the unit does.
 4. ``pip_lsu``: ``u_liq.o_cn`` -> ``u_ar.start_r``, +372 ps register to register with 1,458 ps
    of logic in 30 levels; ``i_kill_tag`` -> ``u_ar.start_r`` is -330 ps as a unit, but the
    kill tag leaves a register in ``pip_hif``, so about +370 ps inside pip_top. Wires after
@@ -476,7 +482,7 @@ pip_perm           138,761 e    101,565      1 (see "pip_perm at Sensor-Hub")
 pip_lsu            128,559 e    114,357      1 (read data buffer in flops, no macro; 116,848
                                              before the port registers)
 pip_hif             60,415       30,801      1 (IB of 8 entries instead of 16)
-pip_sched           18,410 e    not run      1
+pip_sched           18,410 e     20,162      1 (16,878 before the look-ahead ports)
 pip_vrf_ctrl        16,861 e    not run      1
 pip_ctrl            12,681      not run      1
 pip_dec              1,975      = Edge-DSP   1
