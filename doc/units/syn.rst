@@ -156,6 +156,14 @@ the LIQ's span fields; not touched by the change, still above the 150 ps placeme
 ``pip_hif``'s worst path now runs from ``i_flush_tag`` into the LSU-feed pointer (+394 ps);
 ``i_commit_valid`` no longer reaches the flush decision or the resolution register.
 
+Kill path, next change (:doc:`lsu`, "LSU instruction queue"): the kill decision fed the AR
+issue of the cycle, whose increment then passed the four incrementers and decrementers of each
+outstanding counter in series; the counters now select one of out +- 1 and +- 2, formed from
+the register, by the cycle's net change, and the AR walk's rewind tests the kill vector at its
+own entry instead of comparing its distance with the survivor count. Not synthesized after the
+change: ``make synth CONFIG=sensor_hub SYN_TOP=pip_lsu`` was queued behind the machine's
+synthesis lock and had not run when this was written; the -133 ps above is the figure before it.
+
 ``pip_lsu`` holds the four fakeregfile_64x64 macros of the read data buffer. ``pip_lane`` was
 measured before it held ``pip_cluster_lane``. The cluster's units alone, on the same earlier
 RTL: ``pip_fma`` about 34,000 cells, +53 ps on its request inputs (in-reg), ``pip_imul`` about
@@ -304,7 +312,13 @@ RTL. Slack is at the slow corner before placement.
    request/grant and RAM read separate stages. Fix: register the grant and row (grant stage),
    read the banks in the next cycle and raise ``VRF_RD_LAT`` by one, or at least keep each
    requester's age as a register (it changes only when the head retires) so the subtract
-   leaves the path.
+   leaves the path. Since then the grant stage is built (``VRF_RD_LAT`` = 3: rows and read
+   enables go to the slices from flops) and ``pip_vrf_arb`` orders requesters without the age
+   subtract; the grant ``o_rgnt`` is still combinational from ``i_rreq`` (a port-to-port path
+   of the unit, 350 ps under the unit-level SDC). Not measured on that RTL:
+   ``make synth CONFIG=sensor_hub SYN_TOP=pip_vrf_ctrl`` was queued behind the machine's
+   synthesis lock and had not run when this was written. A registered grant needs the
+   requesters to present their next request a cycle ahead, as the hazard ports do.
 3. ``pip_sched``: ``i_hz_req`` -> ``o_hz_ok``, -267 ps as a unit (BC +53 ps), six endpoints.
    The RAW/WAR/WAW compares of one request against the eight scoreboard entries and their
    reduction take 617 ps; ``o_hz_req`` leaves a register in ``pip_seq_ctrl`` and ``i_hz_ok``
@@ -416,11 +430,19 @@ RTL. Slack is at the slow corner before placement.
     Booth rows), TNS -21,482 ps, register to register +344 ps; fast corner +548 ps. The
     remaining input-to-register path starts at the flop ``slot_sel_r`` inside pip_top, where
     the 800 ps input budget of the unit-level SDC is a clock-to-output delay and a wire, so it
-    is judged there. Register
-    to register: +292 ps, ``u_div.u_round.r1_r`` -> ``r2_r`` (stage 2 of ``pip_div_round``: the
-    subnormal right shift with its sticky bit and the integer negation, 1,657 ps from the clock
-    in 26 levels), the tightest register path of the units run here; if placement takes it,
-    the clamp of the shift amount (``r2_sh``) can move into stage 1, beside the exponent.
+    is judged there. The select now leaves a flop of the lane (:doc:`cluster`, "Scalar
+    select timing"): the scalar port announces each slot one cycle ahead per channel
+    (``o_s_slot_nxt``), the lane registers it (``slot_r``) and selects the operands of the
+    channel's units with it; ``i_s_sel`` only reaches the units' valid bits. Not synthesized
+    after the change (``make synth CONFIG=sensor_hub SYN_TOP=pip_cluster_lane`` was queued
+    behind the synthesis lock and had not run when this was written); the remaining input path
+    is the operand data through one 2:1 multiplexer into the units' first stages, where
+    ``pip_fma`` alone had +53 ps on the earlier RTL (so about zero is to be expected there: an
+    estimate, not a measurement). Register to register: +292 ps, ``u_div.u_round.r1_r`` ->
+    ``r2_r`` (stage 2 of ``pip_div_round``: the subnormal right shift with its sticky bit and
+    the integer negation, 1,657 ps from the clock in 26 levels), the tightest register path of
+    the units run here; if placement takes it, the clamp of the shift amount (``r2_sh``) can
+    move into stage 1, beside the exponent.
 
 pip_perm at Sensor-Hub
 ----------------------
