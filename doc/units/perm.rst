@@ -25,17 +25,19 @@ pip_perm_slide.sv      slides and vcompress (byte rotator with the previous EG h
 pip_perm_rot.sv        DLEN-wide byte rotator into a 2 x DLEN window
 pip_perm_gather.sv     vrgather, vrgatherei16 (index decode, byte crossbar)
 pip_perm_red.sv        integer reductions (per-lane accumulation, lane and word tree)
+pip_perm_fred_units.sv FP reductions: execution stage (operand select, partials, units)
 pip_perm_fred.sv       FP reductions: source buffer, tree and element-order engine
 pip_perm_fcmp.sv       FP min/max of one lane word (one cycle), for the tree
+pip_perm_fadd_core.sv  FP addition of one element (one format), 4 stages
+pip_perm_fadd.sv       FP adder of one lane word: one binary64 or two binary32 additions
 pip_perm_mask.sv       vcpop, vfirst, vmsbf/vmsif/vmsof, viota, scalar moves, completions
 pip_perm_res.sv        result stage: byte enables, mask merge, old-destination queue
 pip_perm.sv            top: the above, credits, idle
 ====================== ==============================================================
 
-Common cells used: ``pip_fifo``, ``pip_credit_cnt``. Cluster unit used as private instances:
-``pip_fma``, NLANES of them with the operation limited to FP_ADD and FP_WADD (file list
-``rtl/cluster/fma.f``, compiled before ``rtl/perm/perm.f``); see "FP reductions: where the
-operations run".
+Common cells used: ``pip_fifo``, ``pip_credit_cnt``, ``pip_popcount``. The FP reductions run on
+private adders of this unit (``pip_perm_fadd``), not on the cluster's FMA; see "FP reductions:
+where the operations run".
 
 Notation: ``DB`` = DLEN/8 bytes per EG (32 Edge-DSP, 16 Sensor-Hub); ``EGS`` = EGS_PER_REG;
 ``u`` = log2 bytes of an element width; ``EPE(u) = DB >> u`` elements per EG; ``vlmax`` =
@@ -61,7 +63,8 @@ Depths, each from the loop it covers (``VRF_RD_LAT`` = 3):
 * RDQ_DEPTH: a step pushed in cycle t is at the head and can be granted in t+1, so one entry
   in flight and one arriving keep one step per cycle; a refused grant fills the second entry
   and the hazard stage then holds the next step itself. More entries add nothing to the rate.
-* OLDQ_DEPTH: an OLD step's credit is taken at its launch h and given back when the token that
+* OLDQ_DEPTH (OLD steps and FINs that read; a vcompress TAIL carries its own old word): an OLD
+  step's credit is taken at its launch h and given back when the token that
   merges the word leaves the result stage, at the earliest in ``h + 1 + 1 + VRF_RD_LAT + 5``
   (the next step's grant, its data cycle, the slide path), a loop of 10 cycles; instructions
   with an OLD step per token run at two steps per token, so full rate needs 5 words; 4 are
@@ -158,7 +161,8 @@ Kinds: ``OLD`` (read the old destination word, role ``ROLE_VS3``, into the old-d
 queue), ``PRIME`` (first source EG of a slide, no token), ``SRC`` (a source EG, role
 ``ROLE_VS2``), ``IDX`` (an index EG, role ``ROLE_VS1``, or the scalar index), ``MASKW`` (a mask
 word), ``VS1`` (the scalar element 0 of vs1), ``IOTA`` (one viota destination EG, no read),
-``TAIL`` (one vcompress destination EG after the source pass, no read), ``FIN`` (the result of a
+``TAIL`` (one vcompress destination EG after the source pass; reads that old destination word,
+role ``ROLE_VS3``, when ``vta = 0``, merged in the slide path), ``FIN`` (the result of a
 reduction, with the old destination word read when ``vta = 0``), ``MV`` (vmv.x.s/vfmv.f.s) and
 ``CMPL`` (a completion token, no read).
 
@@ -170,10 +174,13 @@ instructions). Per instruction (``need_old(j)`` is defined under "Merge and tail
 instruction        steps, in order
 ================== ==========================================================================
 any, ``empty``     one CMPL (emit, last). vmv.x.s/vfmv.f.s are never empty.
-vslideup, vslide-  PRIME: source EG ``c = j_lo + delta - 1``; then for j = j_lo .. j_hi:
-down, v(f)slide1up OLD j if ``need_old(j)``; SRC: source EG ``c = j + delta`` (emit; last at
-/down              j_hi). A PRIME or SRC reads vs2 EG c only if ``src_ok`` and
-                   ``0 <= c <= src_hi``; otherwise its data is zero.
+vslideup, vslide-  PRIME: source EG ``c = j_lo + delta - 1``, only if it reads (``prime``);
+down, v(f)slide1up then for j = j_lo .. j_hi: OLD j if ``need_old(j)``; SRC: source EG
+/down              ``c = j + delta`` (emit; last at j_hi). A PRIME or SRC reads vs2 EG c only
+                   if ``src_ok`` and ``0 <= c <= src_hi``; otherwise its data is zero.
+                   ``prime`` = that condition for ``c = j_lo + delta - 1``; without a PRIME
+                   the SRC of j_lo carries ``first`` and starts from a zero held EG (what
+                   a PRIME without a read would leave).
 vrgather.vv,       for j = j_lo .. j_hi: OLD j if needed; IDX (below); SRC c = 0 .. NSRC-1 (the
 vrgatherei16       last one emits; last at j_hi).
 vrgather.vx/.vi    for j: OLD j if needed; IDX (no read); if ``s_valid`` one SRC c = ``s_seg``
@@ -182,9 +189,9 @@ vcompress          for k = 0 .. j_hi: MASKW (vs1 mask word ``k >> (3 + sew)``, r
                    ``ROLE_VS1``) if k = 0 or it starts a new mask word; SRC k (maybe). Then
                    the generator waits for the packed count P (below) and takes
                    ``D = P >> log2(EPE)``, the first destination EG the source pass does not
-                   complete: if ``D <= j_hi``, for w = D .. j_hi: OLD w if ``vta = 0``; TAIL w
-                   (emit; last at j_hi); else one CMPL (emit, last, no write). Words below D
-                   are written by the source pass and are never read back.
+                   complete: if ``D <= j_hi``, for w = D .. j_hi: TAIL w (emit; last at j_hi;
+                   reads vd word w when ``vta = 0``); else one CMPL (emit, last, no write).
+                   Words below D are written by the source pass and are never read back.
 reductions         VS1 (vs1 EG 0); SRC c = 0 .. ``((vl-1) << sew) >> log2(DB)``; FIN (wait,
 (integer and FP)   emit, last; reads the old vd EG 0 when ``vta = 0``).
 vcpop.m, vfirst.m  MASKW k = 0 .. k_hi (vs2 mask word k); the one at k_hi emits (last).
@@ -291,12 +298,14 @@ first operation in one cycle. An element is *active* when ``mask_en = 0`` or its
 
 Old-destination queue (``pip_perm_res``): the data of every OLD step, and of a FIN that reads,
 is pushed at D0 (``OLDQ_DEPTH`` entries, credits taken at launch). The token of a step with
-``use_old`` pops it at the result stage.
+``use_old`` pops it at the result stage. A TAIL's old word takes no entry and no credit: it is
+the TAIL's own read and travels in the slide path's source registers.
 
 **Slides** (``pip_perm_slide`` with ``pip_perm_rot``). D0 and D1 register the source EG; D2
 rotates it by ``s`` bytes into a 2 x DLEN window ``rot = src << 8s``; D3 forms the destination
 EG ``low(rot) | held`` and sets ``held = high(rot)`` (the previous EG's bytes that spill into
-the next destination EG); PRIME only sets ``held``. Then vslidedown zeroes element slots at or
+the next destination EG); PRIME only sets ``held``, and an SRC with ``first`` (no PRIME) takes a
+zero ``held``. Then vslidedown zeroes element slots at or
 above ``zl_c``; vslide1up puts ``xs`` into element 0 of destination EG 0, vslide1down into
 element ``hi_c - 1`` of EG j_hi (element vl-1). The token follows in D4 (result stage).
 This implements vd[i] = vs2[i - OFFSET] (vslideup, i >= OFFSET), vs2[i + OFFSET] or 0 beyond
@@ -314,8 +323,11 @@ D3: ``comb = low(rot) | held``; if ``cnt mod EPE`` plus the EG's count reaches E
 EG ``cnt / EPE`` is complete: it is emitted with every element new and ``held = high(rot)``,
 else ``held = comb`` and the credit is returned. TAIL w at D3 (w >= D, with ``D = cnt / EPE``
 at the end of the pass): w = D emits ``held`` with elements below ``cnt mod EPE`` new and the
-rest tail; w > D emits all tail. The elements of the destination from the packed count on are
-tail (the model's choice, :doc:`model`).
+rest tail; w > D emits all tail. With ``vta = 0`` the TAIL's read data (the old word w, rotated
+by 0 into the low half of the window) replaces the tail elements at D3 and the token has every
+element new (``hi_c = EPE``, no old-destination pop), which writes the same bytes as the
+tail-undisturbed merge. The elements of the destination from the packed count on are tail (the
+model's choice, :doc:`model`).
 
 Packed count P of vcompress: every vcompress MASKW carries as ``hi_c`` the bits of its mask
 word below vl, ``clamp(vl - k*DLEN, DLEN)``, and ``first`` on the first one. At its D0 the
@@ -357,9 +369,9 @@ operations (:doc:`model`, "Reductions").
 
 *Ordered sums* (vfredosum, vfwredosum) add one active element at a time in element order:
 ``acc = vs1[0]``, then for every active body element i in increasing order ``acc = acc + vs2[i]``
-(FP_ADD at SEW; FP_WADD at 64 bits with the element widened exactly for vfwredosum), each with
-one rounding in ``frm``. Inactive elements and elements at or above vl take no part; without
-an active element the result is vs1[0] unchanged with no flag.
+(an addition at SEW; at 64 bits with the element widened exactly to binary64 for vfwredosum),
+each with one rounding in ``frm``. Inactive elements and elements at or above vl take no part;
+without an active element the result is vs1[0] unchanged with no flag.
 
 *Unordered reductions* (vfredusum, vfwredusum, vfredmin, vfredmax) use the *tree order*. With
 ``n = j_hi + 1`` source EGs (EG c holds elements ``c*EPE .. c*EPE + EPE - 1``), ``w`` = SEW (64
@@ -370,8 +382,8 @@ independently:
 1. Leaves. Every element slot of EG c that is inactive or at or above vl is replaced by the
    identity: -0.0 for the sums (+0.0 when ``frm`` = RDN), the canonical NaN for min/max; this
    is the additive identity of RISC-V "V" Vector Extension 1.0, section 14.3, and exact. For
-   vfwredusum, leaf word l of EG c is the binary64 sum of its two binary32 elements (FP_WADD
-   with both operands widened, one rounding); otherwise leaf c is EG c itself.
+   vfwredusum, leaf word l of EG c is the binary64 sum of its two binary32 elements (both
+   widened exactly, one rounding); otherwise leaf c is EG c itself.
 2. Pairing, in source order, as a binary counter: partials carry a level; for c = 0 .. n-1,
    ``v = leaf c`` at level 0; while a partial of v's level exists, ``v = op(partial, v)`` one
    level higher and the partial is removed; then v is kept as the partial of its level. After
@@ -392,15 +404,30 @@ all are NaN), so the tree gives the element-order result for every non-NaN vs1[0
 
 Engine. SRC at D0 pushes the EG, its active-element bits (v0 bits selected a cycle earlier,
 ``e < hi_c``) and a last flag into a FIFO of FBUF_DEPTH entries (credit taken at launch). The
-operations run on NLANES private adders (``pip_fma`` with the operation limited to FP_ADD and
-FP_WADD, driven as ``1.0 * a + c``, see "FP reductions: where the operations run") and NLANES comparators (``pip_perm_fcmp``: RISC-V fmin/fmax of one lane word, one
-binary64 or two binary32 slots, NV for a signalling NaN input, registered, one cycle). A *row*
-is one operation on NLANES lane words at once (lane word l on unit l). The requests are driven
-from the engine's registers and from the units' responses without a request register, so an
-operation that uses a result issues in the cycle the result returns: a level costs R = 5
-cycles (sums) or 1 (min/max). A tag pipeline of R stages carries each row's kind and level;
+operations run on NLANES private adders (``pip_perm_fadd``, 4 cycles, see "FP reductions:
+where the operations run") and NLANES comparators (``pip_perm_fcmp``: RISC-V fmin/fmax of one
+lane word, one binary64 or two binary32 slots, NV for a signalling NaN input, registered, one
+cycle). A *row* is one operation on NLANES lane words at once (lane word l on unit l). A tag
+pipeline of R stages (R = 4 for sums, the adders' latency; 1 for min/max) carries each row's kind
+and level;
 ``hold[k]`` (k = 0 .. J_W - 1) keeps one partial per level (a value of level J_W sums all
-``2^J_W`` source EGs of a group of 8 registers and goes on to the lane steps at once). Every cycle, in this priority:
+``2^J_W`` source EGs of a group of 8 registers and goes on to the lane steps at once).
+
+Rows are *decided* one cycle before they *execute*. The decision (``pip_perm_fred``) uses
+control state only: the tags, the level flags of ``hold``, the buffer head's flags and the
+ordered-sum state; a row's tag in the last stage means that its result returns from the units
+in the next cycle. The decision is registered as a row of select codes (``pip_fred_row_t``:
+valid, lane words, slots, width, the operand sources of a and c, the levels read, the levels
+the returning result or the head's leaf is written to, the accumulator load), and the head's
+operands (leaf, widening halves, ordered element) are registered beside it. In the execution
+cycle (``pip_perm_fred_units``) the operands are selected by those registered codes from the
+partials, the returning result, the registered head operands, vs1[0] and the accumulator, and
+drive the units; the partials and the accumulator are written in that cycle too. So the only
+logic between a register and a unit's first stage is that multiplexer, and a row that uses a
+result still executes in the cycle the result returns: a level costs R = 4 cycles (sums) or 1
+(min/max), as an ordered element does. Every decision below is taken one cycle before its
+execution; "returning" means returning in the execution cycle. Every cycle, in this
+priority:
 
 * a returning pairing result of level k: if ``hold[k]`` is full, the row ``op(hold[k],
   result)`` issues at level k+1 and ``hold[k]`` empties; else the result fills ``hold[k]``;
@@ -420,8 +447,13 @@ keeps the reads at one EG per cycle.
 
 Ordered sums use unit 0 alone: the head's lowest active element not yet sent is issued with
 ``a = acc`` in the cycle the previous result returns (or with vs1[0] first), so an active element
-costs 5 cycles; an EG without active elements left is popped in one cycle. After the last EG
+costs 4 cycles; an EG without active elements left is popped in one cycle. After the last EG
 the accumulator is ready for the FIN.
+
+FIN readiness: the FIN's D0 comes VRF_RD_LAT cycles after its grant and takes the accumulator,
+which the root's result (or the last ordered element's) loads in its execution cycle, one
+cycle after its tag leaves the last stage. The engine reports *ready* once that tag is in stage
+``R - VRF_RD_LAT + 1`` or later (min/max: stage 0), or after the result has been loaded.
 
 **Result merge of both reductions** (``f_fin_pre`` in ``pip_perm_pkg``). The FIN of an integer
 or FP reduction builds its pre-token with one function: the 64-bit result in element 0 of vd
@@ -504,10 +536,10 @@ pass):
 ===================== ===================================================================
 instruction           steps
 ===================== ===================================================================
-slides                1 + n + o
+slides                p + n + o (p = 1 with a PRIME step, else 0)
 vrgather.vv           n x (1 + NSRC) + o (+ n for vrgatherei16 at SEW 8): EG-squared
 vrgather.vx/.vi       n x 2 + o
-vcompress             (mask words) + m + 1 (wait) + max(n - D, 1) + (n - D if vta = 0)
+vcompress             (mask words) + m + 1 (wait) + max(n - D, 1), both tail policies
 integer reductions    1 + m + 1; the FIN's token leaves about ``log2(NLANES) + 3 - w + 5`` cycles
                       after the last SRC's D0
 FP reductions         1 + m + 1 steps; see below for the result
@@ -518,25 +550,30 @@ vmv.x.s, vfmv.f.s     1
 Rates these give at LMUL 8 with full credits and no read or hazard conflict (Edge-DSP, n = 16
 destination EGs; Sensor-Hub n = 8):
 
-* slides (.vx, .vi), vslide1up/vslide1down, unmasked or vma = 1, vl = vlmax: n tokens in n + 1
-  steps, 16/17 = 0.94 EG per cycle at Edge-DSP (8/9 = 0.89 at Sensor-Hub);
-* vcompress.vm (vta = 1): m = 16 source EGs in ``1 + 16 + 1 + max(16 - D, 1)`` cycles: 0.84 EG
-  per cycle with every element selected (D = 16), 0.62 with half of them (D = 8), 0.47 with
-  none (D = 0); vta = 0 adds ``16 - D`` OLD steps (0.46 with half selected);
+* slides (.vx, .vi), vslide1up/vslide1down, unmasked or vma = 1, vl = vlmax: n tokens in
+  ``p + n + o`` steps. vslidedown and vslide1down read their PRIME (p = 1, o = 0): 16/17 = 0.94
+  EG per cycle at Edge-DSP (8/9 = 0.89 at Sensor-Hub). vslideup with 0 < OFFSET < EPE has no
+  PRIME (its source EG would be -1) and one OLD step (EG 0 holds elements below OFFSET):
+  16/17 = 0.94 (8/9); vslide1up has neither: 16/16 = 1.0;
+* vcompress.vm, either tail policy: m = 16 source EGs in ``1 + 16 + 1 + max(16 - D, 1)``
+  cycles: 0.84 EG per cycle with every element selected (D = 16), 0.62 with half of them
+  (D = 8), 0.47 with none (D = 0);
 * vrgather.vv LMUL 1 (n = NSRC = 2 at Edge-DSP, 1 at Sensor-Hub): ``n x (1 + NSRC)`` steps, 2 EGs
   per 6 cycles = 0.33 EG per cycle at Edge-DSP (0.5 at Sensor-Hub); at LMUL 8, 16 EGs in
   ``16 x 17`` steps, 0.059 EG per cycle.
 
-FP reductions. Ordered sums: 5 cycles per active element, also across EG boundaries (an EG
-leaves the buffer with its last element), plus a fixed 13 cycles from acceptance to the token
-(first read, FIN and result stage). Unordered:
+FP reductions. Ordered sums: 4 cycles per active element (R), also across EG boundaries (an EG
+leaves the buffer with its last element), plus a fixed start and end (first read, the decision
+cycle of the first element, the FIN and the result stage): 128 elements take about 4 x 128 + 14
+cycles from acceptance to the token, 4.1 cycles per element. Unordered:
 source EGs are read at one per cycle (FBUF_DEPTH = 6), and the result is ready about
-``5 x (log2(n) + log2(NLANES) + 2)`` cycles after the last source EG is taken (min/max: 1
-instead of 5). vfredusum.vs FP32 at LMUL 8 and vl 128 at Edge-DSP (n = 16): reads end near
-cycle 22 after acceptance, the tree (4 pairing levels, 2 lane steps, the word step, the root)
-follows, and the FIN, granted while the root row is in flight, puts the token on ``o_res`` in
-cycle 66 (measured, "Status"), the VRF write 2 cycles later; the target is at most 80 cycles
-from issue to the result's VRF write.
+``4 x (log2(n) + log2(NLANES) + 2) + 1`` cycles after the last source EG is taken (min/max: 1
+instead of 4). vfredusum.vs FP32 at LMUL 8 and vl 128 at Edge-DSP (n = 16): reads end near
+cycle 22 after acceptance, the tree (4 pairing levels, 2 lane steps, the word step, the root:
+8 rows of 4 cycles) follows, and the FIN, granted while the root row is in flight, puts the
+token on ``o_res`` about 8 cycles earlier than with 5-cycle rows; the VRF write follows 2
+cycles later (``bench_red`` measures issue to VRF write, "Status"); the target is at most 80
+cycles from issue to the result's VRF write.
 
 Latency from acceptance (cycle 0): first hazard check in cycle 2; with the check passing and
 the read granted at once, D0 of the first step in cycle 5 and its token on ``o_res`` at
@@ -555,16 +592,41 @@ private adders:
   slots ARITH2 and the scalar port leave free: it would starve under the very vfmacc load
   these targets are measured at, and every lane would need a request input, a response route
   back to PERM and a slot tag. Private units leave both figures untouched by construction.
-* Ordered sums at 5 cycles per element need the FMA's result back at its input in the cycle
-  it appears; that loop stays inside this unit, not across the lanes and ``pip_top``.
-* Area: the adders are ``pip_fma`` instances driven as ``1.0 * a + c`` (FP_MACC, FP_WMACC with
-  the multiplier operand the constant 1.0), so that synthesis can reduce the Booth rows of their
-  multiplier array to constants; min/max use ``pip_perm_fcmp`` instead of ``pip_fpmisc``. How
-  far synthesis reduces the array was not measured on its own: the unit as a whole grew from
-  83,692 to 101,565 cells at Sensor-Hub (:doc:`syn`), which replaces one ``pip_fma`` and one
-  ``pip_fpmisc`` (about 44,000 cells) by NLANES adder-only ``pip_fma``, NLANES comparators,
-  the FP source buffer and the partials. A narrower private adder is the next step for area.
+* Ordered sums need the adder's result back at its input in the cycle it appears; that loop
+  stays inside this unit, not across the lanes and ``pip_top``. At most 5 cycles per element
+  including the fixed start and end of the instruction (128 elements in at most 640 cycles)
+  needs a loop of 4 cycles, one less than the FMA's 5.
+* Area: the reductions need additions only. A ``pip_fma`` driven as ``1.0 * a + c`` keeps its
+  multiplier array, alignment window and adder of the fused width (about 2 x 53 + 53 bits);
+  ``pip_perm_fadd`` is a plain adder of 53 + 3 bits for binary64 and two of 24 + 3 bits for
+  binary32. Min/max use ``pip_perm_fcmp`` instead of ``pip_fpmisc``.
 * Tests: the unit's bench needs no cluster model.
+
+**The adder** (``pip_perm_fadd``, ``pip_perm_fadd_core``). Per lane word, a binary64 core and two
+binary32 cores (element e of a binary32 pair on core e); each core takes ``a + c`` in one format
+with one rounding in ``frm`` (all five RISC-V modes), subnormal inputs and outputs, the canonical
+NaN for every NaN result, NV for a signalling NaN operand or inf - inf, OF with NX on overflow
+(infinity or the largest finite number by rounding mode) and NX for an inexact sum; a sum never
+underflows (a result below the normal range is exact), so UF and DZ stay 0, the flags the
+FMA's addition gives. An exact zero sum is +0 (-0 under RDN) for operands of opposite signs and
+the operands' sign otherwise (IEEE 754-2008, section 6.3). Only the cores of the active elements
+(``eact``) run; the result of an inactive element is don't-care and raises nothing. Widening
+operands (vfwredusum leaves, vfwredosum elements) are converted exactly to binary64 before the
+adder (the conversion's NV for a signalling NaN goes to the flags). Latency 4, one operation
+per cycle per lane word, never stalls:
+
+1. unpack, special cases, the exponent compare and swap (the operand with the larger
+   exponent is ``b``), the alignment of the other one by the exponent difference into
+   ``P + 3`` bits (guard, round and a sticky bit of everything shifted out);
+2. the sum, or both differences ``b - s`` and ``s - b`` (equal exponents can leave ``s`` the
+   larger), the non-negative one selected with its sign;
+3. the leading-zero count, the normalization shift (left, at most down to the minimum
+   exponent, where the result is subnormal; or right by one after a carry), the exponent;
+4. the rounding increment, the carry into the exponent, overflow, packing, the special results
+   and flags.
+
+Stage 1 is the stage the engine's forwarded operands enter (see "Engine"); it holds an 11-bit
+exponent compare and a 6-level shifter, less than a 64-bit add.
 
 Reset, idle
 -----------
