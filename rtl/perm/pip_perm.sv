@@ -224,7 +224,7 @@ module pip_perm
     end
   end
 
-  assign old_push = d0_valid && d0.rd_en && (d0.role == ROLE_VS3);
+  assign old_push = d0_valid && d0.rd_en && (d0.role == ROLE_VS3) && (d0.kind != K_TAIL);
   assign red_fin_take = gnt_valid && (gnt.kind == K_FIN) && (gnt.path == PATH_RED);
   assign fred_fin_take = gnt_valid && (gnt.kind == K_FIN) && (gnt.path == PATH_FRED);
 

@@ -47,6 +47,7 @@ module pip_perm_desc
   logic          [  OFF_W:0] src_x;  // highest source element read
   logic          [ XLEN-1:0] sew_mask;
   logic                      src_ok;  // some body element of a slide reads a source element
+  logic signed   [  C_W-1:0] c_prime;  // source EG of the PRIME step
   logic          [      1:0] iew;
   pip_perm_ins_t             d;
 
@@ -178,6 +179,11 @@ module pip_perm_desc
     endcase
     d.src_ok = src_ok;
     d.src_hi = f_eg(src_x, sew);
+    // The PRIME step exists only when it reads source EG j_lo + delta - 1; otherwise the held
+    // EG would be zero, and the first SRC starts from zero instead (no step).
+    c_prime = $signed({{(C_W - J_W) {1'b0}}, d.j_lo}) + d.delta - C_W'(1);
+    d.prime = is_slide && src_ok && (c_prime >= 0) &&
+        (c_prime <= $signed({{(C_W - J_W) {1'b0}}, d.src_hi}));
     d.zl = ((op == PERM_SLIDEDOWN) && (offc < vlmax)) ? (vlmax - offc) : '0;
     if ((op == PERM_FSLIDE1UP) || (op == PERM_FSLIDE1DOWN)) begin
       if (sew == 2'd3) d.xs = i_iss.opa;
@@ -200,7 +206,7 @@ module pip_perm_desc
   always_comb begin
     o_ins = d;
     if (d.empty || (op == PERM_MV_XS) || (op == PERM_FMV_FS)) o_ins.ph0 = PH_SINGLE;
-    else if (is_slide || is_red) o_ins.ph0 = PH_START;
+    else if (d.prime || is_red) o_ins.ph0 = PH_START;
     else o_ins.ph0 = f_first_ph(d, d.j_lo);
   end
 

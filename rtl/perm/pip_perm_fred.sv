@@ -2,14 +2,17 @@
 // "Datapaths", FP reductions, and "FP reductions: where the operations run").
 // Function: vfredosum/vfwredosum add the active elements to vs1[0] in element order on adder 0;
 //   vfredusum, vfwredusum, vfredmin, vfredmax run the tree order on NLANES private adders
-//   (pip_fma, operation limited to 1.0 * a + c) or comparators (pip_perm_fcmp): source EGs
+//   (pip_perm_fadd, 4 cycles) or comparators (pip_perm_fcmp): source EGs
 //   from a FBUF_DEPTH-entry buffer become leaves (identities for inactive and tail elements),
 //   are paired per level as a binary counter (one partial held per level), folded, combined
 //   across lanes, within word 0 and with vs1[0]. A row is one operation on every lane word.
+//   Rows are decided one cycle ahead from the tags and registered as select codes; the
+//   execution stage (pip_perm_fred_units) selects the operands and drives the units.
 // Handshakes: buffer credits are taken at launch and returned (o_fb_give) when an EG is taken.
-// Latency: requests are driven without a request register, so an operation that uses a result
-//   issues in the cycle the result returns: 5 cycles per level or ordered element (sums), 1 per
-//   level (min/max). FIN: pre-token registered at the end of its D0 (token on o_res at D0 + 2).
+// Latency: a row decided in cycle t executes in t+1; the row that uses its result is decided
+//   when the result's tag reaches the last stage and executes in the cycle the result returns:
+//   4 cycles per level or ordered element (sums), 1 per level (min/max). FIN: pre-token
+//   registered at the end of its D0 (token on o_res at D0 + 2).
 module pip_perm_fred
   import pip_cfg_pkg::*;
   import pip_pkg::*;
@@ -41,15 +44,12 @@ module pip_perm_fred
 
   localparam int unsigned FB_CNT_W = $clog2(FBUF_DEPTH + 1);
   localparam int unsigned FE_W = (FEPE > 1) ? $clog2(FEPE) : 1;
-  localparam int unsigned LAT = 5;  // adder latency
+  localparam int unsigned LAT = 4;  // adder latency (pip_perm_fadd)
   // Partials are held for levels 0 .. J_W - 1; a value of level J_W sums every source EG of a
   // group of 8 registers and goes straight on to the lane steps.
   localparam int unsigned NH = J_W;
   localparam int unsigned NH_W = $clog2(NH + 1);
   localparam logic [2:0] RM_RDN = 3'd2;
-  localparam logic [63:0] ONE32X2 = 64'h3f80_0000_3f80_0000;
-  localparam logic [63:0] ONE64 = 64'h3ff0_0000_0000_0000;
-  localparam logic [63:0] ONE32 = 64'h0000_0000_3f80_0000;
   localparam int unsigned NV_BIT = 4;
 
   if (FBUF_DEPTH < 1) begin : gen_depth_check
@@ -166,17 +166,12 @@ module pip_perm_fred
   assign id32 = mm_r ? 32'h7fc0_0000 : {(frm_r != RM_RDN), 31'h0};
 
   // ---------------------------------------------------------------------------------------
-  // Units: responses and the tag of the returning row
+  // Tags of the rows in flight, in decision time: the row in the last stage (arr) returns
+  // from the units in the next cycle, the execution cycle of the row decided now.
   // ---------------------------------------------------------------------------------------
   tag_t tag_r[LAT];
-  tag_t arr;  // row returning this cycle
-  logic in_flight;  // rows issued earlier, not returning now
-  pip_eg_t rsp;
-  logic [FFLAGS_W-1:0] rsp_fl;
-  pip_valu_pkg::pip_fu_rsp_t add_rsp[NLANES];
-  logic [NLANES-1:0] cmp_valid;
-  logic [NLANES-1:0][63:0] cmp_data;
-  logic [NLANES-1:0][FFLAGS_W-1:0] cmp_fl;
+  tag_t arr;  // row whose result returns in the next cycle
+  logic in_flight;  // rows decided earlier, not returning in the next cycle
 
   always_comb begin
     arr = mm_r ? tag_r[0] : tag_r[LAT-1];
@@ -184,28 +179,16 @@ module pip_perm_fred
     if (!mm_r) begin
       for (int unsigned i = 0; i < LAT - 1; i++) in_flight |= tag_r[i].valid;
     end
-    rsp    = '0;
-    rsp_fl = '0;
-    for (int unsigned l = 0; l < NLANES; l++) begin
-      rsp[l] = mm_r ? cmp_data[l] : add_rsp[l].data;
-      if (mm_r ? cmp_valid[l] : add_rsp[l].valid) begin
-        rsp_fl |= mm_r ? cmp_fl[l] : add_rsp[l].fflags;
-      end
-    end
   end
 
   // ---------------------------------------------------------------------------------------
   // Partials per level
   // ---------------------------------------------------------------------------------------
-  pip_eg_t          hold_r                                             [NH];
-  logic    [NH-1:0] hold_v_r;
-  logic             leaves_done_r;  // the last source EG was taken
-  logic             fold_r;  // the fold or the lane steps have started
-  logic    [NH-1:0] k1_oh;  // lowest full level
-  logic    [NH-1:0] k2_oh;  // second lowest full level
-  pip_eg_t          hold_k1;
-  pip_eg_t          hold_k2;
-  pip_eg_t          hold_arr;  // partial of the returning row's level
+  logic [NH-1:0] hold_v_r;
+  logic          leaves_done_r;  // the last source EG was taken
+  logic          fold_r;  // the fold or the lane steps have started
+  logic [NH-1:0] k1_oh;  // lowest full level
+  logic [NH-1:0] k2_oh;  // second lowest full level
 
   always_comb begin
     logic seen1;
@@ -214,68 +197,42 @@ module pip_perm_fred
     k2_oh = '0;
     seen1 = 1'b0;
     seen2 = 1'b0;
-    hold_k1 = '0;
-    hold_k2 = '0;
-    hold_arr = '0;
     for (int unsigned k = 0; k < NH; k++) begin
       if (hold_v_r[k] && seen1 && !seen2) begin
         k2_oh[k] = 1'b1;
         seen2 = 1'b1;
-        hold_k2 = hold_r[k];
       end
       if (hold_v_r[k] && !seen1) begin
         k1_oh[k] = 1'b1;
         seen1 = 1'b1;
-        hold_k1 = hold_r[k];
       end
-      if (32'(arr.lvl) == k) hold_arr = hold_r[k];
     end
   end
 
   // ---------------------------------------------------------------------------------------
   // Leaves of the buffer head: identities for inactive and tail slots; for vfwredusum the
-  // binary32 elements of each word, the upper one converted exactly to binary64.
+  // binary32 elements of each word, both converted exactly to binary64.
   // ---------------------------------------------------------------------------------------
   pip_eg_t              leaf;
-  pip_eg_t              leaf_lo;  // vfwredusum: lower element of each word (binary32)
+  pip_eg_t              leaf_lo;  // vfwredusum: lower element converted to binary64
   pip_eg_t              leaf_hi;  // vfwredusum: upper element converted to binary64
-  logic    [NLANES-1:0] leaf_nv;  // the conversion saw a signalling NaN
-
-  // Exact binary32 to binary64 conversion: {NV, result}
-  function automatic logic [64:0] f_cvt(input logic [31:0] x);
-    logic [ 5:0] lz;
-    logic [22:0] m;
-    logic [10:0] e;
-    if (x[30:23] == 8'hff) begin
-      if (x[22:0] != '0) return {!x[22], 64'h7ff8_0000_0000_0000};
-      else return {1'b0, x[31], 11'h7ff, 52'h0};
-    end else if (x[30:23] == 8'h00) begin
-      if (x[22:0] == '0) return {1'b0, x[31], 63'h0};
-      lz = '0;
-      for (int i = 0; i < 23; i++) begin
-        if (x[i]) lz = 6'(22 - i);
-      end
-      m = x[22:0] << (lz + 6'd1);
-      e = 11'(1023 - 127) - 11'(lz);
-      return {1'b0, x[31], e, m, 29'h0};
-    end else begin
-      return {1'b0, x[31], 11'(x[30:23]) + 11'(1023 - 127), x[22:0], 29'h0};
-    end
-  endfunction
+  logic    [NLANES-1:0] leaf_nv;  // a conversion saw a signalling NaN
 
   always_comb begin
     for (int unsigned l = 0; l < NLANES; l++) begin
       logic [31:0] lo;
       logic [31:0] hi;
       logic [64:0] cv;
+      logic [64:0] cvl;
       lo = head.act[2*l] ? head.data[l][31:0] : id32;
       hi = head.act[2*l+1] ? head.data[l][63:32] : id32;
       if (s32_r) leaf[l] = {hi, lo};
       else leaf[l] = head.act[l] ? head.data[l] : id64;
       cv = f_cvt(hi);
-      leaf_lo[l] = 64'(lo);
+      cvl = f_cvt(lo);
+      leaf_lo[l] = cvl[63:0];
       leaf_hi[l] = cv[63:0];
-      leaf_nv[l] = cv[64];
+      leaf_nv[l] = cv[64] || cvl[64];
     end
   end
 
@@ -286,6 +243,9 @@ module pip_perm_fred
   logic [FEPE-1:0] rem;
   logic [FE_W-1:0] nxt;
   logic [    63:0] elem;
+  logic [    64:0] elem_cv;  // vfwredosum: the element converted to binary64, {NV, value}
+  logic [    63:0] elem_op;  // the adder operand
+  logic            elem_nv;
   logic            wait_r;  // an ordered element is in the adder
 
   assign rem = head.act & ~done_r;
@@ -307,30 +267,29 @@ module pip_perm_fred
     end
   end
 
+  assign elem_cv = f_cvt(elem[31:0]);
+  assign elem_op = widen_r ? elem_cv[63:0] : elem;
+  assign elem_nv = widen_r && elem_cv[64];
+
   // ---------------------------------------------------------------------------------------
-  // Row selection, in priority: the returning row's next step, the fold start, the buffer
-  // head. A row drives the units combinationally.
+  // Row decision, in priority: the next step of the row returning in the next cycle, the fold
+  // start, the buffer head. The decision is registered (row_r) and executes in the next
+  // cycle, with operands named by select codes: the partials as they are then (every write
+  // to them executes in the execution stage too), the returning result, the registered head
+  // operands (pre_a_r, pre_c_r), vs1[0] and the accumulator.
   // ---------------------------------------------------------------------------------------
-  logic                 row_valid;
-  rk_e                  row_kind;
-  logic    [  NH_W-1:0] row_lvl;
-  logic    [NLANES-1:0] row_act;  // lane words that operate
-  logic    [       1:0] row_eact;
-  logic                 row_s32;  // binary32 slots
-  logic                 row_wide;  // 1.0 * a (binary32) + c (binary64)
-  pip_eg_t              row_a;
-  pip_eg_t              row_c;
-  pip_eg_t              x_src;  // vector the fold or lane steps continue from
-  logic                 arr_pair;  // returning value pairs at its level
-  logic                 arr_store;  // returning value is kept at its level
-  logic                 fold_go;
-  logic                 head_take;  // tree mode takes the head this cycle
-  logic                 head_store;  // ... into level 0 without a row
-  logic                 ord_issue;
-  logic                 res_done;  // the root returns: the result is final
-  logic    [    NH-1:0] hold_clr;
-  logic                 tree_mode;
-  logic                 arr_level;  // the returning row carries a pairing value
+  pip_fred_row_t          row;
+  rk_e                    row_kind;
+  logic                   arr_pair;  // returning value pairs at its level
+  logic                   arr_store;  // returning value is kept at its level
+  logic                   fold_go;
+  logic                   head_take;  // tree mode takes the head this cycle
+  logic                   head_store;  // ... into level 0 without a row
+  logic                   ord_issue;
+  logic                   res_done;  // the root returns in the next cycle: the result is final
+  logic          [NH-1:0] hold_clr;
+  logic                   tree_mode;
+  logic                   arr_level;  // the returning row carries a pairing value
 
   assign tree_mode = !ord_r;
   assign arr_level = arr.valid && ((arr.kind == RK_PAIR) || (arr.kind == RK_WLEAF));
@@ -344,106 +303,108 @@ module pip_perm_fred
       (hold_v_r != '0);
 
   always_comb begin
-    row_valid  = 1'b0;
-    row_kind   = RK_PAIR;
-    row_lvl    = '0;
-    row_act    = '1;
-    row_eact   = t32 ? 2'b11 : 2'b01;
-    row_s32    = t32;
-    row_wide   = 1'b0;
-    row_a      = '0;
-    row_c      = '0;
-    x_src      = rsp;
-    head_take  = 1'b0;
-    head_store = 1'b0;
-    ord_issue  = 1'b0;
-    res_done   = 1'b0;
-    hold_clr   = '0;
+    row         = '0;
+    row.act     = '1;
+    row.eact    = t32 ? 2'b11 : 2'b01;
+    row.s32     = t32;
+    row.a_sel   = FA_HOLD;
+    row.c_sel   = FC_RSP;
+    row.st_oh   = arr_store ? (NH'(1) << arr.lvl) : '0;
+    row.acc_upd = ord_r && arr.valid;
+    row_kind    = RK_PAIR;
+    head_take   = 1'b0;
+    head_store  = 1'b0;
+    ord_issue   = 1'b0;
+    res_done    = 1'b0;
+    hold_clr    = '0;
     if (arr_pair) begin
-      row_valid = 1'b1;
+      // op(partial of the level, result)
+      row.valid = 1'b1;
       row_kind  = RK_PAIR;
-      row_lvl   = arr.lvl + NH_W'(1);
-      row_a     = hold_arr;
-      row_c     = rsp;
+      row.lvl   = arr.lvl + FH_W'(1);
+      row.ha_oh = NH'(1) << arr.lvl;
       hold_clr  = NH'(1) << arr.lvl;
     end else if (arr_top) begin
-      row_valid = 1'b1;
+      row.valid = 1'b1;
       row_kind  = RK_LANE;
-      row_lvl   = '0;
+      row.lvl   = '0;
     end else if (arr.valid && (arr.kind == RK_FOLD)) begin
       if (hold_v_r != '0) begin
-        row_valid = 1'b1;
+        row.valid = 1'b1;
         row_kind  = RK_FOLD;
-        row_a     = hold_k1;
-        row_c     = rsp;
+        row.ha_oh = k1_oh;
         hold_clr  = k1_oh;
       end else begin
-        row_valid = 1'b1;
+        row.valid = 1'b1;
         row_kind  = RK_LANE;
-        row_lvl   = '0;
+        row.lvl   = '0;
       end
     end else if (arr.valid && (arr.kind == RK_LANE) && (32'(arr.lvl) + 1 < NL_L2)) begin
-      row_valid = 1'b1;
+      row.valid = 1'b1;
       row_kind  = RK_LANE;
-      row_lvl   = arr.lvl + NH_W'(1);
+      row.lvl   = arr.lvl + FH_W'(1);
     end else if (arr.valid && (arr.kind == RK_LANE) && t32) begin
-      row_valid = 1'b1;
+      row.valid = 1'b1;
       row_kind  = RK_WORD;
     end else if (arr.valid && ((arr.kind == RK_LANE) || (arr.kind == RK_WORD))) begin
-      row_valid = 1'b1;
+      row.valid = 1'b1;
       row_kind  = RK_ROOT;
     end else if (arr.valid && (arr.kind == RK_ROOT)) begin
-      res_done = 1'b1;
+      res_done    = 1'b1;
+      row.acc_upd = 1'b1;
     end else if (fold_go) begin
-      row_valid = 1'b1;
+      row.valid = 1'b1;
       if (k2_oh != '0) begin
-        row_kind = RK_FOLD;
-        row_a    = hold_k2;
-        row_c    = hold_k1;
-        hold_clr = k1_oh | k2_oh;
+        // op(second lowest partial, lowest partial)
+        row_kind  = RK_FOLD;
+        row.ha_oh = k2_oh;
+        row.c_sel = FC_HOLD;
+        row.hc_oh = k1_oh;
+        hold_clr  = k1_oh | k2_oh;
       end else begin
-        row_kind = RK_LANE;
-        row_lvl  = '0;
-        x_src    = hold_k1;
-        hold_clr = k1_oh;
+        // The lane steps start from the one partial left.
+        row_kind   = RK_LANE;
+        row.lvl    = '0;
+        row.x_hold = 1'b1;
+        row.hc_oh  = k1_oh;
+        hold_clr   = k1_oh;
       end
     end
-    // Lane, word and root steps from x_src
-    if (row_valid && (row_kind == RK_LANE)) begin
+    // Lane, word and root steps from x (the result, or a partial for x_hold)
+    if (row.valid && (row_kind == RK_LANE)) begin
+      row.a_sel = FA_X;
+      row.c_sel = FC_XPERM;
       for (int unsigned l = 0; l < NLANES; l++) begin
-        row_act[l] = (l < (NLANES >> (32'(row_lvl) + 1)));
-        row_a[l]   = x_src[l];
-        row_c[l]   = x_src[(l+(NLANES>>(32'(row_lvl)+1)))%NLANES];
+        row.act[l] = (l < (NLANES >> (32'(row.lvl) + 1)));
       end
-    end else if (row_valid && (row_kind == RK_WORD)) begin
-      row_act  = NLANES'(1);
-      row_eact = 2'b01;
-      row_a[0] = 64'(x_src[0][31:0]);
-      row_c[0] = 64'(x_src[0][63:32]);
-    end else if (row_valid && (row_kind == RK_ROOT)) begin
-      row_act  = NLANES'(1);
-      row_eact = 2'b01;
-      row_a[0] = s1_r;
-      row_c[0] = x_src[0];
+    end else if (row.valid && (row_kind == RK_WORD)) begin
+      row.act   = NLANES'(1);
+      row.eact  = 2'b01;
+      row.a_sel = FA_XLO;
+      row.c_sel = FC_XHI;
+    end else if (row.valid && (row_kind == RK_ROOT)) begin
+      row.act   = NLANES'(1);
+      row.eact  = 2'b01;
+      row.a_sel = FA_S1;
+      row.c_sel = FC_RSP;
     end
     // The buffer head when the units are free (tree), or the ordered element
-    if (tree_mode && head_valid && !row_valid && !leaves_done_r) begin
+    if (tree_mode && head_valid && !row.valid && !leaves_done_r) begin
       if (widen_r) begin
-        row_valid = 1'b1;
+        row.valid = 1'b1;
         row_kind  = RK_WLEAF;
-        row_lvl   = '0;
-        row_wide  = 1'b1;
-        row_eact  = 2'b01;
-        row_s32   = 1'b0;
-        row_a     = leaf_lo;
-        row_c     = leaf_hi;
+        row.lvl   = '0;
+        row.eact  = 2'b01;
+        row.s32   = 1'b0;
+        row.a_sel = FA_PRE;
+        row.c_sel = FC_PRE;
         head_take = 1'b1;
       end else if (hold_v_r[0] && !hold_clr[0]) begin
-        row_valid = 1'b1;
+        row.valid = 1'b1;
         row_kind  = RK_PAIR;
-        row_lvl   = NH_W'(1);
-        row_a     = hold_r[0];
-        row_c     = leaf;
+        row.lvl   = FH_W'(1);
+        row.ha_oh = NH'(1);
+        row.c_sel = FC_PRE;
         hold_clr  = NH'(1);
         head_take = 1'b1;
       end else if (!hold_v_r[0]) begin
@@ -457,15 +418,15 @@ module pip_perm_fred
     end
     if (ord_r && head_valid && (!wait_r || arr.valid) && (rem != '0)) begin
       ord_issue = 1'b1;
-      row_valid = 1'b1;
+      row.valid = 1'b1;
       row_kind  = RK_ORD;
-      row_act   = NLANES'(1);
-      row_eact  = 2'b01;
-      row_s32   = s32_r && !widen_r;
-      row_wide  = widen_r;
-      row_a[0]  = elem;
-      row_c[0]  = arr.valid ? rsp[0] : acc_r;
+      row.act   = NLANES'(1);
+      row.eact  = 2'b01;
+      row.s32   = s32_r && !widen_r;
+      row.a_sel = FA_PRE;
+      row.c_sel = arr.valid ? FC_RSP : FC_ACC;
     end
+    row.st_pre = head_store;
   end
 
   // Head pops: tree mode takes it; ordered mode pops an EG without elements left.
@@ -483,45 +444,49 @@ module pip_perm_fred
   assign fb_pop = head_take || ord_pop;
 
   // ---------------------------------------------------------------------------------------
-  // Units
+  // Execution stage: the registered row, the head operands and the units
   // ---------------------------------------------------------------------------------------
-  for (genvar l = 0; l < NLANES; l++) begin : gen_unit
-    pip_valu_pkg::pip_fu_req_t add_req;
-    always_comb begin
-      add_req       = '0;
-      add_req.valid = row_valid && row_act[l] && !mm_r;
-      add_req.op    = 7'(row_wide ? FP_WMACC : FP_MACC);
-      add_req.sew   = row_s32 ? 2'd2 : 2'd3;
-      add_req.a_ext = row_wide ? 2'd1 : 2'd0;
-      add_req.b_ext = row_wide;
-      add_req.a     = row_a[l];
-      add_req.b     = row_wide ? ONE32 : (row_s32 ? ONE32X2 : ONE64);
-      add_req.c     = row_c[l];
-      add_req.eact  = 8'(row_eact);
-      add_req.frm   = frm_r;
+  pip_fred_row_t                row_r;
+  pip_eg_t                      pre_a_r;  // widening leaf's lower half, or the ordered element
+  pip_eg_t                      pre_c_r;  // leaf, or the widening leaf's upper half
+  pip_eg_t                      rsp;
+  logic          [FFLAGS_W-1:0] rsp_fl;
+  logic                         rsp_valid;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      row_r <= '0;
+    end else begin
+      row_r <= row;
     end
-
-    pip_fma u_add (
-        .i_clk  (i_clk),
-        .i_rst_n(i_rst_n),
-        .i_req  (add_req),
-        .o_rsp  (add_rsp[l])
-    );
-
-    pip_perm_fcmp u_cmp (
-        .i_clk   (i_clk),
-        .i_rst_n (i_rst_n),
-        .i_valid (row_valid && row_act[l] && mm_r),
-        .i_max   (max_r),
-        .i_sew32 (row_s32),
-        .i_eact  (row_eact),
-        .i_a     (row_a[l]),
-        .i_b     (row_c[l]),
-        .o_valid (cmp_valid[l]),
-        .o_data  (cmp_data[l]),
-        .o_fflags(cmp_fl[l])
-    );
   end
+
+  always_ff @(posedge i_clk) begin
+    if (head_take || ord_issue) begin
+      pre_a_r <= leaf_lo;
+      if (ord_r) begin
+        pre_a_r    <= '0;
+        pre_a_r[0] <= elem_op;
+      end
+      pre_c_r <= widen_r ? leaf_hi : leaf;
+    end
+  end
+
+  pip_perm_fred_units u_units (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_x        (row_r),
+      .i_frm      (frm_r),
+      .i_mm       (mm_r),
+      .i_max      (max_r),
+      .i_pre_a    (pre_a_r),
+      .i_pre_c    (pre_c_r),
+      .i_s1       (s1_r),
+      .i_acc      (acc_r),
+      .o_rsp      (rsp),
+      .o_rsp_fl   (rsp_fl),
+      .o_rsp_valid(rsp_valid)
+  );
 
   // ---------------------------------------------------------------------------------------
   // State
@@ -545,9 +510,9 @@ module pip_perm_fred
       taken_r       <= 1'b0;
       ord_last_r    <= 1'b0;
     end else begin
-      tag_r[0].valid <= row_valid;
+      tag_r[0].valid <= row.valid;
       tag_r[0].kind  <= row_kind;
-      tag_r[0].lvl   <= row_lvl;
+      tag_r[0].lvl   <= row.lvl;
       // Min/max rows return from tag_r[0]; the later stages carry adder rows only.
       for (int unsigned i = 1; i < LAT; i++) tag_r[i] <= mm_r ? '0 : tag_r[i-1];
       if (vs1_go) begin
@@ -577,36 +542,35 @@ module pip_perm_fred
     end
   end
 
-  // Partials and the accumulator (datapath registers with enables)
+  // The accumulator and the flags (datapath registers with enables). The accumulator loads
+  // the result in its execution cycle (the cycle after its tag left the last stage); the flags
+  // collect every answer of the units.
   always_ff @(posedge i_clk) begin
-    for (int unsigned k = 0; k < NH; k++) begin
-      if (arr_store && (32'(arr.lvl) == k)) hold_r[k] <= rsp;
-      else if (head_store && (k == 0)) hold_r[k] <= leaf;
-    end
     if (vs1_go) begin
       acc_r <= i_data[0];
       fl_r  <= '0;
     end else begin
-      if ((ord_r && arr.valid) || res_done) acc_r <= rsp[0];
-      fl_r <= fl_r | (arr.valid ? rsp_fl : '0) |
-          ((head_take && widen_r) ? (FFLAGS_W'(|leaf_nv) << NV_BIT) : '0);
+      if (row_r.acc_upd) acc_r <= rsp[0];
+      fl_r <= fl_r | rsp_fl | ((head_take && widen_r) ? (FFLAGS_W'(|leaf_nv) << NV_BIT) : '0) |
+          ((ord_issue && elem_nv) ? (FFLAGS_W'(1) << NV_BIT) : '0);
     end
   end
 
-  // The FIN's data cycle comes VRF_RD_LAT cycles after its grant: once the root row returns
-  // within VRF_RD_LAT - 1 cycles (tag stage LAT - VRF_RD_LAT or later), the result is in
-  // acc_r by then.
+  // The FIN's data cycle comes VRF_RD_LAT cycles after its grant and must find the result in
+  // acc_r: the root row (or the last ordered element) returns from the units one cycle after
+  // its tag leaves stage LAT - 1, so it returns within VRF_RD_LAT - 1 cycles when its tag is
+  // in stage LAT - VRF_RD_LAT + 1 or later (min/max: in stage 0).
   always_comb begin
     root_late = 1'b0;
     if (ord_r) begin
       // The one element in flight after the last EG's pop is the last one.
-      for (int unsigned i = LAT - VRF_RD_LAT; i < LAT; i++) begin
+      for (int unsigned i = LAT - VRF_RD_LAT + 1; i < LAT; i++) begin
         root_late |= ord_last_r && tag_r[i].valid;
       end
     end else if (mm_r) begin
       root_late = tag_r[0].valid && (tag_r[0].kind == RK_ROOT);
     end else begin
-      for (int unsigned i = LAT - VRF_RD_LAT; i < LAT; i++) begin
+      for (int unsigned i = LAT - VRF_RD_LAT + 1; i < LAT; i++) begin
         root_late |= tag_r[i].valid && (tag_r[i].kind == RK_ROOT);
       end
     end
@@ -619,7 +583,9 @@ module pip_perm_fred
     any_tag = 1'b0;
     for (int unsigned i = 0; i < LAT; i++) any_tag |= tag_r[i].valid;
   end
-  assign o_idle = fb_empty && !wait_r && !ready_r && !any_tag && !ord_last_r;
+  logic exec_busy;  // the execution stage issues a row or writes a partial or the accumulator
+  assign exec_busy = row_r.valid || (row_r.st_oh != '0) || row_r.st_pre || row_r.acc_upd;
+  assign o_idle = fb_empty && !wait_r && !ready_r && !any_tag && !ord_last_r && !exec_busy;
 
   // FIN: the accumulator into element 0 of vd (f_fin_pre, the result merge of both reduction
   // datapaths). The data fields load at a FIN and have no reset; valid and pop_old are control
@@ -639,10 +605,8 @@ module pip_perm_fred
 
   logic unused;
   always_comb begin
-    unused = ^{fb_count, fb_full, fb_push_ready, s1_r[0]};
-    for (int unsigned l = 0; l < NLANES; l++) begin
-      unused ^= ^{add_rsp[l].ebit, add_rsp[l].vxsat};
-    end
+    // The accumulator takes lane word 0 of the result.
+    unused = ^{fb_count, fb_full, fb_push_ready, rsp[NLANES-1:1]};
   end
 
 `ifndef SYNTHESIS
@@ -650,8 +614,7 @@ module pip_perm_fred
   assert property (@(posedge i_clk) disable iff (!i_rst_n) go && (i_d0.kind == K_SRC) |-> !fb_full)
   else $error("pip_perm_fred: buffer push while full");
   a_rsp_expected :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (add_rsp[0].valid || cmp_valid[0]) |-> arr.valid)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rsp_valid |-> $past(arr.valid))
   else $error("pip_perm_fred: unit response without a row");
   a_top_alone :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) arr_top |-> (hold_v_r == '0))
@@ -664,14 +627,15 @@ module pip_perm_fred
   assert property (@(posedge i_clk) disable iff (!i_rst_n) fold_go |-> !in_flight && !arr.valid)
   else $error("pip_perm_fred: fold started with a row in flight");
   a_fin_ready :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) fin |-> !any_tag && !wait_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    fin |-> !any_tag && !wait_r && !exec_busy)
   else $error("pip_perm_fred: FIN before its result");
   a_take_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_fin_take |-> o_ready)
   else $error("pip_perm_fred: FIN granted without its result");
   a_ctrl_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
-      {go, head_valid, wait_r, ready_r, row_valid, arr.valid, hold_v_r}
+      {go, head_valid, wait_r, ready_r, row.valid, arr.valid, hold_v_r}
   ))
   else $error("pip_perm_fred: control unknown");
 `endif

@@ -76,7 +76,6 @@ package pip_perm_pkg;
     PH_PRE    = 4'd2,  // IDX half 0 (gathers) or MASKW (vcompress, viota)
     PH_PRE2   = 4'd3,  // IDX half 1 (vrgatherei16 at SEW 8)
     PH_MAIN   = 4'd4,  // SRC, MASKW (mask sources) or IOTA
-    PH_TOLD   = 4'd5,  // vcompress tail: old destination
     PH_TAIL   = 4'd6,
     PH_FIN    = 4'd7,
     PH_SINGLE = 4'd8,  // MV or CMPL
@@ -122,6 +121,7 @@ package pip_perm_pkg;
     logic signed [C_W-1:0] delta;     // source EG = j + delta
     logic                  src_ok;
     logic [J_W-1:0]        src_hi;
+    logic                  prime;     // the PRIME step reads a source EG (else no PRIME)
     logic [OFF_W-1:0]      zl;        // vslidedown: elements at or above read zero
     logic [XLEN-1:0]       xs;        // scalar of the one-element slides
     // Gathers
@@ -337,6 +337,69 @@ package pip_perm_pkg;
     return p;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // Exact binary32 to binary64 conversion of the FP reductions' widening operands: {NV, result}
+  // (NV for a signalling NaN, which becomes the canonical NaN).
+  function automatic logic [64:0] f_cvt(input logic [31:0] x);
+    logic [ 5:0] lz;
+    logic [22:0] m;
+    logic [10:0] e;
+    if (x[30:23] == 8'hff) begin
+      if (x[22:0] != '0) return {!x[22], 64'h7ff8_0000_0000_0000};
+      else return {1'b0, x[31], 11'h7ff, 52'h0};
+    end else if (x[30:23] == 8'h00) begin
+      if (x[22:0] == '0) return {1'b0, x[31], 63'h0};
+      lz = '0;
+      for (int i = 0; i < 23; i++) begin
+        if (x[i]) lz = 6'(22 - i);
+      end
+      m = x[22:0] << (lz + 6'd1);
+      e = 11'(1023 - 127) - 11'(lz);
+      return {1'b0, x[31], e, m, 29'h0};
+    end else begin
+      return {1'b0, x[31], 11'(x[30:23]) + 11'(1023 - 127), x[22:0], 29'h0};
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------------------
+  // FP reduction engine: the row of the execution stage (pip_perm_fred_units), decided one
+  // cycle earlier by pip_perm_fred. Operand sources are selected by registered codes only.
+  // ---------------------------------------------------------------------------------------
+  // Partial levels 0 .. J_W - 1 and the level field (0 .. J_W)
+  localparam int unsigned FH_W = $clog2(J_W + 1);
+
+  typedef enum logic [2:0] {
+    FA_HOLD = 3'd0,  // the partial of the one-hot level ha_oh
+    FA_X    = 3'd1,  // lane step: x lane word l
+    FA_XLO  = 3'd2,  // word step: binary32 slot 0 of x lane word 0
+    FA_S1   = 3'd3,  // root: vs1[0]
+    FA_PRE  = 3'd4   // registered head operand (widening leaf or ordered element)
+  } pip_fred_asel_e;
+
+  typedef enum logic [2:0] {
+    FC_RSP   = 3'd0,  // the returning result
+    FC_HOLD  = 3'd1,  // the partial of the one-hot level hc_oh
+    FC_PRE   = 3'd2,  // registered head operand (leaf, or the widening leaf's upper half)
+    FC_XPERM = 3'd3,  // lane step: x lane word l + NLANES >> (lvl + 1)
+    FC_XHI   = 3'd4,  // word step: binary32 slot 1 of x lane word 0
+    FC_ACC   = 3'd5   // ordered sum: the accumulator
+  } pip_fred_csel_e;
+
+  typedef struct packed {
+    logic              valid;    // a row issues
+    logic [NLANES-1:0] act;      // lane words that operate
+    logic [1:0]        eact;     // active binary32 slots (binary64: slot 0)
+    logic              s32;      // binary32 slots
+    pip_fred_asel_e    a_sel;
+    pip_fred_csel_e    c_sel;
+    logic [J_W-1:0]    ha_oh;    // FA_HOLD level
+    logic [J_W-1:0]    hc_oh;    // FC_HOLD level, and the x source level when x_hold
+    logic              x_hold;   // x = a partial (lane steps of the fold start), else result
+    logic [FH_W-1:0]   lvl;      // lane step
+    logic [J_W-1:0]    st_oh;    // the returning result is kept at these levels
+    logic              st_pre;   // the registered leaf is kept at level 0
+    logic              acc_upd;  // the returning result loads the accumulator
+  } pip_fred_row_t;
 
 endpackage : pip_perm_pkg
 /* verilator lint_on UNUSEDPARAM */

@@ -295,13 +295,17 @@ module pip_perm_slide
   assign c_cmp    = (c_r.op == PERM_COMPRESS) && (c_r.kind == K_SRC);
   assign c_tail   = (c_r.kind == K_TAIL);
   assign epe      = OFS_W'(DB) >> c_r.eew;
-  assign held_eff = (c_cmp && c_r.first) ? '0 : held_r;
+  // The first SRC of vcompress, and of a slide without a PRIME step, starts from zero.
+  assign held_eff = ((c_r.kind == K_SRC) && c_r.first) ? '0 : held_r;
   assign comb     = c_win_r[DB-1:0] | held_eff;
   assign wrap     = ((OFS_W'(c_off_r) + OFS_W'(c_ck_r)) >= epe);
   assign w        = DC_W'(c_r.vj);
   assign ins_slot = c_r.ins0 ? '0 : (c_r.hi_c - OFS_W'(1));
   assign zero_b   = f_slot_to_byte(~f_below_db(c_r.zl_c), c_r.eew);
   assign ins_b    = f_slot_to_byte(DB'(1) << ins_slot, c_r.eew);
+  // Bytes of a TAIL's elements below the packed count (its new elements)
+  logic [DB-1:0] tnew_b;
+  assign tnew_b = f_slot_to_byte(f_below_db((w == c_dcur_r) ? OFS_W'(c_off_r) : '0), c_r.eew);
 
   always_comb begin
     for (int unsigned b = 0; b < DB; b++) begin
@@ -343,12 +347,20 @@ module pip_perm_slide
       pre.data    = pip_eg_t'(comb);
       refund      = !wrap;
     end else if (c_tail) begin
-      // Tail steps start at the first EG the source pass did not complete (w >= D)
+      // Tail steps start at the first EG the source pass did not complete (w >= D). With
+      // vta = 0 the step read its old destination word (unrotated in the low window half):
+      // the elements from the packed count on keep it and every element is sent as new.
       pre.lo_c    = '0;
       pre.mask_en = 1'b0;
-      pre.data    = pip_eg_t'(held_r);
       pre.valid   = 1'b1;
       pre.hi_c    = (w == c_dcur_r) ? OFS_W'(c_off_r) : '0;
+      pre.data    = pip_eg_t'(held_r);
+      if (!c_r.vta) begin
+        for (int unsigned b = 0; b < DB; b++) begin
+          if (!tnew_b[b]) pre.data[b/8][8*(b%8)+:8] = c_win_r[b];
+        end
+        pre.hi_c = epe;
+      end
     end
   end
 

@@ -151,10 +151,9 @@ module pip_perm_step
           done_next = 1'b1;
         end
       end
-      PH_TOLD: ph_next = PH_TAIL;
       PH_TAIL: begin
         if (j != d.j_hi) begin
-          ph_next = d.vta ? PH_TAIL : PH_TOLD;
+          ph_next = PH_TAIL;
           j_next  = j1;
         end else begin
           done_next = 1'b1;
@@ -289,7 +288,7 @@ module pip_perm_step
           st.word  = d.vs1_base;
         end
       end
-      PH_OLD, PH_TOLD: begin
+      PH_OLD: begin
         st.kind  = K_OLD;
         st.rd_en = 1'b1;
         st.role  = ROLE_VS3;
@@ -330,6 +329,8 @@ module pip_perm_step
             end else begin
               st.rd_en = cs_ok;
               st.word = d.vs2_base + pip_word_t'(cs);
+              // Without a PRIME step the first SRC starts from a zero held EG.
+              st.first = (j == d.j_lo) && !d.prime;
               st.emit = 1'b1;
               st.last = (j == d.j_hi);
               st.use_old = old_j;
@@ -366,10 +367,14 @@ module pip_perm_step
         endcase
       end
       PH_TAIL: begin
-        st.kind    = K_TAIL;
-        st.emit    = 1'b1;
-        st.last    = (j == d.j_hi);
-        st.use_old = !d.vta;
+        // Tail-undisturbed: the step reads its old destination word itself and the slide
+        // path merges it (no old-destination queue entry).
+        st.kind  = K_TAIL;
+        st.rd_en = !d.vta;
+        st.role  = ROLE_VS3;
+        st.word  = d.vd_base + pip_word_t'(j);
+        st.emit  = 1'b1;
+        st.last  = (j == d.j_hi);
       end
       PH_FIN: begin
         st.kind     = K_FIN;
@@ -403,7 +408,7 @@ module pip_perm_step
   logic           need_fb;
 
   assign need_res = hz_r.emit || hz_r.maybe;
-  assign need_old = hz_r.rd_en && (hz_r.role == ROLE_VS3);
+  assign need_old = hz_r.rd_en && (hz_r.role == ROLE_VS3) && (hz_r.kind != K_TAIL);
   assign need_fb = (hz_r.path == PATH_FRED) && (hz_r.kind == K_SRC);
   assign o_launch = hz_valid_r && (!hz_chk_r || i_hz_ok) && i_rdq_ready &&
       (!need_res || i_res_avail) && (!need_old || i_old_avail) && (!need_fb || i_fb_avail);
@@ -444,7 +449,7 @@ module pip_perm_step
         if (cmp_d_r > (J_W + 1)'(d.j_hi)) begin
           ph_r <= PH_SINGLE;
         end else begin
-          ph_r <= d.vta ? PH_TAIL : PH_TOLD;
+          ph_r <= PH_TAIL;
           j_r  <= J_W'(cmp_d_r);
         end
       end
