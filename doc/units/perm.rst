@@ -653,57 +653,39 @@ word order; controls never unknown after reset.
 Status
 ------
 
-Run on this RTL (designer's checks):
+Run on the RTL of this revision (the rows decided a cycle ahead, ``pip_perm_fadd``, slides
+without an empty PRIME, vcompress TAIL reads), designer's checks:
 
-* Verilator ``-Wall`` lint and slang lint with ``pip_perm`` as the top at both configurations
-  (``-f rtl/<config>.f``): clean but for two unused parameters of ``pip_secded_pkg``, which only
-  a ``pip_perm`` top leaves unused; Verible format check of ``rtl/perm``: clean.
-* Reference model self-test (``make -C dv/model test``): passed, with directed checks of the
-  tree order (a sum whose tree and element-order results differ, masked and tail identities).
-* The unit bench ``dv/tests/perm`` as it stands was written against the previous revision of
-  this document: its random, reset and dec_ranges tests compare every word, flag and scalar with
-  the model; its throughput and latency tests check the previous credit limit (8 tokens per 12
-  cycles) and the previous FP reduction times, and its step plan of vcompress is the previous
-  one. On the RTL before the vcompress change (the FP tree, 12 credits) it passed 6 of 8 tests
-  at Edge-DSP (throughput and latency failed on those timing expectations only). A private
-  copy with this revision's vcompress step program and 12 credits (not in the repository) passed
-  its random (seeds 61, 62, 66, 67 with decoded ranges), reset (68) tests at Sensor-Hub on the
-  final RTL.
-* A private timing probe (not in the repository) issued one instruction at a time into an idle
-  unit at Edge-DSP with checks and grants at once and credits back 2 cycles after each token;
-  cycles from acceptance to the token on ``o_res`` (the VRF write follows 2 cycles later,
-  writeback specification):
+* Verilator ``-Wall`` lint and slang lint of ``pip_top`` at both configurations, Verible format
+  check of ``rtl/perm``: clean. ``make elab`` at both configurations: no latch, loop, undriven or
+  multiply driven net.
+* ``make -C dv/model`` was not needed: the tree order, the element order and every result are
+  unchanged (only the cycles at which rows execute move).
+* ``pip_perm_fadd`` against the cluster's ``pip_fma`` driven as ``1.0 * a + c`` (an independent
+  implementation of the same additions) in a private Verilator bench (not in the repository):
+  349,890 random operations at Edge-DSP settings (binary64 and binary32 pairs, every rounding
+  mode, operands biased to infinities, NaNs, zeros, subnormals, the largest exponents, equal
+  and near-cancelling magnitudes and exponent differences around the alignment width): every
+  active result and every flag equal. The same bench with a planted fault (round to nearest
+  even without the ties-to-even term) reported mismatches.
+* The unit bench ``dv/tests/perm`` as it stands (written against an earlier revision of this
+  document), ``random_s1`` .. ``random_s4`` at Sensor-Hub: every token's data, written word,
+  scalar result and flag equal to the model's (6,949 tokens, 5,104 words, 746 scalar results of
+  seed 4); the errors it reports are all of its step-plan kinds ("hazard check of", "of hazard
+  checks", "VRF read of"), the plans of vcompress, the PRIME-less slides and the TAIL reads
+  having changed.
+* Synthesis of the previous RTL (``make synth CONFIG=sensor_hub SYN_TOP=pip_perm``, the RTL
+  before this revision): 158,158 cells, 11,962 flops; ``u_fred`` 97,080 cells, of them its four
+  adder-only ``pip_fma`` cores 84,371 (``u_core64`` 32,207 and 32,227, ``u_core32`` 9,913 and
+  10,024); worst setup slack -240 ps at the slow corner (TNS -24,828 ps), register to register
+  from the engine's row selection into the first stage of ``pip_fma`` (``e_top1_r``,
+  ``sh1_r``), +628 ps at the fast corner; ``u_red`` 19,051, ``u_slide`` 12,163, ``u_gather`` 7,936,
+  ``u_mask`` 7,465, ``u_res`` 7,102, ``u_step`` 4,201 cells.
 
-  ===================================== ===========================================
-  instruction (Edge-DSP)                measured
-  ===================================== ===========================================
-  vfredusum.vs FP32 LMUL 8 vl 128       token in cycle 66 (VRF write 68; target 80)
-  vfredmax.vs FP32 LMUL 8 vl 128        token in cycle 37
-  vfredusum.vs FP64 LMUL 8 vl 64        token in cycle 61
-  vfwredusum.vs FP32 LMUL 4 vl 64       token in cycle 56
-  vfredosum.vs FP32 LMUL 8 vl 128       token in cycle 651 (VRF write 653): 5 cycles per
-                                        active element plus 13
-  vredsum.vs SEW 32 LMUL 8 vl 128       token in cycle 30 (VRF write 32; target 32)
-  vslidedown.vx, vslideup.vx,           16 tokens in 16 consecutive cycles (first in
-  vslide1down.vx, vslide1up.vx LMUL 8   cycle 12 or 13)
-  vcompress.vm SEW 32 LMUL 8, vta = 1   last token in cycle 28 (all selected), 36 (half),
-                                        44 (none); vta = 0, half: 46
-  vrgather.vv SEW 32 LMUL 1 / LMUL 8    2 tokens in cycles 10 and 13 / 16 tokens up to
-                                        cycle 279 (EG-squared)
-  ===================================== ===========================================
-
-* Top-level bench ``top_vpu`` at Sensor-Hub, on the RTL before the last change (ordered-sum
-  buffer pop and early FIN of ordered sums, checked by the unit bench copy above): rand_perm,
-  rand_perm_mix, perm_ecc and trace_perm passed (every VRF write and completion checked
-  against the model).
-* ``spike_model`` (model against Spike on every program) and ``model_dpi`` at both
-  configurations: passed; the comparison lists its waived check (the results of the unordered
-  FP reductions: 93 in fp_arith, 196 in sigconv at Sensor-Hub, 93 and 56 at Edge-DSP).
-* Synthesis: :doc:`syn` ("pip_perm at Sensor-Hub").
-
-Not run: the unit tests that are to be written from this revision (``bench_perm``,
-``bench_red``), the Edge-DSP top-level tests on this RTL, formal checks of the FP engine's
-control, synthesis at Edge-DSP.
+Not run on this revision: synthesis (the machine's one synthesis slot was taken until after the
+end of this round, so the cells and slack of ``pip_perm_fadd`` and of the registered rows are
+not measured); the Edge-DSP synthesis; formal checks of the FP engine's control; the unit
+bench's other tests.
 
 Not built
 ---------
