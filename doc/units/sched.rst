@@ -227,6 +227,22 @@ group only matters for operands whose elements do not follow vl (single operands
 Whole-register and mask memory accesses carry their evl in ``i_iss_vl`` and their EMUL (number
 of registers) in the emul field.
 
+Segment accesses (a memory instruction with ``mem_nf != 0`` that is not a whole-register
+access; ``nf = mem_nf``): the write range of a load and the ``ROLE_VS3`` range of a store cover
+all nf + 1 field groups, one contiguous range of at most 8 registers (decoder rule 8): ``hi =
+reg * EGS + (nf << log2 G') + off(vl - 1)`` with ``G' = G + 1`` the words of one field group
+(``pip_sched_range``, input ``i_nf``). The LSU writes (loads) or reads (stores) such an
+instruction's words in (EG, field) order: word ``lo + f * G' + j`` for j = j0 .., f = 0 .. nf
+inside each j. The entry keeps a field-group mask (``fg_mask`` = G, all ones for every other
+instruction), and write and read progress take only the EG offset inside a field group:
+``ptr = (lo & ~fg_mask | word & fg_mask) + 1`` (``lo`` is a multiple of ``G'`` by the decoder's
+register alignment rule, so this is ``lo + (word - lo) mod G' + 1``). The pointer therefore rises
+to ``lo + j + 1`` with EG j of any field and never goes back: a consumer of field group 0 chains
+on EG j as on a one-field producer, and every word of the field groups f > 0 stays pending
+(RAW, WAW, WAR) until the instruction is done. Chaining on the other field groups (a per-entry
+compare of ``(word - lo) mod G'`` in the hazard check) is not built (LSU specification,
+"Segment accesses").
+
 Range of an out-of-order read operand (``nonseq_vs2`` or ``nonseq_vs1``): the whole register
 group, ``lo = reg * EGS``, ``hi = reg * EGS + G``, valid whenever the operand is read,
 **also when the body is empty** (vl = 0 or vstart >= vl). An operand that is read outside the

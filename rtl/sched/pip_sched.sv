@@ -62,6 +62,7 @@ module pip_sched
   logic                                           wr_vld;
   pip_word_t                                      wr_lo;
   pip_word_t                                      wr_hi;
+  pip_word_t                                      fg_mask;
   logic       [  NROLES-1:0]                      rd_vld;
   logic       [  NROLES-1:0]                      rd_ord;
   logic       [  NROLES-1:0][       W-1:0]        rd_lo;
@@ -110,6 +111,7 @@ module pip_sched
       .o_alloc      (alloc),
       .o_ld_wr_vld  (wr_vld),
       .o_ld_wr_lo   (wr_lo),
+      .o_ld_fg_mask (fg_mask),
       .o_ld_wr_hi   (wr_hi),
       .o_ld_rd_vld  (rd_vld),
       .o_ld_rd_ord  (rd_ord),
@@ -136,6 +138,7 @@ module pip_sched
       .i_load_sb     (alloc.sb_id),
       .i_ld_wr_vld   (wr_vld),
       .i_ld_wr_lo    (wr_lo),
+      .i_ld_fg_mask  (fg_mask),
       .i_ld_wr_hi    (wr_hi),
       .i_ld_rd_vld   (rd_vld),
       .i_ld_rd_ord   (rd_ord),

@@ -41,6 +41,7 @@ module pip_sched_issue
     output logic       [NROLES-1:0][VRF_WORD_W-1:0] o_ld_rd_hi,
     output logic                                    o_ld_v0_rd,
     output logic                                    o_ld_v0_wr,
+    output pip_word_t                               o_ld_fg_mask,           // see pip_sched_sb
     // Stall cause of this cycle (issue side)
     output pip_stall_t                              o_stall_iss
 );
@@ -84,7 +85,22 @@ module pip_sched_issue
   logic                          v0_rd_r;
   logic                          v0_wr_r;
 
-  assign dec           = i_iss_ent.dec;
+  assign dec = i_iss_ent.dec;
+
+  // Segment accesses (memory, nf != 0, not whole-register): nf + 1 field groups of G words.
+  // Their EGs are written or read in (EG, field) order; fg_mask keeps the EG offset inside a
+  // field group (G - 1), all ones for every other instruction.
+  logic [2:0] seg_nf;
+  pip_word_t fg_mask;
+  pip_word_t fg_mask_r;
+
+  assign seg_nf = ((dec.unit == UNIT_LSU) && !((dec.mem_mop == pip_isa_pkg::MOP_UNIT) &&
+                   (dec.mem_umop == pip_isa_pkg::UMOP_WHOLE))) ? dec.mem_nf : 3'd0;
+  always_comb begin
+    if (seg_nf == 3'd0) fg_mask = '1;
+    else if (dec.emul_vd <= 4'sd0) fg_mask = W'(EGS_PER_REG - 1);
+    else fg_mask = W'((EGS_PER_REG << dec.emul_vd[1:0]) - 1);
+  end
 
   // -----------------------------------------------------------------------------------------
   // IB handshake: depends on registers only (scoreboard count, skid register)
@@ -151,6 +167,7 @@ module pip_sched_issue
       .i_eew   (dec.eew_vd),
       .i_mask  (dec.vd_mask),
       .i_emul  (dec.emul_vd),
+      .i_nf    (seg_nf),
       .i_vstart(i_iss_ent.disp.vstart),
       .i_vl    (i_iss_vl),
       .o_valid (wr_vld),
@@ -168,6 +185,7 @@ module pip_sched_issue
       .i_eew   (dec.eew_vs2),
       .i_mask  (dec.vs2_mask),
       .i_emul  (dec.emul_vs2),
+      .i_nf    (3'd0),
       .i_vstart(i_iss_ent.disp.vstart),
       .i_vl    (i_iss_vl),
       .o_valid (rd_vld[ROLE_VS2]),
@@ -185,6 +203,7 @@ module pip_sched_issue
       .i_eew   (dec.eew_vs1),
       .i_mask  (dec.vs1_mask),
       .i_emul  (dec.emul_vs1),
+      .i_nf    (3'd0),
       .i_vstart(i_iss_ent.disp.vstart),
       .i_vl    (i_iss_vl),
       .o_valid (rd_vld[ROLE_VS1]),
@@ -202,6 +221,7 @@ module pip_sched_issue
       .i_eew   (dec.eew_vd),
       .i_mask  (dec.vd_mask),
       .i_emul  (dec.emul_vd),
+      .i_nf    (seg_nf),
       .i_vstart(i_iss_ent.disp.vstart),
       .i_vl    (i_iss_vl),
       .o_valid (rd_vld[ROLE_VS3]),
@@ -245,6 +265,7 @@ module pip_sched_issue
       rd_hi_r         <= rd_hi;
       v0_rd_r         <= v0_rd;
       v0_wr_r         <= v0_wr;
+      fg_mask_r       <= fg_mask;
     end
   end
 
@@ -255,6 +276,7 @@ module pip_sched_issue
   assign o_alloc.partial = alloc_partial_r;
   assign o_ld_wr_vld     = wr_vld_r;
   assign o_ld_wr_lo      = wr_lo_r;
+  assign o_ld_fg_mask    = fg_mask_r;
   assign o_ld_wr_hi      = wr_hi_r;
   assign o_ld_rd_vld     = rd_vld_r;
   assign o_ld_rd_ord     = rd_ord_r;

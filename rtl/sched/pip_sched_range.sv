@@ -6,6 +6,8 @@
 // operand (vmv.s.x, vfmv.s.f) accesses element 0 whatever vstart is. Out-of-order operand
 // (i_nonseq): the whole register group, valid whenever the operand is used, also with an empty
 // body. Group size: one register for mask layouts and fractional EMUL, else EMUL registers.
+// A segment access (i_nf = fields - 1) covers its nf + 1 field groups, one contiguous range:
+// hi lies in the last field group (nf groups above the first).
 // A shift, one small compare and one VRF_WORD_W-bit add: no multiply or divide.
 // Latency: combinational. i_clk, i_rst_n and i_check serve the assertions only.
 module pip_sched_range
@@ -22,6 +24,7 @@ module pip_sched_range
     input  logic        [1:0] i_eew,     // log2 of the element width in bytes
     input  logic              i_mask,    // mask layout
     input  logic signed [3:0] i_emul,    // log2 EMUL, -3 .. 3
+    input  logic        [2:0] i_nf,      // segment fields minus one (0: one group)
     // Body of the instruction
     input  pip_vl_t           i_vstart,
     input  pip_vl_t           i_vl,
@@ -94,8 +97,15 @@ module pip_sched_range
   // lo is the group's first word for every operand: the words below the one holding element
   // vstart are either not accessed (the pointer passes them at the first access) or, for a
   // single operand, hold element 0, which the instruction accesses whatever vstart is.
+  logic [VRF_WORD_W:0] fld_ofs;  // words of the field groups below the last one
+
+  always_comb begin
+    if (i_mask || i_emul <= 0) fld_ofs = (VRF_WORD_W + 1)'(i_nf) << EGS_W;
+    else fld_ofs = (VRF_WORD_W + 1)'(i_nf) << (EGS_W + int'(i_emul[1:0]));
+  end
+
   assign base    = (VRF_WORD_W + 1)'(i_reg) << EGS_W;
-  assign hi_sum  = base + (VRF_WORD_W + 1)'(ofs_hi);
+  assign hi_sum  = base + fld_ofs + (VRF_WORD_W + 1)'(ofs_hi);
 
   assign o_valid = i_used && (i_nonseq || !body_empty);
   assign o_lo    = base[VRF_WORD_W-1:0];

@@ -27,6 +27,11 @@ module pip_sched_sb
     input  logic                                                      i_ld_wr_vld,
     input  pip_word_t                                                 i_ld_wr_lo,
     input  pip_word_t                                                 i_ld_wr_hi,
+    // Segment access: word bits kept from a progress word (G - 1 of a field group), else
+    // all ones. Its EGs go in (EG, field) order: a pointer is set to the EG offset + 1 inside
+    // the first field group, so EG j of field 0 is seen written or read after its own
+    // progress, and the other field groups count as pending until the instruction is done.
+    input  pip_word_t                                                 i_ld_fg_mask,
     input  logic       [  NROLES-1:0]                                 i_ld_rd_vld,
     input  logic       [  NROLES-1:0]                                 i_ld_rd_ord,
     input  logic       [  NROLES-1:0][VRF_WORD_W-1:0]                 i_ld_rd_lo,
@@ -98,6 +103,7 @@ module pip_sched_sb
   logic      [SB_DEPTH-1:0][  NROLES-1:0][  W-1:0] rd_hi_r;
   logic      [SB_DEPTH-1:0][  NROLES-1:0][    W:0] rd_ptr_r;
   logic      [SB_DEPTH-1:0]                        v0_rd_r;
+  logic      [SB_DEPTH-1:0][       W-1:0]          fg_mask_r;
 
   // Next state
   pip_sbid_t                                       head_nxt;
@@ -206,7 +212,8 @@ module pip_sched_sb
       w_adv[i] = (|w_hit[i]) && wr_vld_r[i] && (w_word[i] >= wr_lo_r[i]) &&
                  (w_word[i] <= wr_hi_r[i]);
       wr_ptr_en[i] = ld_oh[i] || w_adv[i];
-      wr_ptr_nxt[i] = ld_oh[i] ? {1'b0, i_ld_wr_lo} : ({1'b0, w_word[i]} + 1'b1);
+      wr_ptr_nxt[i] = ld_oh[i] ? {1'b0, i_ld_wr_lo} :
+          ({1'b0, (w_word[i] & fg_mask_r[i]) | (wr_lo_r[i] & ~fg_mask_r[i])} + 1'b1);
     end
   end
 
@@ -217,7 +224,8 @@ module pip_sched_sb
         r_adv[i][r] = (|r_hit[i][r]) && rd_vld_r[i][r] && rd_ord_r[i][r] &&
                       (r_word[i][r] >= rd_lo_r[i][r]) && (r_word[i][r] <= rd_hi_r[i][r]);
         rd_ptr_en[i][r] = ld_oh[i] || r_adv[i][r];
-        rd_ptr_nxt[i][r] = ld_oh[i] ? {1'b0, i_ld_rd_lo[r]} : ({1'b0, r_word[i][r]} + 1'b1);
+        rd_ptr_nxt[i][r] = ld_oh[i] ? {1'b0, i_ld_rd_lo[r]} :
+            ({1'b0, (r_word[i][r] & fg_mask_r[i]) | (rd_lo_r[i][r] & ~fg_mask_r[i])} + 1'b1);
       end
     end
   end
@@ -280,14 +288,15 @@ module pip_sched_sb
   always_ff @(posedge i_clk) begin
     for (int unsigned i = 0; i < SB_DEPTH; i++) begin
       if (ld_oh[i]) begin
-        wr_vld_r[i] <= i_ld_wr_vld;
-        wr_lo_r[i]  <= i_ld_wr_lo;
-        wr_hi_r[i]  <= i_ld_wr_hi;
-        rd_vld_r[i] <= i_ld_rd_vld;
-        rd_ord_r[i] <= i_ld_rd_ord;
-        rd_lo_r[i]  <= i_ld_rd_lo;
-        rd_hi_r[i]  <= i_ld_rd_hi;
-        v0_rd_r[i]  <= i_ld_v0_rd;
+        wr_vld_r[i]  <= i_ld_wr_vld;
+        wr_lo_r[i]   <= i_ld_wr_lo;
+        wr_hi_r[i]   <= i_ld_wr_hi;
+        rd_vld_r[i]  <= i_ld_rd_vld;
+        rd_ord_r[i]  <= i_ld_rd_ord;
+        rd_lo_r[i]   <= i_ld_rd_lo;
+        rd_hi_r[i]   <= i_ld_rd_hi;
+        v0_rd_r[i]   <= i_ld_v0_rd;
+        fg_mask_r[i] <= i_ld_fg_mask;
       end
     end
   end
