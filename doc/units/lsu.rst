@@ -16,10 +16,12 @@ This release step executes unit-stride (``vle8/16/32/64.v``, ``vse8/16/32/64.v``
 (``vle8/16/32/64ff.v``), mask (``vlm.v``, ``vsm.v``), whole-register (``vl<n>re<eew>.v``,
 ``vs<n>r.v``), strided (``vlse8/16/32/64.v``, ``vsse8/16/32/64.v``) and indexed
 (``vluxei8/16/32/64.v``, ``vloxei8/16/32/64.v``, ``vsuxei8/16/32/64.v``, ``vsoxei8/16/32/64.v``:
-any index EEW with any data EEW) accesses, masked and unmasked, with any vstart and both policies.
-The structure is the final one; see "Not built yet".
+any index EEW with any data EEW) and unit-stride segment (``vlseg<nf>e<eew>.v``,
+``vsseg<nf>e<eew>.v``, ``vlseg<nf>e<eew>ff.v``, NF = 2 to 8) accesses, masked and unmasked, with
+any vstart and both policies. The structure is the final one; see "Not built yet".
 
-Unit-stride, fault-only-first, mask and whole-register accesses are *span accesses*: their bytes
+Unit-stride, fault-only-first, mask, whole-register and unit-stride segment accesses are *span
+accesses*: their bytes
 form one contiguous span of at most two pages, moved in full-width bursts. Strided and indexed
 accesses are *element accesses*: every element is its own narrow single-beat AXI transfer, checked
 and translated element by element (sections "Element address generator" to "Store back end").
@@ -46,9 +48,11 @@ pip_lsu_ar         run-ahead read generator (AR channel): bursts and element rea
 pip_lsu_rt         read table: one entry per ARID, R channel, read data buffer writes
 pip_lsu_rdb        read data buffer: slot reservation, valid bits, RAM (pip_ram_1r1w)
 pip_lsu_lerr       bus-error check of loads: first active errored element of an errored beat
-pip_lsu_lda        load beat stream and load aligner (span and element loads)
+pip_lsu_sdi        segment load deinterleaver: block registers, field selection
+pip_lsu_lda        load beat stream and load aligner (span and element loads), block positions
 pip_lsu_ld         load EG stepper and merge
 pip_lsu_ldp        load path: pip_lsu_ar, pip_lsu_rt, pip_lsu_rdb, pip_lsu_lda, pip_lsu_ld
+pip_lsu_sil        segment store interleaver: block registers, field insertion
 pip_lsu_st         store back end: EG stepper, store data reads, span store aligner, W queue
 pip_lsu_ste        element store path: store access walk, element splitter
 pip_lsu_wr         store bursts and element writes: AW, W, write table, B channel
@@ -845,14 +849,16 @@ while idle, by one owner; credits within ``IXQ_DEPTH``; reads in flight within `
 request stable until granted; an index taken only while shown; every index EG arrives with a read
 in flight; a generator takes indices only in indexed mode.
 
-Segment accesses (specified, not built)
----------------------------------------
+Segment accesses
+----------------
 
-Segment loads and stores (RISC-V "V" Vector Extension 1.0, section 7.8) are the first feature
-of the next release. Their decode, legality and reference-model behaviour are specified (see
-:doc:`dec`, rule 8, and :doc:`model`); the decoder's built set does not hold their class yet, so
-they resolve as illegal-instruction traps. This section is the microarchitecture they are to be
-built with.
+Segment loads and stores (RISC-V "V" Vector Extension 1.0, section 7.8). Their decode and
+legality are the decoder's (see :doc:`dec`, rule 8, classes SEGMENT, SEG_STRIDED and
+SEG_INDEXED), their reference-model behaviour the model's (:doc:`model`). Built: unit-stride
+segment loads and stores and fault-only-first segment loads (``vlseg<nf>e<eew>.v``,
+``vsseg<nf>e<eew>.v``, ``vlseg<nf>e<eew>ff.v``, class SEGMENT). Not built: strided and indexed
+segments (classes SEG_STRIDED and SEG_INDEXED), which are not in the decoder's built set and
+resolve as illegal-instruction traps (see "Not built yet").
 
 Semantics (as the model executes them). An access with NF = nf + 1 fields of EEW bytes moves,
 for each segment (element) i of ``[vstart, vl)`` that is active, field f at the segment's address
@@ -863,57 +869,109 @@ element and a trimmed vl count segments: a fault in any field of segment k traps
 ``[vstart, k)`` are written in all their fields; nothing of segment k or later changes (no field
 of the faulting segment is accessed); fault-only-first trims vl to k > 0 whole segments. Mask,
 tail and prestart policies apply per field group, exactly as for a one-field access of that
-group.
+group. ``tval`` is the address of the first faulting field of segment k.
 
-Unit-stride segments are span accesses. The span is ``[vs * NF * EEW, evl * NF * EEW)`` of the
-image, one contiguous range; ``evl * NF * EEW`` is at most 8 registers (``8 * VLEN / 8`` bytes,
-512 at Edge-DSP), so the span touches at most two pages, as every other span access: the front
-end (span, translation, resolution), the run-ahead reads, the read table and the read data buffer
-treat it unchanged, and the memory port runs at the unit-stride rate.
+Unit-stride segments are span accesses. The LIQ snapshot holds ``nf`` (0 for every one-field
+access, whole-register accesses included, whose nf field counts registers), and the span is
+``ofs_s = (vs * NF) << e`` to ``ofs_e = ((evl * NF) << e) - 1`` of the memory image (``x *
+NF`` is a shift-and-add of at most four terms, ``nf_mul`` of ``pip_lsu_pkg``, no multiplier).
+``evl * NF * EEW`` is at most 8 registers (``8 * VLEN / 8`` bytes, 512 at Edge-DSP), so the span
+touches at most two pages, as every other span access: the span step, the page walk, the
+ordering ranges, the run-ahead reads, the read table, the read data buffer, the load beat
+stream and aligner, the store aligner and the bursts (``pip_lsu_wr`` scales the body bytes by
+NF likewise) treat it unchanged, and the memory port runs at the unit-stride rate.
 
-- **Load deinterleave.** The aligned beat stream is cut into *blocks* of NF consecutive aligned
-  EGs of memory (NF * DB bytes): block j holds exactly the segments of EG j of every field group
-  (``DB / EEW`` segments). A block register of NF * DB bytes collects a block; when it is full the
-  deinterleaver emits NF EGs, field 0 to NF - 1, one per cycle: byte b of element e of field f is
-  byte ``(e * NF + f) * EEW + b`` of the block, a fixed byte selection per (NF, EEW) pair (28
-  pairs), i.e. one multiplexer of at most 28 inputs per output byte. Two block registers
-  alternate (one filling, one emptying), so one EG leaves per cycle while beats arrive at one
-  per cycle. Storage: ``2 * 8 * DLEN`` bits at NF = 8 (4,096 flops at Edge-DSP, 2,048 at
-  Sensor-Hub), in the load aligner behind the span rotation.
-- **Load EG order.** The EG stepper steps j = j0 .. j1 and, inside each j, the fields f = 0 ..
-  NF - 1: the op of (f, j) writes word ``(vd + f * EMUL) * EGS_PER_REG + j`` (for EMUL > 1, j runs
-  over all EGs of the field group). Per-byte body, tail, mask and ``needs_old`` are those of the
-  one-field case for element range of EG j. So a load makes ``NF * n_eg`` tokens, in the order
-  (j, f).
-- **Store interleave.** The inverse: the data reads step (j, f) as above and read EG j of every
-  field group; a block register collects the NF EGs of block j and the interleaver emits NF beats
-  of the span, WSTRB from the segment's mask bit and the body bounds (per byte, the segment's
-  element i = ``(byte offset in the block) / (NF * EEW)``: with NF not a power of two this is a
-  constant table of segment boundaries per (NF, EEW), not a divider). Two block registers, as for
-  loads; then the span store aligner's rotation and the bursts as for vse.
-- **Chaining.** The scoreboard entry of a segment access holds the whole destination or source
-  range (NF field groups, ``NF * EMUL`` registers) and a field-group size G = ``EMUL *
-  EGS_PER_REG`` words (a power of two). Write progress counts blocks: after block j every field's
-  EG j is written. A consumer's EG at word w of the range waits for progress > ``(w - base) mod
-  G`` (a mask of the low bits): chaining works per field group and waits at most NF - 1 cycles
-  longer than for a one-field access. Read progress of a segment store counts blocks likewise
-  (WAR).
+- **Resolution.** The fault range counts segments. With ``q = (4096 - s_lo) >> e`` (fields left
+  on page 0), the first segment with a field on page 1 is ``vs + floor(q / NF)`` and the first
+  segment with no field on page 0 is ``vs + ceil(q / NF)``. Page 0 faults: ``[vs, ceil)`` when
+  page 1 is ok, else ``[vs, evl)``; page 0 ok and page 1 faults: ``[floor, evl)``; misaligned
+  (base not a multiple of EEW): ``[vs, evl)``. ``floor(q / NF)`` is a shift for NF = 1, 2, 4, 8
+  and a multiplication by a constant reciprocal for NF = 3, 5, 6, 7 (``nf_div``: ``q * 2731 >>
+  13``, ``q * 3277 >> 14``, ``(q >> 1) * 2731 >> 13``, ``q * 2341 >> 14``, exact for q below
+  4104), no divider; ``ceil`` adds one when ``floor * NF != q``. Both are registered in one cycle
+  at the resolution pointer before the resolution step of a segment access that touches two
+  pages (one cycle more for such an instruction). The cause of a trap at the segment that
+  straddles the page boundary is page 0's when page 0 faults, else page 1's. ``tval = base + ((k
+  * NF) << e)``, except for the straddling segment trapping on page 1, whose first faulting
+  field starts the page: ``tval`` is the page boundary. The masked scan and fault-only-first
+  trimming work on segment indices unchanged.
+- **Load deinterleave** (``pip_lsu_sdi``, behind the aligned-EG queue of ``pip_lsu_lda``). The
+  aligned EG stream of the image is cut into *blocks* of NF consecutive image EGs (NF * DB
+  bytes): block j holds exactly the segments of EG j of every field group (``DB / EEW``
+  segments), for every EMUL. The fetched span starts inside block ``j0 = (vs << e) >> log2 DB``
+  at position ``p0 = (ofs_s >> log2 DB) - j0 * NF`` (0 .. NF - 1) and ends inside block ``j1 =
+  ((evl << e) - 1) >> log2 DB``; bytes of the first block before ``ofs_s`` and of the last one
+  after ``ofs_e`` belong to prestart and tail segments, which the merge does not take from the
+  block. ``pip_lsu_lda`` tags each aligned EG with its block position (p0 for the load's first
+  EG, then counting) and a block-end flag (position NF - 1, or the load's last EG). Two block
+  registers of ``8 * DB`` bytes alternate: one fills (the EG at its position), the other emits
+  its NF fields, field 0 first, one EG per cycle: byte b of element m of field 0 is block byte
+  ``(m * NF) * EEW + b``, a fixed byte selection per (NF, EEW) (28 pairs, a multiplexer of at
+  most 28 inputs per output byte), and after each field the emitting block shifts down by EEW
+  bytes (a 4-input multiplexer per block byte), so field f is at field 0's place when it is
+  emitted. Storage: ``2 * 8 * DLEN`` bits (4,096 flops at Edge-DSP, 2,048 at Sensor-Hub). A
+  block's first field leaves in the cycle after its last EG arrived; one EG leaves per cycle
+  while beats arrive at one per cycle. EGs of one-field loads pass through while no block is
+  held, so load order is kept.
+- **Load EG order** (``pip_lsu_ld``). The EG stepper steps j = j0 .. j1 and, inside each j, the
+  fields f = 0 .. nf: the op of (j, f) writes word ``vd * EGS_PER_REG + f * G + j`` with ``G =
+  max(1, EMUL) * EGS_PER_REG`` words per field group. Per-byte body, tail, mask, ``lane_we`` and
+  ``needs_old`` are those of the one-field case for EG j (element indices of a field are segment
+  indices). A load makes ``NF * (j1 - j0 + 1)`` ops in the order (j, f); the ops of EGs past the
+  EG of element vl - 1 of the issued vl are drain-only, as for one-field loads.
+- **Store interleave** (``pip_lsu_sil``, between the store data queue and the span store
+  aligner). The data reads step (j, f) as the load's ops do, for the body EGs of the issued vl,
+  with word ``vd * EGS_PER_REG + f * G + j``. Each data EG gets its byte strobes as for a
+  one-field store (body byte of an active element, v0 read after the hazard check) before it is
+  interleaved, so the strobes follow the data and no table of segment boundaries is needed
+  (this replaces the per-byte segment table of the earlier text). Two block registers of ``8 *
+  DB`` bytes and strobes alternate: the filling one shifts down by EEW bytes and takes the new
+  field EG at the place of field NF - 1 of every segment (per block byte a fixed selection per
+  (NF, EEW), on average a few inputs, plus the 4-input shift), so after NF fields field f sits at
+  byte ``f * EEW`` of each segment and the block is the memory image of block j. The emitting one
+  gives its image EGs from position ``pstart`` (p0 of the body in the first block, else 0) to
+  ``pend`` (the position of the body's last image EG in the last block, else NF - 1), one per
+  cycle, with the first and last flags of the store's image stream; the span store aligner, the
+  W queue and the bursts then treat them as a one-field store's EGs. A one-field store's data
+  EG waits until the interleaver holds no block.
+- **Bus errors of segment loads** (``pip_lsu_lerr``): the check counts fields (``vs`` and
+  ``vl`` scaled by NF), so the reported address is that of the first body field of the errored
+  beat, which is the model's first errored element of an unmasked segment load. For a masked
+  segment load every field is taken as active (the segment index of a field is not formed):
+  the address is that of the beat's first body field even when its segment is inactive (see
+  "Not built yet").
+- **Scoreboard and chaining** (scheduler specification, "Segment accesses"). The entry of a
+  segment access holds one contiguous range over all field groups (``NF * max(1, EMUL)``
+  registers, at most 8): ``lo = vd * EGS``, ``hi = lo + nf * G + off(vl - 1)``. Its writes (loads)
+  or store-data reads (stores) come in (j, f) order; the scheduler keeps only the EG offset
+  inside a field group from each progress word (``word mod G``, a mask of the low bits: ``lo`` is
+  a multiple of G by the register alignment rule), so its pointer is ``lo + j + 1`` after any
+  field of EG j. Hence a consumer of field group 0 chains on EG j in the cycle after the
+  segment access's write of EG j of field 0, exactly as for a one-field access, and a consumer of
+  field group f > 0 (any word at or above ``lo + G``) waits until the segment access is done;
+  WAR against a segment store likewise. The earlier text's chaining of every field group
+  (progress counted in blocks, compared with ``(w - lo) mod G`` in the hazard check) needs a
+  per-entry mask in every hazard compare of ``pip_sched_hz``, on the scheduler's critical path
+  (-221 ps as a unit), and is not built (see "Not built yet").
 
-Strided and indexed segments are element accesses whose element is a whole segment of
-``NF * EEW`` bytes (at most 64). The element address generator steps segments; the check walk,
-the translation cache, device-page rules, the ordering of overlapping stores and the precise
-trap rules count segments. A segment that lies in one aligned beat travels as one transfer
-carrying all its fields (AxSIZE covering the segment where it is a power of two and aligned,
-otherwise a full-width beat with WSTRB on the segment's bytes for writes and the segment's bytes
-taken from the beat for reads); a segment that crosses a beat boundary is split into one transfer
-per beat (at most ``ceil(64 / DB) + 1``). The load aligner scatters the segment's fields into NF
-EG accumulators (one per field group) and emits them, in (j, f) order, when EG j of every field
-is complete; the store splitter gathers field f of segment i from the data EG of field group f.
+Strided and indexed segments (not built) are to be element accesses whose element is a whole
+segment of ``NF * EEW`` bytes (at most 64). The element address generator steps segments; the
+check walk, the translation cache, device-page rules, the ordering of overlapping stores and the
+precise trap rules count segments. A segment that lies in one aligned beat travels as one
+transfer carrying all its fields (AxSIZE covering the segment where it is a power of two and
+aligned, otherwise a full-width beat with WSTRB on the segment's bytes for writes and the
+segment's bytes taken from the beat for reads); a segment that crosses a beat boundary is split
+into one transfer per beat (at most ``ceil(64 / DB) + 1``). The load aligner places the
+segment's bytes at image offset ``i * NF * EEW`` modulo the block, so the deinterleaver of the
+unit-stride segments serves them unchanged, and the store interleaver's image EGs give the
+splitter its segment's bytes. The same element grouping serves coalesced plain strided accesses
+(elements of one beat in one transfer).
 
 Benchmarks the design is to meet at Edge-DSP with a fixed 40-cycle memory: ``vlseg4e32.v`` at
 LMUL 1 keeps the R channel busy at least 85% of cycles in steady state, and ``vsseg2e32.v`` at
 LMUL 2 reaches at least 75% of the write port bound (requirements, throughput targets of the
-next release).
+next release). The built path gives unit-stride segments the unit-stride beat rate: the block
+registers add one cycle of latency per block and no bubble in steady state.
 
 Not built yet
 -------------
@@ -932,8 +990,15 @@ Not built yet
   transfer, nor consecutive beats of one page in one burst (the architecture's rule, section
   "Vector LSU"), and indexed accesses still read their indices after every older instruction
   has retired.
-- Segment accesses (next release): specified in "Segment accesses (specified, not built)";
-  their class is not in the decoder's built set, so they resolve as illegal instructions.
+- Strided and indexed segment accesses (``vlsseg``, ``vssseg``, ``vluxseg``, ``vloxseg``,
+  ``vsuxseg``, ``vsoxseg``): specified in "Segment accesses"; their classes (SEG_STRIDED,
+  SEG_INDEXED) are not in the decoder's built set, so they resolve as illegal instructions.
+- Chaining of segment accesses on field groups other than field group 0: a consumer of field
+  group f > 0 waits until the segment access is done ("Segment accesses", "Scoreboard and
+  chaining").
+- The bus-error address of a masked unit-stride segment load takes every field of the errored
+  beat as active: with an inactive first segment in the beat, the address reported is not the
+  first errored element's.
 - Masked span loads of device pages read the inactive elements of the beats they fetch (whole
   beats), and a partial span load whose page 0 faults still reads its ok device page 1 after
   commit (elements at or past the trap element): span accesses do not consult v0 or the trap

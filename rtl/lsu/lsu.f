@@ -9,9 +9,11 @@ rtl/lsu/pip_lsu_ar.sv
 rtl/lsu/pip_lsu_rt.sv
 rtl/lsu/pip_lsu_rdb.sv
 rtl/lsu/pip_lsu_lerr.sv
+rtl/lsu/pip_lsu_sdi.sv
 rtl/lsu/pip_lsu_lda.sv
 rtl/lsu/pip_lsu_ld.sv
 rtl/lsu/pip_lsu_ldp.sv
+rtl/lsu/pip_lsu_sil.sv
 rtl/lsu/pip_lsu_st.sv
 rtl/lsu/pip_lsu_ste.sv
 rtl/lsu/pip_lsu_wr.sv

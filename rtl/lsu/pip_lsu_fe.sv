@@ -120,6 +120,10 @@ module pip_lsu_fe
     o_alloc_snap.fof = !mdec.mem_store && (mdec.mem_mop == MOP_UNIT) && (mdec.mem_umop == UMOP_FOF);
     o_alloc_snap.elem = mdec.mem_mop != MOP_UNIT;
     o_alloc_snap.ix = mdec.mem_mop[0];
+    // Segment accesses: nf + 1 fields per element; whole-register accesses use nf for their
+    // register count and are one-field accesses.
+    o_alloc_snap.nf = (mdec.mem_mop == MOP_UNIT && mdec.mem_umop == UMOP_WHOLE) ? 3'd0 :
+        mdec.mem_nf;
     o_alloc_snap.ix_reg = mdec.vs2;
     o_alloc_snap.ix_eew = mdec.eew_vs2;
     o_alloc_snap.stride = mdisp.opb;
@@ -128,8 +132,8 @@ module pip_lsu_fe
     o_alloc_snap.base = mdisp.opa;
     o_alloc_snap.vstart = mdisp.vstart;
     o_alloc_snap.evl = mdec.evl;
-    o_alloc_snap.ofs_s = IMG_W'(mdisp.vstart) << mdec.eew_vd;
-    o_alloc_snap.ofs_e = (IMG_W'(mdec.evl) << mdec.eew_vd) - 1'b1;
+    o_alloc_snap.ofs_s = nf_mul(IMG_W'(mdisp.vstart), o_alloc_snap.nf) << mdec.eew_vd;
+    o_alloc_snap.ofs_e = (nf_mul(IMG_W'(mdec.evl), o_alloc_snap.nf) << mdec.eew_vd) - 1'b1;
     o_alloc_snap.empty = mdisp.vstart >= mdec.evl;
   end
 
@@ -230,9 +234,55 @@ module pip_lsu_fe
   assign rs_ready = (rs_ptr_r != i_tail) && i_valid[rs_idx] && i_xlated[rs_idx] &&
                     !i_kill_vec[rs_idx];
 
-  // First element on page 1: vstart + (bytes left in page 0 >> eew).
+  // First element on page 1: vstart + (bytes left in page 0 >> eew). A segment access
+  // (nf != 0) counts segments: the first segment with a field on page 1 is vstart +
+  // floor(q / NF) (sib_fl_r), the first one with no field on page 0 is vstart + ceil(q / NF)
+  // (sib_ce_r), with q the fields left in page 0. Both take one registered step (the constant
+  // reciprocal multiplication of nf_div), done only for a segment access that touches two
+  // pages, in the cycle before its resolution step (sib_r).
+  logic                rs_seg;
+  logic                r1_load;  // the resolution step takes the entry (R1 register below)
+  logic                sib_r;
+  logic                sib_need;
+  logic [PAGE_OFS_W:0] sib_q;
+  // The quotient is below VLEN when the span touches two pages (the span holds at most VLEN
+  // bytes), so its top bit is not used at every configuration.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [PAGE_OFS_W:0] sib_fl;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [    IB_W-1:0] sib_fl_r;
+  logic [    IB_W-1:0] sib_ce_r;
+  logic [    IB_W-1:0] rs_ib_fl;
+  logic [    IB_W-1:0] rs_ib_ce;
+
   assign rs_ib = IB_W'(rs_snap.vstart) +
                  IB_W'(((IB_W)'(1 << PAGE_OFS_W) - IB_W'(rs_span.s_lo)) >> rs_snap.eew);
+  assign rs_seg = (rs_snap.nf != 3'd0);
+  assign sib_need = rs_seg && rs_span.two_pages && !rs_snap.empty && !rs_snap.elem;
+  assign sib_q = (PAGE_OFS_W + 1)'(((PAGE_OFS_W + 1)'(1 << PAGE_OFS_W) -
+                                    (PAGE_OFS_W + 1)'(rs_span.s_lo)) >> rs_snap.eew);
+  assign sib_fl = nf_div(sib_q, rs_snap.nf);
+  assign rs_ib_fl = rs_seg ? sib_fl_r : rs_ib;
+  assign rs_ib_ce = rs_seg ? sib_ce_r : rs_ib;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sib_r <= 1'b0;
+    end else begin
+      // Valid for the entry at the resolution pointer; cleared whenever the pointer moves.
+      sib_r <= sib_r ? !(r1_load || i_kill) : (rs_ready && sib_need && (rs_r == RS_IDLE) &&
+                                               !i_kill);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!sib_r) begin
+      sib_fl_r <= IB_W'(rs_snap.vstart) + IB_W'(sib_fl);
+      sib_ce_r <= IB_W'(rs_snap.vstart) + IB_W'(sib_fl) + IB_W'(nf_mul(
+          IMG_W'(sib_fl), rs_snap.nf
+      ) != IMG_W'(sib_q));
+    end
+  end
 
   always_comb begin
     rs_has = 1'b0;
@@ -244,10 +294,10 @@ module pip_lsu_fe
       rs_has = 1'b1;
     end else if (!rs_pg0.ok) begin
       rs_has = 1'b1;
-      if (rs_span.two_pages && rs_pg1.ok) rs_fhi = rs_ib;
+      if (rs_span.two_pages && rs_pg1.ok) rs_fhi = rs_ib_ce;
     end else if (rs_span.two_pages && !rs_pg1.ok) begin
       rs_has = 1'b1;
-      rs_flo = rs_ib;
+      rs_flo = rs_ib_fl;
     end
   end
 
@@ -255,7 +305,8 @@ module pip_lsu_fe
   assign rs_ix = rs_snap.ix && !rs_snap.empty;
   assign rs_simple = !rs_elem && (rs_snap.vm || !rs_has);
   // An indexed access reads its index register only after every older instruction retired.
-  assign rs_fire = (rs_r == RS_IDLE) && rs_ready && !(rs_elem && chk_busy) && (!rs_ix || ix_go);
+  assign rs_fire = (rs_r == RS_IDLE) && rs_ready && !(rs_elem && chk_busy) && (!rs_ix || ix_go) &&
+                   (!sib_need || sib_r);
   assign o_chk_valid = rs_fire;
   assign o_chk_idx = rs_idx;
 
@@ -316,11 +367,15 @@ module pip_lsu_fe
   logic                r1_trap_r;
   logic                r1_trim_r;
   logic     [     4:0] r1_cause_r;
+  /* verilator lint_off UNUSEDSIGNAL */  // trap element below VLEN: the top bit is not used
   logic     [IB_W-1:0] r1_k_r;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic     [XLEN-1:0] r1_base_r;  // the base; the trap element's address for element accesses
   logic                r1_direct_r;
   logic     [     1:0] r1_eew_r;
-  logic                r1_load;
+  logic     [     2:0] r1_nf_r;
+  logic                r1_bnd_r;  // tval is the page boundary (segment across it, page 1)
+  logic                r1_bnd;
   logic                r1_trap;
   logic     [IB_W-1:0] r1_k;
   logic     [     4:0] r1_cause;
@@ -356,11 +411,15 @@ module pip_lsu_fe
       r1_trap = chk_trap;
       r1_k    = IB_W'(chk_k);
     end
-    on_p1 = rs_span.two_pages && (r1_k >= rs_ib);
+    // The segment across the page boundary faults on page 0 when page 0 faults.
+    on_p1 = rs_span.two_pages && (rs_pg0.ok || (r1_k >= rs_ib_ce));
     if (rs_span.misal) kind = FK_MIS;
     else if (on_p1) kind = page_kind(rs_pg1.pf);
     else kind = page_kind(rs_pg0.pf);
     r1_cause = (rs_r == RS_ELEM) ? chk_cause : fault_cause(rs_snap.store, kind);
+    // A segment whose fields straddle the boundary and which faults on page 1: its first
+    // faulting field is the first byte of page 1.
+    r1_bnd   = rs_seg && !rs_span.misal && on_p1 && (r1_k < rs_ib_ce) && (rs_r != RS_ELEM);
   end
 
   always_ff @(posedge i_clk) begin
@@ -409,6 +468,9 @@ module pip_lsu_fe
       r1_base_r   <= (rs_r == RS_ELEM) ? chk_tval : rs_snap.base;
       r1_direct_r <= rs_r == RS_ELEM;
       r1_eew_r    <= rs_snap.eew;
+      r1_nf_r     <= rs_snap.nf;
+      r1_bnd_r    <= r1_bnd;
+      if (r1_bnd) r1_base_r <= {rs_span.vpn0, PAGE_OFS_W'(0)} + XLEN'(1 << PAGE_OFS_W);
     end
   end
 
@@ -477,8 +539,8 @@ module pip_lsu_fe
       else mres_r.kind <= RESOL_OK;
       mres_r.cause <= (r1_trap_r && !r1_trim_r) ? r1_cause_r : '0;
       if (!r1_trap_r || r1_trim_r) mres_r.tval <= '0;
-      else if (r1_direct_r) mres_r.tval <= r1_base_r;
-      else mres_r.tval <= r1_base_r + (XLEN'(r1_k_r) << r1_eew_r);
+      else if (r1_direct_r || r1_bnd_r) mres_r.tval <= r1_base_r;
+      else mres_r.tval <= r1_base_r + (XLEN'(nf_mul(IMG_W'(r1_k_r), r1_nf_r)) << r1_eew_r);
       mres_r.elem <= r1_trap_r ? pip_vl_t'(r1_k_r) : '0;
     end
   end

@@ -74,6 +74,7 @@ module pip_lsu_ld
     logic       vta;
     logic       partial;
     logic [4:0] vd;
+    logic [1:0] lg_fg;    // log2 registers of a field group (segment loads)
   } stq_t;
 
   typedef struct packed {
@@ -114,6 +115,7 @@ module pip_lsu_ld
     q_in.vta     = i_push_iss.vta;
     q_in.partial = i_push_iss.partial;
     q_in.vd      = i_push_iss.dec.vd;
+    q_in.lg_fg   = (i_push_iss.dec.emul_vd > 4'sd0) ? i_push_iss.dec.emul_vd[1:0] : 2'd0;
   end
 
   pip_fifo #(
@@ -163,6 +165,12 @@ module pip_lsu_ld
   logic                  vm_r;
   logic                  vma_r;
   logic                  tail_one_r;
+  // Segment loads: field f of EG j writes word vd * EGS + f * G + j (G words per field group);
+  // the fields of one EG are stepped together, f = 0 .. nf.
+  logic      [      2:0] nf_r;
+  logic      [      2:0] f_r;
+  pip_word_t             g_r;
+  pip_word_t             fofs_r;
 
   op_t                   op;
   logic                  s1_last;
@@ -175,7 +183,7 @@ module pip_lsu_ld
     logic [   DB-1:0] oldb;
     op.idx      = idx_r;
     op.sb_id    = sb_r;
-    op.word     = vdw_r + pip_word_t'(j_r);
+    op.word     = vdw_r + fofs_r + pip_word_t'(j_r);
     op.j        = j_r;
     op.eew      = eew_r;
     op.vm       = vm_r;
@@ -194,7 +202,7 @@ module pip_lsu_ld
       op.lane_we[l] = written && (|(op.body[8*l+:8] | (op.tail[8*l+:8] &{8{tail_one_r}})));
       if (op.lane_we[l] && (|oldb[8*l+:8])) op.needs_old = 1'b1;
     end
-    s1_last = none_r || (j_r == jlast_r);
+    s1_last = none_r || ((j_r == jlast_r) && (f_r == nf_r));
     op.last = s1_last;
     if (none_r) op.kind = OP_NONE;
     else if (written) op.kind = OP_WRITE;
@@ -229,12 +237,22 @@ module pip_lsu_ld
       logic      [J_W-1:0] j0;
       sp = i_span[q_head.idx];
       j0 = J_W'(h_vsb >> LG_DB);
-      none_r     <= sp.n_eg == '0;
-      idx_r      <= q_head.idx;
-      sb_r       <= q_head.sb_id;
-      vdw_r      <= pip_word_t'(q_head.vd) << LG_EGS;
-      j_r        <= j0;
-      jlast_r    <= j0 + J_W'(sp.n_eg) - 1'b1;
+      none_r <= sp.n_eg == '0;
+      idx_r  <= q_head.idx;
+      sb_r   <= q_head.sb_id;
+      vdw_r  <= pip_word_t'(q_head.vd) << LG_EGS;
+      j_r    <= j0;
+      // A segment load's fetched span counts image EGs; its EGs per field are those of
+      // [vstart, evl).
+      if (h_sn.nf != 3'd0) begin
+        jlast_r <= J_W'(((IMG_W'(h_sn.evl) << h_sn.eew) - 1'b1) >> LG_DB);
+      end else begin
+        jlast_r <= j0 + J_W'(sp.n_eg) - 1'b1;
+      end
+      nf_r       <= h_sn.nf;
+      f_r        <= '0;
+      g_r        <= pip_word_t'(EGS_PER_REG) << q_head.lg_fg;
+      fofs_r     <= '0;
       jb1_r      <= J_W'((h_vlb - 1'b1) >> LG_DB);
       body_any_r <= q_head.vstart < q_head.vl;
       vsb_r      <= h_vsb;
@@ -246,7 +264,14 @@ module pip_lsu_ld
       // element changes.
       tail_one_r <= q_head.vta || (h_sn.mask_acc && !q_head.partial);
     end else if (s1_adv) begin
-      j_r <= j_r + 1'b1;
+      if (f_r == nf_r) begin
+        j_r    <= j_r + 1'b1;
+        f_r    <= '0;
+        fofs_r <= '0;
+      end else begin
+        f_r    <= f_r + 1'b1;
+        fofs_r <= fofs_r + g_r;
+      end
     end
   end
 

@@ -63,6 +63,16 @@ module pip_lsu_lda
     pip_vl_t  vl;   // issued vl
   } ldq_t;
 
+  // Aligned EG and its place in a segment load's block of NF EGs (pip_lsu_sdi)
+  typedef struct packed {
+    pip_eg_t    eg;
+    logic       seg;
+    logic [2:0] nf;
+    logic [1:0] eew;
+    logic [2:0] pos;
+    logic       blk_end;
+  } af_t;
+
   // ---------------------------------------------------------------------------------------
   // Load queue
   // ---------------------------------------------------------------------------------------
@@ -110,6 +120,13 @@ module pip_lsu_lda
   logic      [  NK_W-1:0] h_nreal;
   logic      [  NK_W-1:0] h_ntotal;
   logic      [       1:0] h_ok;
+  logic      [       2:0] h_p0;  // block position of a segment load's first aligned EG
+  logic      [  EG_W-1:0] h_j0;
+
+  // Block j0 (EG j0 of every field) starts at aligned EG j0 * NF of the image; the first
+  // aligned EG is (vstart * NF * EEW) >> log2 DB.
+  assign h_j0 = EG_W'((IMG_W'(h_sn.vstart) << h_sn.eew) >> LG_DB);
+  assign h_p0 = 3'(EG_W'(h_sn.ofs_s >> LG_DB) - EG_W'(nf_mul(IMG_W'(h_j0), h_sn.nf)));
 
   assign h_sn = i_snap[q_head.idx];
   assign h_sp = i_span[q_head.idx];
@@ -150,6 +167,9 @@ module pip_lsu_lda
   logic     [   LG_DB-1:0] o_r;
   logic                    lead_r;
   liq_idx_t                idx_r;
+  logic                    seg_r;
+  logic     [         2:0] nf_r;
+  logic     [         2:0] p0_r;
 
   logic                    b0_real;
   logic                    b0_psel;
@@ -203,6 +223,9 @@ module pip_lsu_lda
       vl_r     <= q_head.vl;
       ei_r     <= h_sn.vstart;
       eew_r    <= h_sn.eew;
+      seg_r    <= (h_sn.nf != 3'd0) && !h_sn.elem;
+      nf_r     <= h_sn.nf;
+      p0_r     <= h_p0;
     end else if (b0_fire) begin
       k_r  <= k_r + 1'b1;
       r_r  <= r_r + 1'b1;
@@ -235,6 +258,14 @@ module pip_lsu_lda
   logic     [  DLEN-1:0] acc_r;
   logic     [  DLEN-1:0] e_acc;
   logic                  e_emit;
+  logic                  b1_last_r;
+  logic                  b1_seg_r;
+  logic     [       2:0] b1_nf_r;
+  logic     [       2:0] b1_p0_r;
+  logic     [       2:0] pos_r;
+  logic                  pfresh_r;
+  logic     [       2:0] pos;
+  af_t                   af_in;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -259,7 +290,36 @@ module pip_lsu_lda
       b1_idx_r     <= idx_r;
       b1_r_r       <= r_r;
       b1_vl_r      <= vl_r;
+      b1_last_r    <= b0_last;
+      b1_seg_r     <= seg_r;
+      b1_nf_r      <= nf_r;
+      b1_p0_r      <= p0_r;
     end
+  end
+
+  // Block position of a segment load's aligned EG: p0 for its first, then counting up to
+  // NF - 1; a block ends there or with the load's last EG.
+  assign pos = (b1_first_r || pfresh_r) ? b1_p0_r : pos_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pfresh_r <= 1'b0;
+    end else if (b1_valid_r) begin
+      pfresh_r <= b1_first_r && !af_push;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (af_push) pos_r <= af_in.blk_end ? 3'd0 : pos + 1'b1;
+  end
+
+  always_comb begin
+    af_in.eg      = pip_eg_t'(eg);
+    af_in.seg     = b1_seg_r;
+    af_in.nf      = b1_nf_r;
+    af_in.eew     = b1_eew_r;
+    af_in.pos     = pos;
+    af_in.blk_end = (pos == b1_nf_r) || b1_last_r;
   end
 
   assign b1_err   = !b1_virtual_r && i_rresp[1];
@@ -338,10 +398,13 @@ module pip_lsu_lda
   logic unused_af_ready;
   logic unused_af_full;
   logic unused_af_empty;
+  logic af_valid;
+  logic af_pop;
+  af_t  af_head;
 
   pip_fifo #(
       .DEPTH     (AFD),
-      .T         (pip_eg_t),
+      .T         (af_t),
       .CHECK_PUSH(1'b1),
       .CHECK_POP (1'b1)
   ) u_af (
@@ -350,13 +413,29 @@ module pip_lsu_lda
       .i_flush     (1'b0),
       .i_push_valid(af_push),
       .o_push_ready(unused_af_ready),
-      .i_push_data (pip_eg_t'(eg)),
-      .o_pop_valid (o_eg_valid),
-      .i_pop_ready (i_eg_pop),
-      .o_pop_data  (o_eg_data),
+      .i_push_data (af_in),
+      .o_pop_valid (af_valid),
+      .i_pop_ready (af_pop),
+      .o_pop_data  (af_head),
       .o_count     (af_cnt),
       .o_full      (unused_af_full),
       .o_empty     (unused_af_empty)
+  );
+
+  pip_lsu_sdi u_sdi (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_in_valid  (af_valid),
+      .i_in_data   (af_head.eg),
+      .i_in_seg    (af_head.seg),
+      .i_in_nf     (af_head.nf),
+      .i_in_eew    (af_head.eew),
+      .i_in_pos    (af_head.pos),
+      .i_in_blk_end(af_head.blk_end),
+      .o_in_pop    (af_pop),
+      .o_out_valid (o_eg_valid),
+      .o_out_data  (o_eg_data),
+      .i_out_pop   (i_eg_pop)
   );
 
   // ---------------------------------------------------------------------------------------

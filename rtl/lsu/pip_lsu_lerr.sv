@@ -62,13 +62,20 @@ module pip_lsu_lerr
   logic                       active;
   logic                       found;
   logic                       scan_end;
+  // A segment load counts fields: field t of the body is bytes [t << e, (t + 1) << e) from
+  // s_lo, so vs and vl are scaled by NF (f_vs, f_vl); its fields are taken as active (the
+  // mask bit of field t is that of segment t / NF, which the scan does not form).
+  pip_vl_t                    f_vs;
+  pip_vl_t                    f_vl;
 
   assign sn         = i_snap[c_r.idx];
   assign sp         = i_span[c_r.idx];
   assign o_busy     = st_r != C_IDLE;
   assign o_hold_idx = c_r.idx;
   assign v0_final   = sn.vm || (i_sb_head == i_sb[c_r.idx]);
-  assign active     = sn.vm || i_v0[ELEM_W'(lo_r)];
+  assign active     = sn.vm || (sn.nf != 3'd0) || i_v0[ELEM_W'(lo_r)];
+  assign f_vs       = pip_vl_t'(nf_mul(IMG_W'(sn.vstart), sn.nf));
+  assign f_vl       = pip_vl_t'(nf_mul(IMG_W'(c_r.vl), sn.nf));
   assign found      = (st_r == C_SCAN) && active && !rep_r[c_r.idx];
   assign scan_end   = found || (lo_r == hi_r);
 
@@ -91,9 +98,9 @@ module pip_lsu_lerr
   always_comb begin
     r_lo_w   = (WIN_W + 1)'({c_r.r, LG_DB'(0)});
     r_hi_w   = r_lo_w + (WIN_W + 1)'(DB - 1);
-    has_body = c_r.vl > sn.vstart;
+    has_body = f_vl > f_vs;
     b_lo_w   = (WIN_W + 1)'(sp.s_lo);
-    b_hi_w   = b_lo_w + (WIN_W + 1)'(IMG_W'(c_r.vl - sn.vstart) << sn.eew) - 1'b1;
+    b_hi_w   = b_lo_w + (WIN_W + 1)'(IMG_W'(f_vl - f_vs) << sn.eew) - 1'b1;
     lo_w     = (r_lo_w > b_lo_w) ? r_lo_w : b_lo_w;
     hi_w     = (r_hi_w < b_hi_w) ? r_hi_w : b_hi_w;
     if (c_r.elem) begin
@@ -102,8 +109,8 @@ module pip_lsu_lerr
       r_hi = c_r.i;
     end else begin
       r_ne = has_body && (lo_w <= hi_w);
-      r_lo = sn.vstart + pip_vl_t'((lo_w - b_lo_w) >> sn.eew);
-      r_hi = sn.vstart + pip_vl_t'((hi_w - b_lo_w) >> sn.eew);
+      r_lo = f_vs + pip_vl_t'((lo_w - b_lo_w) >> sn.eew);
+      r_hi = f_vs + pip_vl_t'((hi_w - b_lo_w) >> sn.eew);
     end
   end
 
@@ -114,7 +121,7 @@ module pip_lsu_lerr
   logic [AXI_ADDR_W-1:0] f_addr;
 
   always_comb begin
-    f_win  = WIN_W'(sp.s_lo) + WIN_W'(IMG_W'(lo_r - sn.vstart) << sn.eew);
+    f_win  = WIN_W'(sp.s_lo) + WIN_W'(IMG_W'(lo_r - f_vs) << sn.eew);
     f_addr = c_r.elem ? c_r.pa : {i_page[c_r.idx][f_win[WIN_W-1]].ppn, f_win[PAGE_OFS_W-1:0]};
   end
 
@@ -183,7 +190,7 @@ module pip_lsu_lerr
 
   a_scan_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (st_r == C_SCAN) |-> (lo_r <= hi_r) && (hi_r < c_r.vl) && (lo_r >= sn.vstart))
+    (st_r == C_SCAN) |-> (lo_r <= hi_r) && (c_r.elem || ((hi_r < f_vl) && (lo_r >= f_vs))))
   else $error("pip_lsu_lerr: scan outside the body of the load");
 
   a_ctrl_known :

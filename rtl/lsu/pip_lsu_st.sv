@@ -72,6 +72,7 @@ module pip_lsu_st
     pip_vl_t    vstart;
     logic       vm;
     logic [4:0] vd;
+    logic [1:0] lg_fg;   // log2 registers of a field group (segment stores)
   } stq_t;
 
   // Description of one store-data EG
@@ -86,6 +87,14 @@ module pip_lsu_st
     logic             lead;
     logic             trail;
     logic [LG_DB-1:0] o;
+    // Segment stores (pip_lsu_sil)
+    logic             seg;
+    logic [2:0]       nf;
+    logic [2:0]       f;
+    logic             fblk;
+    logic             lblk;
+    logic [2:0]       p0;
+    logic [2:0]       plast;
   } sdm_t;
 
   typedef struct packed {
@@ -111,6 +120,7 @@ module pip_lsu_st
     q_in.vstart = i_push_iss.vstart;
     q_in.vm     = i_push_iss.dec.vm;
     q_in.vd     = i_push_iss.dec.vd;
+    q_in.lg_fg  = (i_push_iss.dec.emul_vd > 4'sd0) ? i_push_iss.dec.emul_vd[1:0] : 2'd0;
   end
 
   pip_fifo #(
@@ -150,6 +160,13 @@ module pip_lsu_st
   logic      [ BEAT_W:0] h_negs;
   logic                  h_body;
   logic      [LG_DB-1:0] h_o;
+  // Image bytes and EGs of the body (a segment store moves NF fields per element)
+  logic      [IMG_W-1:0] h_ivsb;
+  logic      [IMG_W-1:0] h_ivlb;
+  logic      [  J_W-1:0] h_m0;
+  logic      [  J_W-1:0] h_m1;
+  logic      [      2:0] h_p0;
+  logic      [      2:0] h_plast;
 
   assign h_sn    = i_snap[q_head.idx];
   assign h_sp    = i_span[q_head.idx];
@@ -159,9 +176,15 @@ module pip_lsu_st
   assign h_j1    = J_W'((h_vlb - 1'b1) >> LG_DB);
   assign h_body  = q_head.vstart < q_head.vl;
   assign h_o     = h_sn.base[LG_DB-1:0];
-  assign h_end   = WIN_W'(h_sp.s_lo) + WIN_W'(h_vlb - h_vsb) - 1'b1;
+  assign h_ivsb  = nf_mul(IMG_W'(q_head.vstart), h_sn.nf) << h_sn.eew;
+  assign h_ivlb  = nf_mul(IMG_W'(q_head.vl), h_sn.nf) << h_sn.eew;
+  assign h_m0    = J_W'(h_ivsb >> LG_DB);
+  assign h_m1    = J_W'((h_ivlb - 1'b1) >> LG_DB);
+  assign h_p0    = 3'(h_m0 - J_W'(nf_mul(IMG_W'(h_j0), h_sn.nf)));
+  assign h_plast = 3'(h_m1 - J_W'(nf_mul(IMG_W'(h_j1), h_sn.nf)));
+  assign h_end   = WIN_W'(h_sp.s_lo) + WIN_W'(h_ivlb - h_ivsb) - 1'b1;
   assign h_nbeat = (BEAT_W + 1)'(h_end >> LG_DB) - (BEAT_W + 1)'(h_sp.s_lo >> LG_DB) + 1'b1;
-  assign h_negs  = (BEAT_W + 1)'(h_j1 - h_j0) + 1'b1;
+  assign h_negs  = (BEAT_W + 1)'(h_m1 - h_m0) + 1'b1;
 
   logic                  act_r;
   pip_sbid_t             sb_r;
@@ -177,6 +200,14 @@ module pip_lsu_st
   logic                  lead_r;
   logic                  trail_r;
   logic      [LG_DB-1:0] o_r;
+  logic                  seg_r;
+  logic      [      2:0] nf_r;
+  logic      [      2:0] f_r;
+  pip_word_t             g_r;
+  pip_word_t             fofs_r;
+  logic      [  J_W-1:0] j0_r;
+  logic      [      2:0] p0_r;
+  logic      [      2:0] plast_r;
 
   sdm_t                  s1_m;
   pip_word_t             s1_word;
@@ -197,12 +228,19 @@ module pip_lsu_st
     s1_m.eew   = eew_r;
     s1_m.vm    = vm_r;
     s1_m.first = first_r;
-    s1_m.last  = j_r == jlast_r;
+    s1_m.last  = (j_r == jlast_r) && (f_r == nf_r);
     s1_m.lead  = lead_r;
     s1_m.trail = trail_r;
     s1_m.o     = o_r;
-    s1_word    = vdw_r + pip_word_t'(j_r);
-    s1_last    = j_r == jlast_r;
+    s1_m.seg   = seg_r;
+    s1_m.nf    = nf_r;
+    s1_m.f     = f_r;
+    s1_m.fblk  = j_r == j0_r;
+    s1_m.lblk  = j_r == jlast_r;
+    s1_m.p0    = p0_r;
+    s1_m.plast = plast_r;
+    s1_word    = vdw_r + fofs_r + pip_word_t'(j_r);
+    s1_last    = (j_r == jlast_r) && (f_r == nf_r);
   end
 
   assign s1_adv = act_r && (!cand_valid_r || s2_fire);
@@ -235,9 +273,25 @@ module pip_lsu_st
       lead_r  <= h_sp.lead && (h_o != '0);
       trail_r <= (h_o != '0) && (h_nbeat != (h_negs - (BEAT_W + 1)'(h_sp.lead)));
       o_r     <= h_o;
+      seg_r   <= (h_sn.nf != 3'd0) && !h_sn.elem;
+      nf_r    <= h_sn.nf;
+      f_r     <= '0;
+      g_r     <= pip_word_t'(EGS_PER_REG) << q_head.lg_fg;
+      fofs_r  <= '0;
+      j0_r    <= h_j0;
+      p0_r    <= h_p0;
+      plast_r <= h_plast;
     end else if (s1_adv) begin
-      j_r     <= j_r + 1'b1;
+      // Segment stores read EG j of every field group, f = 0 .. nf, before EG j + 1.
       first_r <= 1'b0;
+      if (f_r == nf_r) begin
+        j_r    <= j_r + 1'b1;
+        f_r    <= '0;
+        fofs_r <= '0;
+      end else begin
+        f_r    <= f_r + 1'b1;
+        fofs_r <= fofs_r + g_r;
+      end
     end
   end
 
@@ -406,6 +460,79 @@ module pip_lsu_st
     a_strb = md_head.body & (md_head.vm ? '1 : a_v0);
   end
 
+  // Aligner input: image EGs of the interleaver (segment stores), else the data-queue head.
+  // A one-field store's EG waits until the interleaver has emitted every block before it.
+  logic             sil_valid;
+  logic [ DLEN-1:0] sil_data;
+  logic [   DB-1:0] sil_strb;
+  logic             sil_first;
+  logic             sil_last;
+  logic             sil_lead;
+  logic             sil_trail;
+  logic [LG_DB-1:0] sil_o;
+  logic             sil_take;
+  logic             sil_in_take;
+  logic             sil_empty;
+  logic             ag_valid;
+  logic [ DLEN-1:0] ag_data;
+  logic [   DB-1:0] ag_strb;
+  logic             ag_first;
+  logic             ag_last;
+  logic             ag_lead;
+  logic             ag_trail;
+  logic [LG_DB-1:0] ag_o;
+
+  pip_lsu_sil u_sil (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_in_valid (sd_valid && md_head.seg),
+      .i_in_data  (DLEN'(sd_head_data)),
+      .i_in_strb  (a_strb),
+      .i_in_nf    (md_head.nf),
+      .i_in_eew   (md_head.eew),
+      .i_in_f     (md_head.f),
+      .i_in_fblk  (md_head.fblk),
+      .i_in_lblk  (md_head.lblk),
+      .i_in_p0    (md_head.p0),
+      .i_in_plast (md_head.plast),
+      .i_in_lead  (md_head.lead),
+      .i_in_trail (md_head.trail),
+      .i_in_o     (md_head.o),
+      .o_in_take  (sil_in_take),
+      .o_out_valid(sil_valid),
+      .o_out_data (sil_data),
+      .o_out_strb (sil_strb),
+      .o_out_first(sil_first),
+      .o_out_last (sil_last),
+      .o_out_lead (sil_lead),
+      .o_out_trail(sil_trail),
+      .o_out_o    (sil_o),
+      .i_out_take (sil_take),
+      .o_empty    (sil_empty)
+  );
+
+  always_comb begin
+    if (sil_valid) begin
+      ag_valid = 1'b1;
+      ag_data  = sil_data;
+      ag_strb  = sil_strb;
+      ag_first = sil_first;
+      ag_last  = sil_last;
+      ag_lead  = sil_lead;
+      ag_trail = sil_trail;
+      ag_o     = sil_o;
+    end else begin
+      ag_valid = sd_valid && !md_head.elem && !md_head.seg && sil_empty;
+      ag_data  = DLEN'(sd_head_data);
+      ag_strb  = a_strb;
+      ag_first = md_head.first;
+      ag_last  = md_head.last;
+      ag_lead  = md_head.lead;
+      ag_trail = md_head.trail;
+      ag_o     = md_head.o;
+    end
+  end
+
   // The trailing beat takes the cycle after the store's last EG.
   always_comb begin
     if (trail_pend_r) begin
@@ -416,12 +543,12 @@ module pip_lsu_st
       a_o         = trail_o_r;
       a_emit      = 1'b1;
     end else begin
-      a_cur       = DLEN'(sd_head_data);
-      a_cur_strb  = a_strb;
-      a_prev      = md_head.first ? '0 : prev_r;
-      a_prev_strb = md_head.first ? '0 : prev_strb_r;
-      a_o         = md_head.o;
-      a_emit      = (md_head.o == '0) || !md_head.first || !md_head.lead;
+      a_cur       = ag_data;
+      a_cur_strb  = ag_strb;
+      a_prev      = ag_first ? '0 : prev_r;
+      a_prev_strb = ag_first ? '0 : prev_strb_r;
+      a_o         = ag_o;
+      a_emit      = (ag_o == '0) || !ag_first || !ag_lead;
     end
     a_sh      = (LG_DB + 1)'(DB) - (LG_DB + 1)'(a_o);
     pair      = {a_cur, a_prev};
@@ -435,8 +562,9 @@ module pip_lsu_st
     end
   end
 
-  assign a_fire     = (trail_pend_r || (sd_valid && !md_head.elem)) && !wq_full;
-  assign sd_pop     = (a_fire && !trail_pend_r) || i_sd_pop;
+  assign a_fire     = (trail_pend_r || ag_valid) && !wq_full;
+  assign sil_take   = a_fire && !trail_pend_r && sil_valid;
+  assign sd_pop     = (a_fire && !trail_pend_r && !sil_valid) || i_sd_pop || sil_in_take;
 
   // Element stores: the splitter pushes only when the span aligner cannot.
   assign o_sd_valid = sd_valid && md_head.elem && !trail_pend_r;
@@ -448,15 +576,15 @@ module pip_lsu_st
     if (!i_rst_n) begin
       trail_pend_r <= 1'b0;
     end else if (a_fire) begin
-      trail_pend_r <= !trail_pend_r && md_head.last && md_head.trail;
+      trail_pend_r <= !trail_pend_r && ag_last && ag_trail;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (sd_pop) begin
+    if (a_fire && !trail_pend_r) begin
       prev_r      <= a_cur;
       prev_strb_r <= a_cur_strb;
-      trail_o_r   <= md_head.o;
+      trail_o_r   <= ag_o;
     end
   end
 

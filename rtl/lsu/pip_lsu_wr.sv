@@ -221,8 +221,9 @@ module pip_lsu_wr
 
   assign sn = i_snap[bq_head.idx];
   assign sp = i_span[bq_head.idx];
-  assign vsb = IMG_W'(bq_head.vstart) << sn.eew;
-  assign vlb = IMG_W'(bq_head.vl) << sn.eew;
+  // Image bytes of the body: a segment store moves NF fields per element.
+  assign vsb = nf_mul(IMG_W'(bq_head.vstart), sn.nf) << sn.eew;
+  assign vlb = nf_mul(IMG_W'(bq_head.vl), sn.nf) << sn.eew;
   assign body = bq_head.vstart < bq_head.vl;
   assign s_end = WIN_W'(sp.s_lo) + WIN_W'(vlb - vsb) - 1'b1;
   assign cur = fresh_r ? BEAT_W'(sp.s_lo >> LG_DB) : cur_r;

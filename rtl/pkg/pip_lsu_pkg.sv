@@ -37,6 +37,7 @@ package pip_lsu_pkg;
     logic             fof;       // vle<eew>ff.v: a fault at element k > 0 trims vl to k
     logic             elem;      // element access (strided, indexed): one narrow transfer each
     logic             ix;        // indexed access: element addresses base + zext(index)
+    logic [2:0]       nf;        // fields of a segment access minus one (0: one field)
     logic [4:0]       ix_reg;    // index register group (vs2)
     logic [1:0]       ix_eew;    // log2 index element bytes
     logic [XLEN-1:0]  stride;    // byte stride of a strided access (opb)
@@ -45,8 +46,8 @@ package pip_lsu_pkg;
     logic [XLEN-1:0]  base;
     pip_vl_t          vstart;
     pip_vl_t          evl;
-    logic [IMG_W-1:0] ofs_s;     // vstart << eew
-    logic [IMG_W-1:0] ofs_e;     // (evl << eew) - 1
+    logic [IMG_W-1:0] ofs_s;     // (vstart * (nf + 1)) << eew
+    logic [IMG_W-1:0] ofs_e;     // ((evl * (nf + 1)) << eew) - 1
     logic             empty;     // vstart >= evl: nothing accessed
   } lsu_snap_t;
 
@@ -155,6 +156,38 @@ package pip_lsu_pkg;
     logic                        nobeat;    // instruction without beats (carries only last_ins)
     logic                        last_ins;  // last descriptor of the instruction
   } lsu_wdesc_t;
+
+  // x * (nf + 1) for the field count of a segment access: a shift-and-add of at most four
+  // terms (no multiplier).
+  function automatic logic [IMG_W-1:0] nf_mul(logic [IMG_W-1:0] x, logic [2:0] nf);
+    logic [IMG_W-1:0] r;
+    r = x;
+    if (nf[0]) r = r + x;
+    if (nf[1]) r = r + (x << 1);
+    if (nf[2]) r = r + (x << 2);
+    return r;
+  endfunction
+
+  // floor(q / (nf + 1)) for q < 4096 (segments in the bytes left on a page): shifts for the
+  // power-of-two field counts, a multiplication by a constant reciprocal for 3, 5, 6 and 7
+  // (exact for every q below 4104). No divider.
+  function automatic logic [PAGE_OFS_W:0] nf_div(logic [PAGE_OFS_W:0] q, logic [2:0] nf);
+    /* verilator lint_off UNUSEDSIGNAL */  // the product's top bits are zero for q < 4104
+    logic [PAGE_OFS_W+14:0] p;
+    /* verilator lint_on UNUSEDSIGNAL */
+    p = '0;
+    case (nf)
+      3'd0: return q;
+      3'd1: return q >> 1;
+      3'd2: p = ((PAGE_OFS_W + 15)'(q) * (PAGE_OFS_W + 15)'(2731)) >> 13;
+      3'd3: return q >> 2;
+      3'd4: p = ((PAGE_OFS_W + 15)'(q) * (PAGE_OFS_W + 15)'(3277)) >> 14;
+      3'd5: p = ((PAGE_OFS_W + 15)'(q >> 1) * (PAGE_OFS_W + 15)'(2731)) >> 13;
+      3'd6: p = ((PAGE_OFS_W + 15)'(q) * (PAGE_OFS_W + 15)'(2341)) >> 14;
+      default: return q >> 3;
+    endcase
+    return p[PAGE_OFS_W:0];
+  endfunction
 
   // Age distance of pointer a from pointer b in the LIQ (0 .. LIQ_DEPTH).
   function automatic liq_ptr_t liq_dist(liq_ptr_t a, liq_ptr_t b);
