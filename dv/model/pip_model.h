@@ -25,7 +25,7 @@ struct Config {
   unsigned axi_bytes = 32;   // AXI data width in bytes: granularity of errored read beats
   // Instruction classes treated as legal (bit n: class n, InsnClass). Default: every class.
   // Set the decoder's built set to mirror a release step of the RTL.
-  uint32_t built_classes = 0xffff;
+  uint32_t built_classes = 0x3ffff;
 };
 
 // Instruction classes of the decoder's built set (doc/units/dec.rst, "Built classes").
@@ -33,7 +33,8 @@ enum InsnClass : uint8_t {
   CLASS_ARITH0 = 0, CLASS_ARITH1 = 1, CLASS_ARITH2 = 2, CLASS_PERM = 3, CLASS_LD_UNIT = 4,
   CLASS_LD_FOF = 5, CLASS_LD_MASK = 6, CLASS_LD_WHOLE = 7, CLASS_LD_STRIDED = 8,
   CLASS_LD_INDEXED = 9, CLASS_ST_UNIT = 10, CLASS_ST_MASK = 11, CLASS_ST_WHOLE = 12,
-  CLASS_ST_STRIDED = 13, CLASS_ST_INDEXED = 14, CLASS_SEGMENT = 15
+  CLASS_ST_STRIDED = 13, CLASS_ST_INDEXED = 14, CLASS_SEGMENT = 15,
+  CLASS_SEG_STRIDED = 16, CLASS_SEG_INDEXED = 17
 };
 
 // ------------------------------------------------------------------------------------------

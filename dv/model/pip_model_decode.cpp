@@ -499,6 +499,8 @@ static uint8_t insn_class(const Decoded& d, unsigned nf) {
   }
   const bool st = d.mem_store;
   if (d.mem_mop == 0 && d.mem_umop == 0x08) return st ? CLASS_ST_WHOLE : CLASS_LD_WHOLE;
+  if (nf != 0 && d.mem_mop == 2) return CLASS_SEG_STRIDED;
+  if (nf != 0 && (d.mem_mop & 1)) return CLASS_SEG_INDEXED;
   if (nf != 0) return CLASS_SEGMENT;
   if (d.mem_mop == 2) return st ? CLASS_ST_STRIDED : CLASS_LD_STRIDED;
   if (d.mem_mop & 1) return st ? CLASS_ST_INDEXED : CLASS_LD_INDEXED;

@@ -227,7 +227,9 @@ module pip_dec_chk
       UNIT_PERM:   cls = CLS_PERM;
       default: begin
         if (i_dec.mem_nf != 3'd0 && !i_whole) begin
-          cls = CLS_SEGMENT;
+          if (i_dec.mem_mop == pip_isa_pkg::MOP_UNIT) cls = CLS_SEGMENT;
+          else if (i_dec.mem_mop == pip_isa_pkg::MOP_STRIDED) cls = CLS_SEG_STRIDED;
+          else cls = CLS_SEG_INDEXED;
         end else if (i_dec.mem_mop == pip_isa_pkg::MOP_UNIT) begin
           if (i_whole) cls = i_dec.mem_store ? CLS_ST_WHOLE : CLS_LD_WHOLE;
           else if (i_evl_mask) cls = i_dec.mem_store ? CLS_ST_MASK : CLS_LD_MASK;

@@ -496,7 +496,7 @@ package pip_pkg;
   // the unit for ARITH0 .. PERM, the access type for memory instructions. An instruction whose
   // class is not in CLS_BUILT is illegal; enabling a unit or an access type is one change to
   // CLS_BUILT. The test benches give the same set to the reference model.
-  localparam int unsigned CLS_W = 4;
+  localparam int unsigned CLS_W = 5;
   localparam logic [CLS_W-1:0] CLS_ARITH0 = CLS_W'(0);
   localparam logic [CLS_W-1:0] CLS_ARITH1 = CLS_W'(1);
   localparam logic [CLS_W-1:0] CLS_ARITH2 = CLS_W'(2);
@@ -512,14 +512,16 @@ package pip_pkg;
   localparam logic [CLS_W-1:0] CLS_ST_WHOLE = CLS_W'(12);
   localparam logic [CLS_W-1:0] CLS_ST_STRIDED = CLS_W'(13);
   localparam logic [CLS_W-1:0] CLS_ST_INDEXED = CLS_W'(14);
-  localparam logic [CLS_W-1:0] CLS_SEGMENT = CLS_W'(15);
-  localparam int unsigned NCLS = 16;
+  localparam logic [CLS_W-1:0] CLS_SEGMENT = CLS_W'(15);  // unit-stride (and fof) segments
+  localparam logic [CLS_W-1:0] CLS_SEG_STRIDED = CLS_W'(16);
+  localparam logic [CLS_W-1:0] CLS_SEG_INDEXED = CLS_W'(17);
+  localparam int unsigned NCLS = 18;
   localparam logic [NCLS-1:0] CLS_BUILT = (NCLS'(1) << CLS_ARITH0) | (NCLS'(1) << CLS_ARITH1) |
       (NCLS'(1) << CLS_ARITH2) | (NCLS'(1) << CLS_PERM) | (NCLS'(1) << CLS_LD_UNIT) |
       (NCLS'(1) << CLS_LD_FOF) | (NCLS'(1) << CLS_LD_MASK) | (NCLS'(1) << CLS_LD_WHOLE) |
       (NCLS'(1) << CLS_LD_STRIDED) | (NCLS'(1) << CLS_ST_UNIT) | (NCLS'(1) << CLS_ST_MASK) |
       (NCLS'(1) << CLS_ST_WHOLE) | (NCLS'(1) << CLS_ST_STRIDED) |
-      (NCLS'(1) << CLS_LD_INDEXED) | (NCLS'(1) << CLS_ST_INDEXED);
+      (NCLS'(1) << CLS_LD_INDEXED) | (NCLS'(1) << CLS_ST_INDEXED) | (NCLS'(1) << CLS_SEGMENT);
 
   // ---------------------------------------------------------------------------------------
   // Issue (scheduler to units): one payload, one valid per unit
