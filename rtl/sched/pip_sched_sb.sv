@@ -31,6 +31,11 @@ module pip_sched_sb
     input  logic                                                      i_ld_wr_vld,
     input  pip_word_t                                                 i_ld_wr_lo,
     input  pip_word_t                                                 i_ld_wr_hi,
+    // Segment access: word bits kept from a progress word (G - 1 of a field group), else
+    // all ones. Its EGs go in (EG, field) order: a pointer is set to the EG offset + 1 inside
+    // the first field group, so EG j of field 0 is seen written or read after its own
+    // progress, and the other field groups count as pending until the instruction is done.
+    input  pip_word_t                                                 i_ld_fg_mask,
     input  logic       [  NROLES-1:0]                                 i_ld_rd_vld,
     input  logic       [  NROLES-1:0]                                 i_ld_rd_ord,
     input  logic       [  NROLES-1:0][VRF_WORD_W-1:0]                 i_ld_rd_lo,
@@ -112,6 +117,7 @@ module pip_sched_sb
   logic      [SB_DEPTH-1:0][  NROLES-1:0][  W-1:0] rd_hi_r;
   logic      [SB_DEPTH-1:0][  NROLES-1:0][    W:0] rd_ptr_r;
   logic      [SB_DEPTH-1:0]                        v0_rd_r;
+  logic      [SB_DEPTH-1:0][       W-1:0]          fg_mask_r;
 
   // Next state
   pip_sbid_t                                       head_nxt;
@@ -136,10 +142,14 @@ module pip_sched_sb
   logic      [SB_DEPTH-1:0][    NWCH-1:0]          w_any;  // any write progress for the entry
   logic      [SB_DEPTH-1:0][    NWCH-1:0]          w_hit;  // write progress with a VRF write
   logic      [SB_DEPTH-1:0][       W-1:0]          w_word;
+  // The word a progress leaves the pointer after: a segment entry takes only the EG offset
+  // inside its field group from the progress word (fg_mask_r), the field-group bits from lo
+  logic      [SB_DEPTH-1:0][       W-1:0]          w_word_fg;
   logic      [SB_DEPTH-1:0]                        w_last;
   logic      [SB_DEPTH-1:0]                        w_adv;
   logic      [SB_DEPTH-1:0][  NROLES-1:0][NRQ-1:0] r_hit;
   logic      [SB_DEPTH-1:0][  NROLES-1:0][  W-1:0] r_word;
+  logic      [SB_DEPTH-1:0][  NROLES-1:0][  W-1:0] r_word_fg;
   logic      [SB_DEPTH-1:0][  NROLES-1:0]          r_adv;
 
   // -----------------------------------------------------------------------------------------
@@ -220,7 +230,8 @@ module pip_sched_sb
       w_adv[i] = (|w_hit[i]) && wr_vld_r[i] && (w_word[i] >= wr_lo_r[i]) &&
                  (w_word[i] <= wr_hi_r[i]);
       wr_ptr_en[i] = ld_oh[i] || w_adv[i];
-      wr_ptr_nxt[i] = ld_oh[i] ? {1'b0, i_ld_wr_lo} : ({1'b0, w_word[i]} + 1'b1);
+      w_word_fg[i] = (w_word[i] & fg_mask_r[i]) | (wr_lo_r[i] & ~fg_mask_r[i]);
+      wr_ptr_nxt[i] = ld_oh[i] ? {1'b0, i_ld_wr_lo} : ({1'b0, w_word_fg[i]} + 1'b1);
     end
   end
 
@@ -231,7 +242,8 @@ module pip_sched_sb
         r_adv[i][r] = (|r_hit[i][r]) && rd_vld_r[i][r] && rd_ord_r[i][r] &&
                       (r_word[i][r] >= rd_lo_r[i][r]) && (r_word[i][r] <= rd_hi_r[i][r]);
         rd_ptr_en[i][r] = ld_oh[i] || r_adv[i][r];
-        rd_ptr_nxt[i][r] = ld_oh[i] ? {1'b0, i_ld_rd_lo[r]} : ({1'b0, r_word[i][r]} + 1'b1);
+        r_word_fg[i][r] = (r_word[i][r] & fg_mask_r[i]) | (rd_lo_r[i][r] & ~fg_mask_r[i]);
+        rd_ptr_nxt[i][r] = ld_oh[i] ? {1'b0, i_ld_rd_lo[r]} : ({1'b0, r_word_fg[i][r]} + 1'b1);
       end
     end
   end
@@ -294,14 +306,15 @@ module pip_sched_sb
   always_ff @(posedge i_clk) begin
     for (int unsigned i = 0; i < SB_DEPTH; i++) begin
       if (ld_oh[i]) begin
-        wr_vld_r[i] <= i_ld_wr_vld;
-        wr_lo_r[i]  <= i_ld_wr_lo;
-        wr_hi_r[i]  <= i_ld_wr_hi;
-        rd_vld_r[i] <= i_ld_rd_vld;
-        rd_ord_r[i] <= i_ld_rd_ord;
-        rd_lo_r[i]  <= i_ld_rd_lo;
-        rd_hi_r[i]  <= i_ld_rd_hi;
-        v0_rd_r[i]  <= i_ld_v0_rd;
+        wr_vld_r[i]  <= i_ld_wr_vld;
+        wr_lo_r[i]   <= i_ld_wr_lo;
+        wr_hi_r[i]   <= i_ld_wr_hi;
+        rd_vld_r[i]  <= i_ld_rd_vld;
+        rd_ord_r[i]  <= i_ld_rd_ord;
+        rd_lo_r[i]   <= i_ld_rd_lo;
+        rd_hi_r[i]   <= i_ld_rd_hi;
+        v0_rd_r[i]   <= i_ld_v0_rd;
+        fg_mask_r[i] <= i_ld_fg_mask;
       end
     end
   end
@@ -345,10 +358,10 @@ module pip_sched_sb
   // through the live flags, which the requester's age row masks.
   assign o_wr_live_nxt    = wr_live_nxt;
   assign o_w_adv          = w_adv;
-  assign o_w_word         = w_word;
+  assign o_w_word         = w_word_fg;
   assign o_rd_live_nxt    = rd_live_nxt;
   assign o_r_adv          = r_adv;
-  assign o_r_word         = r_word;
+  assign o_r_word         = r_word_fg;
   assign o_v0_rd_live_nxt = v0_rd_live_nxt;
   assign o_v0_wr_live_nxt = v0_wr_live_nxt;
 
