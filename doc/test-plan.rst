@@ -171,7 +171,12 @@ re-synchronized from the AXI memory). Checked:
   bus-error address of :doc:`registers`, ``BUS_ADDR``: the physical address of the first byte of
   the instruction's first errored active body element, in element order) and its PC; an event
   for no such instruction is an error (events are matched to the oldest waiting instruction
-  with their PC);
+  with their PC). A store's errored element is one of an errored burst (a B response covers
+  the whole burst, :doc:`units/lsu`, "Errors"), which the model does not know: the AXI monitor
+  keeps every errored B response of a burst with a strobed byte (W beats to AWs in order, B to
+  the oldest write of its ID), and the expected response and address are those of the first
+  such response after the store's commit whose burst byte range holds an active body element
+  of the store (the model's element addresses): that response, and the first such element;
 - ``o_mem_idle`` never high while a vector memory instruction is in flight or an AXI or
   translation transaction is outstanding; ``o_quiesce_ack`` only after a request, with nothing in
   the IB, executing or outstanding; ``o_disp_ready`` low during a quiesce request;

@@ -767,7 +767,15 @@ Errors
   (beats and element reads are checked in order), a store its first errored B response that
   carries an errored element (B responses of different IDs may return in any order, so with
   two errored writes of one store the earlier response is reported, which need not hold the
-  lower element).
+  lower element). For a store the errored transfer is a whole burst (or element write): a B
+  response names no byte, so the LSU cannot know which bytes the slave refused, and ``addr`` is
+  the first active element of the first errored burst, which is its first strobed byte, whether
+  or not that element's own bytes are among the refused ones. This is the architecture's "first
+  errored element's byte address" at the granularity a write response has. The top-level
+  scoreboard checks it against the bursts that the AXI monitor sees: the first errored B
+  response after the store's commit whose burst byte range holds an active body element of the
+  store (the reference model's element addresses) gives the expected response and, as the
+  address, the first such element in element order.
 - **Load check** (``pip_lsu_lerr``): every errored beat or element read of the body is a
   candidate, taken at the aligner (the cycle after its release) while no check is in progress;
   the beat stream waits while a check runs. A masked load's candidate waits until v0 is final

@@ -78,6 +78,7 @@ class env;
     cov = new();
     sb = new(h, cfg, cov);
     sb.axi = axi;
+    sb.axi_mon = axi_mon;
     sb.xl = xl;
     sb.hooks = hooks;
     sreq_drv = new(hvif, cvif, cfg);

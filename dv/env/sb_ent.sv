@@ -26,6 +26,10 @@ class sb_ent;
   bit dup_idx;  // indexed store with duplicate element addresses
   longint unsigned b_reorder0;  // the AXI agent's reordered write responses at its commit
   longint unsigned first_rd[int];  // VRF word -> first operand read request (any requester)
+  // Store with a bus error in the model: physical address of each active body element it
+  // wrote (element order) and the element bytes, kept for its bus-error address check
+  longint unsigned st_elem[$];
+  int unsigned st_eb;
 
   function string sprint();
     return $sformatf(

@@ -9,7 +9,9 @@
 // - completions in order with partial, fflags, vxsat and the scalar result, after every
 //   word the model wrote;
 // - the LSU's bus-error events (probe into pip_ctrl): one per instruction that the model
-//   reports with a bus error, with its response, direction, address and PC;
+//   reports with a bus error, with its response, direction, address and PC; a store's
+//   address and response from the errored burst that the AXI monitor saw (a response covers
+//   the whole burst) and the model's active elements of that burst;
 // - dispatch tags, resolution order, memory idle, quiesce and the ordering handshake;
 // - at the end, the whole VRF and the final memory image against the model.
 // The linter's usage analysis does not follow class members that are read or written through
@@ -21,6 +23,7 @@ class scoreboard extends host_listener;
   int h;  // model
   env_cfg cfg;
   axi_slave axi;
+  axi_monitor axi_mon;
   xlate_agent xl;
   coverage cov;
   env_hooks hooks;
@@ -209,6 +212,16 @@ class scoreboard extends host_listener;
     if (pip_model_dpi_pkg::pip_model_res(h, seq, pip_model_dpi_pkg::RES_BUS_ERROR) != 0) begin
       n_buserr++;
       bus_exp.push_back(e);
+      if (e.is_store) begin
+        int unsigned n = int'(pip_model_dpi_pkg::pip_model_res(
+            h, seq, pip_model_dpi_pkg::RES_NUM_STORE_ELEMS
+        ));
+        e.st_eb =
+            int'(pip_model_dpi_pkg::pip_model_res(h, seq, pip_model_dpi_pkg::RES_STORE_ELEM_BYTES));
+        for (int unsigned i = 0; i < n; i++) begin
+          e.st_elem.push_back(pip_model_dpi_pkg::pip_model_res_store_elem(h, seq, int'(i)));
+        end
+      end
     end
     nw = int'(pip_model_dpi_pkg::pip_model_res(h, seq, pip_model_dpi_pkg::RES_NUM_WRITES));
     for (int i = 0; i < nw; i++) begin
@@ -541,7 +554,66 @@ class scoreboard extends host_listener;
   // at most BUS_GRACE cycles after its completion, with the model's response, direction and
   // address (the physical byte address of its first errored element, register map, BUS_ADDR)
   // and its PC; no other event may come. Events are matched by PC to the oldest such
-  // instruction still waiting.
+  // instruction still waiting. A store's event (LSU specification, "Errors": the first errored
+  // B response, in arrival order, of a burst that carries an errored element) is compared with
+  // the AXI monitor's errored write responses that came after the store's commit: the first
+  // whose burst byte range holds one of the store's active body elements (the model's) gives
+  // the response and, as the address, that first element in element order.
+  local function longint unsigned first_elem_in(sb_ent e, longint unsigned lo, longint unsigned hi);
+    foreach (e.st_elem[i]) begin
+      if (e.st_elem[i] <= hi && e.st_elem[i] + longint'(e.st_eb) - 1 >= lo) return e.st_elem[i];
+    end
+    return '1;
+  endfunction
+
+  // Errored write responses older than every committed instruction that is not complete, and
+  // than every bus-error event still expected, can belong to no event.
+  local function void prune_werr();
+    longint unsigned oldest = cyc;
+    foreach (ex[j]) if (ex[j].commit_cyc < oldest) oldest = ex[j].commit_cyc;
+    foreach (bus_exp[j]) if (bus_exp[j].commit_cyc < oldest) oldest = bus_exp[j].commit_cyc;
+    while (axi_mon.werr.size() != 0 && axi_mon.werr[0].cyc < oldest) axi_mon.werr.delete(0);
+  endfunction
+
+  local function void check_store_buserr(sb_ent e, pip_pkg::pip_buserr_t b);
+    int k = -1;
+    longint unsigned a = '1;
+    foreach (axi_mon.werr[j]) begin
+      if (axi_mon.werr[j].cyc < e.commit_cyc) continue;
+      a = first_elem_in(e, axi_mon.werr[j].lo, axi_mon.werr[j].hi);
+      if (a != '1) begin
+        k = j;
+        break;
+      end
+    end
+    if (k < 0) begin
+      tb_log::error($sformatf(
+                    "bus-error event of %s (address %h): no errored write response seen %s",
+                    e.sprint(),
+                    b.addr,
+                    "for a burst holding one of its active elements"
+                    ));
+      return;
+    end
+    if (longint'(b.addr) != a || b.resp != axi_mon.werr[k].resp || !b.write) begin
+      tb_log::error($sformatf(
+                    "bus-error event of %s: address %h response %0d write %0d, %s %h..%h: %h %0d 1",
+                    e.sprint(),
+                    b.addr,
+                    b.resp,
+                    b.write,
+                    "errored burst",
+                    axi_mon.werr[k].lo,
+                    axi_mon.werr[k].hi,
+                    a,
+                    axi_mon.werr[k].resp
+                    ));
+    end else begin
+      n_bus_ok++;
+    end
+    axi_mon.werr.delete(k);
+  endfunction
+
   function void on_buserr(pip_pkg::pip_buserr_t b);
     int i = -1;
     sb_ent e;
@@ -569,6 +641,11 @@ class scoreboard extends host_listener;
     e = bus_exp[i];
     bus_exp.delete(i);
     s = e.seq;
+    if (e.is_store) begin
+      check_store_buserr(e, b);
+      prune_werr();
+      return;
+    end
     if (longint'(b.addr) != pip_model_dpi_pkg::pip_model_res(
             h, s, pip_model_dpi_pkg::RES_BUS_ERROR_ADDR
         ) || longint'(b.resp) != pip_model_dpi_pkg::pip_model_res(

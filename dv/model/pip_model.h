@@ -179,6 +179,12 @@ struct Result {
   bool bus_error_write = false;
   uint8_t bus_error_resp = RESP_OKAY;
   uint64_t bus_error_addr = 0;  // physical address of the first errored element (its byte 0)
+  // Stores: the physical address of byte 0 of every active body element written (executed
+  // before any trap), in element order, and the element size in bytes. A bus response covers
+  // a whole burst, so the bench forms a store's bus-error address from these and the errored
+  // burst's byte range; bus_error_addr above counts only the element's own bytes.
+  std::vector<uint64_t> st_elem_pa;
+  unsigned st_elem_bytes = 0;
   std::vector<EgWrite> writes;  // EG words written, in increasing (reg, eg) order
 };
 

@@ -218,8 +218,17 @@ unsigned long long pip_model_res(int h, unsigned long long seq, int field) {
     case 13: return r->bus_error_resp;
     case 14: return r->bus_error_addr;
     case 15: return r->writes.size();
+    case 16: return r->st_elem_pa.size();
+    case 17: return r->st_elem_bytes;
     default: return 0;
   }
+}
+
+// Store seq: physical address of byte 0 of its i-th active body element (element order).
+unsigned long long pip_model_res_store_elem(int h, unsigned long long seq, int i) {
+  const Result* r = res(h, seq);
+  if (!r || i < 0 || (size_t)i >= r->st_elem_pa.size()) return ~0ull;
+  return r->st_elem_pa[i];
 }
 
 int pip_model_res_write_reg(int h, unsigned long long seq, int i) {

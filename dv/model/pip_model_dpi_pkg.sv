@@ -35,7 +35,9 @@ package pip_model_dpi_pkg;
     RES_BUS_ERROR_WRITE = 12,
     RES_BUS_ERROR_RESP = 13,
     RES_BUS_ERROR_ADDR = 14,
-    RES_NUM_WRITES = 15
+    RES_NUM_WRITES = 15,
+    RES_NUM_STORE_ELEMS = 16,  // active body elements a store wrote (pip_model_res_store_elem)
+    RES_STORE_ELEM_BYTES = 17
   } pip_model_res_e;
 
   // Decode fields (pip_model_dec), in the order of pip_pkg::pip_dec_t
@@ -184,6 +186,12 @@ package pip_model_dpi_pkg;
     input int h,
     input longint unsigned seq,
     input int field
+  );
+  // Store seq: physical address of byte 0 of its i-th active body element (element order).
+  import "DPI-C" function longint unsigned pip_model_res_store_elem(
+    input int h,
+    input longint unsigned seq,
+    input int i
   );
   import "DPI-C" function int pip_model_res_write_reg(
     input int h,

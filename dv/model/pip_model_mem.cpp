@@ -79,6 +79,8 @@ void Exec::run_mem() {
       const unsigned reg = d.vd + f * nregs;
       if (st) {
         const uint64_t v = vget(reg, i, eb);
+        r.st_elem_pa.push_back(m.translate(addr));
+        r.st_elem_bytes = eb;
         for (unsigned b = 0; b < eb; b++) {
           const uint64_t pa = m.translate(addr + b);
           const int e = m.bus_error_at(pa, false);

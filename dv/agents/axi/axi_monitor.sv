@@ -5,12 +5,37 @@
 // AxLOCK = 0, AxQOS = 0, AxPROT data and non-secure, AxCACHE from the page attributes;
 // RREADY and BREADY always high; an ARID is not reused while a read of that ID is
 // outstanding (each read-table entry owns one ID).
+// Write responses: W beats belong to the AWs in order (a W beat may precede its AW) and a B
+// response of ID x to the oldest outstanding write of ID x whose beats have all been sent
+// (AXI4 specification, A5.3). Every errored response (SLVERR, DECERR) of a burst with a
+// strobed byte is kept in werr, in arrival order, with the burst's byte range and its first
+// strobed byte, for the scoreboard's bus-error address check; a response of no outstanding
+// write is an error.
 // The linter's usage analysis does not follow class members that are read or written through
 // object handles, nor arguments of pure virtual methods: its unused/undriven warnings are
 // waived for this class.
 /* verilator lint_off UNUSEDSIGNAL */
 /* verilator lint_off UNDRIVEN */
 class axi_monitor;
+  localparam longint unsigned STRB = longint'(pip_pkg::AXI_STRB_W);
+  typedef struct {
+    logic [pip_pkg::AXI_ID_W-1:0] id;
+    longint unsigned              lo;          // AWADDR
+    longint unsigned              hi;          // last byte of the last beat
+    longint unsigned              beat_addr;   // address of the next beat (aligned after beat 0)
+    longint unsigned              nbytes;      // bytes per beat (AWSIZE)
+    int unsigned                  beats_left;
+    bit                           strb_any;
+    longint unsigned              first_strb;  // address of the first strobed byte
+  } wr_burst_t;
+  typedef struct {
+    longint unsigned lo;
+    longint unsigned hi;
+    longint unsigned first_strb;
+    logic [1:0]      resp;
+    longint unsigned cyc;         // clock cycle of the B handshake
+  } werr_t;
+
   virtual tb_axi_if vif;
   virtual tb_clk_if cvif;
   xlate_table tbl;
@@ -27,6 +52,9 @@ class axi_monitor;
   logic [pip_cfg_pkg::AXI_DATA_W+pip_pkg::AXI_STRB_W:0] p_w;
   int unsigned rd_id_cnt[int unsigned];
   longint unsigned r_busy;
+  wr_burst_t wr_q[$];  // accepted AWs until their B response, in AW order
+  logic [pip_pkg::AXI_STRB_W-1:0] w_early[$];  // strobes of W beats ahead of their AW
+  werr_t werr[$];  // errored write responses with a strobed byte, in arrival order
 
   function new(virtual tb_axi_if v, virtual tb_clk_if c, xlate_table t);
     vif  = v;
@@ -64,6 +92,44 @@ class axi_monitor;
     p_awvalid = 0;
     p_wvalid  = 0;
     rd_id_cnt.delete();
+    wr_q.delete();
+    w_early.delete();
+    werr.delete();
+  endfunction
+
+  // W beat with strobes st into the oldest AW whose beats are not all sent; false if none.
+  local function bit attach_w(logic [pip_pkg::AXI_STRB_W-1:0] st);
+    foreach (wr_q[i]) begin
+      if (wr_q[i].beats_left == 0) continue;
+      if (!wr_q[i].strb_any && st != 0) begin
+        int unsigned j = 0;
+        while (!st[j]) j++;
+        wr_q[i].strb_any   = 1;
+        wr_q[i].first_strb = (wr_q[i].beat_addr & ~(STRB - 1)) + longint'(j);
+      end
+      wr_q[i].beat_addr = (wr_q[i].beat_addr & ~(wr_q[i].nbytes - 1)) + wr_q[i].nbytes;
+      wr_q[i].beats_left--;
+      return 1;
+    end
+    return 0;
+  endfunction
+
+  local function void write_resp(logic [pip_pkg::AXI_ID_W-1:0] id, logic [1:0] resp);
+    foreach (wr_q[i]) begin
+      if (wr_q[i].id != id || wr_q[i].beats_left != 0) continue;
+      if (resp != 2'b00 && wr_q[i].strb_any) begin
+        werr_t r;
+        r.lo         = wr_q[i].lo;
+        r.hi         = wr_q[i].hi;
+        r.first_strb = wr_q[i].first_strb;
+        r.resp       = resp;
+        r.cyc        = cvif.cycle;
+        werr.push_back(r);
+      end
+      wr_q.delete(i);
+      return;
+    end
+    tb_log::error($sformatf("axi: B response of ID %0d with no outstanding write of it", id));
   endfunction
 
   function void sample ();
@@ -116,9 +182,24 @@ class axi_monitor;
       rd_id_cnt[id] = rd_id_cnt.exists(id) ? rd_id_cnt[id] + 1 : 1;
     end
     if (vif.awvalid && vif.awready) begin
+      wr_burst_t b;
       check_addr("write", vif.awaddr, vif.awlen, vif.awsize, vif.awburst, vif.awlock, vif.awcache,
                  vif.awprot, vif.awqos);
+      b.id         = vif.awid;
+      b.lo         = longint'(vif.awaddr);
+      b.nbytes     = 64'd1 << vif.awsize;
+      b.hi         = (b.lo & ~(b.nbytes - 1)) + (longint'(vif.awlen) + 1) * b.nbytes - 1;
+      b.beat_addr  = b.lo;
+      b.beats_left = int'(vif.awlen) + 1;
+      b.strb_any   = 0;
+      b.first_strb = 0;
+      wr_q.push_back(b);
+      while (w_early.size() != 0 && attach_w(w_early[0])) void'(w_early.pop_front());
     end
+    if (vif.wvalid && vif.wready) begin
+      if (w_early.size() != 0 || !attach_w(vif.wstrb)) w_early.push_back(vif.wstrb);
+    end
+    if (vif.bvalid && vif.bready) write_resp(vif.bid, vif.bresp);
     if (vif.rvalid && vif.rready) begin
       int unsigned id = int'(vif.rid);
       r_busy++;
