@@ -1682,7 +1682,10 @@ and from the rules of the specification (bursts, byte enables, ordering), never 
   live loads outstanding; the translation agent checks ``XLATE_OUTSTANDING``;
 - bus errors: one event per instruction at most, for a committed instruction (PC), with the
   address and response of one of its errored beats or write bursts; a model-reported bus error
-  must be reported, with the model's first errored beat for an unmasked load; none for a store
+  must be reported within the LSU specification's bound ("Errors"): a store's within 4 cycles
+  of its last token, a load's within DB + 3 cycles of the later of its last token and, for a
+  masked load, its first cycle as the scoreboard head (the check may end after the load's
+  completion), with the model's first errored beat for an unmasked load; none for a store
   or an unmasked load the model calls clean (a masked load may report a beat that holds only
   inactive elements, as the unit-stride access reads whole beats);
 - ordering handshake: ``o_ord_ready`` only while no memory instruction at or older than T lacks

@@ -2,19 +2,32 @@
 // a committed memory instruction by its PC, with write = store, and for a store the AWADDR
 // and response of one of its bursts that the slave answered with an error, for a load the
 // physical address of one of its errored beats and that beat's response. At most one event
-// per instruction. A few cycles after the instruction's last token: if the reference model
-// reports a bus error (an active element's byte hit an error range) the event must have come;
-// an unmasked load reports the model's first errored beat (an element load: the physical
-// address of the model's first errored element); a store or an unmasked load without a model
-// error must not report one (a masked load may, for a beat holding only inactive elements,
-// which the unit-stride access still reads, or for an inactive element of an idempotent page,
-// which the strided access still reads). An element load's event names one of its element
-// reads.
+// per instruction. The event may follow the instruction's last token: a store's comes two
+// cycles after its B response (three with a read event in the same cycle), which precedes the
+// store's completion; a load check ends at most DB + 2 cycles after v0 is final (an unmasked
+// load: the errored beat's aligner cycle, which precedes its last token; a masked load: also
+// not before the load is the scoreboard head), and o_buserr shows it one cycle later. So the
+// final check of a store is due 4 cycles after its last token, of an unmasked load DB + 3,
+// and of a masked load DB + 3 after the later of its last token and its first cycle as head
+// (its retirement, if the head was not seen). An event is matched, by PC, to a memory
+// instruction still in the bench or to one whose final check is pending. At that check: if
+// the reference model reports a bus error (an active element's byte hit an error range) the
+// event must have come; an unmasked load reports the model's first errored beat (an element
+// load: the physical address of the model's first errored element); a store or an unmasked
+// load without a model error must not report one (a masked load may, for a beat holding only
+// inactive elements, which the unit-stride access still reads, or for an inactive element of
+// an idempotent page, which the strided access still reads). An element load's event names
+// one of its element reads.
 class lsu_err;
   localparam longint unsigned DB = longint'(pip_pkg::DLEN_BYTES);
+  // Cycles from the later of the last token and v0 final to the last cycle in which a load's
+  // event may show (DB + 2 for the check, one for the event register).
+  localparam longint unsigned LD_EVT_BOUND = DB + 3;
+  localparam longint unsigned ST_EVT_BOUND = 4;
   typedef struct {
     lsu_ent          x;
     longint unsigned due;
+    bit              wait_head;  // masked load: due counts from its first cycle as head
   } chk_t;
 
   lsu_ctx ctx;
@@ -30,15 +43,35 @@ class lsu_err;
 
   function void at_done(lsu_ent x);
     chk_t c;
-    c.x   = x;
-    c.due = ctx.cyc + 4;
+    c.x         = x;
+    c.wait_head = !x.store && !x.vm;
+    c.due       = ctx.cyc + (x.store ? ST_EVT_BOUND : LD_EVT_BOUND);
     chk.push_back(c);
+  endfunction
+
+  // A masked load's bound starts when it is the oldest executing instruction (i_sb_head names
+  // it) or, at the latest, when it retires.
+  local function void track_head();
+    foreach (chk[i]) begin
+      if (!chk[i].wait_head) continue;
+      if (chk[i].x.retired || ctx.vif.sb_head == chk[i].x.sb_id) begin
+        chk[i].wait_head = 0;
+        if (ctx.cyc + LD_EVT_BOUND > chk[i].due) chk[i].due = ctx.cyc + LD_EVT_BOUND;
+      end
+    end
   endfunction
 
   function void sample ();
     pip_pkg::pip_buserr_t b = ctx.vif.buserr;
     if (b.valid) event_seen(b);
-    while (chk.size() != 0 && chk[0].due <= ctx.cyc) final_check(chk.pop_front().x);
+    track_head();
+    for (int i = 0; i < chk.size(); i++) begin
+      if (!chk[i].wait_head && chk[i].due <= ctx.cyc) begin
+        final_check(chk[i].x);
+        chk.delete(i);
+        i--;
+      end
+    end
   endfunction
 
   local function void event_seen(pip_pkg::pip_buserr_t b);
@@ -56,6 +89,19 @@ class lsu_err;
         if (owns(m, a)) begin
           x = m;
           break;
+        end
+      end
+    end
+    // An instruction the bench no longer keeps whose final check is pending.
+    if (x == null) begin
+      foreach (chk[i]) begin
+        lsu_ent m = chk[i].x;
+        if (!m.killed && m.it.disp.pc == b.pc && !m.buserr_seen) begin
+          if (x == null) x = m;
+          if (owns(m, a)) begin
+            x = m;
+            break;
+          end
         end
       end
     end
