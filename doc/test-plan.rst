@@ -272,7 +272,12 @@ ctrl             the control block through the APB4 agent (:doc:`units/ctrl`, :d
                  instruction (the scoreboard then expects the corrupted result) and rewrites the
                  word afterwards; QUIESCE.REQ: ``o_disp_ready`` low and no dispatch for 60 cycles,
                  QUIESCE reads REQ and ACK, after the clear the held 6 instructions run and ACK
-                 reads 0
+                 reads 0; RD_LAT_HIST against the bench's own histogram of the AXI handshakes
+                 after the random program, after three phases of loads at slave latencies
+                 1..40, 100..300 and 1030..1100 (saturation), and after one phase per bucket
+                 with the latency fixed inside that bucket (6, 24, 48, 80, 112, 160, 224, 400
+                 cycles; three one-burst loads each, all of whose bursts must land in that
+                 bucket), so every bucket is reached by construction
 directed_fp      every ARITH1 and ARITH2 instruction once (93 in all: FP add/sub/rsub/mul, min/max,
                  sign injection, the eight fused forms, widening forms with .wv/.wf, compares,
                  vfclass, vfmerge, vfmv.v.f, vfmv.s.f, every conversion, vfrec7, vfrsqrt7, vfdiv,

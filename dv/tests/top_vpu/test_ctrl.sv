@@ -16,8 +16,11 @@
 // - RD_LAT_HIST[0..7] = the bench's own histogram (rd_lat_monitor, from the AXI handshakes the
 //   slave agent sees) after the random program and after three phases of unit-stride loads
 //   whose slave latency is drawn from 1..40, 100..300 and 1030..1100 cycles (the last one
-//   checks the saturation at 1023: a wrapping latency would land in a low bucket). Every
-//   bucket must have been reached, or the check could not run.
+//   checks the saturation at 1023: a wrapping latency would land in a low bucket), and after
+//   one phase per bucket that fixes the slave's latency in the middle of that bucket's range
+//   for three single-burst loads: every read burst of such a phase must land in its bucket
+//   (in the bench's histogram), so no bucket depends on the random latencies. Every bucket
+//   must have been reached, or the check could not run.
 // The linter's usage analysis does not follow class members that are read or written through
 // object handles, nor arguments of pure virtual methods: its unused/undriven warnings are
 // waived for this class.
@@ -257,6 +260,47 @@ class test_ctrl extends test_base;
     check_hist($sformatf("after %0d loads at latency %0d..%0d", n, lmin, lmax));
   endtask
 
+  // One phase per read-latency bucket: the slave's latency fixed inside the bucket, away from
+  // its bounds by more than the cycles that the phase's three one-burst loads can queue behind
+  // each other on R, so every burst lands in that bucket.
+  task automatic bucket_phases();
+    int unsigned lat[rd_lat_monitor::NBUCKETS] = '{6, 24, 48, 80, 112, 160, 224, 400};
+    int unsigned blocks = cfg.data_pages * 4096 / 512;
+    int unsigned vl = host_isa::vlmax(pip_isa_pkg::SEW_32, pip_isa_pkg::LMUL_1);
+    for (int unsigned b = 0; b < rd_lat_monitor::NBUCKETS; b++) begin
+      host_seq s = new();
+      longint unsigned c0 = lat_mon.counts[b];
+      longint unsigned n0 = lat_mon.n_samples;
+      for (int unsigned i = 0; i < 3; i++) begin
+        int unsigned blk = $urandom % blocks;
+        longint unsigned a = cfg.data_base + 512 * longint'(blk);
+        void'(s.add_vec(
+            "vle32",
+            host_isa::mem(
+                0, 0, 1, pip_isa_pkg::UMOP_UNIT, 10, host_isa::mem_width(4), 8 + int'(i)
+            ),
+            a,
+            pip_isa_pkg::SEW_32,
+            pip_isa_pkg::LMUL_1,
+            vl
+        ));
+      end
+      e.cfg.lat_min = lat[b];
+      e.cfg.lat_max = lat[b];
+      run_prog(s);
+      if (lat_mon.n_samples == n0 || lat_mon.counts[b] - c0 != lat_mon.n_samples - n0) begin
+        tb_log::error($sformatf(
+                      "bucket %0d phase (latency %0d): %0d of %0d bursts in the bucket",
+                      b,
+                      lat[b],
+                      lat_mon.counts[b] - c0,
+                      lat_mon.n_samples - n0
+                      ));
+      end
+      check_hist($sformatf("after the bucket %0d phase (latency %0d)", b, lat[b]));
+    end
+  endtask
+
   // ---- directed programs
   function logic [31:0] vmv(int vd, int vs2);  // vadd.vi vd, vs2, 0
     return host_isa::opv(6'b000000, pip_isa_pkg::F3_OPIVI, 1, vs2, 0, vd);
@@ -420,6 +464,7 @@ class test_ctrl extends test_base;
     lat_phase(1, 40, 12);
     lat_phase(100, 300, 10);
     lat_phase(1030, 1100, 4);
+    bucket_phases();
     if (lat_mon.buckets_hit() != rd_lat_monitor::NBUCKETS) begin
       tb_log::error($sformatf(
                     "read latencies reached %0d of %0d buckets: the histogram check is incomplete",
