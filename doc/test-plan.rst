@@ -316,13 +316,24 @@ rand_fof_flush   the host rule after a TRIM (younger instructions flushed and di
                  with the trimmed vl) under random flushes, a slow back-pressured MMU and faults
                  on 12 pages; fails when three or more trims happened and none had younger
                  instructions in flight that took the trimmed vl (any rand_elem test does)
-clkgate          per-lane clock gates: gating without a quiesce (architecture, "Control block,
-                 DFT, clocking, reset"; LANE_CG.EN clear): no lane clock edge in 200 cycles when
-                 idle after reset and after a program, lane 0 alone clocked under scalar requests
-                 only, every lane clocked under a random program (every result checked); gating
-                 while quiesced: gated edges counted per lane, dispatch held, VRF contents kept,
-                 scalar requests open lane 0 only. The gated-cycle counters of the control block
-                 are not read yet (their registers are not in :doc:`registers`)
+clkgate          lane and cluster-unit clock gates (:doc:`units/ctrl`, "Lane clock gates";
+                 :doc:`registers`, "Lane clock gating"), gated clocks counted by probes bound
+                 into ``pip_lane`` and ``pip_cluster_lane``: after reset LANE_CG reads EN = 0xFF
+                 and OFF = every lane; in idle phases (after reset and after programs, no
+                 quiesce) no lane or unit clock edge in 200 cycles and OFF = every lane; scalar
+                 requests only: lane 0 clocked, no other lane or unit; a random program with
+                 multiply, divide and FP work: every lane clocked, every result checked; every
+                 cycle: a lane is clocked in the cycle after a dispatch offer, an offer to the
+                 gated idle block is accepted at once (outside a quiesce), no unit of a gated
+                 lane is clocked; LANE_CG.EN with random bits cleared: those lanes clocked in
+                 every idle cycle, the others gated, OFF matching; two quiesce rounds: every lane
+                 gated while quiesced with nothing offered, scalar requests open lane 0 alone,
+                 an offered program opens the lanes but is not dispatched, and after the release
+                 it stores every register (VRF kept); a random pin quiesce under traffic with
+                 scalar requests; CG_LANE_GATED and CG_UNIT_GATED after every phase: their
+                 increase since a first read equals the bench's count of gated lane and unit
+                 cycles over the same cycles (each read's access cycle minus 2); INSN_RETIRED,
+                 EG_WRITES and RD_LAT_HIST at the end
 trace_<program>  Spike traces of every program of dv/tests/cases (``make traces`` first): the
                  kernels fir, fir32, conv, matrix, fft, fft32, sigconv, variance and the programs
                  ldst_unit, ldst_fof, ldst_stride_index, int_arith, fp_arith, perm; every VRF write
@@ -579,9 +590,10 @@ Not covered at the top level yet
   host's and is not modelled. The benchmarks are measured at Edge-DSP only.
 - Control block: the stall counters, CNT_CTRL, counter wrap, the bus-error log registers
   (BUS_LOG, BUS_ADDR, BUS_PC: the scoreboard compares the LSU's events that feed them, not the
-  registers), the gated-cycle counters of the clock gates, APB write strobes; MBIST and the scan enable (tied off by the harness). The read-latency histogram is
-  checked by ``ctrl`` against the bench's own count of AXI handshakes, LANE_CG by
-  ``clkgate``, ECC injection under traffic by ``perm_ecc``. The
+  registers), APB write strobes; MBIST and the scan enable (tied off by the harness). The
+  read-latency histogram is checked by ``ctrl`` against the bench's own count of AXI
+  handshakes, LANE_CG and the gated-cycle counters by ``clkgate`` against the clock probes' count
+  of gated cycles, ECC injection under traffic by ``perm_ecc``. The
   bank-conflict counter is checked only by ``bench_bank`` (single streams, against the
   probe's count).
 - Bus errors are placed on address ranges chosen at random at the start of a test, not drawn

@@ -16,6 +16,7 @@ dv/tb/tb_vrf_probe.sv
 dv/tb/tb_bus_probe.sv
 dv/tests/top_vpu/tb_lane_clk_pkg.sv
 dv/tests/top_vpu/tb_lane_clk_probe.sv
+dv/tests/top_vpu/tb_unit_clk_probe.sv
 -f rtl/top/pip_top_checker.f
 dv/tb/tb_harness.sv
 dv/env/tb_log.sv
