@@ -334,6 +334,13 @@ clkgate          lane and cluster-unit clock gates (:doc:`units/ctrl`, "Lane clo
                  increase since a first read equals the bench's count of gated lane and unit
                  cycles over the same cycles (each read's access cycle minus 2); INSN_RETIRED,
                  EG_WRITES and RD_LAT_HIST at the end
+cover            stimulus for the cover points: every VALU and cluster table row of the random
+                 generator in each form at every legal SEW and LMUL, masking and vstart != 0
+                 alternating (host_cover_seq); every scalar-port operation in both formats and
+                 every rounding mode; then 300 random instructions, mostly indexed, strided and
+                 fault-only-first accesses and permutes, with vstart != 0 in 40 % of them
+rand_index_lmul  indexed loads and stores (60 % of 500 instructions) at every SEW and LMUL, a
+                 third with vstart != 0 (cover points of indexed accesses with LMUL and vstart)
 trace_<program>  Spike traces of every program of dv/tests/cases (``make traces`` first): the
                  kernels fir, fir32, conv, matrix, fft, fft32, sigconv, variance and the programs
                  ldst_unit, ldst_fof, ldst_stride_index, int_arith, fp_arith, perm; every VRF write
@@ -721,11 +728,20 @@ wb         100.0 % (136 / 136)    100.0 % (37 / 37)      pass
 total      99.0 % (6,063 / 6,127) 98.1 % (2,575 / 2,626) pass
 ========== ====================== ====================== ===========
 
-Cover points at Sensor-Hub: 2,757 of 3,265 bins hit (84.4 %); the 508 others are listed
-below (0 neither hit nor listed). Every bin of every single coverpoint is hit; the misses are
-cross bins. ``rtl/pkg`` has no point that simulation reaches (its functions compute
-elaboration constants). Edge-DSP was not measured: its top-level build did not run in the time
-available, so no Edge-DSP figure exists yet.
+Cover points at Sensor-Hub (``python3 dv/coverage/cov_report.py --config sensor_hub --no-run``
+on the data of the 50 top-level tests of ``tests.list`` at Sensor-Hub, the trace tests included
+after ``make traces``, all passing; the data of the unit benches was not there, so the line and
+branch figures of that report, 98.5 % of lines and 97.6 % of branches in total, come from the
+top level alone and the table above is the earlier, fuller run): 2,855 of 3,265 bins hit
+(87.4 %); the 410 others are listed below, each a combination that cannot happen (0 neither hit
+nor listed). The bins that only chance reached before (legal combinations of ARITH1 and
+ARITH2 operations with LMUL, masking and vstart, of scalar-port operations with format and
+rounding mode, indexed accesses with LMUL and vstart) are reached by ``cover`` and
+``rand_index_lmul`` by construction or by their knobs. Every bin of every single coverpoint is
+hit; the misses are cross bins. ``rtl/pkg`` has no point that simulation reaches (its functions
+compute elaboration constants). In that run ``cover`` walked its tables at VLMAX (4,856
+instructions); its vl is now 2 to 16 elements, which the crosses do not count. Edge-DSP was not
+measured.
 
 What the figures count: Verilator's line coverage instruments procedural blocks and the arms
 of conditional operators; a continuous assignment without a conditional operator has no point
@@ -841,36 +857,6 @@ Cover-point bins not hit
   vmsbf/vmsif/vmsof and viota with vstart != 0: illegal.
 - ``*/cg_sreq.x_op_fmt.op[{21..28}]_x_auto_1`` -- M operations have no FP format (the host
   sends 0).
-- ``sensor_hub/cg_insn.x_op_masked.a2[{16..17}]_x_auto_*`` -- legal (masked vfwnmacc, unmasked
-  vfwmsac); no test draws it at Sensor-Hub.
-- ``sensor_hub/cg_insn.x_op_masked.a2[48]_x_auto_1`` -- legal (masked vfncvt.xu.f.w); not drawn.
-- ``sensor_hub/cg_insn.x_op_masked.a2[{52..54}]_x_auto_1`` -- legal (masked narrowing
-  conversions to FP); not drawn.
-- ``sensor_hub/cg_insn.x_op_vstart.a1[{4..5}]_x_auto_1`` -- legal (vwmul, vwmulu with vstart
-  != 0); not drawn.
-- ``sensor_hub/cg_insn.x_op_vstart.a1[20]_x_auto_1`` -- legal (vfdiv with vstart != 0); not
-  drawn.
-- ``sensor_hub/cg_insn.x_op_vstart.a2[*]_x_auto_1`` -- legal (ARITH2 operations with vstart !=
-  0: 21 of the 56 at Sensor-Hub); not drawn.
-- ``sensor_hub/cg_insn.x_op_vstart.mem[9]_x_auto_1`` -- legal (indexed-unordered store with
-  vstart != 0); not drawn.
-- ``sensor_hub/cg_insn.x_op_vstart.perm[32]_x_auto_1`` -- vfmv.f.s with vstart != 0; not
-  drawn.
-- ``sensor_hub/cg_insn.x_op_lmul.valu[47]_x_l[4]`` -- legal (vmnand ignores LMUL); not drawn
-  at LMUL 1/8.
-- ``sensor_hub/cg_insn.x_op_lmul.a1[{5..6}]_x_l[*]`` -- legal (vwmulu at LMUL 1/8, vwmulsu at
-  LMUL 1/2); not drawn.
-- ``sensor_hub/cg_insn.x_op_lmul.a1[9]_x_l[5]`` -- legal (vmadd at LMUL 1/4); not drawn.
-- ``sensor_hub/cg_insn.x_op_lmul.a1[{11..14}]_x_l[*]`` -- legal (widening multiply-adds at LMUL
-  4, 1/8, 1/4 or 1/2); not drawn.
-- ``sensor_hub/cg_insn.x_op_lmul.a2[{16..17}]_x_l[*]`` -- legal (vfwnmacc, vfwmsac at LMUL 2, 4
-  or 1/2); not drawn.
-- ``sensor_hub/cg_insn.x_op_lmul.a2[{42..53}]_x_l[*]`` -- legal (widening and narrowing
-  conversions at LMUL 2, 4 or 1/2, and at SEW 16 with LMUL 1/4); not drawn.
-- ``sensor_hub/cg_sreq.x_op_fmt.op[15]_x_auto_1`` -- legal (scalar flt.d); not drawn.
-- ``sensor_hub/cg_sreq.x_op_rm.op[*]_x_rm[*]`` -- legal (39 of the 145 operation x rounding
-  mode pairs); not drawn at Sensor-Hub by these seeds.
-
 
 Boundary assertions
 -------------------

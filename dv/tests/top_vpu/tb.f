@@ -25,6 +25,7 @@ dv/agents/host/host_item.sv
 dv/agents/host/host_isa.sv
 dv/agents/host/host_seq.sv
 dv/agents/host/host_rand_seq.sv
+dv/agents/host/host_cover_seq.sv
 dv/agents/host/host_trace_seq.sv
 dv/agents/host/host_hooks.sv
 dv/agents/host/host_listener.sv
@@ -55,6 +56,7 @@ dv/tests/top_vpu/test_directed.sv
 dv/tests/top_vpu/rd_lat_monitor.sv
 dv/tests/top_vpu/test_ctrl.sv
 dv/tests/top_vpu/test_clkgate.sv
+dv/tests/top_vpu/test_cover.sv
 dv/tests/top_vpu/test_trace.sv
 dv/tests/top_vpu/test_bench.sv
 dv/tests/top_vpu/test_bench_vadd.sv

@@ -24,6 +24,7 @@ class test_factory;
     test_bench_red    t_bred;
     test_bench_stride t_bstride;
     test_bench_index  t_bindex;
+    test_cover        t_cover;
     case (name)
       "directed": begin
         t_dir = new();
@@ -40,6 +41,10 @@ class test_factory;
       "clkgate": begin
         t_clkgate = new();
         return t_clkgate;
+      end
+      "cover": begin
+        t_cover = new();
+        return t_cover;
       end
       "trace": begin
         t_trace = new();
