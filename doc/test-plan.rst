@@ -171,7 +171,12 @@ re-synchronized from the AXI memory). Checked:
   bus-error address of :doc:`registers`, ``BUS_ADDR``: the physical address of the first byte of
   the instruction's first errored active body element, in element order) and its PC; an event
   for no such instruction is an error (events are matched to the oldest waiting instruction
-  with their PC);
+  with their PC). A store's errored element is one of an errored burst (a B response covers
+  the whole burst, :doc:`units/lsu`, "Errors"), which the model does not know: the AXI monitor
+  keeps every errored B response of a burst with a strobed byte (W beats to AWs in order, B to
+  the oldest write of its ID), and the expected response and address are those of the first
+  such response after the store's commit whose burst byte range holds an active body element
+  of the store (the model's element addresses): that response, and the first such element;
 - ``o_mem_idle`` never high while a vector memory instruction is in flight or an AXI or
   translation transaction is outstanding; ``o_quiesce_ack`` only after a request, with nothing in
   the IB, executing or outstanding; ``o_disp_ready`` low during a quiesce request;
@@ -267,7 +272,12 @@ ctrl             the control block through the APB4 agent (:doc:`units/ctrl`, :d
                  instruction (the scoreboard then expects the corrupted result) and rewrites the
                  word afterwards; QUIESCE.REQ: ``o_disp_ready`` low and no dispatch for 60 cycles,
                  QUIESCE reads REQ and ACK, after the clear the held 6 instructions run and ACK
-                 reads 0
+                 reads 0; RD_LAT_HIST against the bench's own histogram of the AXI handshakes
+                 after the random program, after three phases of loads at slave latencies
+                 1..40, 100..300 and 1030..1100 (saturation), and after one phase per bucket
+                 with the latency fixed inside that bucket (6, 24, 48, 80, 112, 160, 224, 400
+                 cycles; three one-burst loads each, all of whose bursts must land in that
+                 bucket), so every bucket is reached by construction
 directed_fp      every ARITH1 and ARITH2 instruction once (93 in all: FP add/sub/rsub/mul, min/max,
                  sign injection, the eight fused forms, widening forms with .wv/.wf, compares,
                  vfclass, vfmerge, vfmv.v.f, vfmv.s.f, every conversion, vfrec7, vfrsqrt7, vfdiv,
@@ -306,13 +316,31 @@ rand_fof_flush   the host rule after a TRIM (younger instructions flushed and di
                  with the trimmed vl) under random flushes, a slow back-pressured MMU and faults
                  on 12 pages; fails when three or more trims happened and none had younger
                  instructions in flight that took the trimmed vl (any rand_elem test does)
-clkgate          per-lane clock gates: gating without a quiesce (architecture, "Control block,
-                 DFT, clocking, reset"; LANE_CG.EN clear): no lane clock edge in 200 cycles when
-                 idle after reset and after a program, lane 0 alone clocked under scalar requests
-                 only, every lane clocked under a random program (every result checked); gating
-                 while quiesced: gated edges counted per lane, dispatch held, VRF contents kept,
-                 scalar requests open lane 0 only. The gated-cycle counters of the control block
-                 are not read yet (their registers are not in :doc:`registers`)
+clkgate          lane and cluster-unit clock gates (:doc:`units/ctrl`, "Lane clock gates";
+                 :doc:`registers`, "Lane clock gating"), gated clocks counted by probes bound
+                 into ``pip_lane`` and ``pip_cluster_lane``: after reset LANE_CG reads EN = 0xFF
+                 and OFF = every lane; in idle phases (after reset and after programs, no
+                 quiesce) no lane or unit clock edge in 200 cycles and OFF = every lane; scalar
+                 requests only: lane 0 clocked, no other lane or unit; a random program with
+                 multiply, divide and FP work: every lane clocked, every result checked; every
+                 cycle: a lane is clocked in the cycle after a dispatch offer, an offer to the
+                 gated idle block is accepted at once (outside a quiesce), no unit of a gated
+                 lane is clocked; LANE_CG.EN with random bits cleared: those lanes clocked in
+                 every idle cycle, the others gated, OFF matching; two quiesce rounds: every lane
+                 gated while quiesced with nothing offered, scalar requests open lane 0 alone,
+                 an offered program opens the lanes but is not dispatched, and after the release
+                 it stores every register (VRF kept); a random pin quiesce under traffic with
+                 scalar requests; CG_LANE_GATED and CG_UNIT_GATED after every phase: their
+                 increase since a first read equals the bench's count of gated lane and unit
+                 cycles over the same cycles (each read's access cycle minus 2); INSN_RETIRED,
+                 EG_WRITES and RD_LAT_HIST at the end
+cover            stimulus for the cover points: every VALU and cluster table row of the random
+                 generator in each form at every legal SEW and LMUL, masking and vstart != 0
+                 alternating (host_cover_seq); every scalar-port operation in both formats and
+                 every rounding mode; then 300 random instructions, mostly indexed, strided and
+                 fault-only-first accesses and permutes, with vstart != 0 in 40 % of them
+rand_index_lmul  indexed loads and stores (60 % of 500 instructions) at every SEW and LMUL, a
+                 third with vstart != 0 (cover points of indexed accesses with LMUL and vstart)
 trace_<program>  Spike traces of every program of dv/tests/cases (``make traces`` first): the
                  kernels fir, fir32, conv, matrix, fft, fft32, sigconv, variance and the programs
                  ldst_unit, ldst_fof, ldst_stride_index, int_arith, fp_arith, perm; every VRF write
@@ -569,9 +597,10 @@ Not covered at the top level yet
   host's and is not modelled. The benchmarks are measured at Edge-DSP only.
 - Control block: the stall counters, CNT_CTRL, counter wrap, the bus-error log registers
   (BUS_LOG, BUS_ADDR, BUS_PC: the scoreboard compares the LSU's events that feed them, not the
-  registers), the gated-cycle counters of the clock gates, APB write strobes; MBIST and the scan enable (tied off by the harness). The read-latency histogram is
-  checked by ``ctrl`` against the bench's own count of AXI handshakes, LANE_CG by
-  ``clkgate``, ECC injection under traffic by ``perm_ecc``. The
+  registers), APB write strobes; MBIST and the scan enable (tied off by the harness). The
+  read-latency histogram is checked by ``ctrl`` against the bench's own count of AXI
+  handshakes, LANE_CG and the gated-cycle counters by ``clkgate`` against the clock probes' count
+  of gated cycles, ECC injection under traffic by ``perm_ecc``. The
   bank-conflict counter is checked only by ``bench_bank`` (single streams, against the
   probe's count).
 - Bus errors are placed on address ranges chosen at random at the start of a test, not drawn
@@ -699,11 +728,20 @@ wb         100.0 % (136 / 136)    100.0 % (37 / 37)      pass
 total      99.0 % (6,063 / 6,127) 98.1 % (2,575 / 2,626) pass
 ========== ====================== ====================== ===========
 
-Cover points at Sensor-Hub: 2,757 of 3,265 bins hit (84.4 %); the 508 others are listed
-below (0 neither hit nor listed). Every bin of every single coverpoint is hit; the misses are
-cross bins. ``rtl/pkg`` has no point that simulation reaches (its functions compute
-elaboration constants). Edge-DSP was not measured: its top-level build did not run in the time
-available, so no Edge-DSP figure exists yet.
+Cover points at Sensor-Hub (``python3 dv/coverage/cov_report.py --config sensor_hub --no-run``
+on the data of the 50 top-level tests of ``tests.list`` at Sensor-Hub, the trace tests included
+after ``make traces``, all passing; the data of the unit benches was not there, so the line and
+branch figures of that report, 98.5 % of lines and 97.6 % of branches in total, come from the
+top level alone and the table above is the earlier, fuller run): 2,855 of 3,265 bins hit
+(87.4 %); the 410 others are listed below, each a combination that cannot happen (0 neither hit
+nor listed). The bins that only chance reached before (legal combinations of ARITH1 and
+ARITH2 operations with LMUL, masking and vstart, of scalar-port operations with format and
+rounding mode, indexed accesses with LMUL and vstart) are reached by ``cover`` and
+``rand_index_lmul`` by construction or by their knobs. Every bin of every single coverpoint is
+hit; the misses are cross bins. ``rtl/pkg`` has no point that simulation reaches (its functions
+compute elaboration constants). In that run ``cover`` walked its tables at VLMAX (4,856
+instructions); its vl is now 2 to 16 elements, which the crosses do not count. Edge-DSP was not
+measured.
 
 What the figures count: Verilator's line coverage instruments procedural blocks and the arms
 of conditional operators; a continuous assignment without a conditional operator has no point
@@ -819,36 +857,6 @@ Cover-point bins not hit
   vmsbf/vmsif/vmsof and viota with vstart != 0: illegal.
 - ``*/cg_sreq.x_op_fmt.op[{21..28}]_x_auto_1`` -- M operations have no FP format (the host
   sends 0).
-- ``sensor_hub/cg_insn.x_op_masked.a2[{16..17}]_x_auto_*`` -- legal (masked vfwnmacc, unmasked
-  vfwmsac); no test draws it at Sensor-Hub.
-- ``sensor_hub/cg_insn.x_op_masked.a2[48]_x_auto_1`` -- legal (masked vfncvt.xu.f.w); not drawn.
-- ``sensor_hub/cg_insn.x_op_masked.a2[{52..54}]_x_auto_1`` -- legal (masked narrowing
-  conversions to FP); not drawn.
-- ``sensor_hub/cg_insn.x_op_vstart.a1[{4..5}]_x_auto_1`` -- legal (vwmul, vwmulu with vstart
-  != 0); not drawn.
-- ``sensor_hub/cg_insn.x_op_vstart.a1[20]_x_auto_1`` -- legal (vfdiv with vstart != 0); not
-  drawn.
-- ``sensor_hub/cg_insn.x_op_vstart.a2[*]_x_auto_1`` -- legal (ARITH2 operations with vstart !=
-  0: 21 of the 56 at Sensor-Hub); not drawn.
-- ``sensor_hub/cg_insn.x_op_vstart.mem[9]_x_auto_1`` -- legal (indexed-unordered store with
-  vstart != 0); not drawn.
-- ``sensor_hub/cg_insn.x_op_vstart.perm[32]_x_auto_1`` -- vfmv.f.s with vstart != 0; not
-  drawn.
-- ``sensor_hub/cg_insn.x_op_lmul.valu[47]_x_l[4]`` -- legal (vmnand ignores LMUL); not drawn
-  at LMUL 1/8.
-- ``sensor_hub/cg_insn.x_op_lmul.a1[{5..6}]_x_l[*]`` -- legal (vwmulu at LMUL 1/8, vwmulsu at
-  LMUL 1/2); not drawn.
-- ``sensor_hub/cg_insn.x_op_lmul.a1[9]_x_l[5]`` -- legal (vmadd at LMUL 1/4); not drawn.
-- ``sensor_hub/cg_insn.x_op_lmul.a1[{11..14}]_x_l[*]`` -- legal (widening multiply-adds at LMUL
-  4, 1/8, 1/4 or 1/2); not drawn.
-- ``sensor_hub/cg_insn.x_op_lmul.a2[{16..17}]_x_l[*]`` -- legal (vfwnmacc, vfwmsac at LMUL 2, 4
-  or 1/2); not drawn.
-- ``sensor_hub/cg_insn.x_op_lmul.a2[{42..53}]_x_l[*]`` -- legal (widening and narrowing
-  conversions at LMUL 2, 4 or 1/2, and at SEW 16 with LMUL 1/4); not drawn.
-- ``sensor_hub/cg_sreq.x_op_fmt.op[15]_x_auto_1`` -- legal (scalar flt.d); not drawn.
-- ``sensor_hub/cg_sreq.x_op_rm.op[*]_x_rm[*]`` -- legal (39 of the 145 operation x rounding
-  mode pairs); not drawn at Sensor-Hub by these seeds.
-
 
 Boundary assertions
 -------------------
@@ -1684,7 +1692,10 @@ and from the rules of the specification (bursts, byte enables, ordering), never 
   live loads outstanding; the translation agent checks ``XLATE_OUTSTANDING``;
 - bus errors: one event per instruction at most, for a committed instruction (PC), with the
   address and response of one of its errored beats or write bursts; a model-reported bus error
-  must be reported, with the model's first errored beat for an unmasked load; none for a store
+  must be reported within the LSU specification's bound ("Errors"): a store's within 4 cycles
+  of its last token, a load's within DB + 3 cycles of the later of its last token and, for a
+  masked load, its first cycle as the scoreboard head (the check may end after the load's
+  completion), with the model's first errored beat for an unmasked load; none for a store
   or an unmasked load the model calls clean (a masked load may report a beat that holds only
   inactive elements, as the unit-stride access reads whole beats);
 - ordering handshake: ``o_ord_ready`` only while no memory instruction at or older than T lacks

@@ -16,6 +16,7 @@ dv/tb/tb_vrf_probe.sv
 dv/tb/tb_bus_probe.sv
 dv/tests/top_vpu/tb_lane_clk_pkg.sv
 dv/tests/top_vpu/tb_lane_clk_probe.sv
+dv/tests/top_vpu/tb_unit_clk_probe.sv
 -f rtl/top/pip_top_checker.f
 dv/tb/tb_harness.sv
 dv/env/tb_log.sv
@@ -24,6 +25,7 @@ dv/agents/host/host_item.sv
 dv/agents/host/host_isa.sv
 dv/agents/host/host_seq.sv
 dv/agents/host/host_rand_seq.sv
+dv/agents/host/host_cover_seq.sv
 dv/agents/host/host_trace_seq.sv
 dv/agents/host/host_hooks.sv
 dv/agents/host/host_listener.sv
@@ -54,6 +56,7 @@ dv/tests/top_vpu/test_directed.sv
 dv/tests/top_vpu/rd_lat_monitor.sv
 dv/tests/top_vpu/test_ctrl.sv
 dv/tests/top_vpu/test_clkgate.sv
+dv/tests/top_vpu/test_cover.sv
 dv/tests/top_vpu/test_trace.sv
 dv/tests/top_vpu/test_bench.sv
 dv/tests/top_vpu/test_bench_vadd.sv
