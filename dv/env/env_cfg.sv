@@ -98,6 +98,17 @@ class env_cfg;
   int unsigned     w_fof         = 0;
   int unsigned     p_fof_edge    = 70;
   int unsigned     w_index       = 0;
+  // Segment accesses (host_seg_gen): w_seg shared out by sw_* (unit-stride, strided, indexed,
+  // fault-only-first); p_seg_store percent stores; p_seg_edge percent with a field of a
+  // segment at a page start; p_seg_illegal percent breaking the segment legality rule
+  int unsigned     w_seg         = 0;
+  int unsigned     sw_unit       = 40;
+  int unsigned     sw_stride     = 20;
+  int unsigned     sw_index      = 20;
+  int unsigned     sw_fof        = 20;
+  int unsigned     p_seg_store   = 45;
+  int unsigned     p_seg_edge    = 20;
+  int unsigned     p_seg_illegal = 10;
   int unsigned     p_badfrm      = 0;  // snapshots with a reserved frm (5..7), percent
   int unsigned     p_fpdata      = 0;  // data words replaced by FP special values, percent
   int unsigned     p_nobox       = 3;  // single-precision scalar operands not NaN-boxed, percent
@@ -188,6 +199,14 @@ class env_cfg;
     void'($value$plusargs("w_fof=%d", w_fof));
     void'($value$plusargs("p_fof_edge=%d", p_fof_edge));
     void'($value$plusargs("w_index=%d", w_index));
+    void'($value$plusargs("w_seg=%d", w_seg));
+    void'($value$plusargs("sw_unit=%d", sw_unit));
+    void'($value$plusargs("sw_stride=%d", sw_stride));
+    void'($value$plusargs("sw_index=%d", sw_index));
+    void'($value$plusargs("sw_fof=%d", sw_fof));
+    void'($value$plusargs("p_seg_store=%d", p_seg_store));
+    void'($value$plusargs("p_seg_edge=%d", p_seg_edge));
+    void'($value$plusargs("p_seg_illegal=%d", p_seg_illegal));
     void'($value$plusargs("p_badfrm=%d", p_badfrm));
     void'($value$plusargs("p_fpdata=%d", p_fpdata));
     void'($value$plusargs("p_nobox=%d", p_nobox));

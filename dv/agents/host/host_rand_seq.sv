@@ -10,7 +10,8 @@
 // some right after an instruction that writes their source so that they chain on it; strided,
 // fault-only-first and indexed loads and stores (w_stride, w_fof, w_index) with strides of
 // every kind, page-edge placements that make fault-only-first loads trim, and index values
-// written just before by VALU instructions (duplicates included); scalar F, D and M
+// written just before by VALU instructions (duplicates included); segment loads and stores of
+// every kind (w_seg, drawn by host_seg_gen); scalar F, D and M
 // instructions for the scalar arithmetic port
 // between them (w_sreq; the request itself is drawn by the port's driver with
 // host_sreq_gen); random vl, vstart, policies, vxrm and frm (p_badfrm percent
@@ -28,6 +29,7 @@
 // waived for this class.
 /* verilator lint_off UNUSEDSIGNAL */
 /* verilator lint_off UNDRIVEN */
+typedef class host_seg_gen;
 class host_rand_seq extends host_seq;
   // Operand shapes of the VALU table
   typedef enum int {
@@ -116,6 +118,7 @@ class host_rand_seq extends host_seq;
   int unsigned n_fof_edge[2];  // fault-only-first loads with element 0 / k > 0 at a page start
   bit stalled;  // generation stopped: no candidate was legal for a long time
   int mh;  // model instance used as decoder (no state)
+  host_seg_gen seg;  // segment loads and stores (w_seg)
   int unsigned recent[$];  // recent destination registers
 
   // Knobs randomized once
@@ -154,6 +157,7 @@ class host_rand_seq extends host_seq;
     build_table();
     build_cluster_table();
     build_perm_table();
+    seg = new(this, c);
   endfunction
 
   // Weight of a cluster group.
@@ -1401,7 +1405,7 @@ class host_rand_seq extends host_seq;
 
   function void post_randomize();
     int unsigned total = w_valu + w_load + w_store + w_mask_ldst + w_whole + w_illegal + w_scalar +
-        cfg.w_sreq + cluster_w() + cfg.w_perm + cfg.w_stride + cfg.w_fof + cfg.w_index;
+        cfg.w_sreq + cluster_w() + cfg.w_perm + cfg.w_stride + cfg.w_fof + cfg.w_index + cfg.w_seg;
     int unsigned n0;
     int unsigned misses = 0;
     items.delete();
@@ -1414,6 +1418,7 @@ class host_rand_seq extends host_seq;
     n_idx_prep = 0;
     n_sreq = 0;
     n_badfrm = 0;
+    seg.clear();
     stalled = 0;
     frm = '0;
     new_vtype();
@@ -1484,7 +1489,8 @@ class host_rand_seq extends host_seq;
       end else if ((pick -= cluster_w()) < cfg.w_perm) it = gen_perm_any();
       else if ((pick -= cfg.w_perm) < cfg.w_stride) it = gen_strided(1'($urandom));
       else if ((pick -= cfg.w_stride) < cfg.w_fof) it = gen_fof();
-      else it = gen_indexed(1'($urandom));
+      else if ((pick -= cfg.w_fof) < cfg.w_index) it = gen_indexed(1'($urandom));
+      else it = seg.gen();
       if (it != null) begin
         push(it);
         misses = 0;
