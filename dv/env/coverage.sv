@@ -3,7 +3,7 @@
 // masking,
 // vstart != 0, and the hazard distance to the nearest older instruction that writes one of
 // its sources or its destination. Plain crosses only (Verilator --coverage-user); results
-// are read from the coverage database.
+// are read from the coverage database. Segment accesses are also sampled by seg_coverage.
 // The linter's usage analysis does not follow class members that are read or written through
 // object handles, nor arguments of pure virtual methods: its unused/undriven warnings are
 // waived for this class.
@@ -43,6 +43,7 @@ class coverage;
   int unsigned hz_kind;  // 0 none, 1 RAW, 2 WAW, 3 WAR
   bit [31:0] hist_wr[$];  // registers written by the last 8 committed instructions
   bit [31:0] hist_rd[$];  // registers read by them
+  seg_coverage seg;
 
   covergroup cg_insn;
     cp_op: coverpoint op {
@@ -71,6 +72,7 @@ class coverage;
 
   function new();
     cg_insn = new();
+    seg = new();
   endfunction
 
   static function bit [31:0] group(int unsigned r, int l2);
@@ -118,6 +120,7 @@ class coverage;
       op = OP_PERM + int'(pip_model_dpi_pkg::pip_model_dec(mh, pip_model_dpi_pkg::DEC_OP));
     end else if (unit == int'(pip_pkg::UNIT_LSU)) begin
       op = mem_kind(mh);
+      seg.sample(mh, d);
     end else begin
       op = OP_OTHER;
     end
