@@ -24,6 +24,7 @@ dv/agents/host/host_item.sv
 dv/agents/host/host_isa.sv
 dv/agents/host/host_seq.sv
 dv/agents/host/host_rand_seq.sv
+dv/agents/host/host_seg_gen.sv
 dv/agents/host/host_trace_seq.sv
 dv/agents/host/host_hooks.sv
 dv/agents/host/host_listener.sv
@@ -43,6 +44,7 @@ dv/agents/axi/axi_monitor.sv
 dv/agents/apb/apb_item.sv
 dv/agents/apb/apb_driver.sv
 dv/env/sb_ent.sv
+dv/env/seg_coverage.sv
 dv/env/coverage.sv
 dv/env/env_hooks.sv
 dv/env/scoreboard.sv
@@ -65,10 +67,12 @@ dv/tests/top_vpu/test_bench_sfma.sv
 dv/tests/top_vpu/test_bench_bank.sv
 dv/tests/top_vpu/test_perm_ecc.sv
 dv/tests/top_vpu/test_rand_elem.sv
+dv/tests/top_vpu/test_rand_seg.sv
 dv/tests/top_vpu/test_bench_perm.sv
 dv/tests/top_vpu/test_bench_red.sv
 dv/tests/top_vpu/test_bench_stride.sv
 dv/tests/top_vpu/test_bench_index.sv
+dv/tests/top_vpu/test_bench_seg.sv
 dv/tests/top_vpu/test_factory.sv
 dv/tests/top_vpu/tb_top_vpu.sv
 dv/model/pip_model.cpp

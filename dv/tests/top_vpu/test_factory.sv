@@ -24,6 +24,8 @@ class test_factory;
     test_bench_red    t_bred;
     test_bench_stride t_bstride;
     test_bench_index  t_bindex;
+    test_rand_seg     t_rseg;
+    test_bench_seg    t_bseg;
     case (name)
       "directed": begin
         t_dir = new();
@@ -96,6 +98,14 @@ class test_factory;
       "bench_index": begin
         t_bindex = new();
         return t_bindex;
+      end
+      "rand_seg": begin
+        t_rseg = new();
+        return t_rseg;
+      end
+      "bench_seg": begin
+        t_bseg = new();
+        return t_bseg;
       end
       default: return null;
     endcase

@@ -1,0 +1,168 @@
+// test_rand_seg: the constrained-random program of test_rand with segment loads and stores
+// (host_seg_gen, knobs w_seg, sw_*, p_seg_*), with the checks of test_rand and the
+// scoreboard, plus a count of the resolutions the VPU gives segment accesses (from the host
+// interface: a dispatched tag whose instruction has nf != 0 and is not a whole-register
+// access): OK, TRIM, illegal-instruction TRAP, and other TRAPs at the first accessed segment
+// (vstart) or at a segment k > vstart. The test fails when a scenario it was configured for
+// never happened. While the decoder's built set does not hold the segment class, the
+// generator emits only the draws that break the segment legality rule (they must trap) and
+// the test says how many legal draws it left out; with the class built, every configured
+// kind must have been generated, and with faulting pages and page-edge placement a segment
+// access must have trapped at k > vstart (fault-only-first: trimmed at k > 0).
+// The linter's usage analysis does not follow class members that are read or written through
+// object handles, nor arguments of pure virtual methods: its unused/undriven warnings are
+// waived for this class.
+/* verilator lint_off UNUSEDSIGNAL */
+/* verilator lint_off UNDRIVEN */
+class test_rand_seg extends test_rand;
+  localparam bit SEG_BUILT = pip_pkg::CLS_BUILT[pip_pkg::CLS_SEGMENT];
+
+  int unsigned tag_vstart[int];  // segment accesses dispatched, not yet resolved: vstart
+  int unsigned n_ok;
+  int unsigned n_trim;
+  int unsigned n_illegal;
+  int unsigned n_trap0;
+  int unsigned n_trapk;
+
+  function new();
+    super.new();
+    name = "rand_seg";
+  endfunction
+
+  // A segment load or store: vector width, nf != 0, not a whole-register or mask access.
+  static function bit is_seg(logic [31:0] insn);
+    logic [6:0] opc = insn[6:0];
+    logic [2:0] width = insn[14:12];
+    logic [1:0] mop = insn[27:26];
+    logic [4:0] umop = insn[24:20];
+    if (opc != pip_isa_pkg::OPC_LOAD_FP && opc != pip_isa_pkg::OPC_STORE_FP) return 0;
+    if (width != pip_isa_pkg::MW_E8 && width != pip_isa_pkg::MW_E16 &&
+        width != pip_isa_pkg::MW_E32 && width != pip_isa_pkg::MW_E64) begin
+      return 0;
+    end
+    if (insn[31:29] == 3'd0) return 0;
+    if (mop == pip_isa_pkg::MOP_UNIT &&
+        (umop == pip_isa_pkg::UMOP_WHOLE || umop == pip_isa_pkg::UMOP_MASK)) begin
+      return 0;
+    end
+    return 1;
+  endfunction
+
+  task automatic watch();
+    forever begin
+      @(posedge e.cvif.clk);
+      if (!e.cvif.rst_n) begin
+        tag_vstart.delete();
+        continue;
+      end
+      if (e.hvif.resol_valid && tag_vstart.exists(int'(e.hvif.resol.tag))) begin
+        pip_pkg::pip_resol_t r = e.hvif.resol;
+        int unsigned vs = tag_vstart[int'(r.tag)];
+        case (r.kind)
+          pip_pkg::RESOL_OK:   n_ok++;
+          pip_pkg::RESOL_TRIM: n_trim++;
+          default: begin
+            if (r.cause == pip_isa_pkg::CAUSE_ILLEGAL_INSN) n_illegal++;
+            else if (int'(r.elem) > vs) n_trapk++;
+            else n_trap0++;
+          end
+        endcase
+        tag_vstart.delete(int'(r.tag));
+      end
+      if (e.hvif.disp_valid && e.hvif.disp_ready && !e.hvif.flush_valid) begin
+        if (is_seg(e.hvif.disp.insn)) begin
+          tag_vstart[int'(e.hvif.disp_tag)] = int'(e.hvif.disp.vstart);
+        end else begin
+          tag_vstart.delete(int'(e.hvif.disp_tag));
+        end
+      end
+    end
+  endtask
+
+  virtual task body();
+    fork
+      watch();
+    join_none
+    super.body();
+  endtask
+
+  virtual function string check();
+    string why = super.check();
+    host_seg_gen g = seq.seg;
+    string ks = "rand_seg: generated";
+    for (int unsigned k = 0; k < host_seg_gen::NKIND; k++) begin
+      for (int unsigned d = 0; d < 2; d++) begin
+        if (k == int'(host_seg_gen::SG_FOF) && d == 1) continue;
+        ks = {ks, $sformatf(" %s %0d", host_seg_gen::kind_name(k, d[0]), g.n_kind[k][d])};
+      end
+    end
+    tb_log::info({ks, $sformatf(" (fault-only-first: vlseg..ff)")});
+    tb_log::info($sformatf(
+                 {
+                   "rand_seg: NF 2..8 %0d/%0d/%0d/%0d/%0d/%0d/%0d; %0d at a page edge, %0d ",
+                   "illegal under the segment rule"
+                 },
+                 g.n_nf[0],
+                 g.n_nf[1],
+                 g.n_nf[2],
+                 g.n_nf[3],
+                 g.n_nf[4],
+                 g.n_nf[5],
+                 g.n_nf[6],
+                 g.n_edge,
+                 g.n_illegal
+                 ));
+    tb_log::info($sformatf(
+                 {
+                   "rand_seg: segment resolutions: %0d OK, %0d TRIM, %0d illegal TRAP, %0d TRAP ",
+                   "at vstart, %0d TRAP at k > vstart"
+                 },
+                 n_ok,
+                 n_trim,
+                 n_illegal,
+                 n_trap0,
+                 n_trapk
+                 ));
+    if (why != "") return why;
+    if (cfg.w_seg == 0) return "";
+    if (cfg.p_seg_illegal != 0 && g.n_illegal != 0 && n_illegal == 0) begin
+      return "no segment access resolved as an illegal instruction";
+    end
+    if (!SEG_BUILT) begin
+      tb_log::info($sformatf(
+                   {
+                     "rand_seg: the segment class is not in the decoder's built set (CLS_BUILT): ",
+                     "%0d legal segment draws were not emitted, %0d illegal ones were"
+                   },
+                   g.n_unbuilt,
+                   g.n_illegal
+                   ));
+      return "";
+    end
+    if (g.n_legal() == 0) return "no legal segment access was generated";
+    if (cfg.sw_unit != 0 && g.n_kind[host_seg_gen::SG_UNIT][0] +
+        g.n_kind[host_seg_gen::SG_UNIT][1] == 0) begin
+      return "no unit-stride segment access was generated";
+    end
+    if (cfg.sw_stride != 0 && g.n_kind[host_seg_gen::SG_STRIDE][0] +
+        g.n_kind[host_seg_gen::SG_STRIDE][1] == 0) begin
+      return "no strided segment access was generated";
+    end
+    if (cfg.sw_index != 0 && g.n_kind[host_seg_gen::SG_IDX_UNORD][0] +
+        g.n_kind[host_seg_gen::SG_IDX_UNORD][1] + g.n_kind[host_seg_gen::SG_IDX_ORD][0] +
+        g.n_kind[host_seg_gen::SG_IDX_ORD][1] == 0) begin
+      return "no indexed segment access was generated";
+    end
+    if (cfg.sw_fof != 0 && g.n_kind[host_seg_gen::SG_FOF][0] == 0) begin
+      return "no fault-only-first segment load was generated";
+    end
+    if (n_ok == 0) return "no segment access resolved OK";
+    if (cfg.fault_pages != 0 && cfg.p_seg_edge != 0) begin
+      if (n_trapk == 0) return "no segment access trapped at a segment k > vstart";
+      if (cfg.sw_fof != 0 && n_trim == 0) return "no fault-only-first segment load was trimmed";
+    end
+    return "";
+  endfunction
+endclass : test_rand_seg
+/* verilator lint_on UNDRIVEN */
+/* verilator lint_on UNUSEDSIGNAL */
