@@ -19,6 +19,11 @@
 // indexed accesses run on the element machinery). Its index values are taken from the bench's
 // register file once every older writer of the index words has written them (learn_index), the
 // state the LSU must read; its element addresses and expected transfers follow from them.
+// A unit-stride or fault-only-first segment access (nf != 0; doc/units/lsu.rst, "Segment
+// accesses") is a span access over NF * EEW bytes per segment whose EG micro-ops step (j, f):
+// EG j of every field group f = 0 .. NF - 1 in turn, word (vd + f * max(1, EMUL)) * EGS_PER_REG
+// + j, with the byte enables of the one-field case for EG j; vstart, vl and the trap element
+// count segments. Strided and indexed segment accesses are not modelled by this bench.
 class lsu_ent;
   typedef struct {
     longint unsigned addr;    // physical address of the first beat (beat aligned); narrow:
@@ -94,6 +99,8 @@ class lsu_ent;
   bit                        vm;
   bit                        vma;
   int unsigned               vd;
+  int unsigned               nf;  // fields (segments: nf field of the encoding + 1; else 1)
+  int unsigned               fgw;  // words of one field group: max(1, EMUL) * EGS
   bit                        empty;
   bit                        misal;
   longint unsigned           vpn0;
@@ -146,6 +153,12 @@ class lsu_ent;
   int unsigned               rd_lo;
   int unsigned               rd_hi;
   int unsigned               rd_ptr;
+  // EG range [j_lo, j_hi] of the body inside a field group; index in (j, f) order of the next
+  // load token word (wr_k) and store data read (rd_k); wr_ptr and rd_ptr are their words
+  int unsigned               j_lo;
+  int unsigned               j_hi;
+  int unsigned               wr_k;
+  int unsigned               rd_k;
   bit                        hz_pass[int unsigned];  // words whose hazard check passed
   int unsigned               next_word;  // next token word (loads)
   bit                        got_last;
@@ -161,6 +174,8 @@ class lsu_ent;
 
   function new();
     uid = next_uid++;
+    nf  = 1;
+    fgw = pip_pkg::VRF_WORDS;
   endfunction
 
   function string name();
@@ -191,6 +206,40 @@ class lsu_ent;
     vm = it.disp.insn[25];
     vma = it.disp.vtype.vma;
     vd = int'(it.disp.insn[11:7]);
+    nf = (mop == pip_isa_pkg::MOP_UNIT && umop != pip_isa_pkg::UMOP_WHOLE && !mask_acc) ?
+        int'(it.disp.insn[31:29]) + 1 : 1;
+  endfunction
+
+  // Bytes of n segments (elements of a one-field access).
+  function longint unsigned seg_bytes(int unsigned n);
+    return (longint'(n) * longint'(nf)) << e;
+  endfunction
+
+  // Word of the k-th EG micro-op of the body in (j, f) order.
+  function int unsigned nth_word(int unsigned k);
+    return vd * EGS + (k % nf) * fgw + j_lo + k / nf;
+  endfunction
+
+  function int unsigned n_words();
+    return nf * (j_hi - j_lo + 1);
+  endfunction
+
+  // Whether word w is the word of a body micro-op k >= from_k.
+  function bit pending_word(int unsigned w, int unsigned from_k);
+    int unsigned rel;
+    int unsigned f;
+    int unsigned j;
+    if (w < vd * EGS) return 0;
+    rel = w - vd * EGS;
+    f   = rel / fgw;
+    j   = rel % fgw;
+    if (f >= nf || j < j_lo || j > j_hi) return 0;
+    return (j - j_lo) * nf + f >= from_k;
+  endfunction
+
+  // EG index inside its field group of body word w.
+  function int unsigned eg_of(int unsigned w);
+    return (w - vd * EGS) % fgw;
   endfunction
 
   // Called when the decoded record is known: EEW, evl and the span.
@@ -201,6 +250,9 @@ class lsu_ent;
     decoded = 1;
     e = int'(d.eew_vd);
     evl = int'(d.evl);
+    // One-field accesses: a single group of all the words the body may span.
+    if (nf > 1) fgw = (int'(d.emul_vd) > 0) ? (EGS << int'(d.emul_vd)) : EGS;
+    else fgw = pip_pkg::VRF_WORDS;
     empty = vs >= evl;
     if (elem) begin
       // An indexed access waits for its index values (learn_index); an empty one needs none.
@@ -214,8 +266,8 @@ class lsu_ent;
       return;
     end
     misal = (base & ((64'd1 << e) - 1)) != 0;
-    s = base + (longint'(vs) << e);
-    el = base + (longint'(evl) << e) - 1;
+    s = base + seg_bytes(vs);
+    el = base + seg_bytes(evl) - 1;
     vpn0 = s >> 12;
     s_lo = int'(s & 64'hFFF);
     two_pages = !empty && ((el >> 12) != vpn0);
@@ -283,7 +335,7 @@ class lsu_ent;
     if (!decoded) return 1;
     if (vs >= evl) return 0;
     a = vd * EGS + ((vs << e) >> LG_DB);
-    b = vd * EGS + (((evl - 1) << e) >> LG_DB);
+    b = vd * EGS + (nf - 1) * fgw + (((evl - 1) << e) >> LG_DB);
     return a <= hi && lo <= b;
   endfunction
 
@@ -364,7 +416,7 @@ class lsu_ent;
     src.delete();
     if (store && vs < evl) begin
       int unsigned lo = vd * EGS + ((vs << e) >> LG_DB);
-      int unsigned hi = vd * EGS + (((evl - 1) << e) >> LG_DB);
+      int unsigned hi = vd * EGS + (nf - 1) * fgw + (((evl - 1) << e) >> LG_DB);
       for (int unsigned w = lo; w <= hi && w < pip_pkg::VRF_WORDS; w++) begin
         for (int unsigned l = 0; l < pip_pkg::NLANES; l++) begin
           src[w*pip_pkg::NLANES+l] =
@@ -424,16 +476,20 @@ class lsu_ent;
     vta_iss = iss.vta;
     partial = iss.partial;
     if (vs < vl_iss) begin
-      lo = vd * EGS + (((vs << e)) >> LG_DB);
-      hi = vd * EGS + ((((vl_iss - 1) << e)) >> LG_DB);
+      j_lo = (vs << e) >> LG_DB;
+      j_hi = ((vl_iss - 1) << e) >> LG_DB;
+      lo   = nth_word(0);
+      hi   = vd * EGS + (nf - 1) * fgw + j_hi;
     end
+    wr_k = 0;
+    rd_k = 0;
     if (store) begin
       rd_valid = vs < vl_iss;
       rd_lo = lo;
       rd_hi = hi;
       rd_ptr = lo;
       if (elem) make_elem(vl_iss, 1);
-      else if (vs < vl_iss) make_bursts(s_lo, s_lo + ((vl_iss - vs) << e) - 1, !misal);
+      else if (vs < vl_iss) make_bursts(s_lo, s_lo + int'(seg_bytes(vl_iss - vs)) - 1, !misal);
       else bursts.delete();
     end else begin
       wr_valid = vs < vl_iss;
@@ -467,7 +523,7 @@ class lsu_ent;
     if (!pg_ok[p]) return 0;
     if (store) begin
       if (vs >= vl_eff) return 0;
-      whi = s_lo + ((vl_eff - vs) << e) - 1;
+      whi = s_lo + int'(seg_bytes(vl_eff - vs)) - 1;
     end else begin
       whi = e_rel;
     end

@@ -168,8 +168,9 @@ class lsu_host;
         int unsigned vl = (r.kind == pip_pkg::RESOL_TRAP) ? int'(r.elem) : x.evl;
         x.vl_eff = vl;
         if (x.elem) x.make_elem(vl, 0);
-        else if (x.vs < vl) x.make_bursts(x.s_lo, x.s_lo + ((vl - x.vs) << x.e) - 1, !x.misal);
-        else x.bursts.delete();
+        else if (x.vs < vl) begin
+          x.make_bursts(x.s_lo, x.s_lo + int'(x.seg_bytes(vl - x.vs)) - 1, !x.misal);
+        end else x.bursts.delete();
       end else if (r.kind == pip_pkg::RESOL_TRIM) begin
         x.vl_eff = int'(r.elem);
       end

@@ -23,8 +23,11 @@ class lsu_hz;
     ctx.vif.hz_ok[1] = 1'b1;
   endfunction
 
-  local function bit in_rng(int unsigned a, bit v, int unsigned ptr, int unsigned hi);
-    return v && a >= ptr && a <= hi;
+  // Whether instruction e may still write (wr) or read (!wr) word a: a body word of a micro-op
+  // at or after its progress (segments: in (j, f) order, lsu_ent::pending_word).
+  local function bit in_rng(int unsigned a, lsu_ent e, bit wr);
+    return wr ?
+        (e.wr_valid && e.pending_word(a, e.wr_k)) : (e.rd_valid && e.pending_word(a, e.rd_k));
   endfunction
 
   // Whether an older live instruction blocks request r of instruction i.
@@ -34,12 +37,12 @@ class lsu_hz;
       if (e.uid >= i.uid) break;
       if (e.filler || !e.issued || e.done) continue;
       for (int s = 0; s < pip_pkg::NROLES; s++) begin
-        if (r.rd_valid[s] && in_rng(int'(r.rd_word[s]), e.wr_valid, e.wr_ptr, e.wr_hi)) return 1;
+        if (r.rd_valid[s] && in_rng(int'(r.rd_word[s]), e, 1)) return 1;
       end
       if (r.wr_valid) begin
         int unsigned w = int'(r.wr_word);
-        if (in_rng(w, e.wr_valid, e.wr_ptr, e.wr_hi)) return 1;
-        if (in_rng(w, e.rd_valid, e.rd_ptr, e.rd_hi)) return 1;
+        if (in_rng(w, e, 1)) return 1;
+        if (in_rng(w, e, 0)) return 1;
         if (w < EGS && e.reads_v0()) return 1;
         if (e.indexed && w >= e.vs2 * EGS && w < e.vs2 * EGS + e.ix_group_words()) return 1;
       end
@@ -88,8 +91,7 @@ class lsu_hz;
       end
       if (p == 0) begin
         w = int'(r.wr_word);
-        if (i.store || !r.wr_valid || r.rd_valid != 0 || !i.wr_valid || w < i.wr_lo ||
-            w > i.wr_hi) begin
+        if (i.store || !r.wr_valid || r.rd_valid != 0 || !i.wr_valid || !i.pending_word(w, 0)) begin
           tb_log::error($sformatf(
                         "lsu: load hazard request of %s: wr %0d word %0d rd %b; %s %0d..%0d",
                         i.name(),
@@ -104,8 +106,9 @@ class lsu_hz;
         end
       end else begin
         w = int'(r.rd_word[pip_pkg::ROLE_VS3]);
-        if (!i.store || r.wr_valid || r.rd_valid != 3'b100 || !i.rd_valid || w < i.rd_lo ||
-            w > i.rd_hi) begin
+        if (!i.store || r.wr_valid || r.rd_valid != 3'b100 || !i.rd_valid || !i.pending_word(
+                w, 0
+            )) begin
           tb_log::error($sformatf(
                         "lsu: store hazard request of %s: rd %b word %0d wr %0d; %s %0d..%0d",
                         i.name(),

@@ -139,7 +139,7 @@ class lsu_vrf;
     if (r.role != pip_pkg::ROLE_VS3)
       tb_log::error($sformatf("lsu: VRF read %0d role %0d", p, r.role));
     if (p == 0) begin
-      if (!i.store || !i.rd_valid || w != i.rd_ptr || w > i.rd_hi) begin
+      if (!i.store || !i.rd_valid || w != i.rd_ptr || i.rd_k >= i.n_words()) begin
         tb_log::error($sformatf(
                       "lsu: store data read of %s word %0d, expected word %0d (%0d..%0d)",
                       i.name(),
@@ -152,9 +152,10 @@ class lsu_vrf;
         tb_log::error($sformatf(
                       "lsu: store data read of %s word %0d before its hazard check", i.name(), w));
       end
-      i.rd_ptr = w + 1;
+      i.rd_k++;
+      i.rd_ptr = i.nth_word(i.rd_k);
     end else begin
-      if (i.store || !i.wr_valid || w < i.wr_lo || w > i.wr_hi) begin
+      if (i.store || !i.wr_valid || !i.pending_word(w, 0)) begin
         tb_log::error($sformatf(
                       "lsu: old-destination read of %s word %0d outside %0d..%0d",
                       i.name(),

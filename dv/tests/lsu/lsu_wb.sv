@@ -131,7 +131,7 @@ class lsu_wb;
     logic [NL-1:0] lane_we;
     logic [pip_pkg::VLEN-1:0] v0 = ctx.v0();
     if (t.lane_we == 0) begin
-      if (!t.last || (x.wr_valid && x.next_word <= x.wr_hi)) begin
+      if (!t.last || (x.wr_valid && x.wr_k < x.n_words())) begin
         tb_log::error($sformatf(
                       "lsu: load %s completion token (last %0d) before word %0d of %0d..%0d",
                       x.name(),
@@ -143,7 +143,7 @@ class lsu_wb;
       end
       return;
     end
-    if (!x.wr_valid || w != x.next_word || w > x.wr_hi) begin
+    if (!x.wr_valid || w != x.next_word || x.wr_k >= x.n_words()) begin
       tb_log::error($sformatf(
                     "lsu: load %s writes word %0d, expected word %0d of %0d..%0d",
                     x.name(),
@@ -158,7 +158,7 @@ class lsu_wb;
       tb_log::error($sformatf(
                     "lsu: load %s writes word %0d before its hazard check passed", x.name(), w));
     end
-    x.exp_enables(w - x.vd * EGS, v0, be_new, be_one, lane_we);
+    x.exp_enables(x.eg_of(w), v0, be_new, be_one, lane_we);
     if (t.lane_we != lane_we) begin
       tb_log::error($sformatf(
                     "lsu: load %s word %0d lane_we %b, expected %b", x.name(), w, t.lane_we, lane_we
@@ -216,8 +216,9 @@ class lsu_wb;
       end
       ctx.vrf[w][l] = merged;
     end
-    x.wr_ptr = w + 1;
-    x.next_word = w + 1;
+    x.wr_k++;
+    x.next_word = x.nth_word(x.wr_k);
+    x.wr_ptr = x.next_word;
   endfunction
 
   local function void finish(lsu_ent x);
@@ -226,7 +227,7 @@ class lsu_wb;
     x.done_cyc = ctx.cyc;
     x.got_last = 1;
     if (!x.store) begin
-      if (x.wr_valid && x.next_word <= x.wr_hi) begin
+      if (x.wr_valid && x.wr_k < x.n_words()) begin
         tb_log::error(
             $sformatf(
             "lsu: load %s done with words %0d..%0d not written", x.name(), x.next_word, x.wr_hi));

@@ -12,6 +12,7 @@ dv/agents/host/host_item.sv
 dv/agents/host/host_isa.sv
 dv/agents/host/host_seq.sv
 dv/agents/host/host_rand_seq.sv
+dv/agents/host/host_seg_gen.sv
 dv/agents/axi/axi_mem.sv
 dv/agents/axi/axi_burst.sv
 dv/agents/axi/axi_err_range.sv
@@ -41,6 +42,7 @@ dv/tests/lsu/lsu_stride_test.sv
 dv/tests/lsu/lsu_fof_test.sv
 dv/tests/lsu/lsu_index_test.sv
 dv/tests/lsu/lsu_idx_test.sv
+dv/tests/lsu/lsu_seg_test.sv
 dv/tests/lsu/tb_lsu.sv
 dv/model/pip_model.cpp
 dv/model/pip_model_decode.cpp

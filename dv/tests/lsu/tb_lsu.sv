@@ -5,7 +5,7 @@
 // (lsu_env). +test=<name> selects the test (lsu_test, lsu_elem_test, lsu_perf_test,
 // lsu_partial_test, lsu_stride_test for sdirect, strap0, skill, kback and kstale, lsu_fof_test
 // for fofdirect, lsu_index_test for the random indexed tests, lsu_idx_test for idirect, idup and
-// ilate); +seed=<n> seeds it.
+// ilate, lsu_seg_test for the segment tests segilv, segtrap and segfof); +seed=<n> seeds it.
 module tb_lsu;
   import pip_cfg_pkg::*;
   import pip_pkg::*;
@@ -151,6 +151,7 @@ module tb_lsu;
     lsu_fof_test fd;
     lsu_index_test ix;
     lsu_idx_test id;
+    lsu_seg_test sg;
     if (!$value$plusargs("test=%s", test)) test = "unit";
     u_clk_if.rst_n = 1'b0;
     if (lsu_elem_test::handles(test)) begin
@@ -165,6 +166,9 @@ module tb_lsu;
     end else if (lsu_idx_test::handles(test)) begin
       id = new(u_lsu_if, u_clk_if, u_axi_if, u_xlate_if);
       t  = id;
+    end else if (lsu_seg_test::handles(test)) begin
+      sg = new(u_lsu_if, u_clk_if, u_axi_if, u_xlate_if);
+      t  = sg;
     end else if (test == "fofdirect") begin
       fd = new(u_lsu_if, u_clk_if, u_axi_if, u_xlate_if);
       t  = fd;
