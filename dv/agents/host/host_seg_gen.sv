@@ -13,9 +13,9 @@
 // p_seg_illegal percent of the draws break the segment legality rule of the decoder
 // specification (NF x EMUL above 8, field groups past v31, an indexed load's field groups over
 // its index group): the reference model's decoder must call them illegal, and they must trap.
-// Legal draws are emitted only when the decoder's built set holds the segment class (the model
+// Legal draws are emitted only when the decoder's built set holds their class (the model
 // decoder answers legal, not only legal before the built-class rule); the others are counted
-// in n_unbuilt and nothing is emitted for them.
+// per kind in n_unbuilt_kind and nothing is emitted for them.
 // The linter's usage analysis does not follow class members that are read or written through
 // object handles: its unused/undriven warnings are waived for this class.
 /* verilator lint_off UNUSEDSIGNAL */
@@ -40,6 +40,7 @@ class host_seg_gen;
   int unsigned n_edge;
   int unsigned n_illegal;
   int unsigned n_unbuilt;
+  int unsigned n_unbuilt_kind[NKIND];
 
   function new(host_rand_seq seq, env_cfg c);
     s   = seq;
@@ -53,6 +54,7 @@ class host_seg_gen;
     n_edge = 0;
     n_illegal = 0;
     n_unbuilt = 0;
+    foreach (n_unbuilt_kind[k]) n_unbuilt_kind[k] = 0;
   endfunction
 
   function int unsigned n_legal();
@@ -285,6 +287,7 @@ class host_seg_gen;
       if (!rvv_ok) continue;
       if (!ok) begin
         n_unbuilt++;
+        n_unbuilt_kind[k]++;
         return null;
       end
       case (k)

@@ -4,19 +4,18 @@
 // interface: a dispatched tag whose instruction has nf != 0 and is not a whole-register
 // access): OK, TRIM, illegal-instruction TRAP, and other TRAPs at the first accessed segment
 // (vstart) or at a segment k > vstart. The test fails when a scenario it was configured for
-// never happened. While the decoder's built set does not hold the segment class, the
-// generator emits only the draws that break the segment legality rule (they must trap) and
-// the test says how many legal draws it left out; with the class built, every configured
-// kind must have been generated, and with faulting pages and page-edge placement a segment
-// access must have trapped at k > vstart (fault-only-first: trimmed at k > 0).
+// never happened. While the decoder's built set holds no segment class, the generator emits
+// only the draws that break the segment legality rule (they must trap) and the test says how
+// many legal draws it left out; otherwise every configured kind must have been generated (a
+// kind whose class is not built is reported instead), and with faulting pages and page-edge
+// placement a segment access must have trapped at k > vstart and a generated fault-only-first
+// segment load must have been trimmed.
 // The linter's usage analysis does not follow class members that are read or written through
 // object handles, nor arguments of pure virtual methods: its unused/undriven warnings are
 // waived for this class.
 /* verilator lint_off UNUSEDSIGNAL */
 /* verilator lint_off UNDRIVEN */
 class test_rand_seg extends test_rand;
-  localparam bit SEG_BUILT = pip_pkg::CLS_BUILT[pip_pkg::CLS_SEGMENT];
-
   int unsigned tag_vstart[int];  // segment accesses dispatched, not yet resolved: vstart
   int unsigned n_ok;
   int unsigned n_trim;
@@ -128,10 +127,10 @@ class test_rand_seg extends test_rand;
     if (cfg.p_seg_illegal != 0 && g.n_illegal != 0 && n_illegal == 0) begin
       return "no segment access resolved as an illegal instruction";
     end
-    if (!SEG_BUILT) begin
+    if (g.n_legal() == 0 && g.n_unbuilt != 0) begin
       tb_log::info($sformatf(
                    {
-                     "rand_seg: the segment class is not in the decoder's built set (CLS_BUILT): ",
+                     "rand_seg: no segment class is in the decoder's built set (CLS_BUILT): ",
                      "%0d legal segment draws were not emitted, %0d illegal ones were"
                    },
                    g.n_unbuilt,
@@ -140,26 +139,37 @@ class test_rand_seg extends test_rand;
       return "";
     end
     if (g.n_legal() == 0) return "no legal segment access was generated";
-    if (cfg.sw_unit != 0 && g.n_kind[host_seg_gen::SG_UNIT][0] +
-        g.n_kind[host_seg_gen::SG_UNIT][1] == 0) begin
-      return "no unit-stride segment access was generated";
-    end
-    if (cfg.sw_stride != 0 && g.n_kind[host_seg_gen::SG_STRIDE][0] +
-        g.n_kind[host_seg_gen::SG_STRIDE][1] == 0) begin
-      return "no strided segment access was generated";
-    end
-    if (cfg.sw_index != 0 && g.n_kind[host_seg_gen::SG_IDX_UNORD][0] +
-        g.n_kind[host_seg_gen::SG_IDX_UNORD][1] + g.n_kind[host_seg_gen::SG_IDX_ORD][0] +
-        g.n_kind[host_seg_gen::SG_IDX_ORD][1] == 0) begin
-      return "no indexed segment access was generated";
-    end
-    if (cfg.sw_fof != 0 && g.n_kind[host_seg_gen::SG_FOF][0] == 0) begin
-      return "no fault-only-first segment load was generated";
+    begin
+      string kn[4] = '{"unit-stride", "strided", "indexed", "fault-only-first"};
+      int unsigned sw[4] = '{cfg.sw_unit, cfg.sw_stride, cfg.sw_index, cfg.sw_fof};
+      int unsigned got[4];
+      int unsigned left[4];
+      got[0] = g.n_kind[host_seg_gen::SG_UNIT][0] + g.n_kind[host_seg_gen::SG_UNIT][1];
+      got[1] = g.n_kind[host_seg_gen::SG_STRIDE][0] + g.n_kind[host_seg_gen::SG_STRIDE][1];
+      got[2] = g.n_kind[host_seg_gen::SG_IDX_UNORD][0] + g.n_kind[host_seg_gen::SG_IDX_UNORD][1] +
+          g.n_kind[host_seg_gen::SG_IDX_ORD][0] + g.n_kind[host_seg_gen::SG_IDX_ORD][1];
+      got[3] = g.n_kind[host_seg_gen::SG_FOF][0];
+      left[0] = g.n_unbuilt_kind[host_seg_gen::SG_UNIT];
+      left[1] = g.n_unbuilt_kind[host_seg_gen::SG_STRIDE];
+      left[2] = g.n_unbuilt_kind[host_seg_gen::SG_IDX_UNORD] +
+          g.n_unbuilt_kind[host_seg_gen::SG_IDX_ORD];
+      left[3] = g.n_unbuilt_kind[host_seg_gen::SG_FOF];
+      for (int i = 0; i < 4; i++) begin
+        if (sw[i] == 0 || got[i] != 0) continue;
+        if (left[i] == 0) return $sformatf("no %s segment access was generated", kn[i]);
+        tb_log::info($sformatf(
+                     "rand_seg: %s segments are not in the decoder's built set: %0d draws left out",
+                     kn[i],
+                     left[i]
+                     ));
+      end
     end
     if (n_ok == 0) return "no segment access resolved OK";
     if (cfg.fault_pages != 0 && cfg.p_seg_edge != 0) begin
       if (n_trapk == 0) return "no segment access trapped at a segment k > vstart";
-      if (cfg.sw_fof != 0 && n_trim == 0) return "no fault-only-first segment load was trimmed";
+      if (g.n_kind[host_seg_gen::SG_FOF][0] != 0 && n_trim == 0) begin
+        return "no fault-only-first segment load was trimmed";
+      end
     end
     return "";
   endfunction
