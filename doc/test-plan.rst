@@ -219,8 +219,9 @@ vstart != 0, hazard distance (1..8 instructions, or none) and its kind (RAW, WAW
 operation x SEW, operation x LMUL, SEW x LMUL, vma x vta x masked, operation x masked,
 operation x vstart, distance x kind. ``host_sreq_monitor`` covers the answered scalar requests:
 operation (29), format, rounding mode, each of the five flags, and the crosses operation x
-format and operation x rounding mode. The bins that no test hits are listed with their
-reasons in "Cover-point bins not hit" below.
+format and operation x rounding mode. ``seg_coverage`` covers the committed segment accesses
+(see "Segment accesses" below). The bins that no test hits are listed with their reasons in
+"Cover-point bins not hit" below.
 
 Tests
 ~~~~~
@@ -380,6 +381,76 @@ bench_bank       Edge-DSP only: back-to-back vmacc.vv (ARITH1), then vfmacc.vv (
 
 Benchmarks print ``BENCH <name> <figure> target <target>``; a missed target fails the test and
 is listed in :doc:`known-issues`.
+
+Segment accesses
+~~~~~~~~~~~~~~~~
+
+Written from :doc:`units/lsu` ("Segment accesses (specified, not built)") and rule 8 of
+:doc:`units/dec` ("Legality"), before the RTL; expected values come from the reference model,
+which executes segments (:doc:`units/model`).
+
+Stimulus. ``host_seg_gen`` (one class, called by ``host_rand_seq`` with weight ``w_seg``) draws
+unit-stride, strided, indexed-unordered, indexed-ordered and fault-only-first segment loads and
+stores (sub-weights ``sw_unit``, ``sw_stride``, ``sw_index``, ``sw_fof``; ``p_seg_store`` percent
+stores) with NF 2 .. 8 and EEW 8 .. 64 in the current random vtype and vl, masked or not, with
+random vstart and policies. Addresses: unit-stride spans from ``pick_addr`` (page crossings,
+misaligned bases); ``p_seg_edge`` percent placed so that field f of a random segment k starts a
+page (f > 0: the segment straddles the boundary), which with faulting pages gives a trap at
+segment k after segments [vstart, k) (fault-only-first: a trim to k whole segments); strided:
+dense, spaced, beat, page-sized, negative, misaligned and (loads only) zero and overlapping
+strides; indexed: index values written right before by VALU instructions (random offsets with
+duplicates, ascending offsets a power of two at least one segment apart, one offset for all).
+``p_seg_illegal`` percent break the segment rule (NF x EMUL above 8, field groups past v31, an
+indexed load's field groups over its index group); the model's decoder must call them illegal
+and they must trap. Legal draws are emitted only when the built set holds the segment class;
+until then the generator emits only the illegal ones and counts the others.
+
+Tests (``top_vpu``, both configurations):
+
+================= =================================================================================
+test              stimulus
+================= =================================================================================
+rand_seg          500 instructions, half of them segment accesses of every kind, vstart in 25 %
+rand_seg_unit     unit-stride and fault-only-first segments only, 60 % masked, frequent vtype changes
+rand_seg_faults   6 faulting pages (a new one after each repair), 60 % of the segments at a page edge,
+                  remapped pages, slow MMU: traps at segment k > vstart and trims must occur
+rand_seg_errors   10 SLVERR/DECERR ranges, AR/AW/W ready 40..50 %, beat interleaving
+rand_seg_flush    random flushes with re-dispatch (commit delays up to 30 cycles), device pages
+rand_seg_reset    three resets under traffic
+rand_seg_illegal  half the segment draws break the segment rule
+bench_seg         Edge-DSP only, fixed 40-cycle memory: 48 back-to-back vlseg4e32.v at LMUL 1 on
+                  consecutive memory (R busy over the read beats from the first to the last
+                  eighth, target >= 0.85), then 16 vsseg2e32.v at LMUL 2 of resident registers
+                  (W beats per cycle from the completions of records 3 .. 12 over the port bound
+                  of one beat per cycle, target >= 0.75)
+================= =================================================================================
+
+``test_rand_seg`` counts the resolutions of segment accesses at the host interface (OK, TRIM,
+illegal trap, trap at vstart, trap at k > vstart) and fails when a configured scenario did not
+happen: with the class built, a kind with a non-zero sub-weight that was never generated, no OK
+resolution, and with faulting pages and page-edge placement no trap at k > vstart or no trim;
+with ``p_seg_illegal``, no illegal-instruction resolution of an illegal draw.
+
+Coverage. ``seg_coverage`` (``cg_seg``) samples every committed legal segment access: NF (2 .. 8),
+EEW of the fields (the data EEW, SEW, for indexed accesses), kind and direction (nine: unit-stride,
+strided, indexed-unordered and indexed-ordered loads and stores, fault-only-first loads), EMUL
+of one field group, masked, vstart != 0; crosses NF x EEW x kind (252 bins), NF x EMUL, kind x
+masked, kind x vstart. Bin names: ``n[0..6]`` NF 2 .. 8, ``e[0..3]`` EEW 8 .. 64, ``k[0..8]``
+the kinds in the order above (unit load, unit store, strided load, strided store, ...,
+fault-only-first load), ``m[0..6]`` EMUL 1/8 .. 8.
+
+Status: the segment RTL is not merged; segment encodings resolve as illegal. On this tree the
+random tests run with the illegal draws only and pass; ``bench_seg`` and the LSU bench's segment
+tests fail (nothing can be measured or checked), and no ``cg_seg`` bin is hit. The segment
+stimulus with the legal draws was run only against a copy of the tree whose ``CLS_BUILT`` holds
+the segment class while the LSU has no segment datapath.
+
+Planted fault (a copy of the tree, never committed): ``CLS_BUILT`` with the segment class, so
+the decoder accepts segment encodings that the LSU executes as one-field accesses. Sensor-Hub,
+``python3 dv/run_tests.py --src-root <copy> --quick-compile --bench top_vpu --test
+'*/top_vpu/rand_seg*'``: all seven tests fail (VRF writes of the segment loads against the
+model, e.g. ``rand_seg``: v16 EG 0 of a ``vlseg2e32.v``; completions before the model's field
+group writes; ``rand_seg_illegal``: a resolution), where the same tests pass on this tree.
 
 Corner cases
 ~~~~~~~~~~~~
@@ -561,7 +632,8 @@ run (they need ``make traces``).
 Not covered at the top level yet
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-- Segment accesses (not built): their instructions are only checked to resolve as illegal.
+- Segment accesses (not built): on this tree their instructions are only checked to resolve
+  as illegal; the tests of "Segment accesses" above are ready for the RTL.
 - Shared cluster: the softfloat corner-vector file (requirements, use case 3) is not used at
   the top level; the FP operands there are drawn special values and random bit patterns. The
   divide bound is checked with the largest digit count of each operation and width, not the
@@ -751,6 +823,12 @@ the reason they are not reached.
 Cover-point bins not hit
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
+- ``*/cg_seg.*`` -- segment accesses are not built (class SEGMENT not in ``CLS_BUILT``): none
+  commits. With the class built this item goes; the next four stay.
+- ``*/cg_seg.cp_emul.m[6]`` -- EMUL 8 with NF >= 2 needs more than 8 registers: illegal.
+- ``*/cg_seg.x_nf_emul.n[{3..6}]_x_m[4]`` -- NF 5 .. 8 at EMUL 2: illegal (NF x EMUL > 8).
+- ``*/cg_seg.x_nf_emul.n[{1..6}]_x_m[5]`` -- NF 3 .. 8 at EMUL 4: illegal.
+- ``*/cg_seg.x_nf_emul.n[*]_x_m[6]`` -- EMUL 8: illegal.
 - ``*/cg_insn.x_hz.d[*]_x_k[0]`` -- a dependency at some distance always has a kind.
 - ``*/cg_insn.x_hz.none_x_k[{1..3}]`` -- no dependency within 8 instructions has no kind.
 - ``*/cg_insn.x_sew_lmul.s[{1..3}]_x_l[4]`` -- SEW above LMUL x ELEN (LMUL 1/8) is a reserved
@@ -1784,6 +1862,24 @@ written), faults at element 0 (trap), a bus error in a fault-only-first load (no
 host's hold-or-flush rule after a trim. ``flush_b`` (seed 615) is the flush that once left a
 killed load's data in the read data buffer (fixed in ``pip_lsu_ar``: the read walk overwrote
 the oldest LSU queue entry's buffer start while the queue was full).
+
+Segment accesses (``lsu_seg_test``; ``segilv``, ``segtrap``, ``segfof``): written from
+:doc:`units/lsu` ("Segment accesses"), before the RTL. The bench models unit-stride and
+fault-only-first segments (``lsu_ent``): the span of NF x EEW bytes per segment, its bursts,
+and the EG micro-ops in (j, f) order (word ``(vd + f x max(1, EMUL)) x EGS_PER_REG + j``) with
+the one-field byte enables of EG j, for load tokens, store data reads and the hazard requests.
+``segilv``: per EEW and NF 2 .. 8 a vsseg of random registers and the vlseg of the same bytes
+back (interleave, then deinterleave), a vlseg of random memory from the middle of a beat,
+LMUL 2, 4 and 1/2, masked with both mask policies, vstart > 0, short vl with both tail
+policies, vl = 0. ``segtrap``: a load and a store per EEW and NF 2, 3, 5, 8 with field 0, 1 or
+NF - 1 of segment k = 1 .. 5 at the start of a faulting page (a straddling segment for f > 0):
+partial execution with segments [vstart, k) written in all fields, repair, restart at k; the
+same with vstart = k; a misaligned base. ``segfof``: vlseg..ff trimmed to k whole segments
+(segment k starting or straddling a persistent faulting page, vstart = k, a masked-off segment
+k), and trapping at segment 0. Each fails when its planned traps and trims did not happen.
+Strided and indexed segments are not modelled by this bench (the top-level tests cover them).
+Not run against segment RTL yet (none is merged); on this tree they fail, as the segment class
+is not built.
 
 Not covered by this bench: indexed accesses (not built); the
 translation request sequence per instruction is not compared with a list (a missing or extra
