@@ -1878,8 +1878,12 @@ same with vstart = k; a misaligned base. ``segfof``: vlseg..ff trimmed to k whol
 (segment k starting or straddling a persistent faulting page, vstart = k, a masked-off segment
 k), and trapping at segment 0. Each fails when its planned traps and trims did not happen.
 Strided and indexed segments are not modelled by this bench (the top-level tests cover them).
-Not run against segment RTL yet (none is merged); on this tree they fail, as the segment class
-is not built.
+On this tree they fail, as the segment class is not built (Sensor-Hub, measured: the bench stops
+at the decoder's illegal record of the first segment access). Planted fault (the copy of the
+tree of "Segment accesses" above, ``CLS_BUILT`` with the segment class and no segment datapath),
+Sensor-Hub: all three fail (``segilv``: an AW of the first ``vsseg2e8.v`` that is not its next
+expected burst; ``segtrap`` and ``segfof``: resolutions against the model). On this tree
+the 52 other tests of the bench pass at Sensor-Hub with the bench's segment changes.
 
 Not covered by this bench: indexed accesses (not built); the
 translation request sequence per instruction is not compared with a list (a missing or extra
