@@ -740,8 +740,11 @@ rounding mode, indexed accesses with LMUL and vstart) are reached by ``cover`` a
 ``rand_index_lmul`` by construction or by their knobs. Every bin of every single coverpoint is
 hit; the misses are cross bins. ``rtl/pkg`` has no point that simulation reaches (its functions
 compute elaboration constants). In that run ``cover`` walked its tables at VLMAX (4,856
-instructions); its vl is now 2 to 16 elements, which the crosses do not count. Edge-DSP was not
-measured.
+instructions); its vl is now 2 to 16 elements, which the crosses do not count. At Edge-DSP the
+same report on the data of the 62 top-level tests there (62 data files merged; the present
+``cover`` among them, the unit benches not run): 2,855 of 3,265 bins hit (87.4 %), the 410
+others listed (0 neither hit nor listed); 98.7 % of lines and 97.9 % of branches in total. The Edge-DSP benchmarks listed as failing in :doc:`known-issues` failed as
+listed there; every other test passed.
 
 What the figures count: Verilator's line coverage instruments procedural blocks and the arms
 of conditional operators; a continuous assignment without a conditional operator has no point
