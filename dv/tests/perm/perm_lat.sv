@@ -219,6 +219,7 @@ class perm_lat;
     int lo;
     int hi;
     int d0_last;
+    int osum_lo;  // the ordered sum's bound from its first active element
     epe = int'(pip_pkg::DLEN_BYTES) >> sew;
     n_act = 0;
     n_none = 0;
@@ -233,8 +234,9 @@ class perm_lat;
     end
     d0_last = d0_of(i, i.src_last);
     lo = d0_last + 1;
-    if (c_first >= 0 && d0_of(i, c_first + 1) + 1 + perm_timing::R_SUM * n_act > lo) begin
-      lo = d0_of(i, c_first + 1) + 1 + perm_timing::R_SUM * n_act;
+    osum_lo = d0_of(i, c_first + 1) + 1 + perm_timing::T_DECIDE + perm_timing::R_SUM * n_act;
+    if (c_first >= 0 && osum_lo > lo) begin
+      lo = osum_lo;
     end
     lo += 1 + perm_timing::LC_FIN;
     hi = perm_timing::OSUM_FIXED + perm_timing::R_SUM * n_act + n_none;

@@ -165,8 +165,9 @@ class perm_plan;
       end
     endcase
     c = j_lo + delta - 1;
-    add(perm_step::K_PRIME, j_lo, src_ok && c >= 0 && c <= src_hi, R_VS2, vs2_b + c, 1'b1,
-        vd_b + j_lo, 1'b0, 1'b0, 1'b0);
+    if (src_ok && c >= 0 && c <= src_hi) begin
+      add(perm_step::K_PRIME, j_lo, 1'b1, R_VS2, vs2_b + c, 1'b1, vd_b + j_lo, 1'b0, 1'b0, 1'b0);
+    end
     for (int j = j_lo; j <= j_hi; j++) begin
       if (need_old(j, offc)) begin
         add_old(j);
@@ -258,8 +259,8 @@ class perm_plan;
     cur.tail_idx = cur.steps.size();
     if (cnt / e <= j_hi) begin
       for (int w = cnt / e; w <= j_hi; w++) begin
-        if (!cur.d.vtype.vta) add_old(w);
-        add(perm_step::K_TAIL, w, 1'b0, R_VS3, 0, 1'b1, vd_b + w, 1'b1, 1'b0, w == j_hi);
+        add(perm_step::K_TAIL, w, !cur.d.vtype.vta, R_VS3, vd_b + w, 1'b1, vd_b + w, 1'b1, 1'b0,
+            w == j_hi);
       end
     end else begin
       add(perm_step::K_CMPL, 0, 1'b0, R_VS2, 0, 1'b0, 0, 1'b1, 1'b0, 1'b1);

@@ -26,14 +26,15 @@ class perm_timing;
   localparam int INT_RED_TOK = 5;
   localparam int INT_RED_T0 = 2;
   // FP engine: cycles per level of FP_ADD/FP_WADD rows (R) and of min/max rows
-  localparam int R_SUM = 5;
+  localparam int R_SUM = 4;
   localparam int R_MINMAX = 1;
   // Levels of the pairing holds (a value of level J_W sums the EGs of 8 registers), and the
   // cycle between storing the last partial and the start of the fold
   localparam int J_W = $clog2(8 * pip_pkg::EGS_PER_REG);
   localparam int T_FOLD = 1;
+  localparam int T_DECIDE = 1;
   // Ordered sums: R_SUM cycles per active element plus OSUM_FIXED from acceptance to the token
-  localparam int OSUM_FIXED = 13;
+  localparam int OSUM_FIXED = 14;
   // vcompress: the wait for the packed count costs one cycle when the count is known before
   // the source pass ends, at most VC_WAIT_MAX otherwise
   localparam int VC_WAIT_MAX = RDL + 4;
@@ -98,7 +99,7 @@ class perm_timing;
   static function int fin_tok(int x, int r);
     int g;
     g = x - (RDL - 1);
-    if (x - r + 1 > g) g = x - r + 1;
+    if (x - r > g) g = x - r;
     return g + RDL + LC_FIN;
   endfunction
 
@@ -110,10 +111,11 @@ class perm_timing;
   static function int tree_tok_min(int n, int r, bit wide, bit word);
     int f;
     f = (n == (1 << J_W)) ? 0 : T_FOLD;
-    return fin_tok(1 + f + r * tree_rows(n, 1'b1, wide, word), r);
+    return fin_tok(1 + T_DECIDE + f + r * tree_rows(n, 1'b1, wide, word), r);
   endfunction
 
   static function int tree_tok_max(int n, int r, bit wide, bit word);
-    return fin_tok(1 + (n - popcount(n)) + T_FOLD + r * tree_rows(n, 1'b0, wide, word), r);
+    return
+        fin_tok(1 + T_DECIDE + (n - popcount(n)) + T_FOLD + r * tree_rows(n, 1'b0, wide, word), r);
   endfunction
 endclass
