@@ -440,8 +440,11 @@ the kinds in the order above (unit load, unit store, strided load, strided store
 fault-only-first load), ``m[0..6]`` EMUL 1/8 .. 8.
 
 Status: the segment RTL is not merged; segment encodings resolve as illegal. On this tree the
-random tests run with the illegal draws only and pass; ``bench_seg`` and the LSU bench's segment
-tests fail (nothing can be measured or checked), and no ``cg_seg`` bin is hit. The segment
+random tests emit the illegal draws only; run: ``rand_seg_illegal`` at Sensor-Hub (passed, 115
+illegal segment encodings, all trapped; 77 legal draws left out); the other six and Edge-DSP were
+not run. ``bench_seg`` fails by construction (not run); the LSU bench's segment tests fail (run
+at Sensor-Hub); no ``cg_seg`` bin can be hit. Against the seg branch (merged in a scratch branch)
+nothing was run: its builds did not finish before the deadline. The segment
 stimulus with the legal draws was run only against a copy of the tree whose ``CLS_BUILT`` holds
 the segment class while the LSU has no segment datapath.
 
