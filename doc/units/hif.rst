@@ -302,3 +302,15 @@ the uncommitted range; decoder record for a valid, sent entry that is already de
 ``o_iss_*`` stable until taken (``o_mfe_*`` unless killed); occupancy at most N; pointer order
 invariant; ``o_iss_tag`` equals ``free`` while valid; an entry loaded for issue is resolved and
 not illegal; no dispatch into a full IB; control inputs never X after reset.
+
+Status
+------
+
+Run on this RTL (decode feed from the dispatch register, delay line): ``make lint``, ``make
+elab`` at both configurations, the unit bench ``dv/tests/hif`` (6 tests at each configuration,
+with the RTL decoder and the model decoder) and the top-level bench ``dv/tests/top_vpu`` at
+Sensor-Hub (directed, rand_s1, rand_s2, rand_mem, flush_random, reset_traffic,
+rand_cluster_mix, quiesce_disp) pass; the Edge-DSP top-level run had not finished. A planted
+fault in a copy of the tree (the trap's instruction bits taken one stage early) failed
+``hif/rtl_s1`` with 492 mismatches. ``make synth SYN_TOP=pip_hif`` was not run on this RTL
+(see :doc:`syn`, "Sequencer and host interface storage", for a generic-gate estimate).

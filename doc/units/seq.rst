@@ -528,8 +528,15 @@ Run at both configurations on this RTL (mask placement without shifters, v0 bits
 micro-op queue, ``pip_seq_mdq``, result modes per channel): ``make lint`` (Verilator ``-Wall``,
 slang, Verible format), ``make elab``, Verilator ``-Wall`` lint of ``pip_seq`` alone with CH =
 0, 1 and 2, the ARITH0 unit bench ``dv/tests/seq`` (4 tests) and the cluster-channel bench
-``dv/tests/seq_cluster`` (13 tests), and the top-level bench ``dv/tests/top_vpu`` (see
-:doc:`syn` and the test plan for the list and figures). The benches take the read latency from
+``dv/tests/seq_cluster`` (13 tests, among them the ARITH1 and ARITH2 latency and
+one-micro-op-per-cycle throughput checks) all pass; the top-level bench ``dv/tests/top_vpu`` at
+Sensor-Hub (directed, rand_s1, rand_s2, rand_mem, flush_random, reset_traffic,
+rand_cluster_mix, quiesce_disp) passes. The same top-level list with the Edge-DSP benchmarks
+(bench_vfmacc, bench_chain, bench_chain_vadd, bench_chain_vmul, bench_vadd) was started at
+Edge-DSP and had not finished building when this was written, so their figures on this RTL are
+not measured. A planted fault in a copy of the tree (the mask result's keep-old bit ignoring
+the agnostic elements) failed ``seq/random_s1`` with 1,030 mismatches. The benches take the
+read latency from
 the package (``seq_vrf_rd``, shared with the cluster-channel and PERM benches, as is the token
 check ``seq_tok``). ``make synth`` was not run on this RTL; a generic-gate estimate of the
 change is in :doc:`syn`, "Sequencer and host interface storage". The launch-enable timing
