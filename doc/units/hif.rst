@@ -310,7 +310,7 @@ Run on this RTL (decode feed from the dispatch register, delay line): ``make lin
 elab`` at both configurations, the unit bench ``dv/tests/hif`` (6 tests at each configuration,
 with the RTL decoder and the model decoder) and the top-level bench ``dv/tests/top_vpu`` at
 Sensor-Hub (directed, rand_s1, rand_s2, rand_mem, flush_random, reset_traffic,
-rand_cluster_mix, quiesce_disp) pass; the Edge-DSP top-level run had not finished. A planted
+rand_cluster_mix, quiesce_disp) and at Edge-DSP (the same and five benchmarks) pass. A planted
 fault in a copy of the tree (the trap's instruction bits taken one stage early) failed
 ``hif/rtl_s1`` with 492 mismatches. ``make synth SYN_TOP=pip_hif`` was not run on this RTL
 (see :doc:`syn`, "Sequencer and host interface storage", for a generic-gate estimate).

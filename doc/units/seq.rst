@@ -531,10 +531,10 @@ slang, Verible format), ``make elab``, Verilator ``-Wall`` lint of ``pip_seq`` a
 ``dv/tests/seq_cluster`` (13 tests, among them the ARITH1 and ARITH2 latency and
 one-micro-op-per-cycle throughput checks) all pass; the top-level bench ``dv/tests/top_vpu`` at
 Sensor-Hub (directed, rand_s1, rand_s2, rand_mem, flush_random, reset_traffic,
-rand_cluster_mix, quiesce_disp) passes. The same top-level list with the Edge-DSP benchmarks
-(bench_vfmacc, bench_chain, bench_chain_vadd, bench_chain_vmul, bench_vadd) was started at
-Edge-DSP and had not finished building when this was written, so their figures on this RTL are
-not measured. A planted fault in a copy of the tree (the mask result's keep-old bit ignoring
+rand_cluster_mix, quiesce_disp) passes, and so does the same list at Edge-DSP with the
+benchmarks, whose figures stay: bench_vadd 1.00 EG per cycle, bench_chain, bench_chain_vadd and
+bench_chain_vmul 0.94 of the port bound with the dependent start 2 cycles, bench_vfmacc 8.0
+FMAs per cycle (13 tests). A planted fault in a copy of the tree (the mask result's keep-old bit ignoring
 the agnostic elements) failed ``seq/random_s1`` with 1,030 mismatches. The benches take the
 read latency from
 the package (``seq_vrf_rd``, shared with the cluster-channel and PERM benches, as is the token
