@@ -315,10 +315,17 @@ RTL. Slack is at the slow corner before placement.
    leaves the path. Since then the grant stage is built (``VRF_RD_LAT`` = 3: rows and read
    enables go to the slices from flops) and ``pip_vrf_arb`` orders requesters without the age
    subtract; the grant ``o_rgnt`` is still combinational from ``i_rreq`` (a port-to-port path
-   of the unit, 350 ps under the unit-level SDC). Not measured on that RTL:
-   ``make synth CONFIG=sensor_hub SYN_TOP=pip_vrf_ctrl`` was queued behind the machine's
-   synthesis lock and had not run when this was written. A registered grant needs the
-   requesters to present their next request a cycle ahead, as the hazard ports do.
+   of the unit, 350 ps under the unit-level SDC). Sensor-Hub on that RTL (``flock
+   /tmp/pip-synth.lock make synth CONFIG=sensor_hub SYN_TOP=pip_vrf_ctrl``): 8,972 cells (1,574
+   in ``u_arb``), 466 flops; worst -175 ps at the slow corner, TNS -10,652 ps, every failing
+   path request to grant (``i_rreq`` -> ``o_rgnt``, and ``i_sb_head`` -> ``o_rgnt`` -162 ps);
+   input to register +417 ps (``i_rreq`` -> the registered row ``o_slc_raddr``: the -409 ps
+   path above is gone), register to output +392 ps, register to register +974 ps; fast corner
+   +97 ps, hold +1 ps. The grant is below the unit's port budget. Inside pip_top it runs from
+   the requesters' request registers through the arbiter into their queue logic (judged
+   there, not measured). A registered grant needs the requesters (the sequencers' operand
+   streams, the permute unit, the LSU) to present their next request a cycle ahead, as the
+   sequencers' hazard requests now do; not built.
 3. ``pip_sched``: ``i_hz_req`` -> ``o_hz_ok``, -267 ps as a unit (BC +53 ps), six endpoints.
    The RAW/WAR/WAW compares of one request against the eight scoreboard entries and their
    reduction take 617 ps; ``o_hz_req`` leaves a register in ``pip_seq_ctrl`` and ``i_hz_ok``
@@ -505,7 +512,7 @@ pip_lsu            128,559 e    114,357      1 (read data buffer in flops, no ma
                                              before the port registers)
 pip_hif             60,415       30,801      1 (IB of 8 entries instead of 16)
 pip_sched           18,410 e     20,162      1 (16,878 before the look-ahead ports)
-pip_vrf_ctrl        16,861 e    not run      1
+pip_vrf_ctrl        16,861 e      8,972      1
 pip_ctrl            12,681      not run      1
 pip_dec              1,975      = Edge-DSP   1
 ================== ============ ============ ================================================
