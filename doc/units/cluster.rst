@@ -94,10 +94,6 @@ i_s_sel             in    logic [CL_NSLOT-1:0]   scalar request to a pipelined u
                                                  cycle, one registered valid per unit, bit
                                                  ``pip_cl_unit_e`` (one-hot or zero; lane 0
                                                  only, zero elsewhere)
-i_s_slot_nxt        in    logic [CL_NCHSLOT-1:0] the channel has a scalar slot in the next
-                                                 cycle, bit ``CL_SLOT_A1`` (multiplier) and
-                                                 ``CL_SLOT_A2`` (FMA or FP miscellaneous unit);
-                                                 lane 0 only, zero elsewhere
 i_s_req             in    valu::pip_fu_req_t     the request as a one-element micro-op
 o_s_rsp_valid       out   logic                  scalar result of a pipelined unit, 5 cycles
                                                  after its ``i_s_sel`` bit
@@ -119,19 +115,10 @@ for every pipelined unit (the multiplier's scalar result is delayed by 2), so th
 results of the pipelined units never collide.
 
 Scalar select timing: the scalar port decodes the slot's unit before its slot register, so each
-unit's bit of ``i_s_sel`` comes from its own flop; it also announces the slot one cycle ahead,
-per channel, on ``i_s_slot_nxt`` (the input of that register). The lane registers the
-announcement (``slot_r``, on the lane clock, reset) and selects with it the operands of the
-channel's units (scalar request or the channel's micro-op): ``CL_SLOT_A1`` in front of the
-multiplier, ``CL_SLOT_A2`` in front of both the FMA and the FP miscellaneous unit, which both
-see the scalar operands in an ARITH2 slot. Only the unit's valid takes ``i_s_sel`` (one OR
-gate). So the multiplexers' select, with its fanout over every operand bit, leaves a flop of
-the lane, and the input path of a request (scalar or vector) into a unit's first stage is its
-data through one 2:1 multiplexer. Assertions: every scalar slot was announced; an announced
-cycle has no vector micro-op of that channel (an announcement without a scalar slot is
-allowed: the unit then sees no valid request). The sequencer cluster bench
-(``dv/tests/seq_cluster``) drives lane 0's slots itself; its harness announces every cycle
-after one with ARITH2's ``i_fu_ready`` low, and every cycle two after a multiplier hold.
+unit's bit of ``i_s_sel`` comes from its own flop, and the lane's request multiplexer of that
+unit (scalar request or the channel's micro-op) is selected directly by that flop. The input
+path of a scalar request into a unit's first stage is then the request's data through one
+2:1 multiplexer level; no unit compare and no decode fan-out sit on it.
 
 Unit clock gates: the four units run on gated copies of the lane clock (``pip_icg``, one per
 unit; the lane's tag and pad registers stay on the lane clock). ``pip_cluster_top`` registers

@@ -1,23 +1,24 @@
 // pip_cluster_lane: the shared arithmetic cluster of one lane (the shared cluster
 // specification, "Lane module"): pip_imul and pip_div behind ARITH1, pip_fma and pip_fpmisc
 // behind ARITH2, and lane 0's scalar slots.
-// Routing: ARITH1 micro-ops MUL_MUL .. MUL_SMUL to pip_imul, MUL_DIV .. MUL_FSQRT to pip_div;
-//   ARITH2 micro-ops FP_ADD .. FP_WNMSAC to pip_fma, the others to pip_fpmisc. A scalar request
-//   (lane 0 only; i_s_sel: one registered valid per pipelined unit) enters its unit in the
-//   cycle it is valid, in which the unit's channel sends no vector micro-op; i_s_slot_nxt
-//   announces it per channel a cycle ahead, and that flag, registered here, selects the scalar
-//   operands in front of the channel's units.
-// Clock gates: each unit on its own pip_icg copy of i_clk, enabled by i_unit_clk_en (registered
-//   in pip_cluster_top from channel and scalar port activity); i_scan_en and i_mbist_en force
-//   them open. Tag, pad and slot registers stay on i_clk.
+// Routing: an ARITH1 micro-op goes to pip_imul for MUL_MUL .. MUL_SMUL and to pip_div for
+//   MUL_DIV .. MUL_FSQRT; an ARITH2 micro-op to pip_fma for FP_ADD .. FP_WNMSAC and to
+//   pip_fpmisc otherwise. A scalar request (i_s_sel: one registered valid per pipelined unit,
+//   lane 0 only) enters its unit in the cycle it is valid; the scalar port guarantees that the
+//   unit's channel sends no vector micro-op in that cycle.
+// Clock gates: each unit runs on its own gated copy of i_clk (pip_icg), enabled by
+//   i_unit_clk_en (registered in pip_cluster_top from its channel's and, in lane 0, the scalar
+//   port's activity); i_scan_en and i_mbist_en force the gates open. The tag and pad registers
+//   stay on i_clk.
 // Latency: ARITH1 multiplier 3 cycles; ARITH2 5 cycles for both units (pip_fpmisc's 3-cycle
 //   result is delayed by 2 registers). Scalar results of every pipelined unit come back 5
-//   cycles after the slot (the multiplier's delayed by 2), at most one per cycle.
+//   cycles after i_s_valid (the multiplier's scalar result is delayed by 2): at most one per
+//   cycle because the scalar port issues at most one scalar slot per cycle.
 // Slot tagging: a tag pipeline per unit marks scalar slots; a tagged result leaves on o_s_rsp
 //   only, an untagged one on the channel's response.
 // Divider: vector port with o_a1_div_busy and a result held until i_a1_div_ack; scalar port
 //   valid/ready on both sides (connected straight to pip_div).
-// Reset clears the valid flags, tags and slot flags; result registers have enables.
+// Reset clears the valid flags and the tags; result registers have enables and no reset.
 module pip_cluster_lane
   import pip_cfg_pkg::*;
   import pip_pkg::*;
@@ -25,35 +26,34 @@ module pip_cluster_lane
   import pip_cluster_pkg::*;
 (
     // Clock and reset
-    input  logic                         i_clk,
-    input  logic                         i_rst_n,
+    input  logic                       i_clk,
+    input  logic                       i_rst_n,
     // Unit clock gates: functional enables (index CL_CG_*), scan shift and MBIST force them on
-    input  logic        [    CL_NCG-1:0] i_unit_clk_en,
-    input  logic                         i_scan_en,
-    input  logic                         i_mbist_en,
+    input  logic        [  CL_NCG-1:0] i_unit_clk_en,
+    input  logic                       i_scan_en,
+    input  logic                       i_mbist_en,
     // ARITH1: multiplier result and the divider's held result
-    input  pip_fu_req_t                  i_a1_req,
-    output pip_fu_rsp_t                  o_a1_rsp,
-    output logic                         o_a1_div_valid,
-    output pip_fu_rsp_t                  o_a1_div_rsp,
-    input  logic                         i_a1_div_ack,
-    output logic                         o_a1_div_busy,
+    input  pip_fu_req_t                i_a1_req,
+    output pip_fu_rsp_t                o_a1_rsp,
+    output logic                       o_a1_div_valid,
+    output pip_fu_rsp_t                o_a1_div_rsp,
+    input  logic                       i_a1_div_ack,
+    output logic                       o_a1_div_busy,
     // ARITH2
-    input  pip_fu_req_t                  i_a2_req,
-    output pip_fu_rsp_t                  o_a2_rsp,
+    input  pip_fu_req_t                i_a2_req,
+    output pip_fu_rsp_t                o_a2_rsp,
     // Scalar slot of a pipelined unit, one valid per unit (lane 0; tied off in the other lanes)
-    input  logic        [  CL_NSLOT-1:0] i_s_sel,
-    input  logic        [CL_NCHSLOT-1:0] i_s_slot_nxt,
-    input  pip_fu_req_t                  i_s_req,
-    output logic                         o_s_rsp_valid,
-    output pip_fu_rsp_t                  o_s_rsp,
+    input  logic        [CL_NSLOT-1:0] i_s_sel,
+    input  pip_fu_req_t                i_s_req,
+    output logic                       o_s_rsp_valid,
+    output pip_fu_rsp_t                o_s_rsp,
     // Scalar divider port (lane 0; tied off in the other lanes)
-    input  logic                         i_sd_valid,
-    output logic                         o_sd_ready,
-    input  pip_fu_req_t                  i_sd_req,
-    output logic                         o_sd_rsp_valid,
-    input  logic                         i_sd_rsp_ready,
-    output pip_fu_rsp_t                  o_sd_rsp
+    input  logic                       i_sd_valid,
+    output logic                       o_sd_ready,
+    input  pip_fu_req_t                i_sd_req,
+    output logic                       o_sd_rsp_valid,
+    input  logic                       i_sd_rsp_ready,
+    output pip_fu_rsp_t                o_sd_rsp
 );
 
   localparam int unsigned LAT = 5;  // ARITH2 latency and the scalar pick-off latency
@@ -89,30 +89,15 @@ module pip_cluster_lane
   assign s_fma   = i_s_sel[CL_FMA];
   assign s_misc  = i_s_sel[CL_FPMISC];
 
-  // A scalar slot replaces the channel's vector micro-op (there is none in that cycle). The
-  // operands are selected by the channel's slot register, loaded from the look-ahead in the
-  // cycle before, so the multiplexers' select leaves a flop of this module and its fanout over
-  // the operand bits is not on an input path; the unit's valid takes i_s_sel (one gate). In a
-  // slot of ARITH2 both the FMA and the FP miscellaneous unit see the scalar operands, and only
-  // the selected one is valid.
-  logic [CL_NCHSLOT-1:0] slot_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      slot_r <= '0;
-    end else begin
-      slot_r <= i_s_slot_nxt;
-    end
-  end
-
+  // A scalar slot replaces the channel's vector micro-op (there is none in that cycle).
   always_comb begin
-    mul_req        = slot_r[CL_SLOT_A1] ? i_s_req : i_a1_req;
+    mul_req        = s_mul ? i_s_req : i_a1_req;
     mul_req.valid  = v_mul || s_mul;
     div_req        = i_a1_req;
     div_req.valid  = v_div;
-    fma_req        = slot_r[CL_SLOT_A2] ? i_s_req : i_a2_req;
+    fma_req        = s_fma ? i_s_req : i_a2_req;
     fma_req.valid  = v_fma || s_fma;
-    misc_req       = slot_r[CL_SLOT_A2] ? i_s_req : i_a2_req;
+    misc_req       = s_misc ? i_s_req : i_a2_req;
     misc_req.valid = v_misc || s_misc;
   end
 
@@ -314,16 +299,6 @@ module pip_cluster_lane
   a_route_a2_one_hot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0({v_fma, v_misc, s_fma, s_misc}))
   else $error("pip_cluster_lane: ARITH2 request routed to more than one unit");
-  // The operand select was announced: every scalar slot has its channel's slot register set,
-  // and a set slot register sees no vector micro-op of that channel.
-  a_slot_announced :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (!s_mul || slot_r[CL_SLOT_A1]) && (!(s_fma || s_misc) || slot_r[CL_SLOT_A2]))
-  else $error("pip_cluster_lane: scalar slot without its look-ahead announcement");
-  a_slot_no_vector :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (!slot_r[CL_SLOT_A1] || !i_a1_req.valid) && (!slot_r[CL_SLOT_A2] || !i_a2_req.valid))
-  else $error("pip_cluster_lane: vector micro-op in a cycle announced as a scalar slot");
   a_scalar_sel_onehot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(i_s_sel))
   else $error("pip_cluster_lane: scalar slot selects more than one unit");

@@ -15,24 +15,18 @@ package pip_cluster_pkg;
   localparam int unsigned CL_NCG = 4;
   // Scalar slot selects: one bit per pipelined unit, indexed by pip_cl_unit_e
   localparam int unsigned CL_NSLOT = 3;
-  // Scalar slot of a channel in the next cycle (look-ahead), bit index: ARITH1 (multiplier),
-  // ARITH2 (FMA or FP miscellaneous unit)
-  localparam int unsigned CL_SLOT_A1 = 0;
-  localparam int unsigned CL_SLOT_A2 = 1;
-  localparam int unsigned CL_NCHSLOT = 2;
 
   // Control to a lane
   typedef struct packed {
-    pip_fu_req_t           a1_req;        // ARITH1 micro-op
-    logic                  a1_div_ack;    // every lane holds its divider result: all are taken
-    pip_fu_req_t           a2_req;        // ARITH2 micro-op
-    logic [CL_NSLOT-1:0]   s_sel;         // one-hot scalar slot of a pipelined unit (registered)
-    logic [CL_NCHSLOT-1:0] s_slot_nxt;    // a channel's scalar slot is in the next cycle
-    pip_fu_req_t           s_req;         // the scalar request as a one-element micro-op
-    logic                  sd_valid;      // scalar request to the divider
-    pip_fu_req_t           sd_req;
-    logic                  sd_rsp_ready;  // the divider's scalar result is taken
-    logic [CL_NCG-1:0]     unit_clk_en;   // functional enables of the unit clock gates (registered)
+    pip_fu_req_t         a1_req;        // ARITH1 micro-op
+    logic                a1_div_ack;    // every lane holds its divider result: all are taken
+    pip_fu_req_t         a2_req;        // ARITH2 micro-op
+    logic [CL_NSLOT-1:0] s_sel;         // one-hot scalar slot of a pipelined unit (registered)
+    pip_fu_req_t         s_req;         // the scalar request as a one-element micro-op
+    logic                sd_valid;      // scalar request to the divider
+    pip_fu_req_t         sd_req;
+    logic                sd_rsp_ready;  // the divider's scalar result is taken
+    logic [CL_NCG-1:0]   unit_clk_en;   // functional enables of the unit clock gates (registered)
   } pip_cl_lane_in_t;
 
   // A lane to the control

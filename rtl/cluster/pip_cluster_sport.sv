@@ -11,8 +11,8 @@
 //   work keeps at least every other slot): a request whose channel had the scalar slot before
 //   waits one cycle. ARITH2's i_fu_ready is a register here; for ARITH1 the port gives the
 //   hold to pip_cluster_a1, which owns that channel's i_fu_ready register.
-// Lane 0's slot: o_s_sel is one registered valid per pipelined unit (one-hot); o_s_slot_nxt,
-//   the slot per channel one cycle ahead, lets lane 0 select operands from a flop of its own.
+// Lane 0's slot: o_s_sel is one registered valid per pipelined unit (one-hot), so that lane 0
+//   selects each unit's request from a flop, with no unit decode on its input path.
 // Handshakes: i_sreq valid/ready (ready registered: the input register is free next cycle);
 //   lane 0's divider valid/ready on request and response; o_srsp never back-pressured.
 // Latency: request handshake in cycle 0, input register 1, slot 2 (3 after a wait), unit
@@ -25,32 +25,31 @@ module pip_cluster_sport
   import pip_cluster_pkg::*;
 (
     // Clock and reset
-    input  logic                         i_clk,
-    input  logic                         i_rst_n,
+    input  logic                       i_clk,
+    input  logic                       i_rst_n,
     // Host scalar arithmetic port
-    input  logic                         i_sreq_valid,
-    output logic                         o_sreq_ready,
-    input  pip_sreq_t                    i_sreq,
-    output logic                         o_srsp_valid,
-    output pip_srsp_t                    o_srsp,
+    input  logic                       i_sreq_valid,
+    output logic                       o_sreq_ready,
+    input  pip_sreq_t                  i_sreq,
+    output logic                       o_srsp_valid,
+    output pip_srsp_t                  o_srsp,
     // Channel hold-off: ARITH1 through pip_cluster_a1, ARITH2 directly
-    output logic                         o_a1_mul_hold,
-    output logic                         o_a2_fu_ready,
+    output logic                       o_a1_mul_hold,
+    output logic                       o_a2_fu_ready,
     // Lane 0: scalar slot of a pipelined unit (one valid per unit) and its result 5 cycles later
-    output logic        [  CL_NSLOT-1:0] o_s_sel,
-    output logic        [CL_NCHSLOT-1:0] o_s_slot_nxt,
-    output pip_fu_req_t                  o_s_req,
-    input  logic                         i_s_rsp_valid,
-    input  pip_fu_rsp_t                  i_s_rsp,
+    output logic        [CL_NSLOT-1:0] o_s_sel,
+    output pip_fu_req_t                o_s_req,
+    input  logic                       i_s_rsp_valid,
+    input  pip_fu_rsp_t                i_s_rsp,
     // Lane 0: divider scalar port
-    output logic                         o_sd_valid,
-    input  logic                         i_sd_ready,
-    output pip_fu_req_t                  o_sd_req,
-    input  logic                         i_sd_rsp_valid,
-    output logic                         o_sd_rsp_ready,
-    input  pip_fu_rsp_t                  i_sd_rsp,
+    output logic                       o_sd_valid,
+    input  logic                       i_sd_ready,
+    output pip_fu_req_t                o_sd_req,
+    input  logic                       i_sd_rsp_valid,
+    output logic                       o_sd_rsp_ready,
+    input  pip_fu_rsp_t                i_sd_rsp,
     // Status: no request held or in flight
-    output logic                         o_idle
+    output logic                       o_idle
 );
 
   localparam int unsigned LAT = 5;  // slot to lane 0's scalar result
@@ -333,26 +332,15 @@ module pip_cluster_sport
   end
 
   // The slot's unit is decoded here, into one registered valid per unit.
-  logic [CL_NSLOT-1:0] slot_sel_nxt;
-
-  always_comb begin
-    for (int unsigned u = 0; u < CL_NSLOT; u++) begin
-      slot_sel_nxt[u] = in_move_pipe && (in_unit == pip_cl_unit_e'(u));
-    end
-  end
-
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       slot_sel_r <= '0;
     end else begin
-      slot_sel_r <= slot_sel_nxt;
+      for (int unsigned u = 0; u < CL_NSLOT; u++) begin
+        slot_sel_r[u] <= in_move_pipe && (in_unit == pip_cl_unit_e'(u));
+      end
     end
   end
-
-  // Look-ahead per channel: ARITH1's slot is the multiplier's, ARITH2's the FMA's or the FP
-  // miscellaneous unit's.
-  assign o_s_slot_nxt[CL_SLOT_A1] = slot_sel_nxt[CL_IMUL];
-  assign o_s_slot_nxt[CL_SLOT_A2] = slot_sel_nxt[CL_FMA] || slot_sel_nxt[CL_FPMISC];
 
   assign slot_v = |slot_sel_r;
 

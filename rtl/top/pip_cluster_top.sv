@@ -61,27 +61,26 @@ module pip_cluster_top
     output logic             [NLANES-1:0][CL_NCG-1:0] o_unit_clk_en
 );
 
-  logic                         a1_fu_ready;
-  pip_fu_req_t                  a1_fu_req      [NLANES];
-  pip_fu_rsp_t                  a1_fu_rsp      [NLANES];
-  pip_fu_rsp_t                  a1_mul_rsp     [NLANES];
-  logic                         a1_div_valid   [NLANES];
-  pip_fu_rsp_t                  a1_div_rsp     [NLANES];
-  logic                         a1_div_busy    [NLANES];
-  logic                         a1_div_ack;
-  logic                         a2_fu_ready;
-  pip_fu_req_t                  a2_fu_req      [NLANES];
-  pip_fu_rsp_t                  a2_fu_rsp      [NLANES];
-  logic                         s_mul_hold;
-  logic        [  CL_NSLOT-1:0] s_sel;
-  logic        [CL_NCHSLOT-1:0] s_slot_nxt;
-  pip_fu_req_t                  s_req;
-  logic                         sd_valid;
-  pip_fu_req_t                  sd_req;
-  logic                         sd_rsp_ready;
-  logic                         a1_idle;
-  logic                         a2_idle;
-  logic                         sport_idle;
+  logic                       a1_fu_ready;
+  pip_fu_req_t                a1_fu_req      [NLANES];
+  pip_fu_rsp_t                a1_fu_rsp      [NLANES];
+  pip_fu_rsp_t                a1_mul_rsp     [NLANES];
+  logic                       a1_div_valid   [NLANES];
+  pip_fu_rsp_t                a1_div_rsp     [NLANES];
+  logic                       a1_div_busy    [NLANES];
+  logic                       a1_div_ack;
+  logic                       a2_fu_ready;
+  pip_fu_req_t                a2_fu_req      [NLANES];
+  pip_fu_rsp_t                a2_fu_rsp      [NLANES];
+  logic                       s_mul_hold;
+  logic        [CL_NSLOT-1:0] s_sel;
+  pip_fu_req_t                s_req;
+  logic                       sd_valid;
+  pip_fu_req_t                sd_req;
+  logic                       sd_rsp_ready;
+  logic                       a1_idle;
+  logic                       a2_idle;
+  logic                       sport_idle;
 
   // ---------------------------------------------------------------------------------------
   // Unit clock-gate enables. A sequencer is busy from the cycle after it accepts an
@@ -91,10 +90,10 @@ module pip_cluster_top
   // result is out. The enables are registered: each opens one cycle after its source turns
   // busy and closes one cycle after it turns idle.
   // ---------------------------------------------------------------------------------------
-  logic        [    CL_NCG-1:0] vec_clk_en_nxt;
-  logic        [    CL_NCG-1:0] vec_clk_en_r;
-  logic        [    CL_NCG-1:0] s0_clk_en_nxt;
-  logic        [    CL_NCG-1:0] s0_clk_en_r;
+  logic        [  CL_NCG-1:0] vec_clk_en_nxt;
+  logic        [  CL_NCG-1:0] vec_clk_en_r;
+  logic        [  CL_NCG-1:0] s0_clk_en_nxt;
+  logic        [  CL_NCG-1:0] s0_clk_en_r;
 
   always_comb begin
     vec_clk_en_nxt             = '0;
@@ -127,7 +126,6 @@ module pip_cluster_top
       o_cl_lane[l].a1_div_ack   = a1_div_ack;
       o_cl_lane[l].a2_req       = a2_fu_req[l];
       o_cl_lane[l].s_sel        = SCALAR ? s_sel : '0;
-      o_cl_lane[l].s_slot_nxt   = SCALAR ? s_slot_nxt : '0;
       o_cl_lane[l].s_req        = SCALAR ? s_req : '0;
       o_cl_lane[l].sd_valid     = SCALAR && sd_valid;
       o_cl_lane[l].sd_req       = SCALAR ? sd_req : '0;
@@ -232,7 +230,6 @@ module pip_cluster_top
       .o_a1_mul_hold (s_mul_hold),
       .o_a2_fu_ready (a2_fu_ready),
       .o_s_sel       (s_sel),
-      .o_s_slot_nxt  (s_slot_nxt),
       .o_s_req       (s_req),
       .i_s_rsp_valid (i_cl_lane[0].s_rsp_valid),
       .i_s_rsp       (i_cl_lane[0].s_rsp),

@@ -108,7 +108,6 @@ module pip_lane
       .i_a2_req      (i_cl.a2_req),
       .o_a2_rsp      (o_cl.a2_rsp),
       .i_s_sel       (i_cl.s_sel),
-      .i_s_slot_nxt  (i_cl.s_slot_nxt),
       .i_s_req       (i_cl.s_req),
       .o_s_rsp_valid (o_cl.s_rsp_valid),
       .o_s_rsp       (o_cl.s_rsp),

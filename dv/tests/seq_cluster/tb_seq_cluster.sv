@@ -107,19 +107,6 @@ module tb_seq_cluster;
       .o_div_ack   (div_ack)
   );
 
-  // ---- look-ahead of lane 0's scalar slots (the lane selects the operands from a register):
-  // cl_scalar gives ARITH2 a slot only in a cycle after one with ARITH2's i_fu_ready low, and
-  // ARITH1 a slot two cycles after a multiplier hold; announcing every such cycle is safe, as
-  // the channel sends no micro-op in it.
-  logic [pip_cluster_pkg::CL_NCHSLOT-1:0] s_slot_nxt;
-  logic                                   mul_hold_d1;
-  always_ff @(posedge clk) begin
-    if (!if_a1.rst_n) mul_hold_d1 <= 1'b0;
-    else mul_hold_d1 <= if_cl.s_mul_hold;
-  end
-  assign s_slot_nxt[pip_cluster_pkg::CL_SLOT_A1] = mul_hold_d1;
-  assign s_slot_nxt[pip_cluster_pkg::CL_SLOT_A2] = !if_cl.a2_ready;
-
   // ---- lanes; the scalar slots exist in lane 0 only
   for (genvar l = 0; l < NLANES; l++) begin : g_lane
     logic              s_valid;
@@ -152,7 +139,6 @@ module tb_seq_cluster;
         .i_a2_req      (a2_req[l]),
         .o_a2_rsp      (a2_rsp[l]),
         .i_s_sel       (s_sel),
-        .i_s_slot_nxt  ((l == 0) ? s_slot_nxt : '0),
         .i_s_req       (s_req),
         .o_s_rsp_valid (s_rsp_valid[l]),
         .o_s_rsp       (s_rsp[l]),
