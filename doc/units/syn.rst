@@ -437,15 +437,19 @@ RTL. Slack is at the slow corner before placement.
     Booth rows), TNS -21,482 ps, register to register +344 ps; fast corner +548 ps. The
     remaining input-to-register path starts at the flop ``slot_sel_r`` inside pip_top, where
     the 800 ps input budget of the unit-level SDC is a clock-to-output delay and a wire, so it
-    is judged there. The select now leaves a flop of the lane (:doc:`cluster`, "Scalar
-    select timing"): the scalar port announces each slot one cycle ahead per channel
-    (``o_s_slot_nxt``), the lane registers it (``slot_r``) and selects the operands of the
-    channel's units with it; ``i_s_sel`` only reaches the units' valid bits. Not synthesized
-    after the change (``make synth CONFIG=sensor_hub SYN_TOP=pip_cluster_lane`` was queued
-    behind the synthesis lock and had not run when this was written); the remaining input path
-    is the operand data through one 2:1 multiplexer into the units' first stages, where
-    ``pip_fma`` alone had +53 ps on the earlier RTL (so about zero is to be expected there: an
-    estimate, not a measurement). Register to register: +292 ps, ``u_div.u_round.r1_r`` ->
+    is judged there. A registered operand select in the lane was built and measured
+    (the scalar port announcing each slot one cycle ahead per channel, the lane selecting the
+    channel's operands with its own flop, ``i_s_sel`` only on the valid bits; ``flock
+    /tmp/pip-synth.lock make synth CONFIG=sensor_hub SYN_TOP=pip_cluster_lane``): 112,114
+    cells (hierarchical), 5,837 flops, worst -151 ps, TNS -55,956 ps, input to register, from
+    ``i_s_req`` (one request field bit) through the multiplexer into the multiplier's first
+    stage ``u_imul.s1_rows_r``; register to register +410 ps (the new select flop into the
+    same stage). The run kept the unit modules apart (``SYNTH_HIERARCHICAL``, now the default),
+    unlike the -108 ps run, so the two do not compare exactly; the change did not meet the
+    budget either way and was withdrawn: the RTL is the one measured at -108 ps. The failing cone is the units' first stages behind an input: the fix
+    belongs in ``pip_imul`` and ``pip_fma`` (less logic in stage 1) or in a registered request
+    boundary, not in the lane's multiplexer.
+    Register to register: +292 ps, ``u_div.u_round.r1_r`` ->
     ``r2_r`` (stage 2 of ``pip_div_round``: the subnormal right shift with its sticky bit and
     the integer negation, 1,657 ps from the clock in 26 levels), the tightest register path of
     the units run here; if placement takes it, the clamp of the shift amount (``r2_sh``) can
