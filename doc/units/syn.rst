@@ -315,10 +315,17 @@ RTL. Slack is at the slow corner before placement.
    leaves the path. Since then the grant stage is built (``VRF_RD_LAT`` = 3: rows and read
    enables go to the slices from flops) and ``pip_vrf_arb`` orders requesters without the age
    subtract; the grant ``o_rgnt`` is still combinational from ``i_rreq`` (a port-to-port path
-   of the unit, 350 ps under the unit-level SDC). Not measured on that RTL:
-   ``make synth CONFIG=sensor_hub SYN_TOP=pip_vrf_ctrl`` was queued behind the machine's
-   synthesis lock and had not run when this was written. A registered grant needs the
-   requesters to present their next request a cycle ahead, as the hazard ports do.
+   of the unit, 350 ps under the unit-level SDC). Sensor-Hub on that RTL (``flock
+   /tmp/pip-synth.lock make synth CONFIG=sensor_hub SYN_TOP=pip_vrf_ctrl``): 8,972 cells (1,574
+   in ``u_arb``), 466 flops; worst -175 ps at the slow corner, TNS -10,652 ps, every failing
+   path request to grant (``i_rreq`` -> ``o_rgnt``, and ``i_sb_head`` -> ``o_rgnt`` -162 ps);
+   input to register +417 ps (``i_rreq`` -> the registered row ``o_slc_raddr``: the -409 ps
+   path above is gone), register to output +392 ps, register to register +974 ps; fast corner
+   +97 ps, hold +1 ps. The grant is below the unit's port budget. Inside pip_top it runs from
+   the requesters' request registers through the arbiter into their queue logic (judged
+   there, not measured). A registered grant needs the requesters (the sequencers' operand
+   streams, the permute unit, the LSU) to present their next request a cycle ahead, as the
+   sequencers' hazard requests now do; not built.
 3. ``pip_sched``: ``i_hz_req`` -> ``o_hz_ok``, -267 ps as a unit (BC +53 ps), six endpoints.
    The RAW/WAR/WAW compares of one request against the eight scoreboard entries and their
    reduction take 617 ps; ``o_hz_req`` leaves a register in ``pip_seq_ctrl`` and ``i_hz_ok``
@@ -430,15 +437,19 @@ RTL. Slack is at the slow corner before placement.
     Booth rows), TNS -21,482 ps, register to register +344 ps; fast corner +548 ps. The
     remaining input-to-register path starts at the flop ``slot_sel_r`` inside pip_top, where
     the 800 ps input budget of the unit-level SDC is a clock-to-output delay and a wire, so it
-    is judged there. The select now leaves a flop of the lane (:doc:`cluster`, "Scalar
-    select timing"): the scalar port announces each slot one cycle ahead per channel
-    (``o_s_slot_nxt``), the lane registers it (``slot_r``) and selects the operands of the
-    channel's units with it; ``i_s_sel`` only reaches the units' valid bits. Not synthesized
-    after the change (``make synth CONFIG=sensor_hub SYN_TOP=pip_cluster_lane`` was queued
-    behind the synthesis lock and had not run when this was written); the remaining input path
-    is the operand data through one 2:1 multiplexer into the units' first stages, where
-    ``pip_fma`` alone had +53 ps on the earlier RTL (so about zero is to be expected there: an
-    estimate, not a measurement). Register to register: +292 ps, ``u_div.u_round.r1_r`` ->
+    is judged there. A registered operand select in the lane was built and measured
+    (the scalar port announcing each slot one cycle ahead per channel, the lane selecting the
+    channel's operands with its own flop, ``i_s_sel`` only on the valid bits; ``flock
+    /tmp/pip-synth.lock make synth CONFIG=sensor_hub SYN_TOP=pip_cluster_lane``): 112,114
+    cells (hierarchical), 5,837 flops, worst -151 ps, TNS -55,956 ps, input to register, from
+    ``i_s_req`` (one request field bit) through the multiplexer into the multiplier's first
+    stage ``u_imul.s1_rows_r``; register to register +410 ps (the new select flop into the
+    same stage). The run kept the unit modules apart (``SYNTH_HIERARCHICAL``, now the default),
+    unlike the -108 ps run, so the two do not compare exactly; the change did not meet the
+    budget either way and was withdrawn: the RTL is the one measured at -108 ps. The failing cone is the units' first stages behind an input: the fix
+    belongs in ``pip_imul`` and ``pip_fma`` (less logic in stage 1) or in a registered request
+    boundary, not in the lane's multiplexer.
+    Register to register: +292 ps, ``u_div.u_round.r1_r`` ->
     ``r2_r`` (stage 2 of ``pip_div_round``: the subnormal right shift with its sticky bit and
     the integer negation, 1,657 ps from the clock in 26 levels), the tightest register path of
     the units run here; if placement takes it, the clamp of the shift amount (``r2_sh``) can
@@ -563,7 +574,7 @@ pip_lsu            128,559 e    114,357      1 (read data buffer in flops, no ma
                                              before the port registers)
 pip_hif             60,415       30,801      1 (IB of 8 entries instead of 16)
 pip_sched           18,410 e     20,162      1 (16,878 before the look-ahead ports)
-pip_vrf_ctrl        16,861 e    not run      1
+pip_vrf_ctrl        16,861 e      8,972      1
 pip_ctrl            12,681      not run      1
 pip_dec              1,975      = Edge-DSP   1
 ================== ============ ============ ================================================
