@@ -15,7 +15,13 @@ module tb_sched;
 
   sched_if sif (.clk(clk));
 
-  pip_sched u_dut (
+  // The bench's micro-op engines present each hazard request in its own cycle, so every port
+  // is a same-cycle port here (HZ_AHEAD = 0): the bench checks the same-cycle answer rule of
+  // the scheduler specification. The look-ahead ports of pip_top are checked against the same
+  // rule by the unit's own assertions in the top-level tests.
+  pip_sched #(
+      .HZ_AHEAD('0)
+  ) u_dut (
       .i_clk         (clk),
       .i_rst_n       (sif.rst_n),
       .i_iss_valid   (sif.iss_valid),
@@ -42,8 +48,7 @@ module tb_sched;
       .o_stall       (sif.stall)
   );
 
-  // The bench's micro-op engines present each request in its own cycle; they present no
-  // look-ahead request for the scheduler's look-ahead ports.
+  // No look-ahead request (no port is a look-ahead port).
   for (genvar p = 0; p < NHZ; p++) begin : gen_no_nxt
     assign sif.hz_nxt[p] = '0;
   end
