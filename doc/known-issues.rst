@@ -19,14 +19,6 @@ continuations of a reason, is an error.
 Failing tests
 -------------
 
-- ``*/top_vpu/clkgate`` -- the test expects the previous reset value of ``LANE_CG`` (EN = 0,
-  gates closing only while quiesced); the control block now resets EN to all ones and closes an
-  idle lane's gate without a quiesce (doc/registers.rst). The test is to be rewritten against
-  the current register map and read the gated-cycle counters.
-- ``edge_dsp/top_vpu/ctrl`` -- stimulus check: with the AXI R and B channels registered at the LSU's
-  port (one cycle more of read latency) the test's reads fill 7 of the read-latency histogram's 8
-  buckets ("the histogram check is incomplete"); the test does not force a latency for each
-  bucket. No mismatch of a counter or register.
 - ``edge_dsp/top_vpu/bench_perm`` -- vslideup.vx at LMUL 8 reaches 0.889 EG per cycle (target
   0.9; the other slides meet it) and vcompress.vm with vta = 0 0.400 (target 0.5): the tail steps
   after the pass take their own cycles.
@@ -39,43 +31,14 @@ Failing tests
   only once every older instruction has retired: vluxei32 0.267, vsuxei32 0.143 elements per
   cycle against 0.5; 147 cycles from the index writer's first EG write to the first index read
   against 3.
-- ``*/perm/latency`` -- the permute unit bench checks the latencies of the previous permute
-  specification (FP reductions in element order on one private FMA); the unit now runs the
-  tree-ordered FP reductions of the current specification. The bench is to be rewritten from
-  it.
-- ``*/perm/random_s1`` -- the bench's step plan of vcompress follows the previous
-  specification (the tail now starts at the first word the pass left unwritten, from the packed
-  count), so its step checks fail; no data mismatch is reported.
-- ``*/perm/random_s2`` -- as ``random_s1``.
-- ``*/perm/random_s3`` -- as ``random_s1``.
-- ``*/perm/random_s4`` -- as ``random_s1``.
-- ``*/perm/reset`` -- as ``random_s1``.
-- ``*/perm/dec_ranges`` -- as ``random_s1``.
-- ``sensor_hub/top_vpu/rand_elem_mix`` -- bus-error address of a store: the RTL reports the first
-  strobed byte of the errored burst (AXI's response covers the whole burst, the LSU
-  specification's rule), the model the first element whose own bytes lie in the error range
-  (0x...3ec against 0x...3f0 in this run); the model has no burst boundaries. One of the two is
-  to change so that both follow the LSU specification's definition.
-- ``edge_dsp/lsu/buserr_rw`` -- the LSU bench expects a load's bus-error event before its
-  completion; the load check that finds the first errored element scans the errored beat's
-  elements and reports up to DB + 2 cycles after the beat, which can follow the completion, so
-  the bench sees an event of an instruction it has already retired.
-- ``edge_dsp/coverage/cover_points`` -- 2,760 of 3,265 cover-point bins hit; 95 bins not hit are
-  not in the test plan's list of bins not hit with a reason (crosses of ARITH1 operations with
-  LMUL and of scalar-port operations with their format at Edge-DSP, which the Sensor-Hub list
-  did not need). Line and branch coverage of every unit is above 90%.
-- ``sensor_hub/coverage/cover_points`` -- 2,752 of 3,265 bins hit; 5 bins not hit are not in the
-  test plan's list (vstart x one VALU operation, four scalar-port operation x format crosses):
-  the merged tests' instruction mix moved. Line and branch coverage of every unit is above 90%.
-- ``sensor_hub/mutants/M06`` -- survives: the reset value of the IB entries' wrap bits is
-  equivalent in the design by inspection (a wrap bit is read only with its entry's valid bit,
-  which resets), but the sby miter of pip_hif did not end within 15 minutes, so it is not proved.
-- ``sensor_hub/mutants/M14`` -- survives: no LSU bench test kills an element load during its
-  translation and then checks the unit's idle output.
-- ``sensor_hub/mutants/M15`` -- survives: no top-level check that the interrupt output is low
-  after reset, as the control-block specification requires.
-- ``sensor_hub/mutants/M21`` -- survives: the element byte mask of the load aligner's element
-  path is changed without a test failing; not analysed.
+- ``*/top_vpu/trace_ldst_seg`` -- the program's strided and indexed segment accesses are not
+  built (they resolve as illegal instructions and the trace agent drops them), so the final memory
+  differs from Spike's; every VRF write of the executed instructions matches the model.
+- ``*/top_vpu/trace_seg_transpose`` -- its ``vlsseg2e32.v`` is a strided segment load, not built.
+- ``sensor_hub/mutants/M21`` -- survives: it changes only element-load bytes outside [vs, evl) of
+  the first and last EG, which the LSU specification leaves undefined and the writeback merge
+  does not write (their byte enables are clear), so no test written from the specification can
+  kill it; a proof (a miter of the load path with the merge rule) is not built.
 
 Missed targets
 --------------
@@ -120,8 +83,6 @@ Missed targets
   cores and the limit 120 on 2 cores; ``make mutants`` alone costs about 8,000 CPU seconds (five
   mutants rebuild the top-level bench, twelve the LSU bench), so the limit on 2 cores is expected
   to be exceeded; building all mutants of one bench behind run-time switches is not built.
-- Mutants M07, M16, M17 and M23 (top-level tests) have no recorded outcome: their runs were
-  stopped with the others before they started.
 
 Features not yet built
 ----------------------
@@ -129,14 +90,25 @@ Features not yet built
 - Strided and indexed accesses are not coalesced: every element is its own narrow single-beat
   transfer; indexed accesses read their index register only once every older instruction has
   retired, not once every older writer of the index register has written it.
-- Segment loads and stores: next release; specified (doc/units/lsu.rst) and executed by the
-  model, checked against Spike by ``spike_model``; not built in the RTL, where their encodings
-  resolve as illegal.
-- The scheduler's hazard answer is combinational from the sequencers' request registers
-  (``pip_sched`` -221 ps as a unit); the look-ahead compare of the next micro-op's words is not
-  built.
 - Scan and MBIST opening the lane and unit clock gates are checked by the ICG bench and by
   construction only (the top-level harness ties them off).
+- Strided and indexed segment loads and stores (decoder classes ``CLS_SEG_STRIDED`` and
+  ``CLS_SEG_INDEXED``) resolve as illegal instructions; unit-stride and fault-only-first
+  segments are built.
+- Chaining on segment field groups other than the first: a consumer of field group f > 0 waits
+  until the segment access is done (a per-entry field-group compare in the scheduler's hazard
+  check is not built).
+- The bus-error address of a masked unit-stride segment load treats every field of the errored
+  beat as active (doc/units/lsu.rst, "Segment accesses").
+- The scheduler's hazard answer is registered (look-ahead) for ARITH0, ARITH1 and ARITH2 only;
+  the PERM and the two LSU ports are same-cycle ports until ``pip_perm_step``, ``pip_lsu_ld`` and
+  ``pip_lsu_st`` present their next request (doc/units/sched.rst, "Same-cycle and look-ahead
+  ports").
+- ``pip_vrf_ctrl``'s read grant is combinational from the requests; a registered grant needs
+  every VRF requester to present its next request a cycle early.
+- The IB entry records stay in flops, read whole by the LSU feed and the issue register; a RAM
+  body needs ports that carry only the fields each consumer reads (doc/units/hif.rst, "Entry
+  storage").
 
 Waived or skipped checks
 ------------------------
@@ -177,10 +149,6 @@ Weaknesses found by review, not yet fixed
 
 - ``pip_top`` (about 900 lines) exceeds the coding standard's guide of about 600 lines per
   module; it is mostly port lists and instance connections.
-- The bus-error address of a store with two errored write bursts: the RTL reports the first
-  errored B response in arrival order (B responses of different IDs may return in any order),
-  the model the first errored element in element order; the LSU bench accepts any address in the
-  errored burst's 16-beat block.
 - The VRF read arbiter grants as in two stages (logical port, then bank; now computed in one
   flat stage with the same grants): a request that loses at its port is not granted even when
   its bank is free.
@@ -191,8 +159,7 @@ Weaknesses found by review, not yet fixed
   register, doc/units/syn.rst), which placement has not confirmed.
 - Tags in flight are unique only while ``SB_DEPTH <= IB_DEPTH``; Sensor-Hub sits at that limit.
 - The writeback's queue bodies are flop arrays with MBIST tied off; elaboration stops if one
-  would need a macro. The sequencer's metadata queue keeps FU_LAT + 2 entries, one more than its
-  loop needs (``pip_fifo`` takes no push into a full queue in the cycle it is popped).
+  would need a macro.
 - ``pip_top_checker``'s X rules (``R_AXI_X``, ``R_HOST_X``, ``R_APB_X``) cannot fire in the
   two-state simulator and have not been exercised.
 - The ``duplicates`` tool finds repeated blocks beyond port lists: the EG stepping of
@@ -204,10 +171,22 @@ Weaknesses found by review, not yet fixed
 - The verification sources (benches, agents, reference model, runner) are larger than the RTL.
 - The FP units check an invalid ``frm`` (5 .. 7) and the FP16 operation shapes only by
   assertions; the decoder keeps both from reaching them.
-- ``clkgate`` does not read the gated lane-cycle and unit-cycle counters (``CG_LANE_GATED``,
-  ``CG_UNIT_GATED``).
-- Two stimulus-gap entries of the test plan's list of cover-point bins not hit are broad
-  patterns (scalar operation x rounding mode, ARITH2 x vstart), so a new gap in those crosses
-  would pass unnoticed.
+- The scheduler bench instantiates every hazard port as a same-cycle port (its engines present
+  each request in its own cycle): the look-ahead ports of ``pip_top`` are checked only at the
+  top level, by the unit's assertions comparing the registered answer with the same-cycle rule.
+- The LSU bench models unit-stride and fault-only-first segments only; strided and indexed
+  segments (not built) are generated by the top-level segment sequence, where they must trap.
+- The top-level scoreboard assigns an errored write response to a store by address, so a younger
+  store's errored burst overlapping an older store's elements could be taken for the older one's;
+  the LSU bench accepts any address in a store's errored burst's 16-beat block.
+- The new top-level checks of the gated-cycle counters (``clkgate``), of the read-latency
+  histogram's buckets (``ctrl``) and of a store's bus-error address were not shown to fail on a
+  planted fault (each top-level build took about an hour on the shared machine); the LSU bench's
+  bus-error bound was.
+- ``pip_lsu_st`` (about 670 lines) and ``pip_perm_fred`` (about 640 lines) exceed the coding
+  standard's guide of about 600 lines per module.
+- The segment deinterleaver and interleaver (``pip_lsu_sdi``, ``pip_lsu_sil``) hold two block
+  registers of 8 EGs each with shifts by EEW; ``pip_lsu`` grew from 114,357 to 174,900 cells at
+  Sensor-Hub (``make synth CONFIG=sensor_hub SYN_TOP=pip_lsu``).
 - ``sensor_hub/seq_cluster/a1_scalar``'s coverage check (fflags bit 2 raised) depends on the
   instruction mix of its seed's timing.

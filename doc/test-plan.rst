@@ -1644,7 +1644,11 @@ entry); resolutions of killed entries later than the kill-broadcast cycle.
 Scheduler (``dv/tests/sched``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Bench ``tb_sched``: one ``pip_sched``. ``sched_test`` plays the IB (offers held until taken,
+Bench ``tb_sched``: one ``pip_sched`` with every hazard port a same-cycle port
+(``HZ_AHEAD = 0``: the bench's engines present each request in its own cycle, so the bench
+checks the same-cycle answer rule; the look-ahead ports of ``pip_top`` are checked against the
+same rule by the unit's assertions ``a_ahead_answer`` and ``a_ahead_request`` in the top-level
+tests). ``sched_test`` plays the IB (offers held until taken,
 ``i_ib_wait``), the five units (random ``i_unit_ready``; one micro-op engine per hazard port,
 stepping ``sched_inst`` plans), the VRF read grants (one per requester and cycle, random
 delay, oldest first), the writeback (up to four write progress events per cycle, one per

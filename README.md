@@ -32,9 +32,11 @@ them in lanes with chaining at element-group granularity, and reports completion
 - Host interface with a speculative instruction buffer, in-order resolution, commit and
   one-cycle flush, completion with vxsat and fflags, quiesce, memory-idle status
   (doc/host-interface.rst).
-- Full RVV 1.0 decode and legality checking; segment loads and stores (next release) resolve
-  as illegal-instruction traps.
-- Scheduler with an 8-entry scoreboard: RAW, WAR and WAW checks per element group, chaining.
+- Full RVV 1.0 decode and legality checking; strided and indexed segment loads and stores
+  (next release) resolve as illegal-instruction traps.
+- Scheduler with an 8-entry scoreboard: RAW, WAR and WAW checks per element group, chaining;
+  the arithmetic channels' hazard answers are registered (look-ahead on the sequencers' next
+  request).
 - ARITH0 channel: every RVV 1.0 integer, fixed-point and mask-logical instruction executed by
   the VALU, at SEW 8 to 64 and every LMUL, masked or not, any vstart, both policies.
 - Shared arithmetic cluster: per lane a fused multiply-add unit (one FP64 or two FP32 per
@@ -46,7 +48,7 @@ them in lanes with chaining at element-group granularity, and reports completion
 - Permute and reduction unit: slides, vrgather(ei16), vcompress, integer and FP reductions,
   vcpop, vfirst, vmsbf/vmsif/vmsof, viota, vmv.x.s and vfmv.f.s. Unordered FP reductions run in
   the fixed tree order of doc/units/perm.rst (the reference model computes the same order) on
-  private adders; ordered ones in element order.
+  private 4-stage FP adders; ordered ones in element order.
 - Vector LSU for unit-stride, strided, indexed, fault-only-first, mask and whole-register loads
   and stores: run-ahead reads before commit, element-by-element checks of strided and indexed
   accesses, 24-entry read table (8 at Sensor-Hub), out-of-order AXI ID returns, 8 write bursts,
@@ -62,9 +64,11 @@ them in lanes with chaining at element-group granularity, and reports completion
   the FMA, FP miscellaneous unit, multiplier and divider are gated by their channel's activity.
 - Integration checker: `rtl/top/pip_top_checker.sv`, concurrent assertions of the AXI4, host,
   translation and APB4 port rules, to bind to pip_top (doc/integration.rst).
-- Segment loads and stores (next release): specified in doc/units/lsu.rst and executed by the
-  reference model, checked against Spike on four segment programs; not built in the RTL, where
-  their encodings resolve as illegal instructions.
+- Segment loads and stores (next release): unit-stride and fault-only-first segment loads and
+  unit-stride segment stores (nf 2 to 8, every EEW) are built: read and written with the
+  unit-stride bursts, fields (de)interleaved between the bus beats and the field register
+  groups; consumers chain on field group 0. Strided and indexed segments are specified in
+  doc/units/lsu.rst and executed by the reference model, not built.
 
 What is not built yet, failing tests and missed targets are listed in
 [doc/known-issues.rst](doc/known-issues.rst).
