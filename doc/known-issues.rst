@@ -31,6 +31,10 @@ Failing tests
   only once every older instruction has retired: vluxei32 0.267, vsuxei32 0.143 elements per
   cycle against 0.5; 147 cycles from the index writer's first EG write to the first index read
   against 3.
+- ``*/lsu/segilv`` -- 2 of its 139 unit-stride segment accesses end in a trap although no page
+  faults (the test expects none); the RTL's resolutions equal the reference model's, so model and
+  RTL agree on a trap the test's stimulus was not meant to make: the access and the cause are not
+  yet analysed. ``segtrap`` and ``segfof`` pass.
 - ``*/top_vpu/trace_ldst_seg`` -- the program's strided and indexed segment accesses are not
   built (they resolve as illegal instructions and the trace agent drops them), so the final memory
   differs from Spike's; every VRF write of the executed instructions matches the model.

@@ -137,7 +137,14 @@ def selected_tests(row):
         chosen = [t for t in spec.split(",") if t in names]
     if missing:
         fail(f"{row['id']}: no test {', '.join(missing)} in {row['bench']} at {CONFIG}")
-    return [f"{CONFIG}/{row['bench']}/{t}" for t in chosen]
+    # A test listed as failing in doc/known-issues.rst fails on the unmutated design, so it
+    # cannot judge a mutant: it is left out (and named by `run.py build`).
+    errors = []
+    known = run_tests.read_known_issues(errors)
+    if errors:
+        fail(f"doc/known-issues.rst: {errors[0]}")
+    ids = [f"{CONFIG}/{row['bench']}/{t}" for t in chosen]
+    return [t for t in ids if run_tests.known_reason(known, t) is None]
 
 
 def runner(build_dir, tests, extra, log):
@@ -266,6 +273,14 @@ def cmd_build(opts):
     and their run times give each test's time-out."""
     rows = read_rows()
     tests = sorted({t for r in rows for t in selected_tests(r)})
+    errors = []
+    known = run_tests.read_known_issues(errors)
+    left_out = sorted({f"{CONFIG}/{b.name}/{t}" for b in run_tests.read_benches(errors)
+                       if b.name in {r["bench"] for r in rows}
+                       for t, cfgs, _ in b.tests if CONFIG in cfgs} - set(tests))
+    for tid in left_out:
+        if run_tests.known_reason(known, tid) is not None:
+            print(f"mutants: {tid} left out: listed as failing in doc/known-issues.rst")
     schemata(rows, opts.dir / "src")
     results, build_failed = runner(opts.dir / "build", tests,
                                    ["--src-root", str(opts.dir / "src"), "--timeout", "600"],
