@@ -1980,7 +1980,8 @@ fails when a mutant's fault does not lie in such a right-hand side (all 30 do). 
 builds every bench with mutants once from the copy through ``dv/run_tests.py --src-root`` at
 the runner's C++ levels (objects compiled outside the Verilator output are shared between the
 benches), in make's job slots, and runs the mutants' tests on it with no mutant selected,
-the unmutated design: they must pass, and each test's run time gives its time-out for the
+the unmutated design: they must pass (a test listed as failing in doc/known-issues.rst is left
+out of every mutant's set and named), and each test's run time gives its time-out for the
 mutants (5 times that, at least 60 s). ``run.py one <id>`` then runs the mutant's tests on its
 bench's simulator with ``+pip_mutant=<id>``, one after another in one job slot: the test that
 killed it in the last recorded run first (the table's outcome column), then the shortest, until
