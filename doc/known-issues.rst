@@ -35,6 +35,11 @@ Failing tests
   faults (the test expects none); the RTL's resolutions equal the reference model's, so model and
   RTL agree on a trap the test's stimulus was not meant to make: the access and the cause are not
   yet analysed. ``segtrap`` and ``segfof`` pass.
+- ``sensor_hub/top_vpu/rand_seg_errors`` -- masked unit-stride segment loads with bus errors: the
+  RTL treats every field of an errored beat as active (listed under "Features not yet built"),
+  so it reports the first errored byte of the beat (0x...2ff0 against the model's first active
+  element's 0x...2ffb) and an event for a load whose errored bytes are all inactive, where the
+  model reports none.
 - ``*/top_vpu/trace_ldst_seg`` -- the program's strided and indexed segment accesses are not
   built (they resolve as illegal instructions and the trace agent drops them), so the final memory
   differs from Spike's; every VRF write of the executed instructions matches the model.
