@@ -19,18 +19,15 @@ continuations of a reason, is an error.
 Failing tests
 -------------
 
-- ``edge_dsp/top_vpu/bench_perm`` -- vslideup.vx at LMUL 8 reaches 0.889 EG per cycle (target
-  0.9; the other slides meet it) and vcompress.vm with vta = 0 0.400 (target 0.5): the tail steps
-  after the pass take their own cycles.
-- ``edge_dsp/top_vpu/bench_red`` -- vfredosum.vs FP32 at LMUL 8, vl 128 takes 5.102 cycles per
-  element (target at most 5): 5 cycles per element plus the fixed start and end of the
-  instruction. vfredusum and vredsum meet their targets.
 - ``edge_dsp/top_vpu/bench_stride`` -- strided accesses move one element per narrow transfer
   (not coalesced per beat): vlse32 0.571 and vsse32 0.190 elements per cycle against 3.
 - ``edge_dsp/top_vpu/bench_index`` -- indexed accesses are not coalesced and read their indices
   only once every older instruction has retired: vluxei32 0.267, vsuxei32 0.143 elements per
   cycle against 0.5; 147 cycles from the index writer's first EG write to the first index read
   against 3.
+- ``edge_dsp/top_vpu/bench_seg`` -- vsseg2e32.v at LMUL 2 reaches 0.545 of the write port bound
+  (target 0.75); vlseg4e32.v at LMUL 1 keeps the R channel busy 100% (target 85%). Not analysed:
+  the segment store's interleaving stage or its store data reads in (EG, field) order.
 - ``*/lsu/segilv`` -- 2 of its 139 unit-stride segment accesses end in a trap although no page
   faults (the test expects none); the RTL's resolutions equal the reference model's, so model and
   RTL agree on a trap the test's stimulus was not meant to make: the access and the cause are not
@@ -52,7 +49,7 @@ Failing tests
 Missed targets
 --------------
 
-- Permute rates (``bench_perm``) and the ordered FP sum (``bench_red``): see their items above.
+- Segment stores at memory rate (``bench_seg``): see its item above.
 - Strided and indexed accesses at memory rate (``bench_stride``, ``bench_index``): not coalesced;
   see their items above.
 - vcompress.vm at LMUL 8 below 0.5 EG per cycle when few elements are selected (0.47 with none

@@ -112,16 +112,18 @@ against the targets of the requirements; missed targets are in the known-issues 
 | independent FP32 vfmacc.vv, LMUL=4, operands resident (`bench_vfmacc`) | 8.0 FMAs per cycle | at least 7 |
 | scalar fmadd.d under full vector FMA load (`bench_sfma`) | 8 cycles (largest) | at most 9 |
 | three-operand vmacc.vv / vfmacc.vv streams starting in one bank (`bench_bank`) | 3 conflict cycles per 384 micro-ops, 1.00 micro-ops per cycle | start-up skew only (3) |
-| vslidedown / vslide1up / vslide1down .vx, LMUL=8 (`bench_perm`) | 0.94 EG per cycle | at least 0.9 |
-| vslideup.vx, LMUL=8 (`bench_perm`) | 0.89 EG per cycle (listed) | at least 0.9 |
-| vcompress.vm, LMUL=8, vta=1 / vta=0 (`bench_perm`) | 0.59 / 0.40 EG per cycle (listed) | at least 0.5 |
+| vslideup / vslidedown / vslide1down .vx, LMUL=8 (`bench_perm`) | 0.94 EG per cycle | at least 0.9 |
+| vslide1up.vx, LMUL=8 (`bench_perm`) | 1.00 EG per cycle | at least 0.9 |
+| vcompress.vm, LMUL=8, vta=1 / vta=0 (`bench_perm`) | 0.59 / 0.59 EG per cycle | at least 0.5 |
 | vrgather.vv, LMUL=1 (`bench_perm`) | 0.33 EG per cycle | 0.33, the permute specification's rate |
-| vfredusum.vs FP32, LMUL=8, vl=128, issue to result (`bench_red`) | 68 cycles | at most 80 |
-| vfredosum.vs, same shape (`bench_red`) | 5.10 cycles per element (listed) | at most 5 |
+| vfredusum.vs FP32, LMUL=8, vl=128, issue to result (`bench_red`) | 64 cycles | at most 80 |
+| vfredosum.vs, same shape (`bench_red`) | 4.11 cycles per element | at most 5 |
 | vredsum.vs SEW=32, LMUL=8 (`bench_red`) | 32 cycles | at most 32 |
 | vlse32.v / vsse32.v, LMUL=8, 8-byte stride (`bench_stride`) | 0.56 / 0.19 elements per cycle (listed) | at least 3 |
 | vluxei32.v / vsuxei32.v, LMUL=4, one page (`bench_index`) | 0.26 / 0.14 elements per cycle (listed) | at least 0.5 |
 | index writer's first EG write to the indexed load's first index read (`bench_index`) | 150 cycles (listed) | at most 3 |
+| vlseg4e32.v, LMUL=1, 40-cycle memory (`bench_seg`) | R channel busy 100% | at least 85% |
+| vsseg2e32.v, LMUL=2 (`bench_seg`) | 0.55 of the write port bound (listed) | at least 0.75 |
 
 The unit bench `lsu/perf` (`make test`) measures the same vle32 stream on the LSU alone: 100% at
 Edge-DSP; 33% at Sensor-Hub, whose 16-beat read data buffer limits it against a 40-cycle
