@@ -143,6 +143,13 @@ module pip_hif_m06_miter
       (u_gold.ent_disp_r == u_gate.ent_disp_r) &&
       (u_gold.ent_dec_r == u_gate.ent_dec_r) &&
       (u_gold.disp_ready_r == u_gate.disp_ready_r) &&
+      (u_gold.dec_disp_r == u_gate.dec_disp_r) &&
+      (u_gold.snd1_r == u_gate.snd1_r) &&
+      (u_gold.snd2_r == u_gate.snd2_r) &&
+      (u_gold.snd1_insn_r == u_gate.snd1_insn_r) &&
+      (u_gold.snd2_insn_r == u_gate.snd2_insn_r) &&
+      (u_gold.snd1_vstart_r == u_gate.snd1_vstart_r) &&
+      (u_gold.snd2_vstart_r == u_gate.snd2_vstart_r) &&
       (u_gold.mfe_vld_r == u_gate.mfe_vld_r) &&
       (u_gold.mfe_tag_r == u_gate.mfe_tag_r) &&
       (u_gold.mfe_ent_r == u_gate.mfe_ent_r) &&
