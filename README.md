@@ -129,13 +129,14 @@ The unit bench `lsu/perf` (`make test`) measures the same vle32 stream on the LS
 Edge-DSP; 33% at Sensor-Hub, whose 16-beat read data buffer limits it against a 40-cycle
 memory (the requirements set no Sensor-Hub figure).
 
-Coverage (`make coverage`, both configurations): lines 98.9% and branches 98.0% (Edge-DSP),
-98.9% and 97.9% (Sensor-Hub), every unit above 90%; cover-point bins 2,760 and 2,752 of 3,265 hit,
-the bins not hit listed with their reasons in doc/test-plan.rst apart from 95 (Edge-DSP) and 5
-(Sensor-Hub), which are listed as known issues. `make formal`: 17 SymbiYosys proofs pass (common
-cells and the VRF arbiter by k-induction, the writeback's allocation and credits bounded at depth
-16). `make mutants`: 30 planted faults in copies of the RTL; of those recorded, the survivors
-without a test are listed as known issues.
+Coverage (`make coverage`, both configurations): lines 99.2% and branches 98.7% (Edge-DSP),
+99.1% and 98.5% (Sensor-Hub), every unit above 90%; cover-point bins 2,969 and 2,968 of 3,577
+hit, every bin not hit listed with its reason in doc/test-plan.rst. `make formal`: 17
+SymbiYosys proofs pass (common cells and the VRF arbiter by k-induction, the writeback's
+allocation and credits bounded at depth 16). `make mutants`: 30 planted faults behind run-time
+guards in one copy of the RTL (one build per bench): 26 killed, M06 proved equivalent by
+k-induction, M13 and M27 waived, M21 survives (listed: it changes only bytes the specification
+leaves undefined). `.ci/run` ends with one `N passed, N failed` line over the six targets.
 
 Area and timing on ASAP7 are not signed off. Units at Sensor-Hub (`make synth CONFIG=sensor_hub
 SYN_TOP=<unit>`, before placement): pip_wb 45,085 cells (73,862 before), pip_seq 34,239 (three
