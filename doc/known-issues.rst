@@ -84,11 +84,11 @@ Missed targets
   of the merged tree (8 cores), 153 tests left an empty ``.cov.dat``; ``make coverage`` now
   treats an empty file as missing data and runs the test again (it then reported the figures of
   the README). The cause is not traced.
-- CI time: no complete run of the six targets was measured (doc/test-plan.rst "CI run time":
-  37 minutes wall when the mutant runs were stopped after 18 of 30). The aim is 30 minutes on 8
-  cores and the limit 120 on 2 cores; ``make mutants`` alone costs about 8,000 CPU seconds (five
-  mutants rebuild the top-level bench, twelve the LSU bench), so the limit on 2 cores is expected
-  to be exceeded; building all mutants of one bench behind run-time switches is not built.
+- CI time: ``.ci/run`` of six targets costs about 13,700 CPU seconds (doc/test-plan.rst, "CI run
+  time": 33.5 minutes on 8 cores for all but the mutant runs and the coverage report, plus
+  2,335 CPU seconds of ``make mutants``), so the aim of 30 minutes on 8 cores is missed (about 40
+  expected) and 2 cores come to about 115 minutes, at the 120-minute limit; not run on 2 cores.
+  The top-level and LSU benches are two thirds of it.
 
 Features not yet built
 ----------------------

@@ -1042,16 +1042,22 @@ checks, one check per proof and per mutant (killed, proved equivalent or waived;
 listed in doc/known-issues.rst is expected and counted in neither, as a listed failing test),
 and lint and elab as one check each. A target that failed under make without a failed check of
 its own, or whose summary line is missing, counts as failed, so a target that could not run
-never passes. The line before it gives the passed/total count per target. The one run
-of the merged tree with all six targets (``make -k -j8 lint test elab coverage formal mutants``
-in a fresh clone, 8 cores shared with one synthesis and other test runs) had spent 37 min wall
-(172 min user CPU) when its mutant runs were stopped after 18 of 30 mutants to free the machine
-for the tests: a complete figure does not exist yet. The test runner's builds now carry line
-coverage (the simulation runs about 1.1 to 2.2 times longer, the top-level compile about 1.6
-times) and ``make mutants`` adds about 8,000 CPU seconds (five top-level and twelve LSU bench
-builds), so the full suite is expected above the 30-minute aim on 8 cores and above the 120-minute
-limit on 2 cores; compiling all mutants of one bench into one build is the next step (listed).
-The figures below are those of the three-target suite and say where the time goes. Every test of every ``tests.list`` still runs, from random initial state
+never passes. The line before it gives the passed/total count per target. Builds compile the
+Verilator output at ``-O1`` (per-cycle code) and ``-O0`` (construction and initial values) and
+no bench sets its own level.
+
+Measured: ``/usr/bin/time -v bash .ci/run`` in a fresh clone (empty HOME, 8 cores; one synthesis
+ran beside it) took 33 min 33 s wall and 11,312 CPU seconds (10,400 user, 912 system); the
+runner's totals: 6,853 s CPU of builds, 2,328 s of tests (465 tests), 53 shared objects
+compiled once (180 s) and copied 411 times; the longest builds were Edge-DSP ``top_vpu``
+(137 s Verilator, 1,394 s compile CPU, 74 tests in 736 s) and Sensor-Hub ``top_vpu`` (78 s,
+1,081 s, 61 tests in 336 s). In that run ``make mutants`` stopped at its unmutated build (a
+new test failed that was not yet listed) and ``make coverage`` did not start (``make test``
+had failed); with the tests listed, ``make -j4 mutants`` alone took 16 min wall and 2,335 CPU
+seconds and ``dv/coverage/cov_report.py --no-run`` on that run's data 19 s. The complete suite
+is therefore about 13,700 CPU seconds: above the 30-minute aim on 8 cores (about 40 minutes
+expected), and about 115 minutes on 2 cores if both stay busy, at the 120-minute limit (not
+run on 2 cores; listed). The figures below are those of the three-target suite and say where the time goes. Every test of every ``tests.list`` still runs, from random initial state
 (``--x-initial unique --x-assign unique``, ``+verilator+rand+reset+2``) with assertions on.
 
 How the runner spends the machine (``dv/run_tests.py``). Each bench build is a Verilator run
