@@ -54,26 +54,29 @@ Missed targets
   see their items above.
 - vcompress.vm at LMUL 8 below 0.5 EG per cycle when few elements are selected (0.47 with none
   selected, measured by the permute unit's designer on the unit alone).
-- Area: Sensor-Hub ``pip_top`` has 801,254 cells (hierarchical synthesis, ``make synth
-  CONFIG=sensor_hub``) against its 350,000-cell target; Edge-DSP (target 700,000) was not
-  synthesized. Units at
-  Sensor-Hub after this round (``make synth CONFIG=sensor_hub SYN_TOP=<unit>``): ``pip_wb``
-  45,085 (was 73,862), ``pip_seq`` 34,239 (was 37,540, three instances), ``pip_lsu`` 114,357
-  (was 116,848), ``pip_hif`` 30,801 (was 31,185), ``pip_perm`` 101,565 (was 83,692: NLANES
-  adder-only ``pip_fma`` instances for the tree-ordered reductions; a narrower private adder is
-  the next step), ``pip_cluster_lane`` 83,566 (two instances). Storage not yet sized: the LSU's
-  read table addresses and 4-entry stage queues, the IB records (need port-type changes), the
-  sequencers' result-stage mask shifters.
-- Timing at 500 MHz is not signed off. Sensor-Hub ``pip_top`` before placement (``make synth
-  CONFIG=sensor_hub``): -436 ps at the slow corner, TNS -140,546 ps, register to register inside
-  ``pip_perm``: the FP reduction engine drives the next level's adder requests straight from the
-  results into the first stage of its adder-only ``pip_fma`` instances. Units synthesized alone at Sensor-Hub (slow corner,
-  before placement, 40% port budgets): ``pip_sched`` hazard request to ``o_hz_ok`` -221 ps (port
-  to port, judged in ``pip_top``; the look-ahead answer is not built), ``pip_cluster_lane``
-  -108 ps from the registered scalar slot select (input to register), ``pip_lsu`` -133 ps from
-  ``i_kill_tag`` (a register of ``pip_hif`` in ``pip_top``), ``pip_perm`` -8 ps ``i_rrsp`` to the
-  vcpop register; ``pip_vrf_ctrl`` request to grant not measured after the changes. Edge-DSP
-  ``pip_top`` was not synthesized (the machine's one synthesis slot was taken by unit runs).
+- Area: Sensor-Hub ``pip_top`` had 801,254 cells before this round's changes (hierarchical
+  synthesis, ``make synth CONFIG=sensor_hub``) against its 350,000-cell target; it was not
+  synthesized again on the current tree, and Edge-DSP (target 700,000) has not been synthesized
+  (a run was stopped unfinished after an hour on the shared machine). Units at Sensor-Hub
+  (``make synth CONFIG=sensor_hub SYN_TOP=<unit>``): ``pip_seq`` 30,565 (ARITH0 parameters; was
+  34,239), ``pip_lsu`` 174,900 with segment accesses (was 114,357; the segment block registers),
+  ``pip_sched`` 20,162 (was 16,878: the look-ahead compares), ``pip_vrf_ctrl`` 8,972,
+  ``pip_wb`` 45,085, ``pip_hif`` 30,801 before its decode-feed change (not run after it),
+  ``pip_perm`` 158,158 on the RTL before its private 4-stage adders (not run after them),
+  ``pip_cluster_lane`` 83,566 (two instances). Storage not yet sized: the LSU's read table
+  addresses and 4-entry stage queues, the IB records (need port-type changes).
+- Timing at 500 MHz is not signed off. Sensor-Hub ``pip_top`` before this round (``make synth
+  CONFIG=sensor_hub``): -436 ps at the slow corner, register to register in the permute unit's FP
+  reduction engine, whose rows are now decided a cycle ahead and feed private 4-stage adders
+  (not synthesized since). Units synthesized alone at Sensor-Hub (slow corner, before placement,
+  40% port budgets): ``pip_lsu`` -408 ps with segment accesses (``i_kill_tag`` through the
+  page-boundary segment computation into ``u_fe`` ``r1_base_r``; register to register -284 ps,
+  ``rs_ptr_r`` to the check walk's state) and -309 ps without them after the kill-path change
+  (``i_kill_tag`` to ``u_ixr``; -133 ps in an earlier run), ``pip_vrf_ctrl`` request to grant
+  -175 ps (port to port), ``pip_sched`` -145 ps (the PERM and LSU hazard ports, still same-cycle),
+  ``pip_cluster_lane`` -108 ps (scalar and vector requests into the first stages of the
+  multiplier and the FMA; a registered select in the lane measured -151 ps and was withdrawn),
+  ``pip_perm`` -240 ps on the RTL before this round's change (not run after it).
 - ``make pnr`` on Sensor-Hub was not run: the design is several times the 40,000 cells of a
   partition the flow routes in an hour, and the hierarchical partitioning proposed in
   doc/units/syn.rst (per-block constraints, wrapper modules) is not built. No netlist smoke
