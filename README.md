@@ -139,14 +139,13 @@ k-induction, M13 and M27 waived, M21 survives (listed: it changes only bytes the
 leaves undefined). `.ci/run` ends with one `N passed, N failed` line over the six targets.
 
 Area and timing on ASAP7 are not signed off. Units at Sensor-Hub (`make synth CONFIG=sensor_hub
-SYN_TOP=<unit>`, before placement): pip_wb 45,085 cells (73,862 before), pip_seq 34,239 (three
-instances), pip_lsu 114,357, pip_hif 30,801, pip_perm 101,565, pip_cluster_lane 83,566 (two
-instances); the Sensor-Hub target for pip_top is 350,000. Sensor-Hub pip_top (`make synth
-CONFIG=sensor_hub`, hierarchical, before placement): 801,254 cells, 82,375 flops, 102,873 um^2;
-worst setup slack -436 ps at the slow corner (register to register in the permute unit's FP
-reduction engine), +257 ps at the fast corner. Edge-DSP pip_top was not synthesized, and layout
-(`make pnr`) has not been run. See doc/units/syn.rst and
-doc/known-issues.rst.
+SYN_TOP=<unit>`, before placement): pip_wb 45,085 cells, pip_seq 30,565 (three instances),
+pip_lsu 174,900 with segment accesses (-408 ps at the slow corner), pip_hif 30,801, pip_perm
+158,158 before its private adders, pip_sched 20,162, pip_vrf_ctrl 8,972, pip_cluster_lane 83,566
+(two instances); the Sensor-Hub target for pip_top is 350,000. Sensor-Hub pip_top before this
+round's changes (`make synth CONFIG=sensor_hub`, hierarchical): 801,254 cells, 82,375 flops,
+102,873 um^2, -436 ps at the slow corner. Edge-DSP pip_top has not been synthesized and layout
+(`make pnr`) has not been run. See doc/units/syn.rst and doc/known-issues.rst.
 
 ## Documents
 
