@@ -173,7 +173,9 @@ Weaknesses found by review, not yet fixed
   two-state simulator and have not been exercised.
 - The ``duplicates`` tool finds repeated blocks beyond port lists: the EG stepping of
   ``pip_lsu_ld`` and ``pip_lsu_st``, the bench harnesses of ``tb_harness`` and ``tb_lsu``, the
-  directed-program scaffolding of the LSU bench's strided, fault-only-first and indexed tests,
+  directed-program scaffolding of the LSU bench's strided, fault-only-first, indexed and segment
+  tests, the RAM-body queue with a registered head of ``pip_seq_mdq`` and ``pip_wb_resq``, the
+  lane and unit clock probes of the top-level bench,
   the address-pattern code of ``host_rand_seq`` and ``lsu_rand_seq``, and the range helpers of
   ``cl_sb`` and ``perm_sb``; they are to be factored into shared modules and classes.
   ``host_rand_seq`` is one class of about 1,500 lines.
