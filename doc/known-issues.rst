@@ -54,9 +54,11 @@ Missed targets
   see their items above.
 - vcompress.vm at LMUL 8 below 0.5 EG per cycle when few elements are selected (0.47 with none
   selected, measured by the permute unit's designer on the unit alone).
-- Area: Sensor-Hub ``pip_top`` had 801,254 cells before this round's changes (hierarchical
-  synthesis, ``make synth CONFIG=sensor_hub``) against its 350,000-cell target; it was not
-  synthesized again on the current tree, and Edge-DSP (target 700,000) has not been synthesized
+- Area: Sensor-Hub ``pip_top`` has 776,868 cells, 82,839 flops, 99,208 um^2 (hierarchical
+  synthesis, ``make synth CONFIG=sensor_hub``, on commit 65b4320 of this round, which still held
+  the withdrawn lane-select change; 801,254 before the round) against its 350,000-cell target:
+  ``u_perm`` 95,893 (was 159,631), each ``u_cluster_lane`` about 112,000, ``u_wb`` 44,594,
+  ``u_seq_a2`` 33,092, ``u_seq_a1`` 27,975, ``u_hif`` 27,298; Edge-DSP (target 700,000) has not been synthesized
   (a run was stopped unfinished after an hour on the shared machine). Units at Sensor-Hub
   (``make synth CONFIG=sensor_hub SYN_TOP=<unit>``): ``pip_seq`` 30,565 (ARITH0 parameters; was
   34,239), ``pip_lsu`` 174,900 with segment accesses (was 114,357; the segment block registers),
@@ -65,10 +67,12 @@ Missed targets
   ``pip_perm`` 158,158 on the RTL before its private 4-stage adders (not run after them),
   ``pip_cluster_lane`` 83,566 (two instances). Storage not yet sized: the LSU's read table
   addresses and 4-entry stage queues, the IB records (need port-type changes).
-- Timing at 500 MHz is not signed off. Sensor-Hub ``pip_top`` before this round (``make synth
-  CONFIG=sensor_hub``): -436 ps at the slow corner, register to register in the permute unit's FP
-  reduction engine, whose rows are now decided a cycle ahead and feed private 4-stage adders
-  (not synthesized since). Units synthesized alone at Sensor-Hub (slow corner, before placement,
+- Timing at 500 MHz is not signed off. Sensor-Hub ``pip_top`` (``make synth CONFIG=sensor_hub``,
+  same run): -366 ps at the slow corner, TNS -82,076 ps, every failing path inside ``pip_lsu``
+  (register to register ``u_fe`` ``rs_ptr_r`` to the check walk's ``st_r``, added with segment
+  accesses); the permute unit's -436 ps of the previous run is gone; in to register +214 ps,
+  register to out +477 ps, in to out +160 ps; fast corner +256 ps, hold -12 ps before clock-tree
+  synthesis. Units synthesized alone at Sensor-Hub (slow corner, before placement,
   40% port budgets): ``pip_lsu`` -408 ps with segment accesses (``i_kill_tag`` through the
   page-boundary segment computation into ``u_fe`` ``r1_base_r``; register to register -284 ps,
   ``rs_ptr_r`` to the check walk's state) and -309 ps without them after the kill-path change

@@ -247,8 +247,20 @@ alone (``make synth CONFIG=sensor_hub SYN_TOP=pip_dec SYNTH_MINIMUM_KEEP_SIZE=10
 cells, of them 1,026 at its top level and 806 in ``u_chk``; flat it had 1,975).
 
 
-Sensor-Hub ``pip_top`` of the current RTL (``make synth CONFIG=sensor_hub``, hierarchical,
-49 minutes wall, Yosys 46 minutes and 2.3 GB peak, on 8 cores shared with a test run):
+Sensor-Hub ``pip_top`` after this round's permute, sequencer, host interface, scheduler and
+segment changes (``make synth CONFIG=sensor_hub``, hierarchical, on commit 65b4320, which still
+held the later withdrawn lane-select change of ``pip_cluster_lane``; Yosys 61 minutes, 2.5 GB
+peak, on 8 cores shared with test runs): 776,868 cells, 82,839 flops, 99,208 um^2; slow corner
+worst -366 ps (TNS -82,076 ps), every failing path inside ``pip_lsu``, the worst register to
+register from ``u_fe`` ``rs_ptr_r`` to the check walk's ``u_chk.u_eag`` ``st_r`` (the segment
+page-boundary wait); in to register +214 ps, register to out +477 ps, in to out +160 ps; fast
+corner +256 ps, hold -12 ps before clock-tree synthesis. Per unit: ``u_perm`` 95,893 cells
+(159,631 before), ``u_cluster_lane`` 112,543 and 112,117, ``u_wb`` 44,594, ``u_seq_a2`` 33,092,
+``u_seq_a1`` 27,975, ``u_hif`` 27,298, ``u_ctrl`` 13,592, ``u_vrf_ctrl`` 9,068, ``u_dec``
+2,121.
+
+The previous run, before this round (49 minutes wall, Yosys 46 minutes and 2.3 GB peak, on 8
+cores shared with a test run):
 
 ============ ======== ======= ======== ======= ======= ======= ======= ======= ========
 config       cells    flops   area     WC      BC      WC      WC      WC      WC

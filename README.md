@@ -142,9 +142,10 @@ Area and timing on ASAP7 are not signed off. Units at Sensor-Hub (`make synth CO
 SYN_TOP=<unit>`, before placement): pip_wb 45,085 cells, pip_seq 30,565 (three instances),
 pip_lsu 174,900 with segment accesses (-408 ps at the slow corner), pip_hif 30,801, pip_perm
 158,158 before its private adders, pip_sched 20,162, pip_vrf_ctrl 8,972, pip_cluster_lane 83,566
-(two instances); the Sensor-Hub target for pip_top is 350,000. Sensor-Hub pip_top before this
-round's changes (`make synth CONFIG=sensor_hub`, hierarchical): 801,254 cells, 82,375 flops,
-102,873 um^2, -436 ps at the slow corner. Edge-DSP pip_top has not been synthesized and layout
+(two instances); the Sensor-Hub target for pip_top is 350,000. Sensor-Hub pip_top (`make synth
+CONFIG=sensor_hub`, hierarchical, before placement): 776,868 cells, 82,839 flops, 99,208 um^2
+(801,254 cells before this round); worst setup slack -366 ps at the slow corner, all inside the
+LSU (a path added with segment accesses), +256 ps at the fast corner. Edge-DSP pip_top has not been synthesized and layout
 (`make pnr`) has not been run. See doc/units/syn.rst and doc/known-issues.rst.
 
 ## Documents
