@@ -93,7 +93,11 @@ i_iss              in    pip_iss_t                the instruction
 *scoreboard*
 o_hz_req           out   pip_hz_req_t             hazard check of the step in the hazard stage
                                                   (registered), port ``HZ_PERM``
-i_hz_ok            in    logic                    the check passes (same cycle)
+o_hz_nxt           out   pip_hz_req_t             look-ahead request: the request ``o_hz_req``
+                                                  shows in the next cycle
+i_hz_ok            in    logic                    the check of ``o_hz_req`` passes (in the
+                                                  cycle of the request; in pip_top a flop of
+                                                  the scheduler's look-ahead port)
 *VRF read*
 o_rreq             out   pip_vrf_rreq_t           read request of requester ``RQ_PERM``, held
                                                   until granted; ``role`` = the operand role
@@ -110,7 +114,7 @@ o_idle             out   logic                    nothing held in the unit (regi
 ================== ===== ======================== ==============================================
 
 Handshakes: an instruction is taken when ``i_iss_valid && o_iss_ready``. ``o_hz_req`` is held
-unchanged until the step launches. ``o_rreq`` is held unchanged until ``i_rgnt``; once valid
+unchanged until the step launches; ``o_hz_nxt`` announces it one cycle ahead (see "Hazards"). ``o_rreq`` is held unchanged until ``i_rgnt``; once valid
 it stays valid. ``o_res`` is sent only with a credit in hand and has no ready.
 
 Instruction acceptance and descriptor
@@ -236,6 +240,27 @@ its check passes (or without a check) when the launched-step queue has room, a r
 held if it emits (``emit`` or ``maybe``), an old-destination credit if it is an OLD step or a
 FIN that reads, and an FP-buffer credit if it is an SRC of an FP reduction; otherwise it is held
 and checked again (the conditions are monotonic).
+
+``o_hz_nxt`` is the look-ahead request (scheduler specification, "Same-cycle and look-ahead
+ports"): in cycle c, the request ``o_hz_req`` shows in c+1, formed from the input of the
+hazard-stage register. When the stage loads in c (it is empty or its step launches, an
+instruction is at the queue head and the generator is not waiting for vcompress's packed count)
+it is the request of the step formed now (``valid`` low for a CMPL or a PH_SINGLE step without a
+read); when the stage's step launches in c and nothing is loaded, ``valid`` is low; otherwise it
+is the current request. The scheduler checks it one cycle ahead against the state its
+registers take at the end of c and answers ``i_hz_ok`` in c+1 from a register, with the value
+of a same-cycle answer to ``o_hz_req`` in c+1, so the unit's timing and step rate do not
+change (a step still launches in the cycle its check passes). The step fields come from
+registers (queue head, phase, iteration and gather counters) through the step formation (the
+slide's source EG ``j + delta``, the word adds of the register bases); only the select depends on
+``i_hz_ok`` through the launch, so the path from ``i_hz_ok`` to ``o_hz_nxt`` is the launch AND
+and a two-input multiplexer per request bit. The first look-ahead request of an instruction
+accepted in cycle t is in t+1; its scoreboard entry is loaded at the end of t at the latest
+(the scheduler issues an instruction at the earliest in the cycle after its allocation, the
+cycle in which it loads the entry). An assertion
+checks ``o_hz_req`` against the previous cycle's ``o_hz_nxt``. The unit bench
+(``dv/tests/perm``) answers ``o_hz_req`` in the same cycle and leaves ``o_hz_nxt`` unused;
+pip_top connects it to the scheduler's ``i_hz_nxt[HZ_PERM]`` (``HZ_PERM`` in ``HZ_AHEAD``).
 
 This matches the scheduler's view (decoder specification, "PERM"; scheduler specification,
 "Scoreboard entry"):

@@ -78,9 +78,11 @@ write, LSU store/index read); the ports are identical, so the numbering only mat
 integrator.
 
 Parameter ``HZ_AHEAD`` (``logic [NHZ-1:0]``, bit p = port ``HZ_*`` p): the look-ahead ports
-(see "Hazard check"). Default and pip_top: ARITH0, ARITH1 and ARITH2, whose sequencers present
-the look-ahead request (:doc:`seq`, "Hazard stage"). PERM and the LSU's two ports are
-same-cycle ports until their requesters present it; their ``i_hz_nxt`` is tied to zero.
+(see "Hazard check"). Default and pip_top: ARITH0, ARITH1, ARITH2 and PERM, whose sequencers
+and step generator present the look-ahead request (:doc:`seq`, "Hazard stage"; :doc:`perm`,
+"Hazards"). The LSU's two ports (``HZ_LSU_LD``, ``HZ_LSU_ST``) stay same-cycle ports:
+``pip_lsu_ld`` and ``pip_lsu_st`` present no look-ahead request (not built in the LSU, whose
+load and store paths are being reworked), and pip_top ties their ``i_hz_nxt`` to zero.
 
 Issue
 -----
@@ -187,10 +189,11 @@ Scoreboard entry
 
 Each entry holds (registered): allocated, done, a write range (valid, ``wr_lo``, ``wr_hi``,
 ``wr_ptr``), for each role r of ``ROLE_VS2``, ``ROLE_VS1``, ``ROLE_VS3`` a read range (valid,
-in-order flag, ``rd_lo[r]``, ``rd_hi[r]``, ``rd_ptr[r]``), and the flags reads-v0 and
-writes-v0. Word addresses are absolute VRF words (``register * EGS + eg``); pointers are
-``W+1`` bits wide and give the next word not yet written/read (``hi + 1`` once the last word
-is done).
+in-order flag, ``rd_lo[r]``, ``rd_hi[r]``, ``rd_ptr[r]``), the flags reads-v0 and
+writes-v0, and the key shift ``fg_k`` of a segment access (one-hot over 0 .. ``K_MAX``; see
+"Segment accesses" below). Word addresses are absolute VRF words (``register * EGS + eg``);
+pointers are ``W+1`` bits wide and give the key of the next word not yet written/read (the
+word itself for k = 0; ``hi + 1`` once the last word is done).
 
 Operand fields. Each range is taken from the decoded fields of ``pip_dec_t`` only (the
 scheduler does not look at opcodes):
@@ -235,20 +238,45 @@ Whole-register and mask memory accesses carry their evl in ``i_iss_vl`` and thei
 of registers) in the emul field.
 
 Segment accesses (a memory instruction with ``mem_nf != 0`` that is not a whole-register
-access; ``nf = mem_nf``): the write range of a load and the ``ROLE_VS3`` range of a store cover
-all nf + 1 field groups, one contiguous range of at most 8 registers (decoder rule 8): ``hi =
-reg * EGS + (nf << log2 G') + off(vl - 1)`` with ``G' = G + 1`` the words of one field group
-(``pip_sched_range``, input ``i_nf``). The LSU writes (loads) or reads (stores) such an
-instruction's words in (EG, field) order: word ``lo + f * G' + j`` for j = j0 .., f = 0 .. nf
-inside each j. The entry keeps a field-group mask (``fg_mask`` = G, all ones for every other
-instruction), and write and read progress take only the EG offset inside a field group:
-``ptr = (lo & ~fg_mask | word & fg_mask) + 1`` (``lo`` is a multiple of ``G'`` by the decoder's
-register alignment rule, so this is ``lo + (word - lo) mod G' + 1``). The pointer therefore rises
-to ``lo + j + 1`` with EG j of any field and never goes back: a consumer of field group 0 chains
-on EG j as on a one-field producer, and every word of the field groups f > 0 stays pending
-(RAW, WAW, WAR) until the instruction is done. Chaining on the other field groups (a per-entry
-compare of ``(word - lo) mod G'`` in the hazard check) is not built (LSU specification,
-"Segment accesses").
+access; ``nf = mem_nf``, ``NF = nf + 1``): the write range of a load and the ``ROLE_VS3`` range
+of a store cover all NF field groups, one contiguous range of at most 8 registers (decoder rule
+8): ``hi = reg * EGS + (nf << k) + off(vl - 1)``, with ``G' = G + 1 = 2^k`` the words of one
+field group (``pip_sched_range``, input ``i_nf``). Field group f is the register group
+``vd + f * max(1, EMUL)``: its EG j is word ``lo + f * G' + j``. The LSU writes (loads) or reads
+(stores) such an instruction's words in (EG, field) order (LSU specification, "Segment
+accesses", "Load EG order" and "Store interleave"): for j = j0 .., inside each j the fields f
+= 0 .. nf. So when the LSU has reported EG j of field f, the words it has written (read) are
+exactly those of the EGs below j in every field group and those of EG j in field groups 0 .. f.
+A plain counter per field group is not needed: these words are the ones at or below the last
+reported word in (EG, field) order, and that order is the order of a rotated word address.
+
+*Order key.* An entry holds a key shift ``k`` (``fg_k``): ``log2 G'`` for a segment access, 0
+for every other instruction. ``k`` is at most ``K_MAX = 2 + log2(EGS)`` (3 at Edge-DSP, 2 at
+Sensor-Hub): NF >= 2 fields of EMUL <= 4 registers each, decoder rule 8. The key of a word a of
+the entry's write range and of its ``ROLE_VS3`` range is ``a`` rotated right by k bits over W
+bits::
+
+  key(a) = (a >> k) | ((a & (2^k - 1)) << (W - k))        (key(a) = a for k = 0)
+
+``lo`` is a multiple of ``G'`` (register alignment rule), so for ``a = lo + f * G' + j``,
+``key(a) = j * 2^(W-k) + (lo >> k) + f``: the EG offset j in the high bits and the field group
+in the low bits, increasing in (EG, field) order, and ``key(lo) = lo >> k`` is the smallest key
+of the range. For k = 0 (one-field instructions, and segment accesses whose field group is one
+word: fractional or unit EMUL at Sensor-Hub) the key is the word itself. The ``ROLE_VS2`` and
+``ROLE_VS1`` ranges always use ``key(a) = a`` (of a segment access they can only hold the index
+operand of an indexed segment access, out of order, not built).
+
+The pointers of the write range and of the ``ROLE_VS3`` range count in keys: loaded with
+``key(lo)``; a progress word w in the range sets the pointer to ``key(w) + 1``; a word a is
+*pending* (not yet written, or not yet read) when ``lo <= a <= hi`` and ``key(a) >= ptr`` (see
+"Hazard check"). For k = 0 this is the one-field rule (``ptr >= lo``, so the lower bound is
+implied). Hence a consumer of field group f reading EG j proceeds in the cycle after the segment
+load's write of EG j of field f was reported, for every f, exactly as on a one-field producer;
+a younger writer of EG j of field group f waits (WAW) for the load's write of that word and
+(WAR) for a segment store's read of it, not for the whole instruction. Words of a field group
+f < nf above ``off(vl - 1)`` lie in the range but are never accessed (their key is above every
+progress key): they stay pending until the instruction is done, as a conservative range. Every
+progress of a segment access keeps the (EG, field) order, so its keys increase (asserted).
 
 Range of an out-of-order read operand (``nonseq_vs2`` or ``nonseq_vs1``): the whole register
 group, ``lo = reg * EGS``, ``hi = reg * EGS + G``, valid whenever the operand is read,
@@ -267,8 +295,8 @@ out-of-order ranges; it still holds its entry until its completion token (a writ
 with ``last``) and its retirement.
 
 Loading: at the end of cycle t+1 (the ``o_alloc`` cycle, see Issue) the entry takes its
-ranges and flags,
-``wr_ptr = wr_lo``, ``rd_ptr[r] = rd_lo[r]``, done = 0.
+ranges, flags and ``fg_k``, ``wr_ptr = key(wr_lo)``, ``rd_ptr[ROLE_VS3] = key(rd_lo[ROLE_VS3])``,
+``rd_ptr[r] = rd_lo[r]`` for the other roles, done = 0.
 
 Age. Entries are allocated at the tail and freed at the head of a circular buffer. Entry E is
 *older* than entry I when both are allocated and E was allocated first; equivalently
@@ -284,7 +312,8 @@ cycle t+1.
 
 - Read progress ``i_rprog[q]`` (one per VRF requester, a granted read): for entry
   ``sb_id`` and role ``role``, when that role's range is valid, in order, and
-  ``rd_lo <= word <= rd_hi``: ``rd_ptr = word + 1``. Otherwise (role not read, out-of-order
+  ``rd_lo <= word <= rd_hi``: ``rd_ptr = key(word) + 1`` (``word + 1`` for k = 0 and for the
+  roles ``ROLE_VS2``, ``ROLE_VS1``). Otherwise (role not read, out-of-order
   role, word outside the range) the grant changes nothing. Reads of different roles of the
   same entry, and reads of different entries, are applied in the same cycle independently.
   The read pointer of an out-of-order role stays at ``rd_lo``.
@@ -296,7 +325,7 @@ cycle t+1.
   ``o_sb_head`` as its arbitration age only; the index role is out of order, so its progress
   would change nothing after issue either.
 - Write progress ``i_wprog[c]`` (one per write channel): with ``we`` and
-  ``wr_lo <= word <= wr_hi``: ``wr_ptr = word + 1``. With ``last``: the entry is done (also
+  ``wr_lo <= word <= wr_hi``: ``wr_ptr = key(word) + 1``. With ``last``: the entry is done (also
   without ``we``: a completion token).
 - Retirement ``i_retire_valid``: the head entry (``i_retire_sb`` must equal ``o_sb_head``)
   is freed at the end of the cycle; ``o_sb_head`` advances and the entry is no longer
@@ -306,7 +335,8 @@ cycle t+1.
 Requirements on the progress sources (checked by assertions): at most one write progress per
 entry and cycle; at most one read progress per entry, role and cycle; progress only for
 allocated, loaded, not yet done entries; in-order streams never go back
-(``word + 1 >= ptr``); every written word lies in the write range.
+(``key(word) + 1 >= ptr``: a segment access's progress in (EG, field) order); every written
+word lies in the write range.
 
 Hazard check
 ------------
@@ -318,17 +348,20 @@ port (below, "Same-cycle and look-ahead ports"); the answer is the same. With ``
 ``o_hz_ok`` is high. The request names its instruction I (``sb_id``), up to three read words
 ``rd_word[r]`` (``rd_valid[r]``, indexed by role) and one write word (``wr_valid``,
 ``wr_word``). ``o_hz_ok`` is high unless, for some entry E older than I, one of the following
-holds (E "live" means allocated and not done):
+holds (E "live" means allocated and not done; a word a is *pending* in a range of E with
+bounds lo, hi and pointer ptr when ``lo <= a <= hi`` and ``key_E(a) >= ptr``, with ``key_E``
+the order key of that range, "Scoreboard entry", segment accesses: ``key_E(a) = a`` for every range of an
+entry with k = 0 and for the ``ROLE_VS2`` and ``ROLE_VS1`` ranges):
 
 =========== ========================================================================= ========
 rule        E blocks the micro-op when                                                event
 =========== ========================================================================= ========
 RAW         some ``rd_valid[r]``, E's write range valid, E live,                      raw
-            ``E.wr_ptr <= rd_word[r] <= E.wr_hi``
+            ``rd_word[r]`` pending in E's write range
 WAW         ``wr_valid``, E's write range valid, E live,                              war_waw
-            ``E.wr_ptr <= wr_word <= E.wr_hi``
+            ``wr_word`` pending in E's write range
 WAR         ``wr_valid``, for some role s E's range s valid, E live,                  war_waw
-            ``E.rd_ptr[s] <= wr_word <= E.rd_hi[s]`` (``rd_ptr = rd_lo`` for an
+            ``wr_word`` pending in E's range s (``rd_ptr = rd_lo`` for an
             out-of-order role: any word of its range blocks until E is done)
 v0 read     I reads v0 (its reads-v0 flag), E writes v0, E live                       raw
 v0 write    ``wr_valid``, ``wr_word < EGS`` (a word of v0), E reads v0, E live        war_waw
@@ -337,17 +370,28 @@ v0 write    ``wr_valid``, ``wr_word < EGS`` (a word of v0), E reads v0, E live  
 Notes for a reference model:
 
 - Only older entries are checked; I itself and younger entries never block I.
-- Because ``wr_ptr >= wr_lo``, "``wr_ptr <= a <= wr_hi``" is the same as "a in E's write
+- For k = 0, ``wr_ptr >= wr_lo``, so "pending" is ``wr_ptr <= a <= wr_hi``: "a in E's write
   range and not yet written". E's writes are in increasing word order, so a consumer reading
   word j proceeds in the cycle after the producer's write of j was reported (write at t,
   ``o_hz_ok`` at t+1, RAM read at t+2 at the earliest).
+- For a segment access (k > 0) "pending" is "a in the range, and no word at or after a in
+  (EG, field) order has been reported": a model may keep the last reported word ``w`` of the
+  range and test ``lo <= a <= hi`` and not (``j(a) < j(w)``, or ``j(a) == j(w)`` and ``a <=
+  w``), with ``j(x) = x mod G'``; before the first report every word of the range is pending.
+  A consumer of EG j of any field group proceeds in the cycle after the write of that word was
+  reported, as in the one-field case.
 - The v0 read rule applies to every request of an instruction with reads-v0, whatever its
   ``rd_valid``/``wr_valid``.
 - A request from an entry that is not allocated is a design error (assertion).
 
-The check is a comparison of each request word with two registered pointers of each older
-entry (8 entries x (3 reads x 1 range + 1 write x 4 ranges)), an AND with the registered age
-row of I, and an OR over the entries: about one W-bit compare plus a 32-input AND-OR tree.
+The check is a comparison of each request word with the registered bounds and pointer of each
+range of each older entry (8 entries x (3 reads x 1 range + 1 write x 4 ranges)), an AND with
+the registered age row of I, and an OR over the entries. For the write and ``ROLE_VS3`` ranges
+the word is first rotated by the entry's key shift: the K_MAX + 1 rotations of a request word
+are wiring, shared by the entries, and each entry selects one with its one-hot ``fg_k`` (an
+AND-OR of K_MAX + 1 inputs per bit) ahead of the pointer compare, which runs in parallel with
+the compares against lo and hi: about two gate levels more than one W-bit compare, plus a
+32-input AND-OR tree.
 
 Same-cycle and look-ahead ports
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -366,9 +410,11 @@ from the registered state and the events of c:
 
 - live flags (write range, read ranges, v0 read, v0 write): cleared by a ``last`` write
   progress or a retirement of the entry in c, as registered at the end of c;
-- pointers: an entry whose write (or role's read) pointer advances in c to ``word + 1``
-  blocks a request word a when ``a > word`` (instead of ``a >= ptr``), with the same upper
-  bound ``hi``; the two compares run in parallel and the advance selects;
+- pointers: an entry whose write (or role's read) pointer advances in c to ``key(word) + 1``
+  blocks a request word a when ``key(a) > key(word)`` (instead of ``key(a) >= ptr``), with the
+  same bounds ``lo`` and ``hi``; the two compares run in parallel and the advance selects. The
+  scoreboard gives each entry's progress key ``key(word)`` (the entry's rotation applied after
+  the progress decode);
 - the requester's own reads-v0 flag: the value loaded at the end of c when its entry is loaded
   in c;
 - the age row of I: the registered row. An entry that retires in c is still in it, but its
@@ -427,10 +473,13 @@ Assertions
 Concurrent assertions (compiled unless ``SYNTHESIS``): ``o_unit_valid`` one-hot or zero;
 issue payload stable while not accepted; legal unit number; no allocation when full or into
 an allocated entry; retirement only of the allocated, done head; progress and hazard requests
-only for allocated entries; one-hot progress selection per entry (and role); ranges ordered
-and pointers within ``[lo, hi + 1]``; age matrix irreflexive, antisymmetric and only over
-allocated entries; and the rules themselves at the VRF: a granted read of word a never has a
-live older writer with ``wr_ptr <= a <= wr_hi``, a write of word w never has a live older
+only for allocated entries; one-hot progress selection per entry (and role); ``fg_k`` one-hot
+and at most K_MAX, and 0 unless the write or ``ROLE_VS3`` range is that of a segment access;
+ranges ordered and pointers within ``[key(lo), key(hi) + 1]`` for k = 0, and for k > 0 either
+``key(lo)`` or one above the key of a word of the range; age matrix irreflexive, antisymmetric
+and only over allocated entries; and the rules themselves at the VRF: a granted read of word a
+never has a live older writer with a pending in its write range, a write of word w never has a
+live older
 writer or in-order reader that has not passed w, nor a live older out-of-order reader of w,
 and the v0 rules hold at every progress event; on each look-ahead port, the request equals
 last cycle's look-ahead request, and the registered answer equals the same-cycle rule applied
@@ -439,6 +488,10 @@ every cycle).
 
 Timing estimate
 ---------------
+
+The figures of this section were measured on the RTL before the order keys of segment
+accesses and before PERM became a look-ahead port (both are in this specification); they are
+not yet measured again.
 
 Sensor-Hub, the RTL with the look-ahead ports (``flock /tmp/pip-synth.lock make synth
 CONFIG=sensor_hub SYN_TOP=pip_sched``, :doc:`syn`: slang front end, the flow's ABC mapping at
@@ -476,11 +529,10 @@ the contract items on the decoder are: EMUL of whole-register accesses = number 
 the index operand in the vs2 fields, and the out-of-order flag on every source read outside
 the body order.
 
-Look-ahead requests from PERM and the LSU (not built in those units): their hazard ports are
-same-cycle ports, so ``pip_sched`` as a unit keeps three port-to-port paths (``i_hz_req[p]`` to
-``o_hz_ok[p]`` for ``HZ_PERM``, ``HZ_LSU_LD``, ``HZ_LSU_ST``). Each of those requesters holds its
-micro-op in registers (``pip_perm_step``: ``hz_r``; ``pip_lsu_ld``: ``cand_r``;
-``pip_lsu_st``: ``cand_sb_r`` and its word) and can present their inputs on ``i_hz_nxt``; the
-port then joins ``HZ_AHEAD``. Checking against the registered state instead of the next state
+Look-ahead requests from the LSU (not built in the LSU): its two hazard ports are same-cycle
+ports, so ``pip_sched`` as a unit keeps two port-to-port paths (``i_hz_req[p]`` to
+``o_hz_ok[p]`` for ``HZ_LSU_LD`` and ``HZ_LSU_ST``). Each of those requesters holds its
+micro-op in registers (``pip_lsu_ld``: ``cand_r``; ``pip_lsu_st``: ``cand_sb_r`` and its word)
+and can present their inputs on ``i_hz_nxt``; the port then joins ``HZ_AHEAD``, as PERM's did. Checking against the registered state instead of the next state
 would shorten the scheduler's path but add one cycle to every chained consumer (three cycles
 from write to read request); it is not used.
