@@ -14,6 +14,7 @@ Source files (``rtl/sched/sched.f``, in compile order):
 ==================== =============================================================
 module               function
 ==================== =============================================================
+pip_sched_pkg        key shifts and order keys of segment accesses (``f_key``)
 pip_sched_range      word range of one operand (combinational)
 pip_sched_issue      IB handshake, issue buffer (pip_skid), ranges, issue stalls
 pip_sched_sb         scoreboard state: allocation, age matrix, progress, retirement

@@ -10,14 +10,15 @@
 // o_alloc cycle; progress (i_rprog, i_wprog) and retirement of cycle t are visible from t+1.
 // A read progress with i_rprog_nosb (a read made for no scoreboard entry) is ignored.
 // Hazard checks: NHZ ports, each answered in the cycle of its request (o_hz_ok): RAW, WAR, WAW
-// against older entries at word granularity, and the v0 rules. A look-ahead port (HZ_AHEAD)
+// against older entries at word granularity (a segment access's field groups by order keys,
+// so they chain per field group), and the v0 rules. A look-ahead port (HZ_AHEAD)
 // takes in i_hz_nxt the request of the next cycle and answers from a register: the check runs
 // one cycle ahead against the next state; the other ports answer combinationally from i_hz_req
 // and the registered state. Both give the same answer in the same cycle.
 // o_sb_head and o_sb_empty are flop outputs; o_stall reports the events of the previous cycle.
 // Specification: the scheduler specification, "Scheduler (pip_sched)".
 module pip_sched
-  import pip_cfg_pkg::*, pip_pkg::*;
+  import pip_cfg_pkg::*, pip_pkg::*, pip_sched_pkg::*;
 #(
     // Hazard ports whose requester presents the look-ahead request (bit = HZ_* port number)
     parameter logic [NHZ-1:0] HZ_AHEAD = NHZ'((1 << HZ_ARITH0) | (1 << HZ_ARITH1) |
@@ -70,7 +71,7 @@ module pip_sched
   logic                                           wr_vld;
   pip_word_t                                      wr_lo;
   pip_word_t                                      wr_hi;
-  pip_word_t                                      fg_mask;
+  pip_fg_k_t                                      fg_k;
   logic       [  NROLES-1:0]                      rd_vld;
   logic       [  NROLES-1:0]                      rd_ord;
   logic       [  NROLES-1:0][       W-1:0]        rd_lo;
@@ -83,20 +84,23 @@ module pip_sched
   logic       [SB_DEPTH-1:0][SB_DEPTH-1:0]        sb_older;
   logic       [SB_DEPTH-1:0]                      sb_wr_live;
   logic       [SB_DEPTH-1:0][         W:0]        sb_wr_ptr;
+  logic       [SB_DEPTH-1:0][       W-1:0]        sb_wr_lo;
   logic       [SB_DEPTH-1:0][       W-1:0]        sb_wr_hi;
   logic       [SB_DEPTH-1:0][  NROLES-1:0]        sb_rd_live;
   logic       [SB_DEPTH-1:0][  NROLES-1:0][  W:0] sb_rd_ptr;
+  logic       [SB_DEPTH-1:0][       W-1:0]        sb_vs3_lo;
   logic       [SB_DEPTH-1:0][  NROLES-1:0][W-1:0] sb_rd_hi;
+  pip_fg_k_t  [SB_DEPTH-1:0]                      sb_fg_k;
   logic       [SB_DEPTH-1:0]                      sb_v0_rd;
   logic       [SB_DEPTH-1:0]                      sb_v0_rd_live;
   logic       [SB_DEPTH-1:0]                      sb_v0_wr_live;
   // Scoreboard state of the next cycle, for the look-ahead ports
   logic       [SB_DEPTH-1:0]                      sb_wr_live_nxt;
   logic       [SB_DEPTH-1:0]                      sb_w_adv;
-  logic       [SB_DEPTH-1:0][       W-1:0]        sb_w_word;
+  logic       [SB_DEPTH-1:0][       W-1:0]        sb_w_key;
   logic       [SB_DEPTH-1:0][  NROLES-1:0]        sb_rd_live_nxt;
   logic       [SB_DEPTH-1:0][  NROLES-1:0]        sb_r_adv;
-  logic       [SB_DEPTH-1:0][  NROLES-1:0][W-1:0] sb_r_word;
+  logic       [SB_DEPTH-1:0][  NROLES-1:0][W-1:0] sb_r_key;
   logic       [SB_DEPTH-1:0]                      sb_v0_rd_nxt;
   logic       [SB_DEPTH-1:0]                      sb_v0_rd_live_nxt;
   logic       [SB_DEPTH-1:0]                      sb_v0_wr_live_nxt;
@@ -129,7 +133,7 @@ module pip_sched
       .o_alloc      (alloc),
       .o_ld_wr_vld  (wr_vld),
       .o_ld_wr_lo   (wr_lo),
-      .o_ld_fg_mask (fg_mask),
+      .o_ld_fg_k    (fg_k),
       .o_ld_wr_hi   (wr_hi),
       .o_ld_rd_vld  (rd_vld),
       .o_ld_rd_ord  (rd_ord),
@@ -156,7 +160,7 @@ module pip_sched
       .i_load_sb       (alloc.sb_id),
       .i_ld_wr_vld     (wr_vld),
       .i_ld_wr_lo      (wr_lo),
-      .i_ld_fg_mask    (fg_mask),
+      .i_ld_fg_k       (fg_k),
       .i_ld_wr_hi      (wr_hi),
       .i_ld_rd_vld     (rd_vld),
       .i_ld_rd_ord     (rd_ord),
@@ -175,19 +179,22 @@ module pip_sched
       .o_older         (sb_older),
       .o_wr_live       (sb_wr_live),
       .o_wr_ptr        (sb_wr_ptr),
+      .o_wr_lo         (sb_wr_lo),
       .o_wr_hi         (sb_wr_hi),
       .o_rd_live       (sb_rd_live),
       .o_rd_ptr        (sb_rd_ptr),
+      .o_vs3_lo        (sb_vs3_lo),
       .o_rd_hi         (sb_rd_hi),
+      .o_fg_k          (sb_fg_k),
       .o_v0_rd         (sb_v0_rd),
       .o_v0_rd_live    (sb_v0_rd_live),
       .o_v0_wr_live    (sb_v0_wr_live),
       .o_wr_live_nxt   (sb_wr_live_nxt),
       .o_w_adv         (sb_w_adv),
-      .o_w_word        (sb_w_word),
+      .o_w_key         (sb_w_key),
       .o_rd_live_nxt   (sb_rd_live_nxt),
       .o_r_adv         (sb_r_adv),
-      .o_r_word        (sb_r_word),
+      .o_r_key         (sb_r_key),
       .o_v0_rd_nxt     (sb_v0_rd_nxt),
       .o_v0_rd_live_nxt(sb_v0_rd_live_nxt),
       .o_v0_wr_live_nxt(sb_v0_wr_live_nxt)
@@ -211,19 +218,22 @@ module pip_sched
         .i_older         (sb_older),
         .i_wr_live       (sb_wr_live),
         .i_wr_ptr        (sb_wr_ptr),
+        .i_wr_lo         (sb_wr_lo),
         .i_wr_hi         (sb_wr_hi),
         .i_rd_live       (sb_rd_live),
         .i_rd_ptr        (sb_rd_ptr),
+        .i_vs3_lo        (sb_vs3_lo),
         .i_rd_hi         (sb_rd_hi),
+        .i_fg_k          (sb_fg_k),
         .i_v0_rd         (sb_v0_rd),
         .i_v0_rd_live    (sb_v0_rd_live),
         .i_v0_wr_live    (sb_v0_wr_live),
         .i_wr_live_nxt   (sb_wr_live_nxt),
         .i_w_adv         (sb_w_adv),
-        .i_w_word        (sb_w_word),
+        .i_w_key         (sb_w_key),
         .i_rd_live_nxt   (sb_rd_live_nxt),
         .i_r_adv         (sb_r_adv),
-        .i_r_word        (sb_r_word),
+        .i_r_key         (sb_r_key),
         .i_v0_rd_nxt     (sb_v0_rd_nxt),
         .i_v0_rd_live_nxt(sb_v0_rd_live_nxt),
         .i_v0_wr_live_nxt(sb_v0_wr_live_nxt)

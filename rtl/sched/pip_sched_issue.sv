@@ -9,7 +9,7 @@
 // and the registered ranges (o_ld_*) are loaded into the scoreboard entry at the end of t+1.
 // o_stall_iss gives the exclusive issue-side stall cause of a cycle (hazard fields zero).
 module pip_sched_issue
-  import pip_cfg_pkg::*, pip_pkg::*;
+  import pip_cfg_pkg::*, pip_pkg::*, pip_sched_pkg::*;
 (
     // Clock and reset
     input  logic                                    i_clk,
@@ -41,7 +41,7 @@ module pip_sched_issue
     output logic       [NROLES-1:0][VRF_WORD_W-1:0] o_ld_rd_hi,
     output logic                                    o_ld_v0_rd,
     output logic                                    o_ld_v0_wr,
-    output pip_word_t                               o_ld_fg_mask,           // see pip_sched_sb
+    output pip_fg_k_t                               o_ld_fg_k,              // order-key shift
     // Stall cause of this cycle (issue side)
     output pip_stall_t                              o_stall_iss
 );
@@ -87,19 +87,23 @@ module pip_sched_issue
 
   assign dec = i_iss_ent.dec;
 
-  // Segment accesses (memory, nf != 0, not whole-register): nf + 1 field groups of G words.
-  // Their EGs are written or read in (EG, field) order; fg_mask keeps the EG offset inside a
-  // field group (G - 1), all ones for every other instruction.
-  logic [2:0] seg_nf;
-  pip_word_t fg_mask;
-  pip_word_t fg_mask_r;
-
+  // Segment accesses (memory, nf != 0, not whole-register): nf + 1 field groups of 2^k words.
+  // Their EGs are written or read in (EG, field) order; the scoreboard counts the pointers of
+  // their write and store-data ranges in keys (the word rotated right by k bits). fg_k is the
+  // one-hot key shift: k = log2(EGS) + max(0, log2 EMUL) for a segment access, else 0.
+  localparam int unsigned EGS_W = $clog2(EGS_PER_REG);
+  logic      [            2:0] seg_nf;
+  pip_fg_k_t                   fg_k;
+  pip_fg_k_t                   fg_k_r;
+  logic      [$clog2(FG_KN):0] seg_k;
   assign seg_nf = ((dec.unit == UNIT_LSU) && !((dec.mem_mop == pip_isa_pkg::MOP_UNIT) &&
                    (dec.mem_umop == pip_isa_pkg::UMOP_WHOLE))) ? dec.mem_nf : 3'd0;
   always_comb begin
-    if (seg_nf == 3'd0) fg_mask = '1;
-    else if (dec.emul_vd <= 4'sd0) fg_mask = W'(EGS_PER_REG - 1);
-    else fg_mask = W'((EGS_PER_REG << dec.emul_vd[1:0]) - 1);
+    if (dec.emul_vd <= 4'sd0) seg_k = ($clog2(FG_KN) + 1)'(EGS_W);
+    else seg_k = ($clog2(FG_KN) + 1)'(EGS_W) + ($clog2(FG_KN) + 1)'(dec.emul_vd[1:0]);
+    for (int unsigned k = 0; k < FG_KN; k++) begin
+      fg_k[k] = (seg_nf == 3'd0) ? (k == 0) : (32'(seg_k) == k);
+    end
   end
 
   // -----------------------------------------------------------------------------------------
@@ -265,7 +269,7 @@ module pip_sched_issue
       rd_hi_r         <= rd_hi;
       v0_rd_r         <= v0_rd;
       v0_wr_r         <= v0_wr;
-      fg_mask_r       <= fg_mask;
+      fg_k_r          <= fg_k;
     end
   end
 
@@ -276,7 +280,7 @@ module pip_sched_issue
   assign o_alloc.partial = alloc_partial_r;
   assign o_ld_wr_vld     = wr_vld_r;
   assign o_ld_wr_lo      = wr_lo_r;
-  assign o_ld_fg_mask    = fg_mask_r;
+  assign o_ld_fg_k       = fg_k_r;
   assign o_ld_wr_hi      = wr_hi_r;
   assign o_ld_rd_vld     = rd_vld_r;
   assign o_ld_rd_ord     = rd_ord_r;
@@ -330,6 +334,10 @@ module pip_sched_issue
       {o_stall_iss.unit_busy, o_stall_iss.sb_full, o_stall_iss.not_committed, o_stall_iss.ib_empty}
   ) && (acc == !(|o_stall_iss)))
   else $error("pip_sched_issue: issue stall causes not exclusive");
+  a_seg_key_shift :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (acc && seg_nf != 3'd0) |-> (int'(seg_k) < FG_KN))
+  else $error("pip_sched_issue: segment access with a field group above K_MAX");
   a_ctrl_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
       {i_iss_valid, i_ib_wait, unit_ready}

@@ -1,22 +1,25 @@
 // pip_sched_sb: scoreboard state of the scheduler, SB_DEPTH entries in a circular buffer.
 //
 // Allocation (i_acc) takes the tail entry in the IB handshake cycle; the entry's ranges are
-// loaded one cycle later (i_load), with pointers at lo and done clear. Read progress
-// (i_rprog: rd_ptr = word + 1 for a valid in-order role and a word in range; a read progress
-// with i_rprog_nosb names no entry and is ignored, also by the assertions), write progress
-// (i_wprog: wr_ptr = word + 1 for a word in range; last sets done) and retirement of the head
-// (i_retire_valid) are registered: an event of cycle t is visible on the outputs in t+1.
+// loaded one cycle later (i_load), with pointers at key(lo) and done clear. The write and
+// ROLE_VS3 pointers count in order keys (pip_sched_pkg::f_key, the entry's key shift fg_k:
+// a segment access goes through its field groups in (EG, field) order); key(w) = w for k = 0
+// and for the other roles. Read progress (i_rprog: rd_ptr = key(word) + 1 for a valid in-order
+// role and a word in range; a read progress with i_rprog_nosb names no entry and is ignored,
+// also by the assertions), write progress (i_wprog: wr_ptr = key(word) + 1 for a word in
+// range; last sets done) and retirement of the head (i_retire_valid) are registered: an event
+// of cycle t is visible on the outputs in t+1.
 // The age matrix o_older[j][i] (entry i is allocated and older than entry j) is kept as
 // registers: a new entry's row is the set of allocated entries not retiring in that cycle,
 // and a retiring entry's column is cleared. The state outputs are flop outputs; the "live"
 // flags are already qualified by allocated and not done, so the hazard checks start at
 // registers. The look-ahead outputs (o_*_nxt, o_w_*, o_r_*) give the state of the next cycle
 // for the registered hazard answers: live flags and v0 flags as they will be registered, and
-// per entry the pointer advance of this cycle (advance flag and progress word; the pointer
-// becomes word + 1), combinational from this cycle's progress, retirement and load.
+// per entry the pointer advance of this cycle (advance flag and progress key; the pointer
+// becomes key + 1), combinational from this cycle's progress, retirement and load.
 // Assertions check the progress contract and the hazard rules at every VRF read and write.
 module pip_sched_sb
-  import pip_cfg_pkg::*, pip_pkg::*;
+  import pip_cfg_pkg::*, pip_pkg::*, pip_sched_pkg::*;
 (
     // Clock and reset
     input  logic                                                      i_clk,
@@ -31,11 +34,8 @@ module pip_sched_sb
     input  logic                                                      i_ld_wr_vld,
     input  pip_word_t                                                 i_ld_wr_lo,
     input  pip_word_t                                                 i_ld_wr_hi,
-    // Segment access: word bits kept from a progress word (G - 1 of a field group), else
-    // all ones. Its EGs go in (EG, field) order: a pointer is set to the EG offset + 1 inside
-    // the first field group, so EG j of field 0 is seen written or read after its own
-    // progress, and the other field groups count as pending until the instruction is done.
-    input  pip_word_t                                                 i_ld_fg_mask,
+    // Order-key shift of the write and ROLE_VS3 ranges (one-hot; k = 0 but for segments)
+    input  pip_fg_k_t                                                 i_ld_fg_k,
     input  logic       [  NROLES-1:0]                                 i_ld_rd_vld,
     input  logic       [  NROLES-1:0]                                 i_ld_rd_ord,
     input  logic       [  NROLES-1:0][VRF_WORD_W-1:0]                 i_ld_rd_lo,
@@ -57,20 +57,23 @@ module pip_sched_sb
     output logic       [SB_DEPTH-1:0][  SB_DEPTH-1:0]                 o_older,
     output logic       [SB_DEPTH-1:0]                                 o_wr_live,
     output logic       [SB_DEPTH-1:0][  VRF_WORD_W:0]                 o_wr_ptr,
+    output logic       [SB_DEPTH-1:0][VRF_WORD_W-1:0]                 o_wr_lo,
     output logic       [SB_DEPTH-1:0][VRF_WORD_W-1:0]                 o_wr_hi,
     output logic       [SB_DEPTH-1:0][    NROLES-1:0]                 o_rd_live,
     output logic       [SB_DEPTH-1:0][    NROLES-1:0][  VRF_WORD_W:0] o_rd_ptr,
+    output logic       [SB_DEPTH-1:0][VRF_WORD_W-1:0]                 o_vs3_lo,
     output logic       [SB_DEPTH-1:0][    NROLES-1:0][VRF_WORD_W-1:0] o_rd_hi,
+    output pip_fg_k_t  [SB_DEPTH-1:0]                                 o_fg_k,
     output logic       [SB_DEPTH-1:0]                                 o_v0_rd,
     output logic       [SB_DEPTH-1:0]                                 o_v0_rd_live,
     output logic       [SB_DEPTH-1:0]                                 o_v0_wr_live,
     // Look-ahead: state of the next cycle (combinational from this cycle's events)
     output logic       [SB_DEPTH-1:0]                                 o_wr_live_nxt,
     output logic       [SB_DEPTH-1:0]                                 o_w_adv,
-    output logic       [SB_DEPTH-1:0][VRF_WORD_W-1:0]                 o_w_word,
+    output logic       [SB_DEPTH-1:0][VRF_WORD_W-1:0]                 o_w_key,
     output logic       [SB_DEPTH-1:0][    NROLES-1:0]                 o_rd_live_nxt,
     output logic       [SB_DEPTH-1:0][    NROLES-1:0]                 o_r_adv,
-    output logic       [SB_DEPTH-1:0][    NROLES-1:0][VRF_WORD_W-1:0] o_r_word,
+    output logic       [SB_DEPTH-1:0][    NROLES-1:0][VRF_WORD_W-1:0] o_r_key,
     output logic       [SB_DEPTH-1:0]                                 o_v0_rd_nxt,
     output logic       [SB_DEPTH-1:0]                                 o_v0_rd_live_nxt,
     output logic       [SB_DEPTH-1:0]                                 o_v0_wr_live_nxt
@@ -117,7 +120,7 @@ module pip_sched_sb
   logic      [SB_DEPTH-1:0][  NROLES-1:0][  W-1:0] rd_hi_r;
   logic      [SB_DEPTH-1:0][  NROLES-1:0][    W:0] rd_ptr_r;
   logic      [SB_DEPTH-1:0]                        v0_rd_r;
-  logic      [SB_DEPTH-1:0][       W-1:0]          fg_mask_r;
+  pip_fg_k_t [SB_DEPTH-1:0]                        fg_k_r;
 
   // Next state
   pip_sbid_t                                       head_nxt;
@@ -142,14 +145,13 @@ module pip_sched_sb
   logic      [SB_DEPTH-1:0][    NWCH-1:0]          w_any;  // any write progress for the entry
   logic      [SB_DEPTH-1:0][    NWCH-1:0]          w_hit;  // write progress with a VRF write
   logic      [SB_DEPTH-1:0][       W-1:0]          w_word;
-  // The word a progress leaves the pointer after: a segment entry takes only the EG offset
-  // inside its field group from the progress word (fg_mask_r), the field-group bits from lo
-  logic      [SB_DEPTH-1:0][       W-1:0]          w_word_fg;
+  // The order key of the progress word: the pointer becomes key + 1
+  logic      [SB_DEPTH-1:0][       W-1:0]          w_key;
   logic      [SB_DEPTH-1:0]                        w_last;
   logic      [SB_DEPTH-1:0]                        w_adv;
   logic      [SB_DEPTH-1:0][  NROLES-1:0][NRQ-1:0] r_hit;
   logic      [SB_DEPTH-1:0][  NROLES-1:0][  W-1:0] r_word;
-  logic      [SB_DEPTH-1:0][  NROLES-1:0][  W-1:0] r_word_fg;
+  logic      [SB_DEPTH-1:0][  NROLES-1:0][  W-1:0] r_key;
   logic      [SB_DEPTH-1:0][  NROLES-1:0]          r_adv;
 
   // -----------------------------------------------------------------------------------------
@@ -187,11 +189,14 @@ module pip_sched_sb
   // Progress decode: per entry the write channel writing it, per entry and role the granted
   // read. At most one of each per cycle (asserted), so the selects are AND-OR trees.
   // -----------------------------------------------------------------------------------------
+  // The key of the selected word is formed in the same AND-OR tree (channel select and the
+  // entry's one-hot key shift), so the key costs no extra level after the select.
   always_comb begin
     for (int unsigned i = 0; i < SB_DEPTH; i++) begin
       w_any[i]  = '0;
       w_hit[i]  = '0;
       w_word[i] = '0;
+      w_key[i]  = '0;
       w_last[i] = 1'b0;
       for (int unsigned c = 0; c < NWCH; c++) begin
         if (i_wprog[c].valid && i_wprog[c].sb_id == pip_sbid_t'(i)) begin
@@ -200,6 +205,7 @@ module pip_sched_sb
           if (i_wprog[c].we) begin
             w_hit[i][c] = 1'b1;
             w_word[i]   = w_word[i] | i_wprog[c].word;
+            w_key[i]    = w_key[i] | f_key(i_wprog[c].word, fg_k_r[i]);
           end
         end
       end
@@ -218,20 +224,21 @@ module pip_sched_sb
             r_word[i][r]   = r_word[i][r] | i_rprog[q].word;
           end
         end
+        // Keys: only the ROLE_VS3 range (store data) can be a segment range
+        r_key[i][r] = (r == 32'(ROLE_VS3)) ? f_key(r_word[i][r], fg_k_r[i]) : r_word[i][r];
       end
     end
   end
 
   // -----------------------------------------------------------------------------------------
-  // Pointers: loaded at lo, advanced to word + 1 by progress inside the range
+  // Pointers: loaded at key(lo), advanced to key(word) + 1 by progress inside the range
   // -----------------------------------------------------------------------------------------
   always_comb begin
     for (int unsigned i = 0; i < SB_DEPTH; i++) begin
       w_adv[i] = (|w_hit[i]) && wr_vld_r[i] && (w_word[i] >= wr_lo_r[i]) &&
                  (w_word[i] <= wr_hi_r[i]);
       wr_ptr_en[i] = ld_oh[i] || w_adv[i];
-      w_word_fg[i] = (w_word[i] & fg_mask_r[i]) | (wr_lo_r[i] & ~fg_mask_r[i]);
-      wr_ptr_nxt[i] = ld_oh[i] ? {1'b0, i_ld_wr_lo} : ({1'b0, w_word_fg[i]} + 1'b1);
+      wr_ptr_nxt[i] = ld_oh[i] ? {1'b0, f_key(i_ld_wr_lo, i_ld_fg_k)} : ({1'b0, w_key[i]} + 1'b1);
     end
   end
 
@@ -242,8 +249,13 @@ module pip_sched_sb
         r_adv[i][r] = (|r_hit[i][r]) && rd_vld_r[i][r] && rd_ord_r[i][r] &&
                       (r_word[i][r] >= rd_lo_r[i][r]) && (r_word[i][r] <= rd_hi_r[i][r]);
         rd_ptr_en[i][r] = ld_oh[i] || r_adv[i][r];
-        r_word_fg[i][r] = (r_word[i][r] & fg_mask_r[i]) | (rd_lo_r[i][r] & ~fg_mask_r[i]);
-        rd_ptr_nxt[i][r] = ld_oh[i] ? {1'b0, i_ld_rd_lo[r]} : ({1'b0, r_word_fg[i][r]} + 1'b1);
+        if (ld_oh[i]) begin
+          rd_ptr_nxt[i][r] = {
+            1'b0, (r == 32'(ROLE_VS3)) ? f_key(i_ld_rd_lo[r], i_ld_fg_k) : i_ld_rd_lo[r]
+          };
+        end else begin
+          rd_ptr_nxt[i][r] = {1'b0, r_key[i][r]} + 1'b1;
+        end
       end
     end
   end
@@ -306,15 +318,15 @@ module pip_sched_sb
   always_ff @(posedge i_clk) begin
     for (int unsigned i = 0; i < SB_DEPTH; i++) begin
       if (ld_oh[i]) begin
-        wr_vld_r[i]  <= i_ld_wr_vld;
-        wr_lo_r[i]   <= i_ld_wr_lo;
-        wr_hi_r[i]   <= i_ld_wr_hi;
-        rd_vld_r[i]  <= i_ld_rd_vld;
-        rd_ord_r[i]  <= i_ld_rd_ord;
-        rd_lo_r[i]   <= i_ld_rd_lo;
-        rd_hi_r[i]   <= i_ld_rd_hi;
-        v0_rd_r[i]   <= i_ld_v0_rd;
-        fg_mask_r[i] <= i_ld_fg_mask;
+        wr_vld_r[i] <= i_ld_wr_vld;
+        wr_lo_r[i]  <= i_ld_wr_lo;
+        wr_hi_r[i]  <= i_ld_wr_hi;
+        rd_vld_r[i] <= i_ld_rd_vld;
+        rd_ord_r[i] <= i_ld_rd_ord;
+        rd_lo_r[i]  <= i_ld_rd_lo;
+        rd_hi_r[i]  <= i_ld_rd_hi;
+        v0_rd_r[i]  <= i_ld_v0_rd;
+        fg_k_r[i]   <= i_ld_fg_k;
       end
     end
   end
@@ -336,32 +348,38 @@ module pip_sched_sb
   // -----------------------------------------------------------------------------------------
   // Outputs
   // -----------------------------------------------------------------------------------------
-  assign o_tail           = tail_r;
-  assign o_full           = full_r;
-  assign o_head           = head_r;
-  assign o_empty          = empty_r;
-  assign o_alloc          = alloc_r;
-  assign o_older          = older_r;
-  assign o_wr_live        = wr_live_r;
-  assign o_wr_ptr         = wr_ptr_r;
-  assign o_wr_hi          = wr_hi_r;
-  assign o_rd_live        = rd_live_r;
-  assign o_rd_ptr         = rd_ptr_r;
-  assign o_rd_hi          = rd_hi_r;
+  assign o_tail    = tail_r;
+  assign o_full    = full_r;
+  assign o_head    = head_r;
+  assign o_empty   = empty_r;
+  assign o_alloc   = alloc_r;
+  assign o_older   = older_r;
+  assign o_wr_live = wr_live_r;
+  assign o_wr_ptr  = wr_ptr_r;
+  assign o_wr_lo   = wr_lo_r;
+  assign o_wr_hi   = wr_hi_r;
+  assign o_rd_live = rd_live_r;
+  assign o_rd_ptr  = rd_ptr_r;
+  assign o_rd_hi   = rd_hi_r;
+  assign o_fg_k    = fg_k_r;
+
+  always_comb begin
+    for (int unsigned i = 0; i < SB_DEPTH; i++) o_vs3_lo[i] = rd_lo_r[i][ROLE_VS3];
+  end
   assign o_v0_rd          = v0_rd_r;
   assign o_v0_rd_live     = v0_rd_live_r;
   assign o_v0_wr_live     = v0_wr_live_r;
 
-  // Look-ahead. A pointer that advances becomes word + 1; a load sets it to lo, but a loaded
+  // Look-ahead. A pointer that advances becomes key + 1; a load sets it to key(lo), but a loaded
   // entry is never older than a requester of the next cycle (it was allocated in the previous
   // cycle, after every instruction that can request in the next one), so the load only enters
   // through the live flags, which the requester's age row masks.
   assign o_wr_live_nxt    = wr_live_nxt;
   assign o_w_adv          = w_adv;
-  assign o_w_word         = w_word_fg;
+  assign o_w_key          = w_key;
   assign o_rd_live_nxt    = rd_live_nxt;
   assign o_r_adv          = r_adv;
-  assign o_r_word         = r_word_fg;
+  assign o_r_key          = r_key;
   assign o_v0_rd_live_nxt = v0_rd_live_nxt;
   assign o_v0_wr_live_nxt = v0_wr_live_nxt;
 
@@ -379,8 +397,27 @@ module pip_sched_sb
   logic rd_rule_viol;  // RAW or v0-read rule broken by a read grant
   logic wr_rule_viol;  // RAW (v0), WAW, WAR or v0-write rule broken by a write
 
-  function automatic logic word_pending(logic [W-1:0] word, logic [W:0] ptr, logic [W-1:0] hi);
-    return ({1'b0, word} >= ptr) && (word <= hi);
+  // Word not yet passed: inside the range and its key at or above the pointer
+  function automatic logic word_pending(logic [W-1:0] word, logic [W-1:0] key, logic [W:0] ptr,
+                                        logic [W-1:0] lo, logic [W-1:0] hi);
+    return (word >= lo) && (word <= hi) && ({1'b0, key} >= ptr);
+  endfunction
+
+  // A keyed pointer is key(lo) (nothing passed) or one above the key of a word of the range
+  // (for k = 0: within [lo, hi + 1])
+  function automatic logic ptr_ok(logic [W:0] ptr, logic [W-1:0] lo, logic [W-1:0] hi,
+                                  pip_fg_k_t ksel);
+    logic [W-1:0] last;
+    last = f_key_word(W'(ptr - 1'b1), ksel);
+    return (ptr == {1'b0, f_key(
+        lo, ksel
+    )}) || (ptr != '0 && ptr <= (W + 1)'(1 << W) && last >= lo && last <= hi);
+  endfunction
+
+
+  // Key of a word in role s of entry e
+  function automatic logic [W-1:0] role_key(logic [W-1:0] word, pip_fg_k_t ksel, int unsigned s);
+    return (s == 32'(ROLE_VS3)) ? f_key(word, ksel) : word;
   endfunction
 
   always_comb begin
@@ -389,7 +426,15 @@ module pip_sched_sb
       if (rp_valid[q]) begin
         for (int unsigned e = 0; e < SB_DEPTH; e++) begin
           if (older_r[i_rprog[q].sb_id][e]) begin
-            if (wr_live_r[e] && word_pending(i_rprog[q].word, wr_ptr_r[e], wr_hi_r[e])) begin
+            if (wr_live_r[e] && word_pending(
+                    i_rprog[q].word,
+                    f_key(
+                        i_rprog[q].word, fg_k_r[e]
+                    ),
+                    wr_ptr_r[e],
+                    wr_lo_r[e],
+                    wr_hi_r[e]
+                )) begin
               rd_rule_viol = 1'b1;
             end
             if (v0_rd_r[i_rprog[q].sb_id] && v0_wr_live_r[e]) begin
@@ -407,12 +452,26 @@ module pip_sched_sb
       if (i_wprog[c].valid && i_wprog[c].we) begin
         for (int unsigned e = 0; e < SB_DEPTH; e++) begin
           if (older_r[i_wprog[c].sb_id][e]) begin
-            if (wr_live_r[e] && word_pending(i_wprog[c].word, wr_ptr_r[e], wr_hi_r[e])) begin
+            if (wr_live_r[e] && word_pending(
+                    i_wprog[c].word,
+                    f_key(
+                        i_wprog[c].word, fg_k_r[e]
+                    ),
+                    wr_ptr_r[e],
+                    wr_lo_r[e],
+                    wr_hi_r[e]
+                )) begin
               wr_rule_viol = 1'b1;
             end
             for (int unsigned s = 0; s < NROLES; s++) begin
               if (rd_live_r[e][s] && word_pending(
-                      i_wprog[c].word, rd_ptr_r[e][s], rd_hi_r[e][s]
+                      i_wprog[c].word,
+                      role_key(
+                          i_wprog[c].word, fg_k_r[e], s
+                      ),
+                      rd_ptr_r[e][s],
+                      rd_lo_r[e][s],
+                      rd_hi_r[e][s]
                   )) begin
                 wr_rule_viol = 1'b1;
               end
@@ -468,7 +527,8 @@ module pip_sched_sb
     a_rprog_in_order :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (rp_valid[q] && r_adv[i_rprog[q].sb_id][i_rprog[q].role]) |->
-        (({1'b0, i_rprog[q].word} + 1'b1) >= rd_ptr_r[i_rprog[q].sb_id][i_rprog[q].role]))
+        (({1'b0, r_key[i_rprog[q].sb_id][i_rprog[q].role]} + 1'b1) >=
+         rd_ptr_r[i_rprog[q].sb_id][i_rprog[q].role]))
     else $error("pip_sched_sb: in-order read stream went back");
   end
 
@@ -483,7 +543,9 @@ module pip_sched_sb
       (i_wprog[c].valid && i_wprog[c].we) |->
         (wr_vld_r[i_wprog[c].sb_id] && i_wprog[c].word >= wr_lo_r[i_wprog[c].sb_id] &&
          i_wprog[c].word <= wr_hi_r[i_wprog[c].sb_id] &&
-         ({1'b0, i_wprog[c].word} + 1'b1) >= wr_ptr_r[i_wprog[c].sb_id]))
+         ({1'b0, f_key(
+        i_wprog[c].word, fg_k_r[i_wprog[c].sb_id]
+    )} + 1'b1) >= wr_ptr_r[i_wprog[c].sb_id]))
     else $error("pip_sched_sb: write outside the destination range or out of order");
   end
 
@@ -496,18 +558,34 @@ module pip_sched_sb
       a_rprog_onehot :
       assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(r_hit[i][r]))
       else $error("pip_sched_sb: two read grants for one entry and role");
-      a_rd_ptr_bounds :
-      assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        rd_live_r[i][r] |-> (rd_lo_r[i][r] <= rd_hi_r[i][r] &&
-                             rd_ptr_r[i][r] >= {1'b0, rd_lo_r[i][r]} &&
-                             rd_ptr_r[i][r] <= ({1'b0, rd_hi_r[i][r]} + 1'b1)))
-      else $error("pip_sched_sb: read pointer outside its range");
+      if (r == ROLE_VS3) begin : gen_keyed
+        a_rd_ptr_bounds :
+        assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          rd_live_r[i][r] |-> (rd_lo_r[i][r] <= rd_hi_r[i][r] && ptr_ok(
+            rd_ptr_r[i][r], rd_lo_r[i][r], rd_hi_r[i][r], fg_k_r[i]
+        )))
+        else $error("pip_sched_sb: read pointer outside its range");
+      end else begin : gen_plain
+        a_rd_ptr_bounds :
+        assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          rd_live_r[i][r] |-> (rd_lo_r[i][r] <= rd_hi_r[i][r] &&
+                               rd_ptr_r[i][r] >= {1'b0, rd_lo_r[i][r]} &&
+                               rd_ptr_r[i][r] <= ({1'b0, rd_hi_r[i][r]} + 1'b1)))
+        else $error("pip_sched_sb: read pointer outside its range");
+      end
     end
     a_wr_ptr_bounds :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      wr_live_r[i] |-> (wr_lo_r[i] <= wr_hi_r[i] && wr_ptr_r[i] >= {1'b0, wr_lo_r[i]} &&
-                        wr_ptr_r[i] <= ({1'b0, wr_hi_r[i]} + 1'b1)))
+      wr_live_r[i] |-> (wr_lo_r[i] <= wr_hi_r[i] && ptr_ok(
+        wr_ptr_r[i], wr_lo_r[i], wr_hi_r[i], fg_k_r[i]
+    )))
     else $error("pip_sched_sb: write pointer outside its range");
+    a_fg_k_onehot :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (wr_live_r[i] || rd_live_r[i][ROLE_VS3]) |-> $onehot(
+        fg_k_r[i]
+    ))
+    else $error("pip_sched_sb: order-key shift not one-hot");
     a_live_allocated :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (wr_live_r[i] || (|rd_live_r[i]) || v0_rd_live_r[i] || v0_wr_live_r[i]) |->

@@ -1,3 +1,4 @@
+rtl/sched/pip_sched_pkg.sv
 rtl/sched/pip_sched_range.sv
 rtl/sched/pip_sched_issue.sv
 rtl/sched/pip_sched_sb.sv
