@@ -5,7 +5,8 @@
 //   requester RQ_PERM and executed by one datapath per class; tokens leave in step order with
 //   a result credit taken at launch.
 // Handshakes: issue valid/ready (ready registered); hazard request held until launch, i_hz_ok
-//   in the same cycle; VRF request held until granted, data VRF_RD_LAT cycles after the grant;
+//   in the same cycle, o_hz_nxt the request of the next cycle (look-ahead port); VRF request
+//   held until granted, data VRF_RD_LAT cycles after the grant;
 //   o_res only with a credit, one credit back per i_res_credit.
 // Latency: acceptance in cycle 0, first hazard check in cycle 2, first data cycle D0 in cycle 5
 //   with an immediate check and grant, token on o_res Lc cycles after D0 (slides and vcompress
@@ -32,6 +33,7 @@ module pip_perm
     input  pip_iss_t                 i_iss,
     // Scoreboard hazard check (port HZ_PERM)
     output pip_hz_req_t              o_hz_req,
+    output pip_hz_req_t              o_hz_nxt,
     input  logic                     i_hz_ok,
     // VRF read (requester RQ_PERM)
     output pip_vrf_rreq_t            o_rreq,
@@ -88,6 +90,7 @@ module pip_perm
       .o_iss_ready(o_iss_ready),
       .i_iss      (i_iss),
       .o_hz_req   (o_hz_req),
+      .o_hz_nxt   (o_hz_nxt),
       .i_hz_ok    (i_hz_ok),
       .o_launch   (launch),
       .o_step     (step),

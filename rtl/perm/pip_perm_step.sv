@@ -5,7 +5,8 @@
 //   o_hz_req is checked by the scoreboard; a step launches with i_hz_ok (or without a check)
 //   when the launched-step queue has room and the credits it needs are available.
 // Handshakes: issue valid/ready (ready = instruction queue not full, registered); o_hz_req held
-//   until launch; o_launch pushes o_step into the launched-step queue and takes the credits.
+//   until launch; o_hz_nxt (look-ahead) is the request o_hz_req shows in the next cycle, the
+//   input of the hazard-stage register; o_launch pushes o_step into the launched-step queue.
 // Latency: acceptance in cycle t, first step in the hazard stage (o_hz_req) in cycle t+2; one
 //   step per cycle, no bubble between instructions.
 module pip_perm_step
@@ -22,6 +23,7 @@ module pip_perm_step
     input  pip_iss_t               i_iss,
     // Scoreboard hazard check
     output pip_hz_req_t            o_hz_req,
+    output pip_hz_req_t            o_hz_nxt,
     input  logic                   i_hz_ok,
     // Launch into the launched-step queue
     output logic                   o_launch,
@@ -483,6 +485,33 @@ module pip_perm_step
     end
   end
 
+  // Look-ahead request (the PERM specification, "Hazards"): the input of the hazard-stage
+  // registers. The step fields come from registers through the step formation; only the select
+  // depends on i_hz_ok, through the launch.
+  pip_hz_req_t st_req;
+
+  always_comb begin
+    st_req          = '0;
+    st_req.valid    = st_chk;
+    st_req.sb_id    = st.sb_id;
+    st_req.wr_valid = st_wr_chk;
+    st_req.wr_word  = st_wr_word;
+    if (st.rd_en) begin
+      st_req.rd_valid[st.role] = 1'b1;
+      st_req.rd_word[st.role]  = st.word;
+    end
+  end
+
+  always_comb begin
+    if (hz_load) begin
+      o_hz_nxt = st_req;
+    end else if (o_launch) begin
+      o_hz_nxt = '0;
+    end else begin
+      o_hz_nxt = o_hz_req;
+    end
+  end
+
   assign o_idle = iq_empty && !hz_valid_r;
 
   logic unused;
@@ -499,6 +528,15 @@ module pip_perm_step
       o_hz_req
   ))
   else $error("pip_perm_step: hazard request changed before launch");
+  a_hz_nxt :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) |-> (o_hz_req.valid == $past(
+      o_hz_nxt.valid
+  )) && (!o_hz_req.valid || o_hz_req == $past(
+      o_hz_nxt
+  )))
+  else $error("pip_perm_step: hazard request differs from the look-ahead request of last cycle");
   a_fresh_pos :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !fresh_r |-> iq_valid)
   else $error("pip_perm_step: stepping position without an instruction");

@@ -22,7 +22,7 @@ module pip_sched
 #(
     // Hazard ports whose requester presents the look-ahead request (bit = HZ_* port number)
     parameter logic [NHZ-1:0] HZ_AHEAD = NHZ'((1 << HZ_ARITH0) | (1 << HZ_ARITH1) |
-                                              (1 << HZ_ARITH2))
+                                              (1 << HZ_ARITH2) | (1 << HZ_PERM))
 ) (
     // Clock and reset
     input  logic        i_clk,

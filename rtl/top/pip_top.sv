@@ -270,6 +270,7 @@ module pip_top
   logic             [  NLANES-1:0][CL_NCG-1:0] unit_clk_en;
   logic                                        exec_idle;
   pip_hz_req_t                                 perm_hz_req;
+  pip_hz_req_t                                 perm_hz_nxt;
   pip_vrf_rreq_t                               perm_rreq;
   logic                                        perm_idle;
 
@@ -405,7 +406,8 @@ module pip_top
     hz_req[HZ_PERM]   = perm_hz_req;
   end
 
-  // Look-ahead requests of the hazard ports in the scheduler's HZ_AHEAD (the sequencers)
+  // Look-ahead requests of the hazard ports in the scheduler's HZ_AHEAD (the sequencers and
+  // the permute unit's step generator; the LSU's two ports are same-cycle ports)
   always_comb begin
     for (int unsigned i = 0; i < NHZ; i++) begin
       hz_nxt[i] = '0;
@@ -413,6 +415,7 @@ module pip_top
     hz_nxt[HZ_ARITH0] = a0_hz_nxt;
     hz_nxt[HZ_ARITH1] = a1_hz_nxt;
     hz_nxt[HZ_ARITH2] = a2_hz_nxt;
+    hz_nxt[HZ_PERM]   = perm_hz_nxt;
   end
 
   assign lsu_hz_ok[0] = hz_ok[HZ_LSU_LD];
@@ -672,6 +675,7 @@ module pip_top
       .o_iss_ready (unit_ready[UNIT_PERM]),
       .i_iss       (iss),
       .o_hz_req    (perm_hz_req),
+      .o_hz_nxt    (perm_hz_nxt),
       .i_hz_ok     (hz_ok[HZ_PERM]),
       .o_rreq      (perm_rreq),
       .i_rgnt      (rgnt[RQ_PERM]),

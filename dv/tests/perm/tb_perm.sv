@@ -20,8 +20,9 @@ module tb_perm;
       .i_iss_valid (if_perm.iss_valid),
       .o_iss_ready (if_perm.iss_ready),
       .i_iss       (if_perm.iss),
-      // hazard check (perm_sb)
+      // hazard check (perm_sb answers o_hz_req in its cycle; the look-ahead request is unused)
       .o_hz_req    (if_perm.hz_req),
+      .o_hz_nxt    (),
       .i_hz_ok     (if_perm.hz_ok),
       // VRF read port and v0 copy
       .o_rreq      (if_perm.rreq),
