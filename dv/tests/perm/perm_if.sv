@@ -8,6 +8,7 @@ interface perm_if (
   logic iss_ready;
   pip_iss_t iss;
   pip_hz_req_t hz_req;
+  pip_hz_req_t hz_nxt;  // look-ahead request (unused: the bench answers hz_req)
   logic hz_ok;
   pip_vrf_rreq_t rreq;
   logic rgnt;

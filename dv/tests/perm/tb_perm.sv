@@ -22,7 +22,7 @@ module tb_perm;
       .i_iss       (if_perm.iss),
       // hazard check (perm_sb answers o_hz_req in its cycle; the look-ahead request is unused)
       .o_hz_req    (if_perm.hz_req),
-      .o_hz_nxt    (),
+      .o_hz_nxt    (if_perm.hz_nxt),
       .i_hz_ok     (if_perm.hz_ok),
       // VRF read port and v0 copy
       .o_rreq      (if_perm.rreq),
