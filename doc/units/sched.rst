@@ -491,8 +491,11 @@ Timing estimate
 ---------------
 
 The figures of this section were measured on the RTL before the order keys of segment
-accesses and before PERM became a look-ahead port (both are in this specification); they are
-not yet measured again.
+accesses and before PERM became a look-ahead port (both are in this specification). No
+synthesis of the present RTL has been run: the key select adds about two gate levels ahead of
+the pointer compares of every port (on the look-ahead ports in parallel with the progress
+decode, on the two same-cycle LSU ports on their port-to-port path), and PERM's port-to-port
+path is replaced by an input-to-register path like the arithmetic ports'.
 
 Sensor-Hub, the RTL with the look-ahead ports (``flock /tmp/pip-synth.lock make synth
 CONFIG=sensor_hub SYN_TOP=pip_sched``, :doc:`syn`: slang front end, the flow's ABC mapping at
