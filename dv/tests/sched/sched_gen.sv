@@ -9,16 +9,28 @@
 // come from a small pool of aligned bases when +pool=small (dense hazards) or from all 32;
 // vl and vstart are random within VLMAX (vl = 0 and vstart >= vl included). A memory
 // instruction is issued as partial (vl trimmed to a trap element k) with some probability.
+// With seg_pct > 0 that share of the unit-stride, fault-only-first, strided and indexed
+// accesses are segment accesses (nf 1 .. 7, legal ones as the decoder gives them), and the
+// small pool also draws the field-group registers of the last segment access, so that younger
+// instructions read and write its field groups f > 0 (chaining, WAR and WAW per field group).
 class sched_gen;
 
   int h;
   bit small_pool;
+  int unsigned seg_pct;
   int unsigned n_tries;
   int unsigned n_made;
+  int unsigned n_seg;  // segment accesses made
+  // field groups of the last segment access made: base register, NF - 1, registers per group
+  int seg_vd;
+  int seg_nf;
+  int seg_g;
 
-  function new(int h_i, bit small_pool_i);
+  function new(int h_i, bit small_pool_i, int unsigned seg_pct_i);
     h          = h_i;
     small_pool = small_pool_i;
+    seg_pct    = seg_pct_i;
+    seg_vd     = -1;
   endfunction
 
   function bit chance(int unsigned pct);
@@ -41,6 +53,7 @@ class sched_gen;
     end else begin
       r = $urandom_range(31);
     end
+    if (small_pool && seg_vd >= 0 && chance(30)) r = seg_vd + seg_g * $urandom_range(seg_nf);
     if (g > 1) r = r - (r % g);
     return 5'(r);
   endfunction
@@ -132,6 +145,7 @@ class sched_gen;
         endcase
         nf   = 3'd0;
         umop = pip_isa_pkg::UMOP_UNIT;
+        if (chance(seg_pct)) nf = 3'($urandom_range(7, 1));
         if (mop == pip_isa_pkg::MOP_UNIT) begin
           case ($urandom_range(
               4
@@ -141,6 +155,7 @@ class sched_gen;
             2: umop = st ? pip_isa_pkg::UMOP_UNIT : pip_isa_pkg::UMOP_FOF;
             default: umop = pip_isa_pkg::UMOP_UNIT;
           endcase
+          if (umop == pip_isa_pkg::UMOP_MASK) nf = 3'd0;
           if (umop == pip_isa_pkg::UMOP_WHOLE) begin
             nf = 3'((1 << $urandom_range(3)) - 1);
             vd = 5'(8 * $urandom_range(3));
@@ -165,8 +180,15 @@ class sched_gen;
       if (!r.legal) continue;
       ent.disp = d;
       ent.dec  = r;
-      vl       = r.evl;
-      partial  = 1'b0;
+      if (r.unit == pip_pkg::UNIT_LSU && r.mem_nf != 3'd0 &&
+          !(r.mem_mop == pip_isa_pkg::MOP_UNIT && r.mem_umop == pip_isa_pkg::UMOP_WHOLE)) begin
+        n_seg++;
+        seg_vd = int'(r.vd);
+        seg_nf = int'(r.mem_nf);
+        seg_g  = (int'(r.emul_vd) > 0) ? (1 << int'(r.emul_vd)) : 1;
+      end
+      vl      = r.evl;
+      partial = 1'b0;
       if (r.unit == pip_pkg::UNIT_LSU && chance(15)) begin
         // trapped at element k in [vstart, evl]: executes [vstart, k)
         partial = 1'b1;

@@ -1,4 +1,6 @@
-// Signals of the pip_sched instance of tb_sched, driven and sampled by the sched_* classes.
+// Signals of the two pip_sched instances of tb_sched, driven and sampled by the sched_*
+// classes: both take the same inputs; la_* are the outputs of the instance with the look-ahead
+// ports of pip_top, the others those of the instance with same-cycle ports only.
 interface sched_if (
     input logic clk
 );
@@ -19,7 +21,7 @@ interface sched_if (
   pip_alloc_t  alloc;
   // Hazard checks
   pip_hz_req_t hz_req       [   NHZ];
-  pip_hz_req_t hz_nxt       [   NHZ];  // look-ahead requests: none presented
+  pip_hz_req_t hz_nxt       [   NHZ];  // look-ahead requests: hz_req of the next cycle
   logic        hz_ok        [   NHZ];
   // Progress and retirement
   pip_rprog_t  rprog        [   NRQ];
@@ -31,4 +33,13 @@ interface sched_if (
   pip_sbid_t   sb_head;
   logic        sb_empty;
   pip_stall_t  stall;
+  // Outputs of the instance with look-ahead ports
+  logic        la_iss_ready;
+  logic        la_unit_valid[NUNITS];
+  pip_iss_t    la_iss;
+  pip_alloc_t  la_alloc;
+  logic        la_hz_ok     [   NHZ];
+  pip_sbid_t   la_sb_head;
+  logic        la_sb_empty;
+  pip_stall_t  la_stall;
 endinterface

@@ -1,10 +1,13 @@
 // One issued instruction as the scheduler bench's unit emulation executes it.
 //
-// Micro-op plan: n = the longest of its valid word ranges. Micro-op k reads, for an in-order
-// role, word lo + k*len/n (once per word, increasing), for an out-of-order role a word of its
-// group in a random order (each word once), and writes word lo + k*len/n of the write range
-// on the last micro-op that maps to that word, so that every word is written once, in
-// increasing order. A micro-op that the hazard check lets proceed queues its reads (granted
+// Micro-op plan: each valid range gives its list of words in access order: lo .. hi for an
+// in-order range, the field groups' words in (EG, field) order for the field-group range of a
+// segment access (EG j of field groups 0 .. nf, then EG j + 1, as the LSU accesses them,
+// sched.rst "Segment accesses"), the words of the group in a random order for an out-of-order
+// role. n = the longest list. Micro-op k reads, for an in-order role, entry k*len/n of its
+// list (once per word), for an out-of-order role entry k, and writes entry k*len/n of the
+// write list on the last micro-op that maps to it, so that every word is written once, in
+// list order. A micro-op that the hazard check lets proceed queues its reads (granted
 // later, one per requester and cycle) and its write (after a random pipeline latency, and
 // only after the reads of every micro-op up to it were granted). The last write carries
 // last; an instruction without a write range ends with a completion token once all its reads
@@ -21,7 +24,8 @@ class sched_inst;
   rng_t rd[3];
   int n;
   int k;  // next micro-op to request
-  int perm[3][$];
+  int wl[$];  // write words in order
+  int rl[3][$];  // read words per role in order
   // queued reads per role: word, micro-op, earliest grant cycle
   int rdq_word[3][$];
   int rdq_uop[3][$];
@@ -41,22 +45,32 @@ class sched_inst;
     port = port_i;
     wr   = wr_i;
     rd   = rd_i;
-    n    = wr.v ? (wr.hi - wr.lo + 1) : 0;
+    if (wr.v) words_of(wr, wl);
+    n = wl.size();
     for (int r = 0; r < 3; r++) begin
       if (!rd[r].v) continue;
-      len = rd[r].hi - rd[r].lo + 1;
+      words_of(rd[r], rl[r]);
+      if (!rd[r].inord) rl[r].shuffle();
+      len = rl[r].size();
       if (len > n) n = len;
-      if (!rd[r].inord) begin
-        for (int j = 0; j < len; j++) perm[r].push_back(j);
-        perm[r].shuffle();
-      end
     end
     k = 0;
     finished = 1'b0;
   endfunction
 
-  function int len_of(rng_t g);
-    return g.hi - g.lo + 1;
+  // The words of range g in access order (out-of-order ranges: in word order, shuffled by the
+  // caller).
+  function void words_of(rng_t g, ref int q[$]);
+    q.delete();
+    if (g.seg) begin
+      int jmax;
+      jmax = g.hi - g.lo - g.nf * g.gp;
+      for (int j = 0; j <= jmax; j++) begin
+        for (int f = 0; f <= g.nf; f++) q.push_back(g.lo + f * g.gp + j);
+      end
+    end else begin
+      for (int a = g.lo; a <= g.hi; a++) q.push_back(a);
+    end
   endfunction
 
   // word index j of micro-op u in a range of length len
@@ -68,13 +82,13 @@ class sched_inst;
     int len;
     word = 0;
     if (!rd[r].v || u >= n) return 1'b0;
-    len = len_of(rd[r]);
+    len = rl[r].size();
     if (!rd[r].inord) begin
       if (u >= len) return 1'b0;
-      word = rd[r].lo + perm[r][u];
+      word = rl[r][u];
       return 1'b1;
     end
-    word = rd[r].lo + map(u, len);
+    word = rl[r][map(u, len)];
     return (u == 0) || (map(u - 1, len) != map(u, len));
   endfunction
 
@@ -82,8 +96,8 @@ class sched_inst;
     int len;
     word = 0;
     if (!wr.v || u >= n) return 1'b0;
-    len  = len_of(wr);
-    word = wr.lo + map(u, len);
+    len  = wl.size();
+    word = wl[map(u, len)];
     return (u == n - 1) || (map(u + 1, len) != map(u, len));
   endfunction
 

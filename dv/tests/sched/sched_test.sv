@@ -1,7 +1,11 @@
 // Test of pip_sched: random instruction shapes and random progress against sched_ref.
 //
 // The bench plays the IB (valid/ready offers of committed entries, i_ib_wait), the five units
-// (random i_unit_ready; a micro-op engine per hazard port stepping sched_inst plans), the VRF
+// (random i_unit_ready; a micro-op engine per hazard port stepping sched_inst plans, with a
+// hazard stage that presents in cycle c on i_hz_nxt the request it holds on i_hz_req in c+1,
+// as a look-ahead requester does: the next micro-op when the current one is let through in c
+// or the stage is empty, else the current one; doc/units/sched.rst, "Same-cycle and
+// look-ahead ports"), the VRF
 // (read grants: one per requester and cycle, random delay), the writeback (up to NWCH write
 // progress events per cycle, one per entry, random pipeline latency, completion tokens) and
 // retirement (in order, random delay, sometimes in the cycle of the last write). Every cycle it
@@ -9,13 +13,20 @@
 // through the two-entry issue buffer, o_alloc (one cycle, allocation order),
 // o_sb_head/o_sb_empty, o_hz_ok of every port against the reference rules (a refused request
 // needs a named blocker: "held without a hazard" is an error, as is a micro-op let through
-// past a blocker), and o_stall one cycle later.
-// Inputs change 1 time unit after the rising edge; outputs are checked at the falling edge.
+// past a blocker), and o_stall one cycle later. Both instances of tb_sched are checked against
+// the same expectations: the answer of a look-ahead port in c+1 to the request presented on
+// i_hz_nxt in c comes from the state of the end of c, which is the reference state the
+// same-cycle answer to i_hz_req of c+1 is formed from; the engines follow the look-ahead
+// instance's answers, and neither instance's answer of a cycle may change with that cycle's
+// i_hz_nxt.
+// Inputs change 1 time unit after the rising edge, the look-ahead requests 2 time units after
+// it (once the answers of the cycle are known); outputs are checked at the falling edge.
 // Plusargs: +n=<instructions> (default 3000), +pool=small|wide, +ready=<pct>, +offer=<pct>,
 // +grant=<pct>, +reset=<0|1> (a reset under traffic in the middle), +nosb=<pct>: in that share
 // of the cycles without a grant, a requester reports a read progress flagged as naming no
 // scoreboard entry (i_rprog_nosb) with a random entry, role and word; the scheduler must ignore
-// it (the reference model does: any pointer it moved would change later hazard answers).
+// it (the reference model does: any pointer it moved would change later hazard answers);
+// +seg=<pct>: share of the memory accesses drawn as segment accesses (sched_gen).
 class sched_test;
 
   localparam int SBN = int'(pip_cfg_pkg::SB_DEPTH);
@@ -25,6 +36,7 @@ class sched_test;
   localparam int NC = int'(pip_pkg::NWCH);
 
   virtual sched_if vif;
+  logic [NP-1:0] la_ports;  // HZ_AHEAD of the look-ahead instance
   sched_ref sbm;
   sched_gen gen;
   int h;
@@ -61,16 +73,35 @@ class sched_test;
   int load_vl;
   pip_pkg::pip_stall_t stall_exp;
 
-  // DUT outputs sampled at the falling edge, used at the next rising edge
+  // outputs of both instances, as the checks compare them
+  typedef struct {
+    logic iss_ready;
+    logic unit_valid[NU];
+    pip_pkg::pip_iss_t iss;
+    pip_pkg::pip_alloc_t alloc;
+    logic hz_ok[NP];
+    pip_pkg::pip_sbid_t sb_head;
+    logic sb_empty;
+    pip_pkg::pip_stall_t stall;
+  } outs_t;
+
+  // DUT outputs sampled at the falling edge, used at the next rising edge; the hazard answers
+  // are sampled before the look-ahead requests are driven
   bit dut_iss_ready;
-  bit dut_unit_valid[NU];
-  bit dut_hz_ok[NP];
+  bit dut_hz_ok[NP];  // the look-ahead instance's: the engines follow it
+  logic hz_ok_early[2][NP];
 
   // units and progress
   sched_inst eng[NP][$];  // per hazard port: instructions still requesting micro-ops
   sched_inst fl[$];  // every issued instruction not yet retired, oldest first
-  pip_pkg::pip_hz_req_t req[NP];
-  bit presented[NP];
+  pip_pkg::pip_hz_req_t req[NP];  // hazard stage of this cycle (i_hz_req)
+  pip_pkg::pip_hz_req_t nxt[NP];  // look-ahead request of this cycle (i_hz_nxt)
+  // reference answer to nxt from the state of the end of the previous cycle (the registered
+  // state of its own cycle), when its entry was loaded; the same for req one cycle later
+  bit nxt_pre_v[NP];
+  bit nxt_pre_ok[NP];
+  bit req_pre_v[NP];
+  bit req_pre_ok[NP];
 
   // statistics
   int unsigned n_issued;
@@ -86,11 +117,22 @@ class sched_test;
   int unsigned n_partial;
   int unsigned n_empty_body;
   int unsigned n_resets;
+  int unsigned n_la_req;  // valid look-ahead requests
+  int unsigned n_la_first;  // ... of an entry loaded in the cycle of the request
+  int unsigned n_la_dep;  // ... whose answer differs from the one of their cycle's state
+  // requests on field groups f > 0 of a live older segment access: let through after that
+  // word was written (reads; chaining), let through after it was written or read (writes),
+  // refused
+  int unsigned n_seg_chain;
+  int unsigned n_seg_wpass;
+  int unsigned n_seg_block;
+  int unsigned seg_pct;
 
-  function new(virtual sched_if vif_i);
+  function new(virtual sched_if vif_i, logic [NP-1:0] la_ports_i);
     string pool;
     vif = vif_i;
-    h   = pip_model_dpi_pkg::pip_model_new_cfg();
+    la_ports = la_ports_i;
+    h = pip_model_dpi_pkg::pip_model_new_cfg();
     if (h < 0) $fatal(1, "TEST FAILED: reference model rejects the configuration");
     if (!$value$plusargs("n=%d", n_insn)) n_insn = 3000;
     phases = !$value$plusargs("ready=%d", ready_pct);
@@ -100,8 +142,9 @@ class sched_test;
     if (!$value$plusargs("nosb=%d", nosb_pct)) nosb_pct = 0;
     if (!$value$plusargs("reset=%d", do_reset)) do_reset = 1'b0;
     if (!$value$plusargs("pool=%s", pool)) pool = "small";
+    if (!$value$plusargs("seg=%d", seg_pct)) seg_pct = 0;
     sbm = new();
-    gen = new(h, pool == "small");
+    gen = new(h, pool == "small", seg_pct);
   endfunction
 
   function void fail(string what);
@@ -161,6 +204,13 @@ class sched_test;
     return s;
   endfunction
 
+  function pip_pkg::pip_hz_req_t no_req();
+    pip_pkg::pip_hz_req_t q;
+    q = pip_pkg::pip_hz_req_t'({4{$urandom()}});
+    q.valid = 1'b0;
+    return q;
+  endfunction
+
   function void clear_state();
     sbm.reset();
     ibuf.delete();
@@ -170,7 +220,8 @@ class sched_test;
     fl.delete();
     for (int p = 0; p < NP; p++) begin
       eng[p].delete();
-      presented[p] = 1'b0;
+      req[p] = no_req();
+      req_pre_v[p] = 1'b0;
     end
     tag_cnt = '0;
   endfunction
@@ -179,6 +230,12 @@ class sched_test;
   function void edge_update();
     bit ib_hs;
     bit iss_fire;
+    // the hazard stage takes the look-ahead request of the cycle that ended
+    for (int p = 0; p < NP; p++) begin
+      req[p] = nxt[p];
+      req_pre_v[p] = nxt_pre_v[p];
+      req_pre_ok[p] = nxt_pre_ok[p];
+    end
     if (!vif.rst_n) begin
       clear_state();
       return;
@@ -189,27 +246,6 @@ class sched_test;
     if (load_pend) begin
       sbm.load(load_sb, load_ent, load_vl);
       load_pend = 1'b0;
-    end
-    // unit handshakes (the entry is loaded by now: handshake in t+1 at the earliest)
-    for (int u = 0; u < NU; u++) begin
-      if (dut_unit_valid[u] && vif.unit_ready[u] && iss_fire && u == int'(ibuf[0].dec.unit)) begin
-        sched_inst si;
-        int sb;
-        int p;
-        sb = int'(ibuf[0].sb_id);
-        p  = port_of(ibuf[0].dec);
-        si = new(sb, u, p, sbm.wr[sb], sbm.rd[sb]);
-        for (int r = 0; r < 3; r++) si.rq[r] = rq_of(u, r);
-        fl.push_back(si);
-        n_issued++;
-        n_unit_issue[u]++;
-        if (si.n == 0) begin
-          si.add_token(now, 1 + $urandom_range(3));
-          n_empty_body++;
-        end else begin
-          eng[p].push_back(si);
-        end
-      end
     end
     if (iss_fire) void'(ibuf.pop_front());
     if (ib_hs) begin
@@ -247,20 +283,7 @@ class sched_test;
         end
       end
     end
-    // micro-ops that the scheduler let through in this cycle proceed
-    for (int p = 0; p < NP; p++) begin
-      if (presented[p] && dut_hz_ok[p]) begin
-        sched_inst si;
-        si = eng[p][0];
-        si.proceed(now, 2 + $urandom_range(6));
-        n_uops++;
-        presented[p] = 1'b0;
-        if (si.requests_done()) begin
-          if (!si.wr.v) si.add_token(now, 1 + $urandom_range(3));
-          void'(eng[p].pop_front());
-        end
-      end
-    end
+    // (the micro-ops let through in the cycle proceeded in drive_nxt)
   endfunction
 
   // Inputs of the next cycle.
@@ -272,6 +295,92 @@ class sched_test;
     vif.rprog[q].role = pip_pkg::pip_role_e'($urandom_range(2, 0));
     vif.rprog_nosb[q] = 1'b1;
     n_nosb++;
+  endfunction
+
+  // The unit of instruction s takes it from the scheduler in this cycle: its plan from the
+  // entry's ranges (loaded, or loaded at the end of this cycle).
+  function void take_issue(pip_pkg::pip_iss_t s);
+    sched_inst si;
+    sched_ref::rng_t w;
+    sched_ref::rng_t r[3];
+    int sb;
+    int p;
+    int u;
+    sb = int'(s.sb_id);
+    p  = port_of(s.dec);
+    u  = int'(s.dec.unit);
+    if (sbm.loaded[sb]) begin
+      w = sbm.wr[sb];
+      r = sbm.rd[sb];
+    end else if (load_pend && load_sb == sb) begin
+      bit rv0;
+      bit wv0;
+      sbm.ranges(load_ent, load_vl, w, r, rv0, wv0);
+    end else begin
+      fail($sformatf("unit handshake of entry %0d, which is neither loaded nor loading", sb));
+      return;
+    end
+    si = new(sb, u, p, w, r);
+    for (int k = 0; k < 3; k++) si.rq[k] = rq_of(u, k);
+    fl.push_back(si);
+    n_issued++;
+    n_unit_issue[u]++;
+    if (si.n == 0) begin
+      si.add_token(now + 1, 1 + $urandom_range(3));
+      n_empty_body++;
+    end else begin
+      eng[p].push_back(si);
+    end
+  endfunction
+
+  // Look-ahead requests of this cycle, once the answers to this cycle's requests are known. A
+  // micro-op let through in this cycle proceeds (its reads and write are queued from the next
+  // cycle on).
+  function void drive_nxt();
+    for (int p = 0; p < NP; p++) begin
+      bit launch;
+      hz_ok_early[0][p] = vif.hz_ok[p];
+      hz_ok_early[1][p] = vif.la_hz_ok[p];
+      dut_hz_ok[p] = vif.la_hz_ok[p];
+      nxt_pre_v[p] = 1'b0;
+      nxt_pre_ok[p] = 1'b0;
+      if (!vif.rst_n) begin
+        nxt[p] = no_req();
+        vif.hz_nxt[p] = nxt[p];
+        continue;
+      end
+      launch = req[p].valid && dut_hz_ok[p] === 1'b1;
+      if (launch) begin
+        sched_inst si;
+        si = eng[p][0];
+        si.proceed(now + 1, 2 + $urandom_range(6));
+        n_uops++;
+        if (si.requests_done()) begin
+          if (!si.wr.v) si.add_token(now + 1, 1 + $urandom_range(3));
+          void'(eng[p].pop_front());
+        end
+      end
+      if (req[p].valid && !launch) begin
+        nxt[p] = req[p];
+      end else if (eng[p].size() > 0 && chance(90)) begin
+        nxt[p] = eng[p][0].request();
+      end else begin
+        nxt[p] = no_req();
+      end
+      if (nxt[p].valid) begin
+        n_la_req++;
+        if (sbm.loaded[int'(nxt[p].sb_id)]) begin
+          bit raw;
+          bit waw;
+          string why;
+          nxt_pre_v[p]  = 1'b1;
+          nxt_pre_ok[p] = sbm.ok(nxt[p], raw, waw, why);
+        end else begin
+          n_la_first++;
+        end
+      end
+      vif.hz_nxt[p] = nxt[p];
+    end
   endfunction
 
   function void drive(bit gen_on);
@@ -303,17 +412,19 @@ class sched_test;
       end
       vif.unit_ready[u] = (busy < 2) && chance(ready_pct);
     end
-    // hazard requests: a refused request is held unchanged
+    // unit handshake of this cycle (o_unit_valid is registered): the unit's engine takes the
+    // instruction now, so that its first look-ahead request can come in this cycle, which is
+    // the o_alloc cycle (its entry is loaded at its end) when the instruction went straight
+    // through the issue buffer
+    if (ibuf.size() > 0 && vif.unit_valid[int'(ibuf[0].dec.unit)] &&
+        vif.unit_ready[int'(ibuf[0].dec.unit)]) begin
+      take_issue(ibuf[0]);
+    end
+    // hazard stage: the look-ahead request of the cycle before (a refused one was repeated)
     for (int p = 0; p < NP; p++) begin
-      if (!presented[p] && eng[p].size() > 0 && sbm.loaded[eng[p][0].sb] && chance(90)) begin
-        req[p] = eng[p][0].request();
-        presented[p] = 1'b1;
-      end
-      if (presented[p]) begin
-        vif.hz_req[p] = req[p];
-      end else begin
-        vif.hz_req[p] = pip_pkg::pip_hz_req_t'({4{$urandom()}});
-        vif.hz_req[p].valid = 1'b0;
+      vif.hz_req[p] = req[p];
+      if (req[p].valid && !sbm.loaded[int'(req[p].sb_id)]) begin
+        fail($sformatf("bench: request of port %0d names entry %0d, not loaded", p, req[p].sb_id));
       end
     end
     // read grants: one per requester, oldest instruction first
@@ -394,27 +505,32 @@ class sched_test;
         pip_pkg::pip_sbid_t'($urandom());
   endfunction
 
-  // Outputs of the cycle against the model.
-  function void check_outputs();
-    bit exp_ready;
-    bit raw_any;
-    bit waw_any;
-    bit ib_hs;
+  function outs_t outs(bit d);
+    outs_t o;
+    o.iss_ready = d ? vif.la_iss_ready : vif.iss_ready;
+    for (int u = 0; u < NU; u++) o.unit_valid[u] = d ? vif.la_unit_valid[u] : vif.unit_valid[u];
+    o.iss   = d ? vif.la_iss : vif.iss;
+    o.alloc = d ? vif.la_alloc : vif.alloc;
+    for (int p = 0; p < NP; p++) o.hz_ok[p] = d ? vif.la_hz_ok[p] : vif.hz_ok[p];
+    o.sb_head  = d ? vif.la_sb_head : vif.sb_head;
+    o.sb_empty = d ? vif.la_sb_empty : vif.sb_empty;
+    o.stall    = d ? vif.la_stall : vif.stall;
+    return o;
+  endfunction
+
+  // Outputs of one instance against the expectations of the cycle.
+  function void check_dut(bit d, bit exp_ready, bit exp_ok[NP], string why[NP]);
+    outs_t o;
+    string nm;
     pip_pkg::pip_iss_t iss_exp;
-    pip_pkg::pip_stall_t ev;
-    dut_iss_ready = vif.iss_ready;
-    for (int u = 0; u < NU; u++) dut_unit_valid[u] = vif.unit_valid[u];
-    for (int p = 0; p < NP; p++) dut_hz_ok[p] = vif.hz_ok[p];
-    if (!vif.rst_n) begin
-      stall_exp = '0;
-      return;
-    end
+    o  = outs(d);
+    nm = d ? "look-ahead instance" : "same-cycle instance";
     // issue
-    exp_ready = (sbm.count < SBN) && (ibuf.size() < 2);
-    if (vif.iss_ready !== exp_ready) begin
+    if (o.iss_ready !== exp_ready) begin
       fail($sformatf(
-           "o_iss_ready %0b, expected %0b (%0d entries, %0d in the issue buffer)",
-           vif.iss_ready,
+           "%s: o_iss_ready %0b, expected %0b (%0d entries, %0d in the issue buffer)",
+           nm,
+           o.iss_ready,
            exp_ready,
            sbm.count,
            ibuf.size()
@@ -423,71 +539,74 @@ class sched_test;
     for (int u = 0; u < NU; u++) begin
       bit exp_v;
       exp_v = ibuf.size() > 0 && int'(ibuf[0].dec.unit) == u;
-      if (vif.unit_valid[u] !== exp_v) begin
-        fail($sformatf("o_unit_valid[%0d] %0b, expected %0b", u, vif.unit_valid[u], exp_v));
+      if (o.unit_valid[u] !== exp_v) begin
+        fail($sformatf("%s: o_unit_valid[%0d] %0b, expected %0b", nm, u, o.unit_valid[u], exp_v));
       end
     end
     if (ibuf.size() > 0) iss_exp = ibuf[0];
-    if (ibuf.size() > 0 && vif.iss !== iss_exp) begin
+    if (ibuf.size() > 0 && o.iss !== iss_exp) begin
       fail($sformatf(
-           "o_iss: sb %0d tag %0d vl %0d vta %0b partial %0b, expected %0d %0d %0d %0b %0b%s",
-           vif.iss.sb_id,
-           vif.iss.tag,
-           vif.iss.vl,
-           vif.iss.vta,
-           vif.iss.partial,
+           "%s: o_iss: sb %0d tag %0d vl %0d vta %0b partial %0b, expected %0d %0d %0d %0b %0b%s",
+           nm,
+           o.iss.sb_id,
+           o.iss.tag,
+           o.iss.vl,
+           o.iss.vta,
+           o.iss.partial,
            iss_exp.sb_id,
            iss_exp.tag,
            iss_exp.vl,
            iss_exp.vta,
            iss_exp.partial,
-           (vif.iss.dec !== iss_exp.dec) ? " (decoded record differs)" : ""
+           (o.iss.dec !== iss_exp.dec) ? " (decoded record differs)" : ""
            ));
     end
-    if (vif.alloc.valid !== alloc_valid_r) begin
-      fail($sformatf("o_alloc.valid %0b, expected %0b", vif.alloc.valid, alloc_valid_r));
-    end else if (alloc_valid_r && (vif.alloc.sb_id !== alloc_exp.sb_id ||
-                                   vif.alloc.tag !== alloc_exp.tag ||
-                                   vif.alloc.xres !== alloc_exp.xres)) begin
+    if (o.alloc.valid !== alloc_valid_r) begin
+      fail($sformatf("%s: o_alloc.valid %0b, expected %0b", nm, o.alloc.valid, alloc_valid_r));
+    end else if (alloc_valid_r && (o.alloc.sb_id !== alloc_exp.sb_id ||
+                                   o.alloc.tag !== alloc_exp.tag ||
+                                   o.alloc.xres !== alloc_exp.xres)) begin
       fail($sformatf(
-           "o_alloc sb %0d tag %0d xres %0b, expected %0d %0d %0b",
-           vif.alloc.sb_id,
-           vif.alloc.tag,
-           vif.alloc.xres,
+           "%s: o_alloc sb %0d tag %0d xres %0b, expected %0d %0d %0b",
+           nm,
+           o.alloc.sb_id,
+           o.alloc.tag,
+           o.alloc.xres,
            alloc_exp.sb_id,
            alloc_exp.tag,
            alloc_exp.xres
            ));
     end
-    if (vif.sb_empty !== (sbm.count == 0)) begin
-      fail($sformatf("o_sb_empty %0b with %0d entries", vif.sb_empty, sbm.count));
+    if (o.sb_empty !== (sbm.count == 0)) begin
+      fail($sformatf("%s: o_sb_empty %0b with %0d entries", nm, o.sb_empty, sbm.count));
     end
-    if (sbm.count > 0 && int'(vif.sb_head) != sbm.head) begin
-      fail($sformatf("o_sb_head %0d, expected %0d", vif.sb_head, sbm.head));
+    if (sbm.count > 0 && int'(o.sb_head) != sbm.head) begin
+      fail($sformatf("%s: o_sb_head %0d, expected %0d", nm, o.sb_head, sbm.head));
     end
-    // hazard checks
-    raw_any = 1'b0;
-    waw_any = 1'b0;
+    // hazard checks (a look-ahead port's answer is its flop, from the request of the cycle
+    // before; neither kind may change with this cycle's look-ahead request)
     for (int p = 0; p < NP; p++) begin
-      bit exp_ok;
-      bit raw;
-      bit waw;
-      string why;
-      exp_ok = sbm.ok(vif.hz_req[p], raw, waw, why);
-      if (!exp_ok) begin
-        raw_any |= raw;
-        waw_any |= waw;
-        if (raw) n_refused_raw++;
-        if (waw) n_refused_waw++;
+      string kind;
+      kind = (d && la_ports[p]) ? "look-ahead" : "same-cycle";
+      if (o.hz_ok[p] !== hz_ok_early[int'(d)][p]) begin
+        fail($sformatf("%s: %s port %0d: o_hz_ok changed with i_hz_nxt of the cycle", nm, kind, p));
       end
-      if (vif.hz_ok[p] === 1'b1 && !exp_ok) begin
+      if (o.hz_ok[p] === 1'b1 && !exp_ok[p]) begin
         n_violation++;
         fail($sformatf(
-             "port %0d: micro-op of entry %0d let through: %s", p, vif.hz_req[p].sb_id, why));
-      end else if (vif.hz_ok[p] !== 1'b1 && exp_ok) begin
+             "%s: %s port %0d: micro-op of entry %0d let through: %s",
+             nm,
+             kind,
+             p,
+             vif.hz_req[p].sb_id,
+             why[p]
+             ));
+      end else if (o.hz_ok[p] !== 1'b1 && exp_ok[p]) begin
         n_held++;
         fail($sformatf(
-             "port %0d: micro-op of entry %0d held without a hazard (rd %03b wr %0b)",
+             "%s: %s port %0d: micro-op of entry %0d held without a hazard (rd %03b wr %0b)",
+             nm,
+             kind,
              p,
              vif.hz_req[p].sb_id,
              vif.hz_req[p].rd_valid,
@@ -496,9 +615,51 @@ class sched_test;
       end
     end
     // stall events: this cycle's are reported in the next
-    if (vif.stall !== stall_exp) begin
-      fail($sformatf("o_stall %06b, expected %06b", vif.stall, stall_exp));
+    if (o.stall !== stall_exp) begin
+      fail($sformatf("%s: o_stall %06b, expected %06b", nm, o.stall, stall_exp));
     end
+  endfunction
+
+  // Outputs of the cycle of both instances against the model.
+  function void check_outputs();
+    bit exp_ready;
+    bit raw_any;
+    bit waw_any;
+    bit ib_hs;
+    bit exp_ok[NP];
+    string why[NP];
+    pip_pkg::pip_stall_t ev;
+    dut_iss_ready = vif.iss_ready;
+    if (!vif.rst_n) begin
+      stall_exp = '0;
+      return;
+    end
+    exp_ready = (sbm.count < SBN) && (ibuf.size() < 2);
+    raw_any   = 1'b0;
+    waw_any   = 1'b0;
+    for (int p = 0; p < NP; p++) begin
+      bit raw;
+      bit waw;
+      exp_ok[p] = sbm.ok(vif.hz_req[p], raw, waw, why[p]);
+      if (!exp_ok[p]) begin
+        raw_any |= raw;
+        waw_any |= waw;
+        if (raw) n_refused_raw++;
+        if (waw) n_refused_waw++;
+      end
+      // the answer to a look-ahead request depended on the events of its cycle
+      if (req_pre_v[p] && vif.hz_req[p].valid && req_pre_ok[p] != exp_ok[p]) n_la_dep++;
+      begin
+        bit rd_in;
+        bit wr_in;
+        sbm.seg_touch(vif.hz_req[p], rd_in, wr_in);
+        if (exp_ok[p] && rd_in) n_seg_chain++;
+        if (exp_ok[p] && wr_in) n_seg_wpass++;
+        if (!exp_ok[p] && (rd_in || wr_in)) n_seg_block++;
+      end
+    end
+    check_dut(1'b0, exp_ready, exp_ok, why);
+    check_dut(1'b1, exp_ready, exp_ok, why);
     ib_hs = vif.iss_valid && exp_ready;
     ev = '0;
     if (!ib_hs) begin
@@ -521,6 +682,8 @@ class sched_test;
     #1;
     vif.rst_n = !rst_req;
     drive(gen_on);
+    #1;
+    drive_nxt();
     @(negedge vif.clk);
     check_outputs();
   endtask
@@ -529,7 +692,11 @@ class sched_test;
     int unsigned idle;
     vif.rst_n = 1'b0;
     rst_req   = 1'b1;
-    for (int p = 0; p < NP; p++) vif.hz_req[p] = '0;
+    for (int p = 0; p < NP; p++) begin
+      nxt[p] = no_req();
+      vif.hz_req[p] = '0;
+      vif.hz_nxt[p] = nxt[p];
+    end
     for (int q = 0; q < NQ; q++) begin
       vif.rprog[q] = '0;
       vif.rprog_nosb[q] = 1'b0;
@@ -578,7 +745,20 @@ class sched_test;
         "sched_test: %0d held without a hazard; %0d sb_full and %0d unit_busy cycles, %0d resets",
         n_held, n_sb_full, n_unit_busy, n_resets);
     $display("sched_test: %0d read progress events flagged as naming no entry", n_nosb);
-    if (n_retired < n_insn / 2 || n_uops < n_insn || n_refused_raw == 0 ||
+    $display("sched_test: look-ahead ports %06b; %0d look-ahead requests, %0d %s, %0d %s",
+             la_ports, n_la_req, n_la_first, "in their entry's loading cycle", n_la_dep,
+             "answered otherwise than from the state their cycle began with");
+    $display(
+        "sched_test: %0d segment accesses; on their field groups f > 0: %0d %s, %0d %s, %0d %s",
+        gen.n_seg, n_seg_chain, "reads chained", n_seg_wpass, "writes let through", n_seg_block,
+        "requests refused");
+    if (la_ports == '0) fail("no look-ahead port in the look-ahead instance: its check cannot run");
+    if (seg_pct != 0 && (gen.n_seg == 0 || n_seg_chain == 0 || n_seg_wpass == 0 ||
+                         n_seg_block == 0)) begin
+      fail("segment stimulus too thin");
+    end
+    if (n_retired < n_insn / 2 || n_uops < n_insn || n_refused_raw == 0 || n_la_first == 0 ||
+        n_la_dep == 0 ||
         n_refused_waw == 0 || n_sb_full == 0 || (do_reset && n_resets == 0) ||
         (nosb_pct != 0 && n_nosb == 0)) begin
       fail("stimulus too thin");
