@@ -38,6 +38,7 @@ class sched_test;
   virtual sched_if vif;
   logic [NP-1:0] la_ports;  // HZ_AHEAD of the look-ahead instance
   sched_ref sbm;
+  sched_chk chk;
   sched_gen gen;
   int h;
   longint now;
@@ -73,18 +74,6 @@ class sched_test;
   int load_vl;
   pip_pkg::pip_stall_t stall_exp;
 
-  // outputs of both instances, as the checks compare them
-  typedef struct {
-    logic iss_ready;
-    logic unit_valid[NU];
-    pip_pkg::pip_iss_t iss;
-    pip_pkg::pip_alloc_t alloc;
-    logic hz_ok[NP];
-    pip_pkg::pip_sbid_t sb_head;
-    logic sb_empty;
-    pip_pkg::pip_stall_t stall;
-  } outs_t;
-
   // DUT outputs sampled at the falling edge, used at the next rising edge; the hazard answers
   // are sampled before the look-ahead requests are driven
   bit dut_iss_ready;
@@ -109,8 +98,6 @@ class sched_test;
   int unsigned n_uops;
   int unsigned n_refused_raw;
   int unsigned n_refused_waw;
-  int unsigned n_held;
-  int unsigned n_violation;
   int unsigned n_sb_full;
   int unsigned n_unit_busy;
   int unsigned n_unit_issue[NU];
@@ -144,6 +131,7 @@ class sched_test;
     if (!$value$plusargs("pool=%s", pool)) pool = "small";
     if (!$value$plusargs("seg=%d", seg_pct)) seg_pct = 0;
     sbm = new();
+    chk = new(vif, la_ports);
     gen = new(h, pool == "small", seg_pct);
   endfunction
 
@@ -505,121 +493,6 @@ class sched_test;
         pip_pkg::pip_sbid_t'($urandom());
   endfunction
 
-  function outs_t outs(bit d);
-    outs_t o;
-    o.iss_ready = d ? vif.la_iss_ready : vif.iss_ready;
-    for (int u = 0; u < NU; u++) o.unit_valid[u] = d ? vif.la_unit_valid[u] : vif.unit_valid[u];
-    o.iss   = d ? vif.la_iss : vif.iss;
-    o.alloc = d ? vif.la_alloc : vif.alloc;
-    for (int p = 0; p < NP; p++) o.hz_ok[p] = d ? vif.la_hz_ok[p] : vif.hz_ok[p];
-    o.sb_head  = d ? vif.la_sb_head : vif.sb_head;
-    o.sb_empty = d ? vif.la_sb_empty : vif.sb_empty;
-    o.stall    = d ? vif.la_stall : vif.stall;
-    return o;
-  endfunction
-
-  // Outputs of one instance against the expectations of the cycle.
-  function void check_dut(bit d, bit exp_ready, bit exp_ok[NP], string why[NP]);
-    outs_t o;
-    string nm;
-    pip_pkg::pip_iss_t iss_exp;
-    o  = outs(d);
-    nm = d ? "look-ahead instance" : "same-cycle instance";
-    // issue
-    if (o.iss_ready !== exp_ready) begin
-      fail($sformatf(
-           "%s: o_iss_ready %0b, expected %0b (%0d entries, %0d in the issue buffer)",
-           nm,
-           o.iss_ready,
-           exp_ready,
-           sbm.count,
-           ibuf.size()
-           ));
-    end
-    for (int u = 0; u < NU; u++) begin
-      bit exp_v;
-      exp_v = ibuf.size() > 0 && int'(ibuf[0].dec.unit) == u;
-      if (o.unit_valid[u] !== exp_v) begin
-        fail($sformatf("%s: o_unit_valid[%0d] %0b, expected %0b", nm, u, o.unit_valid[u], exp_v));
-      end
-    end
-    if (ibuf.size() > 0) iss_exp = ibuf[0];
-    if (ibuf.size() > 0 && o.iss !== iss_exp) begin
-      fail($sformatf(
-           "%s: o_iss: sb %0d tag %0d vl %0d vta %0b partial %0b, expected %0d %0d %0d %0b %0b%s",
-           nm,
-           o.iss.sb_id,
-           o.iss.tag,
-           o.iss.vl,
-           o.iss.vta,
-           o.iss.partial,
-           iss_exp.sb_id,
-           iss_exp.tag,
-           iss_exp.vl,
-           iss_exp.vta,
-           iss_exp.partial,
-           (o.iss.dec !== iss_exp.dec) ? " (decoded record differs)" : ""
-           ));
-    end
-    if (o.alloc.valid !== alloc_valid_r) begin
-      fail($sformatf("%s: o_alloc.valid %0b, expected %0b", nm, o.alloc.valid, alloc_valid_r));
-    end else if (alloc_valid_r && (o.alloc.sb_id !== alloc_exp.sb_id ||
-                                   o.alloc.tag !== alloc_exp.tag ||
-                                   o.alloc.xres !== alloc_exp.xres)) begin
-      fail($sformatf(
-           "%s: o_alloc sb %0d tag %0d xres %0b, expected %0d %0d %0b",
-           nm,
-           o.alloc.sb_id,
-           o.alloc.tag,
-           o.alloc.xres,
-           alloc_exp.sb_id,
-           alloc_exp.tag,
-           alloc_exp.xres
-           ));
-    end
-    if (o.sb_empty !== (sbm.count == 0)) begin
-      fail($sformatf("%s: o_sb_empty %0b with %0d entries", nm, o.sb_empty, sbm.count));
-    end
-    if (sbm.count > 0 && int'(o.sb_head) != sbm.head) begin
-      fail($sformatf("%s: o_sb_head %0d, expected %0d", nm, o.sb_head, sbm.head));
-    end
-    // hazard checks (a look-ahead port's answer is its flop, from the request of the cycle
-    // before; neither kind may change with this cycle's look-ahead request)
-    for (int p = 0; p < NP; p++) begin
-      string kind;
-      kind = (d && la_ports[p]) ? "look-ahead" : "same-cycle";
-      if (o.hz_ok[p] !== hz_ok_early[int'(d)][p]) begin
-        fail($sformatf("%s: %s port %0d: o_hz_ok changed with i_hz_nxt of the cycle", nm, kind, p));
-      end
-      if (o.hz_ok[p] === 1'b1 && !exp_ok[p]) begin
-        n_violation++;
-        fail($sformatf(
-             "%s: %s port %0d: micro-op of entry %0d let through: %s",
-             nm,
-             kind,
-             p,
-             vif.hz_req[p].sb_id,
-             why[p]
-             ));
-      end else if (o.hz_ok[p] !== 1'b1 && exp_ok[p]) begin
-        n_held++;
-        fail($sformatf(
-             "%s: %s port %0d: micro-op of entry %0d held without a hazard (rd %03b wr %0b)",
-             nm,
-             kind,
-             p,
-             vif.hz_req[p].sb_id,
-             vif.hz_req[p].rd_valid,
-             vif.hz_req[p].wr_valid
-             ));
-      end
-    end
-    // stall events: this cycle's are reported in the next
-    if (o.stall !== stall_exp) begin
-      fail($sformatf("%s: o_stall %06b, expected %06b", nm, o.stall, stall_exp));
-    end
-  endfunction
-
   // Outputs of the cycle of both instances against the model.
   function void check_outputs();
     bit exp_ready;
@@ -628,6 +501,7 @@ class sched_test;
     bit ib_hs;
     bit exp_ok[NP];
     string why[NP];
+    sched_chk::exp_t x;
     pip_pkg::pip_stall_t ev;
     dut_iss_ready = vif.iss_ready;
     if (!vif.rst_n) begin
@@ -658,8 +532,18 @@ class sched_test;
         if (!exp_ok[p] && (rd_in || wr_in)) n_seg_block++;
       end
     end
-    check_dut(1'b0, exp_ready, exp_ok, why);
-    check_dut(1'b1, exp_ready, exp_ok, why);
+    x.ready = exp_ready;
+    x.count = sbm.count;
+    x.head  = sbm.head;
+    x.nbuf  = ibuf.size();
+    if (ibuf.size() > 0) x.iss = ibuf[0];
+    x.alloc_v = alloc_valid_r;
+    x.alloc = alloc_exp;
+    x.ok = exp_ok;
+    x.why = why;
+    x.stall = stall_exp;
+    chk.check(1'b0, x, hz_ok_early[0]);
+    chk.check(1'b1, x, hz_ok_early[1]);
     ib_hs = vif.iss_valid && exp_ready;
     ev = '0;
     if (!ib_hs) begin
@@ -732,7 +616,7 @@ class sched_test;
     if (n_offered < n_insn || offer_valid || sbm.count > 0) begin
       fail($sformatf("no progress: %0d entries left after %0d cycles", sbm.count, idle));
     end
-    errors += sbm.errors;
+    errors += sbm.errors + chk.errors;
     $display(
         "sched_test: %0d offered (%0d generator tries), %0d issued, %0d retired, %0d micro-ops",
         n_offered, gen.n_tries, n_issued, n_retired, n_uops);
@@ -740,10 +624,10 @@ class sched_test;
              n_unit_issue[0], n_unit_issue[1], n_unit_issue[2], n_unit_issue[3], n_unit_issue[4],
              n_partial, n_empty_body);
     $display("sched_test: refusals %0d RAW/v0-read, %0d WAR/WAW/v0-write; %0d violations,",
-             n_refused_raw, n_refused_waw, n_violation);
+             n_refused_raw, n_refused_waw, chk.n_violation);
     $display(
         "sched_test: %0d held without a hazard; %0d sb_full and %0d unit_busy cycles, %0d resets",
-        n_held, n_sb_full, n_unit_busy, n_resets);
+        chk.n_held, n_sb_full, n_unit_busy, n_resets);
     $display("sched_test: %0d read progress events flagged as naming no entry", n_nosb);
     $display("sched_test: look-ahead ports %06b; %0d look-ahead requests, %0d %s, %0d %s",
              la_ports, n_la_req, n_la_first, "in their entry's loading cycle", n_la_dep,

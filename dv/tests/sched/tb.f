@@ -6,6 +6,7 @@ dv/tests/sched/sched_if.sv
 dv/tests/sched/sched_gen.sv
 dv/tests/sched/sched_ref.sv
 dv/tests/sched/sched_inst.sv
+dv/tests/sched/sched_chk.sv
 dv/tests/sched/sched_test.sv
 dv/tests/sched/tb_sched.sv
 dv/model/pip_model.cpp
