@@ -720,6 +720,40 @@ saturates                  rand_mul        from the model (5 errors); directed_f
 The three cluster faults were built once in one copy of the design, each enabled by its own
 plusarg, under ``/tmp`` rather than ``build/``.
 
+Gated-cycle counters, read-latency histogram and store bus-error address. One copy of the tree
+under ``/tmp`` (never committed) held every fault below behind a run-time selector
+(``+pip_fault=N``, 0 = the unchanged design); Sensor-Hub ``top_vpu`` was built once from it
+(``python3 dv/run_tests.py --build-dir build --config sensor_hub --bench top_vpu`` with the
+tests ``ctrl``, ``clkgate``, ``axi_errors`` and ``rand_elem_mix``, which all passed with no
+fault selected), and each test was then run by hand with its ``tests.list`` plusargs and
+``+pip_fault=N``, judged as the runner judges it:
+
+=============================== =============== ==============================================
+fault                           test            result
+=============================== =============== ==============================================
+CG_LANE_GATED misses the first  clkgate         fails: "after the first program: idle:
+cycle of every lane closure                     CG_LANE_GATED rose by 1020 ..., bench's gated
+(``pip_ctrl``)                                  cycles 1022" (11 errors)
+CG_LANE_GATED misses the cycles clkgate         fails: "after the scalar-only phase: idle:
+with a scalar request offered                   CG_LANE_GATED rose by 1546 ..., 1561"
+a read-latency bucket bound     ctrl            fails for bound 64 only ("RD_LAT_HIST[2] 14,
+one cycle higher (16, 32, 64,                   bench AXI observation 11"); passes for 16, 32,
+96, 128, 192 or 256; one run                    96, 128, 192 and 256: no burst had a latency
+per bound, ``pip_ctrl_perf``)                   equal to one of those bounds (71 bursts in the
+                                                test, the fixed-latency phases in the middle
+                                                of each bucket)
+a store's bus-error address is  axi_errors,     rand_elem_mix fails ("bus-error event of ...
+its burst's AWADDR, not the     rand_elem_mix   address 801003e0 ..., errored burst
+first active element of the                     801003e0..801003ff: 801003ec"); axi_errors
+burst (``pip_lsu_wr``)                          passes: at Sensor-Hub it makes one bus-error
+                                                instruction, not a store
+=============================== =============== ==============================================
+
+So the gated-cycle counter check and the store bus-error address check (in ``rand_elem_mix``)
+fail on their faults; the histogram check catches a wrong bound only where a burst's latency
+happens to equal it, and ``axi_errors`` does not exercise store bus errors at Sensor-Hub (both
+are known issues). Not run: Edge-DSP, and the other tests of ``tests.list``.
+
 Coverage
 --------
 
@@ -1656,35 +1690,48 @@ entry); resolutions of killed entries later than the kill-broadcast cycle.
 Scheduler (``dv/tests/sched``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Bench ``tb_sched``: one ``pip_sched`` with every hazard port a same-cycle port
-(``HZ_AHEAD = 0``: the bench's engines present each request in its own cycle, so the bench
-checks the same-cycle answer rule; the look-ahead ports of ``pip_top`` are checked against the
-same rule by the unit's assertions ``a_ahead_answer`` and ``a_ahead_request`` in the top-level
-tests). ``sched_test`` plays the IB (offers held until taken,
+Bench ``tb_sched``: two ``pip_sched`` instances on the same inputs, one with every hazard port
+a same-cycle port (``HZ_AHEAD = 0``) and one with the parameter's default, the look-ahead ports
+that ``pip_top`` uses (it sets no ``HZ_AHEAD``; the bench prints the value it ran with and fails
+when it has no look-ahead port). ``sched_test`` plays the IB (offers held until taken,
 ``i_ib_wait``), the five units (random ``i_unit_ready``; one micro-op engine per hazard port,
-stepping ``sched_inst`` plans), the VRF read grants (one per requester and cycle, random
-delay, oldest first), the writeback (up to four write progress events per cycle, one per
-entry, random pipeline latency, completion tokens, random channels) and retirement (in order,
-random delay, sometimes in the cycle of the last write). ``sched_gen`` makes random RVV-legal
-instructions decoded by the reference model with every class built, so ranges, roles,
-EEW/EMUL, widening and narrowing, mask layouts, out-of-order sources, v0 use, vl = 0 and
-vstart >= vl come as the decoder gives them; memory instructions are issued as partial (vl
-trimmed to k) in 15 % of the cases.
+stepping ``sched_inst`` plans, whose hazard stage presents in cycle c on ``i_hz_nxt`` the
+request it holds on ``i_hz_req`` in c+1, as :doc:`units/sched`, "Same-cycle and look-ahead
+ports", defines: the next micro-op when the current one is let through in c or the stage is
+empty, else the current one; a unit takes an instruction in its handshake cycle, so look-ahead
+requests also come in the cycle the entry is loaded), the VRF read grants (one per requester
+and cycle, random delay, oldest first), the writeback (up to four write progress events per
+cycle, one per entry, random pipeline latency, completion tokens, random channels) and
+retirement (in order, random delay, sometimes in the cycle of the last write). ``sched_gen``
+makes random RVV-legal instructions decoded by the reference model with every class built, so
+ranges, roles, EEW/EMUL, widening and narrowing, mask layouts, out-of-order sources, v0 use,
+vl = 0 and vstart >= vl come as the decoder gives them; memory instructions are issued as
+partial (vl trimmed to k) in 15 % of the cases; with ``+seg`` that share of the unit-stride,
+fault-only-first, strided and indexed accesses are segment accesses (nf 1 to 7), and the
+register pool also draws the field-group registers of the last one.
 
 Checks. ``sched_ref`` is a reference hazard model written from :doc:`units/sched`: word
-ranges from the decoded fields, progress pointers, age, the RAW, WAR, WAW and v0 rules. Every
-cycle and port, ``o_hz_ok`` must equal the reference answer: a request let through while the
-reference names a blocker is a violation, a request refused without any blocker is
-independent work held (both are errors, and both counts are printed: they must be zero). At
-every read grant and VRF write the rules are checked again at the event itself. Also every
-cycle: ``o_iss_ready`` (scoreboard full, two-entry issue buffer), one-hot ``o_unit_valid`` and
-the ``o_iss`` payload (sb_id in allocation order, vl, vta forced undisturbed when partial),
+ranges from the decoded fields, progress pointers, age, the RAW, WAR, WAW and v0 rules, and the
+field-group ranges of segment accesses (the NF field groups accessed in (EG, field) order; a
+word is pending until that word was reported, in the form of the specification's note for a
+reference model, not its order keys). Every cycle and port, ``o_hz_ok`` of both instances must
+equal the reference answer (a look-ahead port's answer in c+1 to its request of c comes from the
+state of the end of c, which is the state the reference answers ``i_hz_req`` of c+1 from): a
+request let through while the reference names a blocker is a violation, a request refused
+without any blocker is independent work held (both are errors, and both counts are printed:
+they must be zero), and no answer may change with its cycle's ``i_hz_nxt``. At every read
+grant and VRF write the rules are checked again at the event itself. Also every cycle, for both
+instances: ``o_iss_ready`` (scoreboard full, two-entry issue buffer), one-hot ``o_unit_valid``
+and the ``o_iss`` payload (sb_id in allocation order, vl, vta forced undisturbed when partial),
 ``o_alloc`` (one cycle after each IB handshake), ``o_sb_head``, ``o_sb_empty``, and ``o_stall``
 one cycle later (issue-side cause by priority, raw_wait and war_waw_wait from the reference
 blockers); at the end every instruction retired. Concurrent assertions: IB offers held until
 taken, ``o_unit_valid`` one-hot or zero and held with a stable payload until accepted,
 ``o_alloc`` exactly one cycle after an IB handshake, refused hazard requests held unchanged,
-retirement names the head.
+each request equal to the previous cycle's look-ahead request, retirement names the head. A
+test fails as too thin when it made no look-ahead request in its entry's loading cycle, none
+whose answer depended on the events of its own cycle, or (with ``+seg``) no chained read, no
+write let through and no refusal on a field group f > 0 of a live segment access.
 
 ================ ==========================================================================
 test             stimulus
@@ -1694,6 +1741,9 @@ dense_s1/s2      20,000 instructions on a pool of few aligned registers (dense h
 wide_s3          all 32 registers (mostly independent work)
 full_rate_s4     units, grants and writes always ready (back-to-back issue, scoreboard full)
 reset_s5         10,000 instructions, one reset under traffic
+nosb_s6/s7       read progress flagged as naming no entry (the LSU's index reads), ignored
+seg_s8           ``+seg=50``: segment accesses among dense hazards
+seg_full_s9      the same at full rate
 ================ ==========================================================================
 
 Results (both configurations): all pass. Edge-DSP dense_s1: 20,000 instructions issued and
