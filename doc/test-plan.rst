@@ -1746,11 +1746,20 @@ seg_s8           ``+seg=50``: segment accesses among dense hazards
 seg_full_s9      the same at full rate
 ================ ==========================================================================
 
-Results (both configurations): all pass. Edge-DSP dense_s1: 20,000 instructions issued and
-retired (5,696 ARITH0, 2,061 ARITH1, 1,130 ARITH2, 910 PERM, 10,203 LSU; 1,551 partial, 2,349
-with an empty body), 68,293 micro-ops, 69,832 refusals with a RAW or v0-read blocker and
-69,176 with a WAR, WAW or v0-write blocker, 0 violations, 0 requests held without a hazard,
-27,279 cycles with the scoreboard full.
+Results (``python3 dv/run_tests.py --build-dir build --config sensor_hub --config edge_dsp
+--bench sched -j 2``, this tree's RTL): dense_s1 to nosb_full_s7 pass at both configurations;
+seg_s8 and seg_full_s9 fail at both (listed in :doc:`known-issues`): the RTL of this tree
+keeps the field groups f > 0 of a segment access pending until it is done, so both instances
+hold requests that the specification lets through (Edge-DSP seg_s8: 10,362 requests held
+without a hazard, 0 let through past a blocker). Edge-DSP dense_s1: 20,000 instructions issued
+and retired (5,708 ARITH0, 2,095 ARITH1, 1,147 ARITH2, 925 PERM, 10,125 LSU; 1,506 partial,
+2,379 with an empty body), 69,736 micro-ops, 75,976 refusals with a RAW or v0-read blocker and
+75,208 with a WAR, WAW or v0-write blocker, 0 violations, 0 requests held without a hazard,
+28,448 cycles with the scoreboard full; look-ahead ports ARITH0 to ARITH2, 201,941 look-ahead
+requests, 3,614 of them in their entry's loading cycle and 14,551 whose answer differed from
+the one of the state their cycle began with. Edge-DSP seg_s8 made 2,865 segment accesses; on
+their field groups f > 0 the reference let 2,255 reads through as chained and 3,254 writes
+after their word was passed, and refused 17,394 requests.
 
 Planted faults:
 
@@ -1767,7 +1776,26 @@ v0-write rule removed                           caught (Sensor-Hub dense_s2): mi
                                                 eight entries allocated
 stall priority: ``not_committed`` reported as   caught (dense_s1): ``o_stall`` mismatch
 ``ib_empty``
+look-ahead port: a word equal to the one        caught (Sensor-Hub dense_s1): look-ahead
+written in the cycle still pending (``>=`` for  instance holds micro-ops without a hazard
+``>`` in the advance compare)                   (1,904)
+look-ahead port: read ranges' live flags from   caught (Sensor-Hub dense_s1, full_rate_s4):
+the registered state (a completion in the       held without a hazard (733, 744)
+cycle ignored)
+look-ahead port: the answer not registered (the caught (Sensor-Hub dense_s1): answers change
+answer to ``i_hz_nxt`` on ``o_hz_ok``)          with ``i_hz_nxt``, 4,708 let through
+look-ahead port: the requester's reads-v0 flag  caught (Sensor-Hub dense_s1): micro-op let
+from the registered state (an entry loaded in   through past a v0 writer (34), v0 read at the
+the cycle ignored)                              VRF behind a writer
+bench: a request not presented a cycle ahead    caught (Sensor-Hub dense_s1): ``a_hz_ahead``
+(5 % of the stage's empty cycles)
 =============================================== ==============================================
+
+The look-ahead faults were planted in ``pip_sched_hz`` of a copy of the tree under ``/tmp``
+behind a run-time selector and run with ``+verilator+error+limit+1000000``, so that the
+unit's own assertion ``a_ahead_answer`` (which fires on the first three) does not end the run
+before the bench reports; the bench fault in ``sched_test`` of the same copy. The segment
+checks fail on this tree's RTL (above); no fault was planted for them.
 
 Vector LSU (``dv/tests/lsu``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

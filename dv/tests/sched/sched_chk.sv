@@ -36,13 +36,15 @@ class sched_chk;
   } exp_t;
 
   virtual sched_if vif;
+  sched_ref sbm;  // for the report of a held request
   logic [NP-1:0] la_ports;  // HZ_AHEAD of the look-ahead instance
   int unsigned errors;
   int unsigned n_held;
   int unsigned n_violation;
 
-  function new(virtual sched_if vif_i, logic [NP-1:0] la_ports_i);
+  function new(virtual sched_if vif_i, sched_ref sbm_i, logic [NP-1:0] la_ports_i);
     vif = vif_i;
+    sbm = sbm_i;
     la_ports = la_ports_i;
   endfunction
 
@@ -149,13 +151,16 @@ class sched_chk;
       end else if (o.hz_ok[p] !== 1'b1 && x.ok[p]) begin
         n_held++;
         fail($sformatf(
-             "%s: %s port %0d: micro-op of entry %0d held without a hazard (rd %03b wr %0b)",
+             "%s: %s port %0d: micro-op of entry %0d held without a hazard (rd %03b wr %0b)%s",
              nm,
              kind,
              p,
              vif.hz_req[p].sb_id,
              vif.hz_req[p].rd_valid,
-             vif.hz_req[p].wr_valid
+             vif.hz_req[p].wr_valid,
+             (errors < 20) ? sbm.describe(
+                 vif.hz_req[p]
+             ) : ""
              ));
       end
     end

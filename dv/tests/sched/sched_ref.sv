@@ -292,6 +292,49 @@ class sched_ref;
     end
   endfunction
 
+  // The older live entries whose ranges hold a word of the request, pending or not (for the
+  // report of a request held without a hazard).
+  function string describe(pip_pkg::pip_hz_req_t q);
+    string s;
+    int i;
+    s = "";
+    i = int'(q.sb_id);
+    for (int e = 0; e < SBN; e++) begin
+      if (!older(e, i) || !live(e)) continue;
+      for (int r = 0; r < 4; r++) begin
+        rng_t g;
+        int   a;
+        g = (r == 3) ? wr[e] : rd[e][r];
+        if (!g.v) continue;
+        for (int k = 0; k < 4; k++) begin
+          if (k < 3 && !(q.rd_valid[k] && r == 3)) continue;
+          if (k == 3 && !q.wr_valid) continue;
+          a = (k < 3) ? int'(q.rd_word[k]) : int'(q.wr_word);
+          if (a < g.lo || a > g.hi) continue;
+          s = {
+            s,
+            $sformatf(
+                "; word %0d in entry %0d's %s range %0d..%0d (%s %0d%s)",
+                a,
+                e,
+                (r == 3) ? "write" : $sformatf(
+                    "role %0d", r
+                ),
+                g.lo,
+                g.hi,
+                g.seg ? "last reported" : "pointer",
+                g.seg ? g.last : g.ptr,
+                g.seg ? $sformatf(
+                    ", %0d field groups of %0d", g.nf + 1, g.gp
+                ) : ""
+            )
+          };
+        end
+      end
+    end
+    return s;
+  endfunction
+
   // The rules at the VRF: a granted read of word a by entry i.
   function void vrf_read(int i, int a);
     for (int e = 0; e < SBN; e++) begin

@@ -131,7 +131,7 @@ class sched_test;
     if (!$value$plusargs("pool=%s", pool)) pool = "small";
     if (!$value$plusargs("seg=%d", seg_pct)) seg_pct = 0;
     sbm = new();
-    chk = new(vif, la_ports);
+    chk = new(vif, sbm, la_ports);
     gen = new(h, pool == "small", seg_pct);
   endfunction
 
