@@ -1747,19 +1747,22 @@ seg_full_s9      the same at full rate
 ================ ==========================================================================
 
 Results (``python3 dv/run_tests.py --build-dir build --config sensor_hub --config edge_dsp
---bench sched -j 2``, this tree's RTL): dense_s1 to nosb_full_s7 pass at both configurations;
-seg_s8 and seg_full_s9 fail at both (listed in :doc:`known-issues`): the RTL of this tree
-keeps the field groups f > 0 of a segment access pending until it is done, so both instances
-hold requests that the specification lets through (Edge-DSP seg_s8: 10,362 requests held
-without a hazard, 0 let through past a blocker). Edge-DSP dense_s1: 20,000 instructions issued
-and retired (5,708 ARITH0, 2,095 ARITH1, 1,147 ARITH2, 925 PERM, 10,125 LSU; 1,506 partial,
-2,379 with an empty body), 69,736 micro-ops, 75,976 refusals with a RAW or v0-read blocker and
-75,208 with a WAR, WAW or v0-write blocker, 0 violations, 0 requests held without a hazard,
-28,448 cycles with the scoreboard full; look-ahead ports ARITH0 to ARITH2, 201,941 look-ahead
-requests, 3,614 of them in their entry's loading cycle and 14,551 whose answer differed from
-the one of the state their cycle began with. Edge-DSP seg_s8 made 2,865 segment accesses; on
-their field groups f > 0 the reference let 2,255 reads through as chained and 3,254 writes
-after their word was passed, and refused 17,394 requests.
+--bench sched -j 3``, on the scheduler RTL with per-field-group chaining and the look-ahead PERM
+port): all nine tests pass at both configurations; the look-ahead instance ran with ARITH0,
+ARITH1, ARITH2 and PERM as look-ahead ports (``001111``). Before that RTL (field groups f > 0
+of a segment access pending until it was done, PERM a same-cycle port) dense_s1 to nosb_full_s7
+passed and seg_s8 and seg_full_s9 failed at both configurations on requests held without a
+hazard (Edge-DSP seg_s8: 10,362, none let through past a blocker), as the specification then
+ahead of the RTL gave it. Sensor-Hub seg_s8: 20,000 instructions issued and retired (6,347
+ARITH0, 2,244 ARITH1, 1,206 ARITH2, 1,121 PERM, 9,082 LSU; 1,323 partial, 2,315 with an empty
+body), 44,655 micro-ops, 78,539 refusals with a RAW or v0-read blocker and 79,121 with a WAR,
+WAW or v0-write blocker, 0 violations, 0 requests held without a hazard, 23,149 cycles with
+the scoreboard full; 176,824 look-ahead requests, 3,917 of them in their entry's loading cycle
+and 14,680 whose answer differed from the one of the state their cycle began with; 2,824
+segment accesses, on whose field groups f > 0 778 reads were let through as chained, 1,001
+writes after their word was passed, and 17,978 requests refused. Edge-DSP seg_s8: 72,834 micro-ops, 0 violations, 0 held, 2,859
+segment accesses (665 chained reads, 883 writes let through and 20,298 refusals on field groups
+f > 0).
 
 Planted faults:
 
@@ -1792,10 +1795,22 @@ bench: a request not presented a cycle ahead    caught (Sensor-Hub dense_s1): ``
 =============================================== ==============================================
 
 The look-ahead faults were planted in ``pip_sched_hz`` of a copy of the tree under ``/tmp``
-behind a run-time selector and run with ``+verilator+error+limit+1000000``, so that the
-unit's own assertion ``a_ahead_answer`` (which fires on the first three) does not end the run
-before the bench reports; the bench fault in ``sched_test`` of the same copy. The segment
-checks fail on this tree's RTL (above); no fault was planted for them.
+(before the field-group RTL) behind a run-time selector and run with
+``+verilator+error+limit+1000000``, so that the unit's own assertion ``a_ahead_answer`` (which
+fires on the first three) does not end the run before the bench reports; the bench fault in
+``sched_test`` of the same copy. Two faults in ``pip_sched_sb`` of a second copy, with the
+field-group RTL, run the same way on Sensor-Hub seg_s8 (which passes there with no fault
+selected):
+
+=============================================== ==============================================
+fault                                           result
+=============================================== ==============================================
+a segment access's write pointer loaded with    caught: micro-op let through past a RAW
+its first word, not that word's key             blocker in both instances (278 violations),
+                                                a read at the VRF before the older write
+store data (``ROLE_VS3``) read progress taken   caught: requests held without a hazard (66)
+as the word, not its key                        and let through (64)
+=============================================== ==============================================
 
 Vector LSU (``dv/tests/lsu``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
