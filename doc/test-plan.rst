@@ -720,6 +720,40 @@ saturates                  rand_mul        from the model (5 errors); directed_f
 The three cluster faults were built once in one copy of the design, each enabled by its own
 plusarg, under ``/tmp`` rather than ``build/``.
 
+Gated-cycle counters, read-latency histogram and store bus-error address. One copy of the tree
+under ``/tmp`` (never committed) held every fault below behind a run-time selector
+(``+pip_fault=N``, 0 = the unchanged design); Sensor-Hub ``top_vpu`` was built once from it
+(``python3 dv/run_tests.py --build-dir build --config sensor_hub --bench top_vpu`` with the
+tests ``ctrl``, ``clkgate``, ``axi_errors`` and ``rand_elem_mix``, which all passed with no
+fault selected), and each test was then run by hand with its ``tests.list`` plusargs and
+``+pip_fault=N``, judged as the runner judges it:
+
+=============================== =============== ==============================================
+fault                           test            result
+=============================== =============== ==============================================
+CG_LANE_GATED misses the first  clkgate         fails: "after the first program: idle:
+cycle of every lane closure                     CG_LANE_GATED rose by 1020 ..., bench's gated
+(``pip_ctrl``)                                  cycles 1022" (11 errors)
+CG_LANE_GATED misses the cycles clkgate         fails: "after the scalar-only phase: idle:
+with a scalar request offered                   CG_LANE_GATED rose by 1546 ..., 1561"
+a read-latency bucket bound     ctrl            fails for bound 64 only ("RD_LAT_HIST[2] 14,
+one cycle higher (16, 32, 64,                   bench AXI observation 11"); passes for 16, 32,
+96, 128, 192 or 256; one run                    96, 128, 192 and 256: no burst had a latency
+per bound, ``pip_ctrl_perf``)                   equal to one of those bounds (71 bursts in the
+                                                test, the fixed-latency phases in the middle
+                                                of each bucket)
+a store's bus-error address is  axi_errors,     rand_elem_mix fails ("bus-error event of ...
+its burst's AWADDR, not the     rand_elem_mix   address 801003e0 ..., errored burst
+first active element of the                     801003e0..801003ff: 801003ec"); axi_errors
+burst (``pip_lsu_wr``)                          passes: at Sensor-Hub it makes one bus-error
+                                                instruction, not a store
+=============================== =============== ==============================================
+
+So the gated-cycle counter check and the store bus-error address check (in ``rand_elem_mix``)
+fail on their faults; the histogram check catches a wrong bound only where a burst's latency
+happens to equal it, and ``axi_errors`` does not exercise store bus errors at Sensor-Hub (both
+are known issues). Not run: Edge-DSP, and the other tests of ``tests.list``.
+
 Coverage
 --------
 
@@ -1656,35 +1690,48 @@ entry); resolutions of killed entries later than the kill-broadcast cycle.
 Scheduler (``dv/tests/sched``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Bench ``tb_sched``: one ``pip_sched`` with every hazard port a same-cycle port
-(``HZ_AHEAD = 0``: the bench's engines present each request in its own cycle, so the bench
-checks the same-cycle answer rule; the look-ahead ports of ``pip_top`` are checked against the
-same rule by the unit's assertions ``a_ahead_answer`` and ``a_ahead_request`` in the top-level
-tests). ``sched_test`` plays the IB (offers held until taken,
+Bench ``tb_sched``: two ``pip_sched`` instances on the same inputs, one with every hazard port
+a same-cycle port (``HZ_AHEAD = 0``) and one with the parameter's default, the look-ahead ports
+that ``pip_top`` uses (it sets no ``HZ_AHEAD``; the bench prints the value it ran with and fails
+when it has no look-ahead port). ``sched_test`` plays the IB (offers held until taken,
 ``i_ib_wait``), the five units (random ``i_unit_ready``; one micro-op engine per hazard port,
-stepping ``sched_inst`` plans), the VRF read grants (one per requester and cycle, random
-delay, oldest first), the writeback (up to four write progress events per cycle, one per
-entry, random pipeline latency, completion tokens, random channels) and retirement (in order,
-random delay, sometimes in the cycle of the last write). ``sched_gen`` makes random RVV-legal
-instructions decoded by the reference model with every class built, so ranges, roles,
-EEW/EMUL, widening and narrowing, mask layouts, out-of-order sources, v0 use, vl = 0 and
-vstart >= vl come as the decoder gives them; memory instructions are issued as partial (vl
-trimmed to k) in 15 % of the cases.
+stepping ``sched_inst`` plans, whose hazard stage presents in cycle c on ``i_hz_nxt`` the
+request it holds on ``i_hz_req`` in c+1, as :doc:`units/sched`, "Same-cycle and look-ahead
+ports", defines: the next micro-op when the current one is let through in c or the stage is
+empty, else the current one; a unit takes an instruction in its handshake cycle, so look-ahead
+requests also come in the cycle the entry is loaded), the VRF read grants (one per requester
+and cycle, random delay, oldest first), the writeback (up to four write progress events per
+cycle, one per entry, random pipeline latency, completion tokens, random channels) and
+retirement (in order, random delay, sometimes in the cycle of the last write). ``sched_gen``
+makes random RVV-legal instructions decoded by the reference model with every class built, so
+ranges, roles, EEW/EMUL, widening and narrowing, mask layouts, out-of-order sources, v0 use,
+vl = 0 and vstart >= vl come as the decoder gives them; memory instructions are issued as
+partial (vl trimmed to k) in 15 % of the cases; with ``+seg`` that share of the unit-stride,
+fault-only-first, strided and indexed accesses are segment accesses (nf 1 to 7), and the
+register pool also draws the field-group registers of the last one.
 
 Checks. ``sched_ref`` is a reference hazard model written from :doc:`units/sched`: word
-ranges from the decoded fields, progress pointers, age, the RAW, WAR, WAW and v0 rules. Every
-cycle and port, ``o_hz_ok`` must equal the reference answer: a request let through while the
-reference names a blocker is a violation, a request refused without any blocker is
-independent work held (both are errors, and both counts are printed: they must be zero). At
-every read grant and VRF write the rules are checked again at the event itself. Also every
-cycle: ``o_iss_ready`` (scoreboard full, two-entry issue buffer), one-hot ``o_unit_valid`` and
-the ``o_iss`` payload (sb_id in allocation order, vl, vta forced undisturbed when partial),
+ranges from the decoded fields, progress pointers, age, the RAW, WAR, WAW and v0 rules, and the
+field-group ranges of segment accesses (the NF field groups accessed in (EG, field) order; a
+word is pending until that word was reported, in the form of the specification's note for a
+reference model, not its order keys). Every cycle and port, ``o_hz_ok`` of both instances must
+equal the reference answer (a look-ahead port's answer in c+1 to its request of c comes from the
+state of the end of c, which is the state the reference answers ``i_hz_req`` of c+1 from): a
+request let through while the reference names a blocker is a violation, a request refused
+without any blocker is independent work held (both are errors, and both counts are printed:
+they must be zero), and no answer may change with its cycle's ``i_hz_nxt``. At every read
+grant and VRF write the rules are checked again at the event itself. Also every cycle, for both
+instances: ``o_iss_ready`` (scoreboard full, two-entry issue buffer), one-hot ``o_unit_valid``
+and the ``o_iss`` payload (sb_id in allocation order, vl, vta forced undisturbed when partial),
 ``o_alloc`` (one cycle after each IB handshake), ``o_sb_head``, ``o_sb_empty``, and ``o_stall``
 one cycle later (issue-side cause by priority, raw_wait and war_waw_wait from the reference
 blockers); at the end every instruction retired. Concurrent assertions: IB offers held until
 taken, ``o_unit_valid`` one-hot or zero and held with a stable payload until accepted,
 ``o_alloc`` exactly one cycle after an IB handshake, refused hazard requests held unchanged,
-retirement names the head.
+each request equal to the previous cycle's look-ahead request, retirement names the head. A
+test fails as too thin when it made no look-ahead request in its entry's loading cycle, none
+whose answer depended on the events of its own cycle, or (with ``+seg``) no chained read, no
+write let through and no refusal on a field group f > 0 of a live segment access.
 
 ================ ==========================================================================
 test             stimulus
@@ -1694,13 +1741,28 @@ dense_s1/s2      20,000 instructions on a pool of few aligned registers (dense h
 wide_s3          all 32 registers (mostly independent work)
 full_rate_s4     units, grants and writes always ready (back-to-back issue, scoreboard full)
 reset_s5         10,000 instructions, one reset under traffic
+nosb_s6/s7       read progress flagged as naming no entry (the LSU's index reads), ignored
+seg_s8           ``+seg=50``: segment accesses among dense hazards
+seg_full_s9      the same at full rate
 ================ ==========================================================================
 
-Results (both configurations): all pass. Edge-DSP dense_s1: 20,000 instructions issued and
-retired (5,696 ARITH0, 2,061 ARITH1, 1,130 ARITH2, 910 PERM, 10,203 LSU; 1,551 partial, 2,349
-with an empty body), 68,293 micro-ops, 69,832 refusals with a RAW or v0-read blocker and
-69,176 with a WAR, WAW or v0-write blocker, 0 violations, 0 requests held without a hazard,
-27,279 cycles with the scoreboard full.
+Results (``python3 dv/run_tests.py --build-dir build --config sensor_hub --config edge_dsp
+--bench sched -j 3``, on the scheduler RTL with per-field-group chaining and the look-ahead PERM
+port): all nine tests pass at both configurations; the look-ahead instance ran with ARITH0,
+ARITH1, ARITH2 and PERM as look-ahead ports (``001111``). Before that RTL (field groups f > 0
+of a segment access pending until it was done, PERM a same-cycle port) dense_s1 to nosb_full_s7
+passed and seg_s8 and seg_full_s9 failed at both configurations on requests held without a
+hazard (Edge-DSP seg_s8: 10,362, none let through past a blocker), as the specification then
+ahead of the RTL gave it. Sensor-Hub seg_s8: 20,000 instructions issued and retired (6,347
+ARITH0, 2,244 ARITH1, 1,206 ARITH2, 1,121 PERM, 9,082 LSU; 1,323 partial, 2,315 with an empty
+body), 44,655 micro-ops, 78,539 refusals with a RAW or v0-read blocker and 79,121 with a WAR,
+WAW or v0-write blocker, 0 violations, 0 requests held without a hazard, 23,149 cycles with
+the scoreboard full; 176,824 look-ahead requests, 3,917 of them in their entry's loading cycle
+and 14,680 whose answer differed from the one of the state their cycle began with; 2,824
+segment accesses, on whose field groups f > 0 778 reads were let through as chained, 1,001
+writes after their word was passed, and 17,978 requests refused. Edge-DSP seg_s8: 72,834 micro-ops, 0 violations, 0 held, 2,859
+segment accesses (665 chained reads, 883 writes let through and 20,298 refusals on field groups
+f > 0).
 
 Planted faults:
 
@@ -1717,6 +1779,37 @@ v0-write rule removed                           caught (Sensor-Hub dense_s2): mi
                                                 eight entries allocated
 stall priority: ``not_committed`` reported as   caught (dense_s1): ``o_stall`` mismatch
 ``ib_empty``
+look-ahead port: a word equal to the one        caught (Sensor-Hub dense_s1): look-ahead
+written in the cycle still pending (``>=`` for  instance holds micro-ops without a hazard
+``>`` in the advance compare)                   (1,904)
+look-ahead port: read ranges' live flags from   caught (Sensor-Hub dense_s1, full_rate_s4):
+the registered state (a completion in the       held without a hazard (733, 744)
+cycle ignored)
+look-ahead port: the answer not registered (the caught (Sensor-Hub dense_s1): answers change
+answer to ``i_hz_nxt`` on ``o_hz_ok``)          with ``i_hz_nxt``, 4,708 let through
+look-ahead port: the requester's reads-v0 flag  caught (Sensor-Hub dense_s1): micro-op let
+from the registered state (an entry loaded in   through past a v0 writer (34), v0 read at the
+the cycle ignored)                              VRF behind a writer
+bench: a request not presented a cycle ahead    caught (Sensor-Hub dense_s1): ``a_hz_ahead``
+(5 % of the stage's empty cycles)
+=============================================== ==============================================
+
+The look-ahead faults were planted in ``pip_sched_hz`` of a copy of the tree under ``/tmp``
+(before the field-group RTL) behind a run-time selector and run with
+``+verilator+error+limit+1000000``, so that the unit's own assertion ``a_ahead_answer`` (which
+fires on the first three) does not end the run before the bench reports; the bench fault in
+``sched_test`` of the same copy. Two faults in ``pip_sched_sb`` of a second copy, with the
+field-group RTL, run the same way on Sensor-Hub seg_s8 (which passes there with no fault
+selected):
+
+=============================================== ==============================================
+fault                                           result
+=============================================== ==============================================
+a segment access's write pointer loaded with    caught: micro-op let through past a RAW
+its first word, not that word's key             blocker in both instances (278 violations),
+                                                a read at the VRF before the older write
+store data (``ROLE_VS3``) read progress taken   caught: requests held without a hazard (66)
+as the word, not its key                        and let through (64)
 =============================================== ==============================================
 
 Vector LSU (``dv/tests/lsu``)
