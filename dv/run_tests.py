@@ -52,7 +52,14 @@ BAD_OUTPUT_RE = re.compile(r"TEST FAILED|%Error|%Fatal|Assertion failed")
 VERILATOR_FLAGS = [
     "--cc", "--exe", "--main", "--timing", "--assert", "-Wall", "--x-initial", "unique",
     "--x-assign", "unique", "-O3", "-CFLAGS", f"-I{ROOT}", "--quiet-stats",
+    "--output-groups", "8",
 ]
+# --output-groups 8: Verilator concatenates its output files (a build of top_vpu writes about
+# 230) into about 8 compile units per kind (per-cycle, construction) beside the files too large
+# to join. Every compile unit first loads the build's precompiled header (125 MB for the
+# Sensor-Hub LSU bench, about 1.6 s CPU even for an empty unit), so fewer units cost less CPU;
+# 8 keeps one unit per core of an 8-core machine for the longest build (doc/test-plan.rst,
+# "CI run time"). The simulator is the same code.
 # C++ optimization of the Verilator output and of the benches' own C++ (make variables of
 # verilated.mk): -O1 for the per-cycle code, -O0 for construction and initial values. The
 # compile is most of a build's CPU time, the test runs a small part of the suite's
