@@ -2019,7 +2019,7 @@ as the survivor listed in the known issues. The unmutated copy passed all 93 sel
 Killed: 13 of 15 control and 13 of 15 datapath mutants; 11 kills came from the RTL's own
 assertions, 15 from the benches' checks against the reference model or an independent
 computation, their watchdog or the harness's reset check. M06 is proved equivalent (below),
-M13 and M27 are the two waivers, M21 survives.
+M13 and M27 are the two waivers, M21 survived (since proved equivalent, below).
 
 Survivors of the earlier runs and what was done (each row's resolution column):
 
@@ -2075,16 +2075,33 @@ Survivors of the earlier runs and what was done (each row's resolution column):
   ``reset_traffic`` (three resets under traffic) and ``ctrl`` pass unmutated and fail with M15.
   Edge-DSP, a build of an unmodified copy of the tree (``dv/run_tests.py --src-root``): ``directed`` and ``reset_traffic`` pass with the check; ``ctrl`` fails
   only on its listed known issue (the read-latency histogram stimulus), not on the check.
-- M21 (``pip_lsu_lda``, ``1 >>`` for ``1 <<`` in the element byte mask of element loads): not
-  resolved. Every element load (strided and indexed, at every EEW) goes through that mask: the
-  mutant writes each element's bytes and every byte above them in the EG being assembled. The
-  EG's later elements overwrite their own bytes in element order, so only bytes above the last
-  element of ``[vs, evl)`` in the last EG change (and bytes below vs in the first EG keep what
-  they held). The LSU specification ("Element loads") leaves exactly those bytes undefined, and
-  the writeback's merge uses a result token's data only where ``be_new`` is set (active body
-  bytes), so the mutant is equivalent in the design, and no test written from the specification
-  can kill it. A proof needs a miter of the load path with the merge rule applied and
-  invariants over the aligned-EG queue; it is not built. Listed in the known issues.
+- M21 (``pip_lsu_lda``, ``1 >>`` for ``1 <<`` in the element byte mask of element loads):
+  proved equivalent under the writeback's merge rule. Every element load (strided and indexed,
+  at every EEW) goes through that mask: the mutant writes each element's bytes and every byte
+  above them in the EG being assembled. The walk takes the elements of ``[vstart, evl)`` one
+  per slot in element order, so the EG's later elements overwrite their own bytes, and only
+  bytes above the last walked element of the last EG change (bytes below vstart in the first EG
+  keep what they held). The LSU specification ("Element loads") leaves exactly those bytes
+  undefined, and the writeback's merge uses a result token's data only where ``be_new`` is set
+  (active body bytes), so no test written from the specification can kill it. Its proof,
+  ``dv/mutants/proofs/M21.sby.in`` with the miter ``pip_lsu_lda_m21_miter.sv``, runs
+  ``pip_lsu_lda`` and the mutated copy side by side at Sensor-Hub on free inputs, resets
+  included, and asserts in every cycle, as one expression: equal outputs, except that the EG
+  shown is compared only on the bytes of its walked elements (every byte of a beat EG); equal
+  registers, except the EG accumulators (equal on the bytes walked into the EG in assembly) and
+  the EG data of the aligned-EG FIFO (equal on the bytes recorded with each entry when it was
+  written); and the walk order (the element after a walked one that is not its load's last
+  comes next from the beat stream, an EG in progress holds bytes below the end of its last
+  walked element only). The miter tracks those byte sets itself. The assertion is 1-inductive:
+  smtbmc k-induction (bitwuzla) ends with PASS in 7 minutes wall (46 CPU seconds) at a load of
+  about 28 (``run.py``'s proof step, by hand on this tree; the ``.ci/run`` of "CI run time" ran
+  on the commit before it). The proof covers the aligner and its output; that the writeback
+  writes only the walked elements' bytes is the merge rule of the writeback specification
+  ("Merge (at the push) and encode"), checked by the ``wb`` and top-level tests, not by this
+  proof. Run by hand and not kept: with a planted non-equivalent fault (each element's mask one
+  byte up) the same proof ends UNKNOWN (induction fails), so ``run.py summary`` fails; with the
+  output compared on every byte, a bounded run (depth 10) finds the mutant's difference at
+  step 3.
 - M07, M16, M17 and M23 (top-level tests) had no recorded outcome: killed in this run (table).
 
 Cost. The same run, measured with ``/usr/bin/time -v make -j3 mutants``: 2,147 CPU seconds
