@@ -1044,21 +1044,81 @@ and lint and elab as one check each. A target that failed under make without a f
 its own, or whose summary line is missing, counts as failed, so a target that could not run
 never passes. The line before it gives the passed/total count per target. Builds compile the
 Verilator output at ``-O1`` (per-cycle code) and ``-O0`` (construction and initial values) and
-no bench sets its own level.
+no bench sets its own level; Verilator writes them in 8 compile groups per kind
+(``--output-groups 8``, below).
 
-Measured: ``/usr/bin/time -v bash .ci/run`` in a fresh clone (empty HOME, 8 cores; one synthesis
-ran beside it) took 33 min 33 s wall and 11,312 CPU seconds (10,400 user, 912 system); the
-runner's totals: 6,853 s CPU of builds, 2,328 s of tests (465 tests), 53 shared objects
-compiled once (180 s) and copied 411 times; the longest builds were Edge-DSP ``top_vpu``
-(137 s Verilator, 1,394 s compile CPU, 74 tests in 736 s) and Sensor-Hub ``top_vpu`` (78 s,
-1,081 s, 61 tests in 336 s). In that run ``make mutants`` stopped at its unmutated build (a
-new test failed that was not yet listed) and ``make coverage`` did not start (``make test``
-had failed); with the tests listed, ``make -j4 mutants`` alone took 16 min wall and 2,335 CPU
-seconds and ``dv/coverage/cov_report.py --no-run`` on that run's data 19 s. The complete suite
-is therefore about 13,700 CPU seconds: above the 30-minute aim on 8 cores (about 40 minutes
-expected), and about 115 minutes on 2 cores if both stay busy, at the 120-minute limit (not
-run on 2 cores; listed). The figures below are those of the three-target suite and say where the time goes. Every test of every ``tests.list`` still runs, from random initial state
-(``--x-initial unique --x-assign unique``, ``+verilator+rand+reset+2``) with assertions on.
+Measured on 2 cores (the 120-minute limit): ``.ci/run`` in a fresh clone of commit 0903b27 (``git
+clone`` of the branch, ``env -i`` with PATH, an empty HOME, ``CI=true``, FLOW_HOME and PDK_ROOT,
+``taskset -c 6,7``: two cores that nothing else used while the other six ran other builds at a load
+of about 28), under ``/usr/bin/time -v``: 79 min 46 s wall, 8,411 CPU seconds (7,974 user, 437
+system), peak resident memory 3.2 GB (the largest single process); it ended with ``535 passed, 0
+failed`` and exit status 0. Per target: lint 1/1, test 457/457 (the 10 listed failing tests ran as
+expected failures), elab 1/1, coverage 30/30, formal 17/17, mutants 29/29 (26 killed, M06 proved
+equivalent, M13 and M27 waived, M21 the listed survivor: that commit predates its proof). The
+runner's totals: 4,240 s CPU of builds, 2,214 s of tests (467 tests), 53 shared objects compiled
+once (166 s CPU) and copied 416 times; Edge-DSP ``top_vpu`` 106 s CPU of Verilator and 729 s of
+compile, 74 tests in 739 s, Sensor-Hub ``top_vpu`` 74 s, 429 s, 61 tests in 319 s. ``make
+mutants``: 1,065 s CPU of builds and 171 s of unmutated runs (its runner's totals).
+
+Estimate for 8 cores (not run): 8,411 CPU seconds over 8 cores are about 18 minutes. The longest
+chain is the Edge-DSP ``top_vpu`` build and its tests: its Verilator run is one thread (106 s CPU
+here), its compile takes 729 CPU seconds in units that run in parallel (their longest was not
+measured), and its longest test (``trace_ldst_stride_index``, 166 s) starts when it is linked, so
+the chain is about 10 minutes after the traces (about 6 minutes here, beside lint and elab, before
+the runner starts; less on 8 cores) and the run about 18 to 20 minutes on 8 cores, within the
+30-minute aim.
+
+Before (commit 1d8862f, the same command on 8 cores with one synthesis beside it): 33 min 33 s
+wall, 11,312 CPU seconds; the runner's totals 6,853 s CPU of builds, 2,328 s of tests (465
+tests), 53 shared objects (180 s); Edge-DSP ``top_vpu`` 137 s Verilator and 1,394 s compile
+CPU, Sensor-Hub ``top_vpu`` 78 s and 1,081 s. ``make mutants`` and ``make coverage`` did not run
+to the end in it (a new test failed, not yet listed); ``make -j4 mutants`` alone took 2,335 CPU
+seconds, so the suite cost about 13,700 CPU seconds (about 115 minutes on 2 cores, not run).
+
+What changed: compile units. Every C++ compile unit of a build first loads the build's precompiled
+header (Verilator's ``__pch.h``, the model's class declarations): 125 MB at the Sensor-Hub ``lsu``
+bench, where an empty unit with it takes 1.6 s CPU. Verilator wrote 173 units for that bench and
+about 230 for ``top_vpu``, so loading the header was about half of every compile. The runner now
+passes ``--output-groups 8``: Verilator concatenates its output files into 8 units per kind
+(per-cycle code, construction) beside the files it keeps apart; the simulator is the same code.
+Measured by hand (Verilator with the runner's options, then ``make -j3`` of its output, user +
+system CPU, loaded machine): Sensor-Hub ``lsu`` 29 units, 265 s (about 540 s with 173 units in the
+run above); Sensor-Hub ``perm`` 31 units, 137 s against 75 units, 173 s, on the same tree. In the
+2-core run the compile CPU of the builds fell by 38% (4,240 s against 6,853 s CPU of builds in the
+runner's totals; Edge-DSP ``top_vpu`` 729 s compile CPU against 1,394 s). Eight groups keep a unit
+per core of an 8-core machine for the longest build.
+
+Weighed and not changed:
+
+- Coverage builds: the test builds already are the instrumented builds (``--coverage-line``),
+  and ``make coverage`` reads the data files of ``make test``'s runs (it runs only tests whose
+  data is missing or older than their build), so one build set serves both and ``make
+  coverage`` alone still runs. Cycle counts, hence benchmark figures, do not depend on the
+  instrumentation: the Sensor-Hub ``lsu`` bench built with and without ``--coverage-line``
+  (otherwise the same options) printed identical logs, cycle stamps and counts included, for
+  ``perf`` (its figure: R busy 32.3%, 384 beats in 1,189 cycles), ``unit``, ``strided``,
+  ``indexed`` and ``sbackpres`` (run by hand). Instrumentation costs 14% of that bench's
+  compile (265 s against 229 s CPU).
+- Mutant builds reusing the test builds: the mutants' copy of the tree differs from ``rtl/`` in
+  30 guarded lines. Building the Sensor-Hub test benches from it would make ``make test`` and the
+  coverage figures measure that copy instead of ``rtl/`` (with 30 branch arms never taken), so
+  the 10 mutant builds stay separate and uninstrumented; the compile groups halve them too.
+- ``--output-split`` (the size of the units Verilator keeps apart), the C++ levels (already
+  ``-O1`` and ``-O0``), ``--hierarchical`` and ``--threads`` (not wanted): unchanged.
+- Shorter tests: none. The longest, Edge-DSP ``top_vpu/trace_ldst_stride_index`` (166 s in the
+  8-core run), replays a fixed program's Spike trace and is long because strided accesses are
+  not coalesced (a listed issue); the next ones take under 40 s.
+
+Coverage data files of size zero: every top-level test creates an empty
+``build/<config>/top_vpu/<test class>_<seed>.cov.dat`` (``set_coverage_file()`` of
+``dv/tests/top_vpu/test_base.sv`` opens it to find out whether the folder exists, and the runner's
+``+verilator+coverage+file+`` then names the file the data goes to); the mutants' top-level runs
+make more of them. In the 2-core run 133 files had size zero, all such names, none the data file of
+a test; ``make coverage`` reads only ``<test>.cov.dat``, so the figures are not affected.
+
+Every test of every ``tests.list`` still runs, from random initial state (``--x-initial unique
+--x-assign unique``, ``+verilator+rand+reset+2``) with assertions on. The figures below are
+those of the earlier three-target suite and say where the time went then.
 
 How the runner spends the machine (``dv/run_tests.py``). Each bench build is a Verilator run
 followed by a C++ compile of its output by make. The Verilator runs, the compiles of both
@@ -1145,9 +1205,7 @@ suite grown to 405 tests: 17 min 2 s wall; the runner's totals: 6,255 s CPU of b
 tests, 50 shared objects compiled once (172 s CPU) and copied 316 times. The aim of ten minutes
 is missed (listed in doc/known-issues.rst).
 
-Not done: a change of the C++ optimization level or of Verilator's optimizations
-(``-fno-dfg``); a shorter test (none is long: the tests are about 5 % of the CPU time, the
-longest 17 s at the earlier measurement).
+Not done: a change of Verilator's optimizations (``-fno-dfg``).
 
 Formal
 ------
@@ -2117,3 +2175,7 @@ machine needs about 18 minutes for ``make mutants`` (``taskset -c 0,1 make -j2 m
 not run). The target of 1,500 CPU seconds is missed on this machine by the ``top_vpu`` build
 (40% of the total, at -O1 with the slow-path files unoptimized); it is listed in the known
 issues.
+In the 2-core ``.ci/run`` of "CI run time" (compile groups, ``--output-groups 8``) the 10
+builds took 1,065 s CPU (``times:`` lines: ``top_vpu`` 405, ``lsu`` 202, ``fma`` 61, ``fpmisc``
+55, ``seq`` 54, ``hif`` 43, ``vrf`` 46, ``wb`` 43, ``dec`` 39, ``common_ram`` 13, shared objects
+105) and the 95 unmutated runs 171 s; the mutants' outcomes were those above.
