@@ -2153,10 +2153,12 @@ Survivors of the earlier runs and what was done (each row's resolution column):
   walked element only). The miter tracks those byte sets itself. The assertion is 1-inductive:
   smtbmc k-induction (bitwuzla) ends with PASS in 7 minutes wall (46 CPU seconds) at a load of
   about 28 (``run.py``'s proof step, by hand on this tree; the ``.ci/run`` of "CI run time" ran
-  on the commit before it). The proof covers the aligner and its output; that the writeback
-  writes only the walked elements' bytes is the merge rule of the writeback specification
-  ("Merge (at the push) and encode"), checked by the ``wb`` and top-level tests, not by this
-  proof. Run by hand and not kept: with a planted non-equivalent fault (each element's mask one
+  on the commit before it; ``run.py summary`` of this tree on that run's mutant results then
+  printed ``mutants: 26 killed, 0 survived (0 listed in known issues), 2 equivalent, 2 waived``,
+  exit status 0, the M21 proof 3 min 30 s wall). The proof covers the aligner and its output;
+  that the writeback writes only the walked elements' bytes is the merge rule of the writeback
+  specification ("Merge (at the push) and encode"), checked by the ``wb`` and top-level tests,
+  not by this proof. Run by hand and not kept: with a planted non-equivalent fault (each element's mask one
   byte up) the same proof ends UNKNOWN (induction fails), so ``run.py summary`` fails; with the
   output compared on every byte, a bounded run (depth 10) finds the mutant's difference at
   step 3.
