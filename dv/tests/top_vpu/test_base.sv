@@ -69,13 +69,17 @@ class test_base;
     return why;
   endfunction
 
-  // Coverage database of this test: build/<config>/top_vpu/<test>_<seed>.cov.dat (the test
-  // runner's output folder), or /tmp when that folder is not there.
+  // Coverage database of this test: the file the test runner names (+verilator+coverage+file+),
+  // else build/<config>/top_vpu/<test>_<seed>.cov.dat, or /tmp when that folder is not there.
+  // The folder is probed by creating the file only when no file is named, so runner runs leave
+  // no empty data file behind.
   function void set_coverage_file();
     string path = $sformatf(
         "build/%s/top_vpu/%s_%0d.cov.dat", pip_cfg_pkg::CFG_NAME, name, cfg.seed
     );
-    int fd = $fopen(path, "w");
+    int fd;
+    if ($test$plusargs("verilator+coverage+file+")) return;
+    fd = $fopen(path, "w");
     if (fd == 0)
       path = $sformatf("/tmp/tb_top_vpu_%s_%s_%0d.cov.dat", pip_cfg_pkg::CFG_NAME, name, cfg.seed);
     else $fclose(fd);
