@@ -44,17 +44,7 @@ class perm_insn extends seq_insn;
   bit plan_ok;  // the step sequence matched so far (for error throttling)
 
   // Scoreboard entry (doc/units/sched.rst, "Scoreboard entry")
-  bit wr_v;
-  int wr_lo;
-  int wr_hi;
-  int wr_ptr;
-  bit rd_v[3];
-  bit rd_ord[3];  // in-order role
-  int rd_lo[3];
-  int rd_hi[3];
-  int rd_ptr[3];
-  bit rv0;  // reads v0
-  bit wv0;  // writes v0
+  sb_range rg = new();
 
   // Register words the instruction reads, before it executes (for failure reports)
   pip_pkg::pip_eg_t pre[int];

@@ -8,6 +8,7 @@ dv/tests/seq/seq_gen.sv
 dv/tests/perm/perm_if.sv
 dv/tests/perm/perm_timing.sv
 dv/tests/perm/perm_step.sv
+dv/env/sb_range.sv
 dv/tests/perm/perm_insn.sv
 dv/tests/perm/perm_plan.sv
 dv/tests/perm/perm_sb.sv

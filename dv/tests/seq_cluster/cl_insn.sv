@@ -12,17 +12,7 @@ class cl_insn extends seq_insn;
   bit [31:0] regs;  // bit r: register r is read or written
   // Hazard ranges and progress pointers (cl_sb): write range and three read ranges (roles
   // vs2, vs1, vs3) in VRF words; v0 flags
-  bit wr_v;
-  int wr_lo;
-  int wr_hi;
-  int wr_ptr;
-  bit rd_v[3];
-  bit rd_ord[3];
-  int rd_lo[3];
-  int rd_hi[3];
-  int rd_ptr[3];
-  bit wv0;
-  bit rv0;
+  sb_range rg = new();
   /* verilator lint_on UNDRIVEN */
   /* verilator lint_on UNUSEDSIGNAL */
 

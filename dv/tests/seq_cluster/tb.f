@@ -14,6 +14,7 @@ dv/tests/imul/imul_item.sv
 dv/tests/imul/imul_ref.sv
 dv/tests/div/div_item.sv
 dv/tests/div/div_ref.sv
+dv/env/sb_range.sv
 dv/tests/seq_cluster/cl_insn.sv
 dv/tests/seq_cluster/cl_sb.sv
 dv/tests/seq_cluster/cl_gen.sv
