@@ -2,28 +2,15 @@
 // four cluster-unit clocks (unit_clk, the outputs of its pip_icg instances: FMA, FP
 // miscellaneous, multiplier, divider in pip_cluster_pkg's CL_CG_* order) into
 // tb_lane_clk_pkg. The lane index is read from the instance path (pip_top's generate loop
-// g_lane[L]); a probe that finds none counts nothing and is not registered, which the tests
-// report.
+// g_lane[L]; tb_probe_pkg::lane_of_path); a probe that finds none counts nothing and is not
+// registered, which the tests report.
 module tb_unit_clk_probe (
     input logic [tb_lane_clk_pkg::NUNITS-1:0] i_unit_clk
 );
   int lane = -1;
 
   initial begin
-    automatic string path = $sformatf("%m");
-    automatic string key = "g_lane[";
-    for (int i = 0; i + key.len() < path.len(); i++) begin
-      if (path.substr(i, i + key.len() - 1) == key) begin
-        automatic int v = 0;
-        automatic int j = i + key.len();
-        while (j < path.len() && path[j] >= "0" && path[j] <= "9") begin
-          v = v * 10 + int'(path[j]) - int'("0");
-          j++;
-        end
-        if (j < path.len() && path[j] == "]" && v < int'(tb_lane_clk_pkg::MAX_LANES)) lane = v;
-        break;
-      end
-    end
+    lane = tb_probe_pkg::lane_of_path($sformatf("%m"), int'(tb_lane_clk_pkg::MAX_LANES));
     if (lane >= 0) tb_lane_clk_pkg::g_unit_probes++;
   end
 
