@@ -136,7 +136,7 @@ class host_cover_seq extends host_rand_seq;
         pip_isa_pkg::LMUL_F4,
         pip_isa_pkg::LMUL_F2
     };
-    int unsigned forms = cluster ? crows[idx].forms : ops[idx].forms;
+    int unsigned forms = cluster ? crows[idx].forms : valu.ops[idx].forms;
     k_row = 0;
     for (int unsigned b = 0; b < 7; b++) begin
       bit vv;
@@ -148,7 +148,7 @@ class host_cover_seq extends host_rand_seq;
           host_item it;
           if (!host_isa::vtype_ok(3'(s), lmuls[li])) continue;
           set_vtype(3'(s), lmuls[li]);
-          it = cluster ? cluster_insn(crows[idx], f3, vv) : valu_insn(ops[idx], f3, vv);
+          it = cluster ? cluster_insn(crows[idx], f3, vv) : valu_insn(valu.ops[idx], f3, vv);
           if (it == null) begin
             n_dropped++;
             continue;
@@ -168,7 +168,7 @@ class host_cover_seq extends host_rand_seq;
     n_valu = 0;
     n_cluster = 0;
     n_dropped = 0;
-    foreach (ops[i]) walk_row(0, i);
+    foreach (valu.ops[i]) walk_row(0, i);
     foreach (crows[i]) walk_row(1, i);
     tb_log::info($sformatf(
                  "cover program: %0d VALU and %0d cluster instructions, %0d %s",

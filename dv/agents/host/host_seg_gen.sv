@@ -9,7 +9,7 @@
 // access traps at segment k (fault-only-first: trims vl to k when k > 0). Strided segments
 // take dense, spaced, beat, page, negative, zero and overlapping strides (zero and overlapping
 // ones for loads only); indexed segments get their index values written right before by VALU
-// instructions (host_rand_seq::idx_item), so every segment lies in the data region.
+// instructions (host_rand_ctx::idx_item), so every segment lies in the data region.
 // p_seg_illegal percent of the draws break the segment legality rule of the decoder
 // specification (NF x EMUL above 8, field groups past v31, an indexed load's field groups over
 // its index group): the reference model's decoder must call them illegal, and they must trap.
@@ -30,7 +30,7 @@ class host_seg_gen;
   } seg_kind_e;
   localparam int unsigned NKIND = 5;
 
-  host_rand_seq s;
+  host_rand_ctx s;
   env_cfg cfg;
   // Counts of one program: emitted legal accesses per kind and direction (0 load, 1 store),
   // per NF (index nf - 2), placed at a page edge, emitted illegal ones, and legal draws that
@@ -42,7 +42,7 @@ class host_seg_gen;
   int unsigned n_unbuilt;
   int unsigned n_unbuilt_kind[NKIND];
 
-  function new(host_rand_seq seq, env_cfg c);
+  function new(host_rand_ctx seq, env_cfg c);
     s   = seq;
     cfg = c;
     clear();
@@ -120,7 +120,7 @@ class host_seg_gen;
   function int unsigned pick_vd(int unsigned nf, int unsigned g, bit store);
     int unsigned slots = (32 - nf * g) / g + 1;
     int unsigned r = g * ($urandom % slots);
-    if (store && s.recent.size() != 0 && host_rand_seq::chance(cfg.p_dep)) begin
+    if (store && s.recent.size() != 0 && host_rand_ctx::chance(cfg.p_dep)) begin
       int unsigned d = s.recent[$urandom%s.recent.size()];
       d = d - (d % g);
       if (d + nf * g <= 32) r = d;
@@ -129,17 +129,17 @@ class host_seg_gen;
   endfunction
 
   // Base of a unit-stride or fault-only-first access of vl segments of sb bytes: random in the
-  // data region (host_rand_seq::pick_addr, with its page crossings and misalignment), or with
+  // data region (host_rand_ctx::pick_addr, with its page crossings and misalignment), or with
   // p_seg_edge percent so that field f of a segment k in [0, vl) starts a page.
   function logic [63:0] span_base(int unsigned vl, int unsigned sb, int unsigned eew,
                                   int unsigned nf, output bit at_edge);
     at_edge = 0;
-    if (vl != 0 && cfg.data_pages > 1 && host_rand_seq::chance(cfg.p_seg_edge)) begin
-      longint unsigned pg = cfg.data_base + 4096 * longint'(host_rand_seq::urange(
+    if (vl != 0 && cfg.data_pages > 1 && host_rand_ctx::chance(cfg.p_seg_edge)) begin
+      longint unsigned pg = cfg.data_base + 4096 * longint'(host_rand_ctx::urange(
           1, cfg.data_pages - 1
       ));
-      int unsigned k = host_rand_seq::urange(0, vl - 1);
-      int unsigned f = host_rand_seq::urange(0, nf - 1);
+      int unsigned k = host_rand_ctx::urange(0, vl - 1);
+      int unsigned f = host_rand_ctx::urange(0, nf - 1);
       at_edge = 1;
       return pg - longint'(k) * longint'(sb) - longint'(f) * longint'(eew);
     end
@@ -152,17 +152,17 @@ class host_seg_gen;
     bit neg = 1'($urandom);
     case ($urandom % 8)
       0: st = longint'(sb);  // dense: the unit-stride layout
-      1: st = longint'(sb) * longint'(host_rand_seq::urange(2, 6));
-      2: st = longint'(pip_pkg::DLEN_BYTES) * longint'(host_rand_seq::urange(1, 3));
-      3: st = 4096 + longint'(eew) * longint'(host_rand_seq::urange(0, 4));
+      1: st = longint'(sb) * longint'(host_rand_ctx::urange(2, 6));
+      2: st = longint'(pip_pkg::DLEN_BYTES) * longint'(host_rand_ctx::urange(1, 3));
+      3: st = 4096 + longint'(eew) * longint'(host_rand_ctx::urange(0, 4));
       4: st = store ? longint'(sb) : 0;  // loads: every segment at the same address
       5:
       st = store ? longint'(sb) * 2 :
-          longint'(eew) * longint'(host_rand_seq::urange(1, 7));  // overlap
+          longint'(eew) * longint'(host_rand_ctx::urange(1, 7));  // overlap
       6:
-      st = (eew > 1 && host_rand_seq::chance(cfg.p_stride_mis)) ? longint'(sb) + 1 :
+      st = (eew > 1 && host_rand_ctx::chance(cfg.p_stride_mis)) ? longint'(sb) + 1 :
           longint'(sb) + 8;
-      default: st = longint'(eew) * longint'(host_rand_seq::urange(0, 1024 / eew));
+      default: st = longint'(eew) * longint'(host_rand_ctx::urange(0, 1024 / eew));
     endcase
     if (store && st < longint'(sb)) st = longint'(sb);
     return neg ? -st : st;
@@ -186,11 +186,11 @@ class host_seg_gen;
     span = ((vl > 1) ? mag * (longint'(vl) - 1) : 0) + longint'(sb);
     a = lo + longint'(eew) * (64'({$urandom, $urandom}) % ((rsz - span) / longint'(eew) + 1));
     if (st < 0 && vl > 1) a = a + mag * (longint'(vl) - 1);
-    if (vl != 0 && cfg.data_pages > 1 && host_rand_seq::chance(cfg.p_seg_edge)) begin
+    if (vl != 0 && cfg.data_pages > 1 && host_rand_ctx::chance(cfg.p_seg_edge)) begin
       // Move the base so that field f of segment k starts at the next page boundary above
       // it, when the whole access still fits.
-      int unsigned k = host_rand_seq::urange(0, vl - 1);
-      int unsigned f = host_rand_seq::urange(0, (sb / eew) - 1);
+      int unsigned k = host_rand_ctx::urange(0, vl - 1);
+      int unsigned f = host_rand_ctx::urange(0, (sb / eew) - 1);
       longint unsigned fa = a + longint'(k) * longint'(st) + longint'(f) * longint'(eew);
       longint unsigned shift = 4096 - (fa & 64'hFFF);
       longint unsigned top = ((st < 0) ? a : a + mag * ((vl > 1) ? longint'(vl) - 1 : 0)) +
@@ -200,19 +200,19 @@ class host_seg_gen;
         at_edge = 1;
       end
     end
-    if (eew > 1 && host_rand_seq::chance(cfg.p_misalign)) a = a + 1;
+    if (eew > 1 && host_rand_ctx::chance(cfg.p_misalign)) a = a + 1;
     return a;
   endfunction
 
   // One segment access (with its index preparation for indexed ones), or null.
   function host_item gen();
-    bit want_bad = host_rand_seq::chance(cfg.p_seg_illegal);
+    bit want_bad = host_rand_ctx::chance(cfg.p_seg_illegal);
     for (int attempt = 0; attempt < 32; attempt++) begin
       seg_kind_e k = pick_kind();
-      bit store = (k != SG_FOF) && host_rand_seq::chance(cfg.p_seg_store);
+      bit store = (k != SG_FOF) && host_rand_ctx::chance(cfg.p_seg_store);
       bit idx = (k == SG_IDX_UNORD || k == SG_IDX_ORD);
-      int unsigned eew = idx ? (1 << s.sew) : (1 << host_rand_seq::urange(0, 3));
-      int unsigned ieew = 1 << host_rand_seq::urange(0, 3);
+      int unsigned eew = idx ? (1 << s.sew) : (1 << host_rand_ctx::urange(0, 3));
+      int unsigned ieew = 1 << host_rand_ctx::urange(0, 3);
       int emul = host_isa::lmul_l2(s.lmul) + (idx ? 0 : $clog2(eew) - int'(s.sew));
       int emul_i = host_isa::lmul_l2(s.lmul) + $clog2(ieew) - int'(s.sew);
       int unsigned g;
@@ -221,7 +221,7 @@ class host_seg_gen;
       int unsigned vd;
       int unsigned vs2 = 0;
       int unsigned sb;
-      bit vm = !host_rand_seq::chance(cfg.p_masked);
+      bit vm = !host_rand_ctx::chance(cfg.p_masked);
       bit at_edge = 0;
       bit ok;
       bit rvv_ok;
@@ -235,31 +235,31 @@ class host_seg_gen;
       gi = idx ? host_isa::group_regs(emul_i) : 1;
       if (!want_bad) begin
         if (2 * g > 8) continue;
-        nf = host_rand_seq::urange(2, 8 / g);
+        nf = host_rand_ctx::urange(2, 8 / g);
         vd = pick_vd(nf, g, store);
       end else begin
         case ($urandom % 3)
           0: begin  // NF x EMUL above 8
             if (g == 1) continue;
-            nf = host_rand_seq::urange(8 / g + 1, 8);
+            nf = host_rand_ctx::urange(8 / g + 1, 8);
             vd = g * ($urandom % (32 / g));
           end
           1: begin  // field groups past v31
-            nf = host_rand_seq::urange(2, 8);
-            if (nf * g <= 8 && nf * g > 1) vd = 32 - g * host_rand_seq::urange(1, nf - 1);
+            nf = host_rand_ctx::urange(2, 8);
+            if (nf * g <= 8 && nf * g > 1) vd = 32 - g * host_rand_ctx::urange(1, nf - 1);
             else vd = 32 - g;
           end
           default: begin  // an indexed load's field groups over its index group
             if (store || !idx) continue;
             if (2 * g > 8) continue;
-            nf = host_rand_seq::urange(2, 8 / g);
+            nf = host_rand_ctx::urange(2, 8 / g);
             vd = pick_vd(nf, g, 0);
           end
         endcase
       end
       if (idx) begin
         vs2 = gi * ($urandom % (32 / gi));
-        if (want_bad && !store) vs2 = vd + g * host_rand_seq::urange(0, nf - 1);
+        if (want_bad && !store) vs2 = vd + g * host_rand_ctx::urange(0, nf - 1);
         vs2 = vs2 - (vs2 % gi);
       end
       sb = nf * eew;
@@ -322,7 +322,7 @@ class host_seg_gen;
                           int unsigned eew, output logic [63:0] base, ref host_item prep[$]);
     longint unsigned rsz = longint'(cfg.data_pages) * 4096;
     longint unsigned imax = (ieew == 8) ? 64'hFFFF_FFFF_FFFF_FFFF : (64'd1 << (8 * ieew)) - 1;
-    longint unsigned range = 64'd1 << host_rand_seq::urange(3, 14);
+    longint unsigned range = 64'd1 << host_rand_ctx::urange(3, 14);
     longint unsigned mask;
     longint unsigned top;
     int unsigned k = $urandom % 10;

@@ -1,5 +1,6 @@
 // lsu_rand_seq: the random program of the LSU bench. It draws the memory instructions of
-// host_rand_seq (vle/vse 8..64, vlm/vsm, whole-register loads and stores, scalar accesses)
+// host_rand_seq (host_gen_unit, host_gen_mask: vle/vse 8..64, vlm/vsm, whole-register loads and
+// stores; scalar accesses)
 // with the weights of env_cfg, and adds strided loads and stores (vlse/vsse 8..64) and
 // fault-only-first loads (vle<eew>ff.v) with the weights of lsu_cfg (w_sld, w_sst, w_fof).
 // Strides: 0, EEW, -EEW, small positive and negative multiples of EEW, larger than a page
@@ -19,8 +20,10 @@
 // the top bit of the index EEW set (they zero-extend: the base lies below the data region), and
 // with p_stride_unal percent one element is misaligned. Every element address lies inside the
 // data region.
-class lsu_rand_seq extends host_rand_seq;
-  lsu_cfg      lc;
+class lsu_rand_seq extends host_rand_ctx;
+  lsu_cfg lc;
+  host_gen_unit unit;  // unit-stride and whole-register accesses, as host_rand_seq draws them
+  host_gen_mask mask;  // vlm/vsm
   int unsigned n_sld;
   int unsigned n_sst;
   int unsigned n_fof;
@@ -29,7 +32,9 @@ class lsu_rand_seq extends host_rand_seq;
 
   function new(lsu_cfg c, int model_handle);
     super.new(c, model_handle);
-    lc = c;
+    lc   = c;
+    unit = new(this);
+    mask = new(this);
   endfunction
 
   // Indexed accesses: per pattern (see index_values) and per [index EEW * 4 + data EEW], log2
@@ -296,9 +301,8 @@ class lsu_rand_seq extends host_rand_seq;
       bit vm;
       host_item it;
       if (emul < -3 || emul > 3) continue;
-      g   = host_isa::group_regs(emul);
-      vm  = !chance(cfg.p_masked);
-      vd  = store ? pick_reg(g) : pick_reg(g, 0);
+      g = host_isa::group_regs(emul);
+      mem_regs(g, store, vm, vd);
       st  = pick_stride(eew, kind);
       mag = (st < 0) ? longint'(-st) : longint'(st);
       if (mag != 0 && n > 1 && mag * longint'(n) - mag + longint'(eew) > span) begin
@@ -348,8 +352,7 @@ class lsu_rand_seq extends host_rand_seq;
       host_item it;
       if (emul < -3 || emul > 3) continue;
       g = host_isa::group_regs(emul);
-      vm = !chance(cfg.p_masked);
-      vd = pick_reg(g, 0);
+      mem_regs(g, 0, vm, vd);
       it = snap_item(
           $sformatf(
               "vle%0dff", 8 * eew
@@ -373,7 +376,7 @@ class lsu_rand_seq extends host_rand_seq;
   endfunction
 
   // The whole program: preamble (every register from memory), the random body, postamble
-  // (every register to the dump area), as host_rand_seq builds them.
+  // (every register to the dump area) of host_rand_ctx.
   function void make();
     int unsigned total = cfg.w_load + cfg.w_store + cfg.w_mask_ldst + cfg.w_whole +
         cfg.w_scalar + lc.w_sld + lc.w_sst + lc.w_fof + lc.w_ild + lc.w_ist;
@@ -381,32 +384,22 @@ class lsu_rand_seq extends host_rand_seq;
     int unsigned n0;
     int unsigned misses = 0;
     items.delete();
-    recent.delete();
+    clear_counts();
     tab_pa.delete();
     tab_val.delete();
     tab_next = dump_base() + 4096;
     frm = '0;
     new_vtype();
-    for (int r = 0; r < 32; r += 8) begin
-      if (cfg.preamble != 1) break;
-      push(snap_item(
-           "vl8re64",
-           host_isa::mem(
-               0, 7, 1, pip_isa_pkg::UMOP_WHOLE, 10, pip_isa_pkg::MW_E64, r
-           ),
-           cfg.data_base + longint'(r) * pip_cfg_pkg::VLEN / 8,
-           0
-           ));
-    end
+    preamble();
     n0 = items.size();
     while (items.size() < n0 + n_body) begin
       int unsigned pick = $urandom % (total == 0 ? 1 : total);
       host_item it = null;
       if (chance(cfg.p_newvtype)) new_vtype();
-      if (pick < cfg.w_load) it = gen_unit(0);
-      else if ((pick -= cfg.w_load) < cfg.w_store) it = gen_unit(1);
-      else if ((pick -= cfg.w_store) < cfg.w_mask_ldst) it = gen_mask_ldst(1'($urandom));
-      else if ((pick -= cfg.w_mask_ldst) < cfg.w_whole) it = gen_whole(1'($urandom));
+      if (pick < cfg.w_load) it = unit.gen(0);
+      else if ((pick -= cfg.w_load) < cfg.w_store) it = unit.gen(1);
+      else if ((pick -= cfg.w_store) < cfg.w_mask_ldst) it = mask.gen(1'($urandom));
+      else if ((pick -= cfg.w_mask_ldst) < cfg.w_whole) it = unit.gen_whole(1'($urandom));
       else if ((pick -= cfg.w_whole) < cfg.w_scalar) begin
         void'(add_scalar(1'($urandom)));
         continue;
@@ -423,16 +416,6 @@ class lsu_rand_seq extends host_rand_seq;
         break;
       end
     end
-    for (int r = 0; r < 32; r += 8) begin
-      if (!cfg.postamble) break;
-      push(snap_item(
-           "vs8r",
-           host_isa::mem(
-               1, 7, 1, pip_isa_pkg::UMOP_WHOLE, 10, pip_isa_pkg::MW_E8, r
-           ),
-           dump_base() + longint'(r) * pip_cfg_pkg::VLEN / 8,
-           0
-           ));
-    end
+    postamble();
   endfunction
 endclass : lsu_rand_seq

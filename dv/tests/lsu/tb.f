@@ -10,6 +10,17 @@ dv/env/env_cfg.sv
 dv/agents/host/host_item.sv
 dv/agents/host/host_isa.sv
 dv/agents/host/host_seq.sv
+dv/agents/host/host_rand_ctx.sv
+dv/agents/host/host_gen_arith.sv
+dv/agents/host/host_gen_valu.sv
+dv/agents/host/host_gen_unit.sv
+dv/agents/host/host_gen_mask.sv
+dv/agents/host/host_gen_mul.sv
+dv/agents/host/host_gen_fp.sv
+dv/agents/host/host_gen_perm.sv
+dv/agents/host/host_gen_stride.sv
+dv/agents/host/host_gen_fof.sv
+dv/agents/host/host_gen_ctl.sv
 dv/agents/host/host_rand_seq.sv
 dv/agents/host/host_seg_gen.sv
 dv/agents/axi/axi_mem.sv
