@@ -1,4 +1,5 @@
 --top-module tb_lsu
++incdir+dv/tb
 dv/tests/lsu/lsu.vlt
 -CFLAGS -frounding-math
 dv/model/pip_model_dpi_pkg.sv

@@ -6,6 +6,8 @@
 // lsu_partial_test, lsu_stride_test for sdirect, strap0, skill, kback and kstale, lsu_fof_test
 // for fofdirect, lsu_index_test for the random indexed tests, lsu_idx_test for idirect, idup and
 // ilate, lsu_seg_test for the segment tests segilv, segtrap and segfof); +seed=<n> seeds it.
+`include "tb_mem_ports.svh"
+
 module tb_lsu;
   import pip_cfg_pkg::*;
   import pip_pkg::*;
@@ -36,109 +38,57 @@ module tb_lsu;
   );
 
   pip_lsu u_dut (
-      .i_clk              (u_clk_if.clk),
-      .i_rst_n            (u_clk_if.rst_n),
+      .i_clk         (u_clk_if.clk),
+      .i_rst_n       (u_clk_if.rst_n),
       // Front end
-      .i_mfe_valid        (u_lsu_if.mfe_valid),
-      .i_mfe_tag          (u_lsu_if.mfe_tag),
-      .i_mfe_ent          (u_lsu_if.mfe_ent),
-      .o_mfe_ready        (u_lsu_if.mfe_ready),
-      .o_mres_valid       (u_lsu_if.mres_valid),
-      .o_mres             (u_lsu_if.mres),
-      .i_commit_valid     (u_lsu_if.commit_valid),
-      .i_commit_tag       (u_lsu_if.commit_tag),
-      .i_kill_valid       (u_lsu_if.kill_valid),
-      .i_kill_tag         (u_lsu_if.kill_tag),
-      .i_dmem_valid       (u_lsu_if.dmem_valid),
-      .i_dmem_tag         (u_lsu_if.dmem_tag),
-      .i_dmem_store       (u_lsu_if.dmem_store),
-      .i_disp_tag         (u_lsu_if.disp_tag),
-      .i_ib_wait          (u_lsu_if.ib_wait),
-      .i_sb_empty         (u_lsu_if.sb_empty),
+      .i_mfe_valid   (u_lsu_if.mfe_valid),
+      .i_mfe_tag     (u_lsu_if.mfe_tag),
+      .i_mfe_ent     (u_lsu_if.mfe_ent),
+      .o_mfe_ready   (u_lsu_if.mfe_ready),
+      .o_mres_valid  (u_lsu_if.mres_valid),
+      .o_mres        (u_lsu_if.mres),
+      .i_commit_valid(u_lsu_if.commit_valid),
+      .i_commit_tag  (u_lsu_if.commit_tag),
+      .i_kill_valid  (u_lsu_if.kill_valid),
+      .i_kill_tag    (u_lsu_if.kill_tag),
+      .i_dmem_valid  (u_lsu_if.dmem_valid),
+      .i_dmem_tag    (u_lsu_if.dmem_tag),
+      .i_dmem_store  (u_lsu_if.dmem_store),
+      .i_disp_tag    (u_lsu_if.disp_tag),
+      .i_ib_wait     (u_lsu_if.ib_wait),
+      .i_sb_empty    (u_lsu_if.sb_empty),
       // Issue
-      .i_iss_valid        (u_lsu_if.iss_valid),
-      .o_iss_ready        (u_lsu_if.iss_ready),
-      .i_iss              (u_lsu_if.iss),
+      .i_iss_valid   (u_lsu_if.iss_valid),
+      .o_iss_ready   (u_lsu_if.iss_ready),
+      .i_iss         (u_lsu_if.iss),
       // Hazard checks
-      .o_hz_req           (u_lsu_if.hz_req),
-      .i_hz_ok            (u_lsu_if.hz_ok),
+      .o_hz_req      (u_lsu_if.hz_req),
+      .i_hz_ok       (u_lsu_if.hz_ok),
       // VRF reads
-      .o_rreq             (u_lsu_if.rreq),
-      .i_rgnt             (u_lsu_if.rgnt),
-      .i_rrsp             (u_lsu_if.rrsp),
-      .i_v0               (u_lsu_if.v0),
+      .o_rreq        (u_lsu_if.rreq),
+      .i_rgnt        (u_lsu_if.rgnt),
+      .i_rrsp        (u_lsu_if.rrsp),
+      .i_v0          (u_lsu_if.v0),
       // Results
-      .o_res              (u_lsu_if.res),
-      .i_res_credit       (u_lsu_if.res_credit),
-      .i_sb_head          (u_lsu_if.sb_head),
-      // Translation port
-      .o_xreq_valid       (u_xlate_if.xreq_valid),
-      .i_xreq_ready       (u_xlate_if.xreq_ready),
-      .o_xreq_vpn         (u_xlate_if.xreq.vpn),
-      .o_xreq_store       (u_xlate_if.xreq.store),
-      .o_xreq_priv        (u_xlate_if.xreq.priv),
-      .i_xrsp_valid       (u_xlate_if.xrsp_valid),
-      .i_xrsp_ppn         (u_xlate_if.xrsp.ppn),
-      .i_xrsp_page_fault  (u_xlate_if.xrsp.page_fault),
-      .i_xrsp_access_fault(u_xlate_if.xrsp.access_fault),
-      .i_xrsp_idempotent  (u_xlate_if.xrsp.idempotent),
-      .i_xrsp_cacheable   (u_xlate_if.xrsp.cacheable),
+      .o_res         (u_lsu_if.res),
+      .i_res_credit  (u_lsu_if.res_credit),
+      .i_sb_head     (u_lsu_if.sb_head),
       // Ordering handshake
-      .i_ord_valid        (u_lsu_if.ord_valid),
-      .i_ord_store        (u_lsu_if.ord_store),
-      .i_ord_tag          (u_lsu_if.ord_tag),
-      .o_ord_ready        (u_lsu_if.ord_ready),
-      // AXI4 write address
-      .o_axi_awvalid      (u_axi_if.awvalid),
-      .i_axi_awready      (u_axi_if.awready),
-      .o_axi_awid         (u_axi_if.awid),
-      .o_axi_awaddr       (u_axi_if.awaddr),
-      .o_axi_awlen        (u_axi_if.awlen),
-      .o_axi_awsize       (u_axi_if.awsize),
-      .o_axi_awburst      (u_axi_if.awburst),
-      .o_axi_awlock       (u_axi_if.awlock),
-      .o_axi_awcache      (u_axi_if.awcache),
-      .o_axi_awprot       (u_axi_if.awprot),
-      .o_axi_awqos        (u_axi_if.awqos),
-      // AXI4 write data
-      .o_axi_wvalid       (u_axi_if.wvalid),
-      .i_axi_wready       (u_axi_if.wready),
-      .o_axi_wdata        (u_axi_if.wdata),
-      .o_axi_wstrb        (u_axi_if.wstrb),
-      .o_axi_wlast        (u_axi_if.wlast),
-      // AXI4 write response
-      .i_axi_bvalid       (u_axi_if.bvalid),
-      .o_axi_bready       (u_axi_if.bready),
-      .i_axi_bid          (u_axi_if.bid),
-      .i_axi_bresp        (u_axi_if.bresp),
-      // AXI4 read address
-      .o_axi_arvalid      (u_axi_if.arvalid),
-      .i_axi_arready      (u_axi_if.arready),
-      .o_axi_arid         (u_axi_if.arid),
-      .o_axi_araddr       (u_axi_if.araddr),
-      .o_axi_arlen        (u_axi_if.arlen),
-      .o_axi_arsize       (u_axi_if.arsize),
-      .o_axi_arburst      (u_axi_if.arburst),
-      .o_axi_arlock       (u_axi_if.arlock),
-      .o_axi_arcache      (u_axi_if.arcache),
-      .o_axi_arprot       (u_axi_if.arprot),
-      .o_axi_arqos        (u_axi_if.arqos),
-      // AXI4 read data
-      .i_axi_rvalid       (u_axi_if.rvalid),
-      .o_axi_rready       (u_axi_if.rready),
-      .i_axi_rid          (u_axi_if.rid),
-      .i_axi_rdata        (u_axi_if.rdata),
-      .i_axi_rresp        (u_axi_if.rresp),
-      .i_axi_rlast        (u_axi_if.rlast),
+      .i_ord_valid   (u_lsu_if.ord_valid),
+      .i_ord_store   (u_lsu_if.ord_store),
+      .i_ord_tag     (u_lsu_if.ord_tag),
+      .o_ord_ready   (u_lsu_if.ord_ready),
+      // Translation port, AXI4 (tb_mem_ports.svh)
+      `TB_MEM_PORTS,
       // Status and DFT (MBIST of the read data buffer has its own test)
-      .o_buserr           (u_lsu_if.buserr),
-      .o_idle             (u_lsu_if.idle),
-      .i_scan_en          (1'b0),
-      .i_mbist_en         (1'b0),
-      .i_mbist_we         (1'b0),
-      .i_mbist_addr       (8'd0),
-      .i_mbist_wdata      ('0),
-      .o_mbist_rdata      (mbist_rdata)
+      .o_buserr      (u_lsu_if.buserr),
+      .o_idle        (u_lsu_if.idle),
+      .i_scan_en     (1'b0),
+      .i_mbist_en    (1'b0),
+      .i_mbist_we    (1'b0),
+      .i_mbist_addr  (8'd0),
+      .i_mbist_wdata ('0),
+      .o_mbist_rdata (mbist_rdata)
   );
 
   initial begin : run_test

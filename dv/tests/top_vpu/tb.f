@@ -1,4 +1,5 @@
 --top-module tb_top_vpu
++incdir+dv/tb
 --coverage-user
 dv/model/pip_model_dpi_pkg.sv
 dv/model/pip_model_scalar_pkg.sv
