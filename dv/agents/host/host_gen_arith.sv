@@ -3,18 +3,9 @@
 // ARITH2 (host_gen_fp) groups and the permute unit's groups (host_gen_perm). A derived class
 // adds its rows with cop() to the sequence's common table (host_rand_ctx::crows, in the order
 // the sequence builds them), and gen() draws one instruction of a cluster group from it.
-// The linter's usage analysis does not follow class members that are read or written through
-// object handles, nor arguments of pure virtual methods: its unused/undriven warnings are
-// waived for this class.
-/* verilator lint_off UNUSEDSIGNAL */
-/* verilator lint_off UNDRIVEN */
-class host_gen_arith;
-  host_rand_ctx ctx;
-  env_cfg cfg;
-
+class host_gen_arith extends host_gen;
   function new(host_rand_ctx c);
-    ctx = c;
-    cfg = c.cfg;
+    super.new(c);
   endfunction
 
   function void cop(string name, logic [5:0] f6, int unsigned forms, host_rand_ctx::grp_e g,
@@ -99,5 +90,3 @@ class host_gen_arith;
     return null;
   endfunction
 endclass : host_gen_arith
-/* verilator lint_on UNDRIVEN */
-/* verilator lint_on UNUSEDSIGNAL */

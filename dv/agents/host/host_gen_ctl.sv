@@ -3,18 +3,9 @@
 // misaligned group, PERM rule breaks, segment loads of classes not built, vstart >= VLMAX, a
 // non-vector instruction), scalar memory accesses between vector instructions (w_scalar) and
 // scalar F, D and M instructions for the scalar arithmetic port (w_sreq).
-// The linter's usage analysis does not follow class members that are read or written through
-// object handles, nor arguments of pure virtual methods: its unused/undriven warnings are
-// waived for this class.
-/* verilator lint_off UNUSEDSIGNAL */
-/* verilator lint_off UNDRIVEN */
-class host_gen_ctl;
-  host_rand_ctx ctx;
-  env_cfg cfg;
-
+class host_gen_ctl extends host_gen;
   function new(host_rand_ctx c);
-    ctx = c;
-    cfg = c.cfg;
+    super.new(c);
   endfunction
 
   function host_item gen_illegal();
@@ -131,5 +122,3 @@ class host_gen_ctl;
     ctx.n_sreq++;
   endfunction
 endclass : host_gen_ctl
-/* verilator lint_on UNDRIVEN */
-/* verilator lint_on UNUSEDSIGNAL */

@@ -1,18 +1,9 @@
 // host_gen_fof: fault-only-first loads vle<eew>ff.v of the random program (weight w_fof), with
 // p_fof_edge percent placed so that element 0 or an element k > 0 starts a page of the data
 // region (a trap or a trim of vl on a faulting page; counted in n_fof_edge).
-// The linter's usage analysis does not follow class members that are read or written through
-// object handles, nor arguments of pure virtual methods: its unused/undriven warnings are
-// waived for this class.
-/* verilator lint_off UNUSEDSIGNAL */
-/* verilator lint_off UNDRIVEN */
-class host_gen_fof;
-  host_rand_ctx ctx;
-  env_cfg cfg;
-
+class host_gen_fof extends host_gen;
   function new(host_rand_ctx c);
-    ctx = c;
-    cfg = c.cfg;
+    super.new(c);
   endfunction
 
   // vle<eew>ff.v. With p_fof_edge percent the base puts element 0 (a third of them) or an
@@ -60,5 +51,3 @@ class host_gen_fof;
     return null;
   endfunction
 endclass : host_gen_fof
-/* verilator lint_on UNDRIVEN */
-/* verilator lint_on UNUSEDSIGNAL */

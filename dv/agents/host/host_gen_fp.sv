@@ -3,13 +3,7 @@
 // compares with classify, merge and moves, conversions of every kind, vfrec7/vfrsqrt7, in
 // their .vv and .vf forms; one weight per group (env_cfg w_fdiv, w_farith, w_ffma, w_fwide,
 // w_fcmp, w_fcvt, w_fest). Drawn by host_gen_arith::gen().
-// The linter's usage analysis does not follow class members that are read or written through
-// object handles, nor arguments of pure virtual methods: its unused/undriven warnings are
-// waived for this class.
-/* verilator lint_off UNUSEDSIGNAL */
-/* verilator lint_off UNDRIVEN */
 class host_gen_fp extends host_gen_arith;
-
   function new(host_rand_ctx c);
     super.new(c);
     build_table();
@@ -83,5 +77,3 @@ class host_gen_fp extends host_gen_arith;
     cop("vfrec7", 6'b010011, host_rand_ctx::F_FVV, host_rand_ctx::G_FEST, 'b00101);
   endfunction
 endclass : host_gen_fp
-/* verilator lint_on UNDRIVEN */
-/* verilator lint_on UNUSEDSIGNAL */

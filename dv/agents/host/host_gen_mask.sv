@@ -1,17 +1,8 @@
 // host_gen_mask: mask loads and stores vlm.v/vsm.v of the random program (weight
 // w_mask_ldst): evl = ceil(vl / 8) bytes, random vstart. Also used by the LSU bench.
-// The linter's usage analysis does not follow class members that are read or written through
-// object handles, nor arguments of pure virtual methods: its unused/undriven warnings are
-// waived for this class.
-/* verilator lint_off UNUSEDSIGNAL */
-/* verilator lint_off UNDRIVEN */
-class host_gen_mask;
-  host_rand_ctx ctx;
-  env_cfg cfg;
-
+class host_gen_mask extends host_gen;
   function new(host_rand_ctx c);
-    ctx = c;
-    cfg = c.cfg;
+    super.new(c);
   endfunction
 
   function host_item gen(bit store);
@@ -37,5 +28,3 @@ class host_gen_mask;
     return null;
   endfunction
 endclass : host_gen_mask
-/* verilator lint_on UNDRIVEN */
-/* verilator lint_on UNUSEDSIGNAL */

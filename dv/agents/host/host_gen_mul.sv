@@ -2,13 +2,7 @@
 // cluster): integer multiply, multiply-add, widening multiply (and multiply-add), vsmul and
 // integer divide/remainder, in their .vv and .vx forms; one weight per group (env_cfg w_imul,
 // w_imacc, w_iwmul, w_smul, w_idiv). Drawn by host_gen_arith::gen().
-// The linter's usage analysis does not follow class members that are read or written through
-// object handles, nor arguments of pure virtual methods: its unused/undriven warnings are
-// waived for this class.
-/* verilator lint_off UNUSEDSIGNAL */
-/* verilator lint_off UNDRIVEN */
 class host_gen_mul extends host_gen_arith;
-
   function new(host_rand_ctx c);
     super.new(c);
     build_table();
@@ -40,5 +34,3 @@ class host_gen_mul extends host_gen_arith;
     cop("vrem", 6'b100011, m2, host_rand_ctx::G_IDIV);
   endfunction
 endclass : host_gen_mul
-/* verilator lint_on UNDRIVEN */
-/* verilator lint_on UNUSEDSIGNAL */

@@ -2,13 +2,10 @@
 // out by the pw_* sub-weights): slides, gathers, vcompress, integer and FP reductions, mask
 // operations and scalar moves, some right after an instruction that writes their source so
 // that they chain on it (p_perm_chain), gather indices brought into range (p_perm_idx).
-// The linter's usage analysis does not follow class members that are read or written through
-// object handles, nor arguments of pure virtual methods: its unused/undriven warnings are
-// waived for this class.
+// Small codes (an element-width log2, a stride kind) are held in int arguments and variables,
+// whose upper bits are unused: the linter's warning is waived for this class.
 /* verilator lint_off UNUSEDSIGNAL */
-/* verilator lint_off UNDRIVEN */
 class host_gen_perm extends host_gen_arith;
-
   function new(host_rand_ctx c);
     super.new(c);
     build_table();
@@ -283,5 +280,4 @@ class host_gen_perm extends host_gen_arith;
     return null;
   endfunction
 endclass : host_gen_perm
-/* verilator lint_on UNDRIVEN */
 /* verilator lint_on UNUSEDSIGNAL */

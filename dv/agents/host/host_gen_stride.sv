@@ -6,18 +6,12 @@
 // address base + index lies in the data region: random offsets below a power-of-two range
 // (small ranges give many duplicate indices), ascending offsets, one offset for all, odd
 // offsets (misaligned elements).
-// The linter's usage analysis does not follow class members that are read or written through
-// object handles, nor arguments of pure virtual methods: its unused/undriven warnings are
-// waived for this class.
+// Small codes (an element-width log2, a stride kind) are held in int arguments and variables,
+// whose upper bits are unused: the linter's warning is waived for this class.
 /* verilator lint_off UNUSEDSIGNAL */
-/* verilator lint_off UNDRIVEN */
-class host_gen_stride;
-  host_rand_ctx ctx;
-  env_cfg cfg;
-
+class host_gen_stride extends host_gen;
   function new(host_rand_ctx c);
-    ctx = c;
-    cfg = c.cfg;
+    super.new(c);
   endfunction
 
   function longint pick_stride(int unsigned eew, output host_rand_ctx::stride_kind_e kind);
@@ -218,5 +212,4 @@ class host_gen_stride;
     return null;
   endfunction
 endclass : host_gen_stride
-/* verilator lint_on UNDRIVEN */
 /* verilator lint_on UNUSEDSIGNAL */

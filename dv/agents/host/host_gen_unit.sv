@@ -2,18 +2,9 @@
 // at every EMUL the snapshot allows (weights w_load, w_store), and whole-register loads and
 // stores vl<nr>re<eew>/vs<nr>r (w_whole); bases from host_rand_ctx::pick_addr (page
 // crossings p_cross, misalignment p_misalign). Also used by the LSU bench's lsu_rand_seq.
-// The linter's usage analysis does not follow class members that are read or written through
-// object handles, nor arguments of pure virtual methods: its unused/undriven warnings are
-// waived for this class.
-/* verilator lint_off UNUSEDSIGNAL */
-/* verilator lint_off UNDRIVEN */
-class host_gen_unit;
-  host_rand_ctx ctx;
-  env_cfg cfg;
-
+class host_gen_unit extends host_gen;
   function new(host_rand_ctx c);
-    ctx = c;
-    cfg = c.cfg;
+    super.new(c);
   endfunction
 
   function host_item gen(bit store);
@@ -79,5 +70,3 @@ class host_gen_unit;
     return null;
   endfunction
 endclass : host_gen_unit
-/* verilator lint_on UNDRIVEN */
-/* verilator lint_on UNUSEDSIGNAL */

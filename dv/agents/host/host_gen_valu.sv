@@ -3,19 +3,11 @@
 // the OPM forms), at every SEW and LMUL (fractional included), masked and unmasked, random
 // vstart; whole-register moves with 1, 2, 4 or 8 registers. ops is its table (also walked by
 // host_cover_seq).
-// The linter's usage analysis does not follow class members that are read or written through
-// object handles, nor arguments of pure virtual methods: its unused/undriven warnings are
-// waived for this class.
-/* verilator lint_off UNUSEDSIGNAL */
-/* verilator lint_off UNDRIVEN */
-class host_gen_valu;
-  host_rand_ctx ctx;
-  env_cfg cfg;
+class host_gen_valu extends host_gen;
   host_rand_ctx::op_t ops[$];
 
   function new(host_rand_ctx c);
-    ctx = c;
-    cfg = c.cfg;
+    super.new(c);
     build_table();
   endfunction
 
@@ -175,5 +167,3 @@ class host_gen_valu;
     return null;
   endfunction
 endclass : host_gen_valu
-/* verilator lint_on UNDRIVEN */
-/* verilator lint_on UNUSEDSIGNAL */

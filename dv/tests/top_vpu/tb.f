@@ -26,6 +26,7 @@ dv/agents/host/host_item.sv
 dv/agents/host/host_isa.sv
 dv/agents/host/host_seq.sv
 dv/agents/host/host_rand_ctx.sv
+dv/agents/host/host_gen.sv
 dv/agents/host/host_gen_arith.sv
 dv/agents/host/host_gen_valu.sv
 dv/agents/host/host_gen_unit.sv
