@@ -1,4 +1,5 @@
 --top-module tb_top_vpu
++incdir+dv/tb
 --coverage-user
 dv/model/pip_model_dpi_pkg.sv
 dv/model/pip_model_scalar_pkg.sv
@@ -24,6 +25,18 @@ dv/env/env_cfg.sv
 dv/agents/host/host_item.sv
 dv/agents/host/host_isa.sv
 dv/agents/host/host_seq.sv
+dv/agents/host/host_rand_ctx.sv
+dv/agents/host/host_gen.sv
+dv/agents/host/host_gen_arith.sv
+dv/agents/host/host_gen_valu.sv
+dv/agents/host/host_gen_unit.sv
+dv/agents/host/host_gen_mask.sv
+dv/agents/host/host_gen_mul.sv
+dv/agents/host/host_gen_fp.sv
+dv/agents/host/host_gen_perm.sv
+dv/agents/host/host_gen_stride.sv
+dv/agents/host/host_gen_fof.sv
+dv/agents/host/host_gen_ctl.sv
 dv/agents/host/host_rand_seq.sv
 dv/agents/host/host_seg_gen.sv
 dv/agents/host/host_cover_seq.sv
