@@ -72,6 +72,9 @@ class host_cover_seq extends host_rand_seq;
       if (f3 == pip_isa_pkg::F3_OPFVF) opa = rand_fscalar();
       it = snap_item(o.name, host_isa::opv(o.f6, f3, vm, vs2, vs1, vd), opa, 0);
       it.disp.vstart = pip_pkg::pip_vl_t'(cover_vstart(vl));
+      // Rows that require vstart = 0 (reductions, vcompress, the mask operations) take the
+      // pair with vstart = 0 instead of dropping it, so their (operation, LMUL) bins are hit.
+      if (it.disp.vstart != 0 && !legal(it)) it.disp.vstart = '0;
       if (legal(it)) begin
         note_dest(vd);
         return it;
