@@ -4,8 +4,10 @@
 // address. One candidate at a time: the load aligner offers an errored beat (i_cand_*) only
 // while o_busy is low and stops its beat stream while o_busy is high. A candidate of a masked
 // load waits until v0 is final (the load is the oldest executing instruction, i_sb_head); then
-// the element range of the beat is formed (one cycle) and scanned one element per cycle, so a
-// check takes at most DLEN_BYTES + 2 cycles after v0 is final. The first active element found
+// the element range of the beat is formed (one cycle), then the segment and field of its first
+// element (two cycles: a segment load counts fields, and a field's mask bit is its segment's),
+// and the range is scanned one element per cycle, so a check takes at most DLEN_BYTES + 4
+// cycles after v0 is final. The first active element found
 // is the event (o_err_*, in the cycle it is found, from the check registers); a beat without
 // an active body element reports nothing. Only the first reported error of a load is reported
 // (a flag per LIQ entry, cleared when the aligner takes the next load of that entry).
@@ -41,10 +43,12 @@ module pip_lsu_lerr
 
   localparam int unsigned DB = DLEN_BYTES;
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     C_IDLE,   // no candidate
     C_WAIT,   // candidate held until v0 is final (masked load) or dropped (already reported)
     C_RANGE,  // element range of the beat
+    C_DIV,    // segments from vstart to the range's first field
+    C_SEG,    // segment index and field of the range's first element
     C_SCAN    // one element per cycle from lo to hi
   } chk_state_e;
 
@@ -52,6 +56,10 @@ module pip_lsu_lerr
   lsu_lcand_t                 c_r;
   pip_vl_t                    lo_r;
   pip_vl_t                    hi_r;
+  pip_vl_t                    t_r;  // fields from vstart's first field to lo
+  pip_vl_t                    q_r;  // segments from vstart to the segment of field lo
+  pip_vl_t                    seg_r;  // segment (element) of field lo: its mask bit
+  logic       [          2:0] fld_r;  // field of lo in its segment (0 .. nf)
   logic       [LIQ_DEPTH-1:0] rep_r;
 
   /* verilator lint_off UNUSEDSIGNAL */  // struct view: only some fields are used here
@@ -63,8 +71,11 @@ module pip_lsu_lerr
   logic                       found;
   logic                       scan_end;
   // A segment load counts fields: field t of the body is bytes [t << e, (t + 1) << e) from
-  // s_lo, so vs and vl are scaled by NF (f_vs, f_vl); its fields are taken as active (the
-  // mask bit of field t is that of segment t / NF, which the scan does not form).
+  // s_lo, so vs and vl are scaled by NF (f_vs, f_vl). The mask bit of a field is that of its
+  // segment: the scan carries the segment index and the field of its current element (seg_r,
+  // fld_r), formed once per check from the range's first field by the constant-reciprocal
+  // division nf_div (field offsets are below 8 * VLEN / 8, within its exact range) and then
+  // counted. A one-field access (nf = 0) has segment = element.
   pip_vl_t                    f_vs;
   pip_vl_t                    f_vl;
 
@@ -73,7 +84,7 @@ module pip_lsu_lerr
   assign o_busy     = st_r != C_IDLE;
   assign o_hold_idx = c_r.idx;
   assign v0_final   = sn.vm || (i_sb_head == i_sb[c_r.idx]);
-  assign active     = sn.vm || (sn.nf != 3'd0) || i_v0[ELEM_W'(lo_r)];
+  assign active     = sn.vm || i_v0[ELEM_W'(seg_r)];
   assign f_vs       = pip_vl_t'(nf_mul(IMG_W'(sn.vstart), sn.nf));
   assign f_vl       = pip_vl_t'(nf_mul(IMG_W'(c_r.vl), sn.nf));
   assign found      = (st_r == C_SCAN) && active && !rep_r[c_r.idx];
@@ -138,7 +149,9 @@ module pip_lsu_lerr
           if (rep_r[c_r.idx]) st_r <= C_IDLE;
           else if (v0_final) st_r <= C_RANGE;
         end
-        C_RANGE: st_r <= r_ne ? C_SCAN : C_IDLE;
+        C_RANGE: st_r <= r_ne ? C_DIV : C_IDLE;
+        C_DIV:   st_r <= C_SEG;
+        C_SEG:   st_r <= C_SCAN;
         C_SCAN:  if (scan_end) st_r <= C_IDLE;
         default: st_r <= C_IDLE;
       endcase
@@ -150,8 +163,32 @@ module pip_lsu_lerr
     if (st_r == C_RANGE) begin
       lo_r <= r_lo;
       hi_r <= r_hi;
+      t_r  <= r_lo - f_vs;
     end else if ((st_r == C_SCAN) && !scan_end) begin
       lo_r <= lo_r + 1'b1;
+    end
+  end
+
+  // Segment and field of the scanned element. An element read (c_r.elem) is a one-field
+  // access: t_r = i - vs, so seg_r = i.
+  /* verilator lint_off UNUSEDSIGNAL */  // the quotient is at most t, below VLEN
+  logic [PAGE_OFS_W:0] q_div;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign q_div = nf_div((PAGE_OFS_W + 1)'(t_r), sn.nf);
+
+  always_ff @(posedge i_clk) begin
+    if (st_r == C_DIV) q_r <= pip_vl_t'(q_div);
+    if (st_r == C_SEG) begin
+      seg_r <= sn.vstart + q_r;
+      fld_r <= 3'(t_r - pip_vl_t'(nf_mul(IMG_W'(q_r), sn.nf)));
+    end else if ((st_r == C_SCAN) && !scan_end) begin
+      if (fld_r == sn.nf) begin
+        seg_r <= seg_r + 1'b1;
+        fld_r <= '0;
+      end else begin
+        fld_r <= fld_r + 1'b1;
+      end
     end
   end
 
@@ -192,6 +229,11 @@ module pip_lsu_lerr
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (st_r == C_SCAN) |-> (lo_r <= hi_r) && (c_r.elem || ((hi_r < f_vl) && (lo_r >= f_vs))))
   else $error("pip_lsu_lerr: scan outside the body of the load");
+
+  a_scan_segment :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (st_r == C_SCAN) |-> (fld_r <= sn.nf) && (c_r.elem || (seg_r < c_r.vl)))
+  else $error("pip_lsu_lerr: scanned field outside its segment or the body");
 
   a_ctrl_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown({i_cand_valid, st_r}))
