@@ -87,6 +87,12 @@ module pip_lsu_wr
 );
 
   localparam int unsigned QD = 4;
+  // The completion queue holds every issued store until its completion (last B), a loop of
+  // issue, data reads, W beats and the memory's write latency (40 to 200 cycles): with QD
+  // entries, stores of a few beats each were limited to QD per loop (vsseg2e32.v at LMUL 2,
+  // 8 beats: 0.545 of the W port bound at Edge-DSP). An executing store holds a scoreboard
+  // entry, so SB_DEPTH entries cover every store that can be issued and never limit the rate.
+  localparam int unsigned CQD = SB_DEPTH;
   localparam int unsigned DD = 4;
   localparam int unsigned N = WR_BURSTS;
 
@@ -120,7 +126,7 @@ module pip_lsu_wr
   logic bq_full;
   logic cq_full;
   logic [$clog2(QD+1)-1:0] unused_bq_cnt;
-  logic [$clog2(QD+1)-1:0] unused_cq_cnt;
+  logic [$clog2(CQD+1)-1:0] unused_cq_cnt;
   logic unused_bq_empty;
   logic unused_cq_empty;
   logic unused_bq_ready;
@@ -153,7 +159,7 @@ module pip_lsu_wr
   );
 
   pip_fifo #(
-      .DEPTH     (QD),
+      .DEPTH     (CQD),
       .T         (bq_t),
       .CHECK_PUSH(1'b1)
   ) u_cq (
