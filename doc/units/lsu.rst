@@ -48,11 +48,11 @@ pip_lsu_ar         run-ahead read generator (AR channel): bursts and element rea
 pip_lsu_rt         read table: one entry per ARID, R channel, read data buffer writes
 pip_lsu_rdb        read data buffer: slot reservation, valid bits, RAM (pip_ram_1r1w)
 pip_lsu_lerr       bus-error check of loads: first active errored element of an errored beat
-pip_lsu_sdi        segment load deinterleaver: block registers, field selection
+pip_lsu_sdi        segment load deinterleaver: block buffers, field rotation and selection
 pip_lsu_lda        load beat stream and load aligner (span and element loads), block positions
 pip_lsu_ld         load EG stepper and merge
 pip_lsu_ldp        load path: pip_lsu_ar, pip_lsu_rt, pip_lsu_rdb, pip_lsu_lda, pip_lsu_ld
-pip_lsu_sil        segment store interleaver: block registers, field insertion
+pip_lsu_sil        segment store interleaver: block buffers, field selection and rotation
 pip_lsu_st         store back end: EG stepper, store data reads, span store aligner, W queue
 pip_lsu_ste        element store path: store access walk, element splitter
 pip_lsu_wr         store bursts and element writes: AW, W, write table, B channel
@@ -677,6 +677,12 @@ enter the element queue of ``pip_lsu_ste`` (below).
   and acknowledged.
 - **Completion**: stores complete in order: when the oldest store is memory done, a completion
   token (no lane, ``last``, word 0) is sent; it has priority over a load token in the same cycle.
+  The completion queue of ``pip_lsu_wr`` holds each issued store from its issue to its
+  completion, a loop of the data reads, the W beats and the memory's write latency (40 to 200
+  cycles). It has ``SB_DEPTH`` entries: an executing store holds a scoreboard entry, so the queue
+  never limits the stores in flight below the scheduler's limit. (With four entries, stores of
+  a few beats were held to four per loop: ``vsseg2e32.v`` at LMUL 2, eight beats per store,
+  reached 0.545 of the W port bound in ``bench_seg`` at Edge-DSP.)
 
 Result port: one ``pip_credit_cnt`` of ``RESQ_DEPTH`` credits; a token is registered into
 ``o_res`` in the cycle after its credit is taken, so with the writeback's credit return (pulse
@@ -795,8 +801,10 @@ Errors
   address is ``{ppn of page w[12], w[11:0]}`` with ``w = s_lo + ((i - vs) << e)``, or the
   element read's physical address (carried in the errored slot, see "Read table and read data
   buffer"). The check's event register is loaded at the end of the cycle in which the element
-  is found and ``o_buserr`` shows the event one cycle later; a check takes at most ``DB + 2``
-  cycles after v0 is final (one cycle to form the range, one per element scanned). While a check of a load is in progress its LIQ entry is not freed.
+  is found and ``o_buserr`` shows the event one cycle later; a check takes at most ``DB + 4``
+  cycles after v0 is final (one cycle to form the range, two for the segment index of its first
+  element, whose v0 bit is the mask bit, see "Segment accesses", one per element scanned).
+  While a check of a load is in progress its LIQ entry is not freed.
   Errors are rare; the beat stream's wait costs throughput only on errored beats.
 - **Store check** (``pip_lsu_wr``): each write-table entry records, from the W beats of its
   burst or element write, whether a strobe was set and the page offset of the first strobed
@@ -917,15 +925,38 @@ NF likewise) treat it unchanged, and the memory port runs at the unit-stride rat
   after ``ofs_e`` belong to prestart and tail segments, which the merge does not take from the
   block. ``pip_lsu_lda`` tags each aligned EG with its block position (p0 for the load's first
   EG, then counting) and a block-end flag (position NF - 1, or the load's last EG). Two block
-  registers of ``8 * DB`` bytes alternate: one fills (the EG at its position), the other emits
-  its NF fields, field 0 first, one EG per cycle: byte b of element m of field 0 is block byte
-  ``(m * NF) * EEW + b``, a fixed byte selection per (NF, EEW) (28 pairs, a multiplexer of at
-  most 28 inputs per output byte), and after each field the emitting block shifts down by EEW
-  bytes (a 4-input multiplexer per block byte), so field f is at field 0's place when it is
-  emitted. Storage: ``2 * 8 * DLEN`` bits (4,096 flops at Edge-DSP, 2,048 at Sensor-Hub). A
-  block's first field leaves in the cycle after its last EG arrived; one EG leaves per cycle
-  while beats arrive at one per cycle. EGs of one-field loads pass through while no block is
-  held, so load order is kept.
+  buffers alternate: one fills (one EG per cycle), the other emits its NF fields, field 0
+  first, one EG per cycle, in the block layout below. A block's first field leaves in the cycle
+  after its last EG arrived; one EG leaves per cycle while beats arrive at one per cycle. EGs of
+  one-field loads pass through while no block is held, so load order is kept.
+- **Block storage.** Field 0 of a block has an element in the block's last image EG when
+  ``NF * EEW <= DB`` (its last segment starts at byte ``DB * NF - NF * EEW``), so a whole block
+  (NF EGs, 8 at NF = 8) is held before its first field leaves, and a block of one-EG-per-cycle
+  input arrives while the previous one is emitted: two buffers of ``8 * DB`` bytes are the
+  storage that keeps the unit-stride rate. A single buffer reused in place would need the
+  freed bytes of each emitted field (spread over every image EG) to take the next block's image
+  EGs, a layout that changes from block to block (powers of the block's transposition), so it is
+  not built. What is sized is the logic around the storage: in the earlier design each buffer
+  byte had a 4-input shift by EEW and a write-position multiplexer, and field 0 a 28-input
+  selection; in the layout below every stored byte has one data source and a write enable, and
+  the only wide multiplexers are one row read, one rotation and one fixed selection per EG.
+- **Block layout** (``pip_lsu_pkg``, ``seg_rot``, ``seg_rows``, ``seg_pi_src``). A block is ``NF *
+  M`` slots of EEW bytes (``M = DB >> e``); slot s is field ``s mod NF`` of segment ``s / NF``.
+  With ``g = gcd(NF, M)`` and ``L = NF * M / g``, slot s is stored in row ``s mod NF`` (its field)
+  at slot ``(s + floor(s / L)) mod M`` of the row. L is a multiple of M, so image EG p is rotated
+  up by ``floor(p * g / NF)`` slots as a whole, and every slot goes to the row of its field: each
+  row byte has one source (the rotated EG's byte at its place) and a write enable (its field
+  equals the row). The field of image byte x of EG p is ``((p * M) mod NF + (x >> e) mod NF)``
+  reduced once modulo NF (a compare and subtract; both terms from constant tables). Within a row,
+  field f's element m sits at slot ``(pi(m) + f) mod M`` with ``pi(m) = (m * NF + floor(m * g /
+  M)) mod M``, a permutation: field f is row f rotated down by ``f * EEW`` bytes and gathered by
+  pi, a fixed byte selection per (NF, EEW) (28 pairs). Every image EG's slots land in distinct
+  slots of the rows, and every field's elements in distinct slots of its row, for every NF of 2 to
+  8 and EEW of 1 to 8 bytes at DB = 16 and 32 (checked exhaustively when the layout was chosen,
+  and by simulating this deinterleaver and interleaver against the earlier shift-based ones at
+  both configurations, with random fields, EEW, block counts and backpressure: equal outputs).
+  The tables are built at elaboration by constant functions (``seg_cp_table``,
+  ``seg_rot_table``, ``seg_xm_table``) and indexed by the block position, nf and EEW.
 - **Load EG order** (``pip_lsu_ld``). The EG stepper steps j = j0 .. j1 and, inside each j, the
   fields f = 0 .. nf: the op of (j, f) writes word ``vd * EGS_PER_REG + f * G + j`` with ``G =
   max(1, EMUL) * EGS_PER_REG`` words per field group. Per-byte body, tail, mask, ``lane_we`` and
@@ -936,23 +967,31 @@ NF likewise) treat it unchanged, and the memory port runs at the unit-stride rat
   aligner). The data reads step (j, f) as the load's ops do, for the body EGs of the issued vl,
   with word ``vd * EGS_PER_REG + f * G + j``. Each data EG gets its byte strobes as for a
   one-field store (body byte of an active element, v0 read after the hazard check) before it is
-  interleaved, so the strobes follow the data and no table of segment boundaries is needed
-  (this replaces the per-byte segment table of the earlier text). Two block registers of ``8 *
-  DB`` bytes and strobes alternate: the filling one shifts down by EEW bytes and takes the new
-  field EG at the place of field NF - 1 of every segment (per block byte a fixed selection per
-  (NF, EEW), on average a few inputs, plus the 4-input shift), so after NF fields field f sits at
-  byte ``f * EEW`` of each segment and the block is the memory image of block j. The emitting one
-  gives its image EGs from position ``pstart`` (p0 of the body in the first block, else 0) to
-  ``pend`` (the position of the body's last image EG in the last block, else NF - 1), one per
-  cycle, with the first and last flags of the store's image stream; the span store aligner, the
-  W queue and the bursts then treat them as a one-field store's EGs. A one-field store's data
-  EG waits until the interleaver holds no block.
+  interleaved, so the strobes follow the data and no table of segment boundaries is needed. Two
+  block buffers of ``8 * DB`` bytes and strobes alternate, in the block layout above: the
+  filling one takes field EG f gathered by the inverse of pi (a fixed selection per (NF, EEW)),
+  rotated up by ``f * EEW`` bytes, into row f (a whole row). The emitting one gives its image EGs
+  from position ``pstart`` (p0 of the body in the first block, else 0) to ``pend`` (the position
+  of the body's last image EG in the last block, else NF - 1), one per cycle: per byte the row
+  of the field that the rotated byte holds (``seg_rows``, the same function as the load's), then
+  a rotation down by ``seg_rot(p)`` bytes, into an output register (the row read, the rotation and
+  the store aligner behind it do not fit one cycle), with the first and last flags of the
+  store's image stream; the span store aligner, the W queue and the bursts then treat them as a
+  one-field store's EGs. A block's first image EG is shown two cycles after its last field
+  arrived; one per cycle after that. A one-field store's data EG waits until the interleaver
+  holds no block and its output register is empty.
 - **Bus errors of segment loads** (``pip_lsu_lerr``): the check counts fields (``vs`` and
-  ``vl`` scaled by NF), so the reported address is that of the first body field of the errored
-  beat, which is the model's first errored element of an unmasked segment load. For a masked
-  segment load every field is taken as active (the segment index of a field is not formed):
-  the address is that of the beat's first body field even when its segment is inactive (see
-  "Not built yet").
+  ``vl`` scaled by NF): field t of the body is bytes ``[t << e, (t + 1) << e)`` from ``s_lo``, and
+  its mask bit is that of its segment ``vs + floor(t / NF)``, as the rule for element accesses
+  (the first active errored element) applies per segment: every field of an active segment is
+  active, no field of an inactive one. The check forms the segment and the field of the
+  errored beat's first body field once (``q = nf_div(t, nf)``, one cycle; segment ``vs + q``
+  and field ``t - q * NF`` by ``nf_mul``, one cycle; t is below ``8 * VLEN / 8``, inside
+  ``nf_div``'s exact range) and counts both while it scans the beat's fields one per cycle. In
+  unit-stride segment order (segment, then field) is address order, and beats are checked in
+  address order, so the first active field found in the first errored beat that has one is the
+  model's first errored element; a load whose errored beats hold only fields of inactive
+  segments reports nothing. A check takes at most ``DB + 4`` cycles after v0 is final.
 - **Scoreboard and chaining** (scheduler specification, "Segment accesses"). The entry of a
   segment access holds one contiguous range over all field groups (``NF * max(1, EMUL)``
   registers, at most 8): ``lo = vd * EGS``, ``hi = lo + nf * G + off(vl - 1)``. Its writes (loads)
@@ -984,7 +1023,9 @@ Benchmarks the design is to meet at Edge-DSP with a fixed 40-cycle memory: ``vls
 LMUL 1 keeps the R channel busy at least 85% of cycles in steady state, and ``vsseg2e32.v`` at
 LMUL 2 reaches at least 75% of the write port bound (requirements, throughput targets of the
 next release). The built path gives unit-stride segments the unit-stride beat rate: the block
-registers add one cycle of latency per block and no bubble in steady state.
+buffers add one cycle of latency per block for loads and two for stores, and no bubble in
+steady state; the store rate also needs a store completion queue as deep as the scoreboard
+(see "Completion" of the store path).
 
 Not built yet
 -------------
@@ -1009,9 +1050,6 @@ Not built yet
 - Chaining of segment accesses on field groups other than field group 0: a consumer of field
   group f > 0 waits until the segment access is done ("Segment accesses", "Scoreboard and
   chaining").
-- The bus-error address of a masked unit-stride segment load takes every field of the errored
-  beat as active: with an inactive first segment in the beat, the address reported is not the
-  first errored element's.
 - Masked span loads of device pages read the inactive elements of the beats they fetch (whole
   beats), and a partial span load whose page 0 faults still reads its ok device page 1 after
   commit (elements at or past the trap element): span accesses do not consult v0 or the trap

@@ -1,14 +1,16 @@
 // pip_lsu_sil: segment store interleaver, between the store data queue and the span store
 // aligner. A unit-stride segment store's data EGs arrive in (j, f) order with their byte
-// strobes (body byte of an active element): EG j of field f = 0 .. NF - 1. Two block
-// registers of 8 * DB bytes (and strobes) alternate. The filling one shifts down by EEW bytes
-// and takes the new field at the place of field NF - 1 of every segment (a fixed selection
-// per (NF, EEW)), so after NF fields field f sits at byte f * EEW of each segment: the block
-// is the memory image of EG j of every field. The emitting one gives its image EGs from
-// position pstart to pend (the span's first and last EG in the first and last block), one per
-// cycle, with the store's first/last flags and alignment (lead, trail, o).
-// Latency: a block's first image EG is shown in the cycle after its last field arrived;
-// throughput one EG per cycle. Handshakes: valid/take on both sides.
+// strobes (body byte of an active element): EG j of field f = 0 .. NF - 1. Two block buffers of
+// 8 rows of DB bytes (and strobes) alternate, in the layout of the deinterleaver (LSU
+// specification, "Block layout"): field f is gathered by the inverse of pi per (NF, EEW),
+// rotated up by f * EEW bytes and written into row f. The emitting buffer gives image EG p of
+// the block by reading, per byte, the row of the field that the byte holds, and rotating down
+// by seg_rot(p) bytes, from position pstart to pend (the span's first and last EG in the first
+// and last block), one per cycle, into the output register, with the store's first/last flags
+// and alignment (lead, trail, o).
+// Latency: a block's first image EG is shown two cycles after its last field arrived;
+// throughput one EG per cycle. Handshakes: valid/take on both sides; o_empty: no block held
+// and the output register empty.
 module pip_lsu_sil
   import pip_cfg_pkg::*;
   import pip_pkg::*;
@@ -46,9 +48,11 @@ module pip_lsu_sil
 );
 
   localparam int unsigned DB = DLEN_BYTES;
-  localparam int unsigned BLK_B = 8 * DB;
+  localparam int unsigned NROW = 8;  // rows of a block buffer: fields of NF = 8
 
   typedef struct packed {
+    logic [2:0]       nf;
+    logic [1:0]       eew;
     logic [2:0]       pstart;
     logic [2:0]       pend;
     logic             fblk;
@@ -61,29 +65,35 @@ module pip_lsu_sil
   // ---------------------------------------------------------------------------------------
   // State
   // ---------------------------------------------------------------------------------------
-  logic   [        1:0] full_r;
-  logic                 fp_r;
-  logic                 ep_r;
-  logic   [        2:0] pos_r;  // image EG being emitted (valid while emitting)
-  logic                 pfresh_r;  // the emitting block starts: pos = pstart
-  logic   [BLK_B*8-1:0] blk_r                                                   [2];
-  logic   [  BLK_B-1:0] bstrb_r                                                 [2];
-  binfo_t               bi_r                                                    [2];
+  logic   [     1:0] full_r;
+  logic              fp_r;
+  logic              ep_r;
+  logic   [     2:0] pos_r;  // image EG being emitted (valid while emitting)
+  logic              pfresh_r;  // the emitting block starts: pos = pstart
+  logic   [DLEN-1:0] row_r                                                   [2] [NROW];
+  logic   [  DB-1:0] rstrb_r                                                 [2] [NROW];
+  binfo_t            bi_r                                                    [2];
+  logic              ov_r;  // output register holds an image EG
 
-  logic                 take;
-  logic                 emit;
-  logic                 emit_end;
-  logic   [        2:0] pos;
-  binfo_t               bi_in;
+  logic              take;
+  logic              emit;
+  logic              emit_end;
+  logic   [     2:0] pos;
+  binfo_t            bi_in;
+  binfo_t            eb;
 
   assign take      = i_in_valid && !full_r[fp_r];
   assign o_in_take = take;
-  assign pos       = pfresh_r ? bi_r[ep_r].pstart : pos_r;
-  assign emit      = full_r[ep_r] && i_out_take;
-  assign emit_end  = emit && (pos == bi_r[ep_r].pend);
-  assign o_empty   = (full_r == 2'b00);
+  assign eb        = bi_r[ep_r];
+  assign pos       = pfresh_r ? eb.pstart : pos_r;
+  // An image EG moves into the output register when that is empty or taken now.
+  assign emit      = full_r[ep_r] && (!ov_r || i_out_take);
+  assign emit_end  = emit && (pos == eb.pend);
+  assign o_empty   = (full_r == 2'b00) && !ov_r;
 
   always_comb begin
+    bi_in.nf     = i_in_nf;
+    bi_in.eew    = i_in_eew;
     bi_in.pstart = i_in_fblk ? i_in_p0 : 3'd0;
     bi_in.pend   = i_in_lblk ? i_in_plast : i_in_nf;
     bi_in.fblk   = i_in_fblk;
@@ -99,6 +109,7 @@ module pip_lsu_sil
       fp_r     <= 1'b0;
       ep_r     <= 1'b0;
       pfresh_r <= 1'b1;
+      ov_r     <= 1'b0;
     end else begin
       if (take && (i_in_f == i_in_nf)) begin
         full_r[fp_r] <= 1'b1;
@@ -111,6 +122,8 @@ module pip_lsu_sil
       end else if (emit) begin
         pfresh_r <= 1'b0;
       end
+      if (emit) ov_r <= 1'b1;
+      else if (i_out_take) ov_r <= 1'b0;
     end
   end
 
@@ -119,57 +132,106 @@ module pip_lsu_sil
   end
 
   // ---------------------------------------------------------------------------------------
-  // Insertion: per block byte, the shifted byte EEW above it, or the new field's byte where
-  // the byte is field NF - 1 of a segment (constant tables per (NF, EEW), NF = 2 .. 8)
+  // Fill: field f gathered by the inverse of pi (fixed selection per (NF, EEW), NF = 2 .. 8),
+  // rotated up by f * EEW bytes, written into row f of the filling buffer.
   // ---------------------------------------------------------------------------------------
-  logic [BLK_B*8-1:0] fb;
-  logic [  BLK_B-1:0] fs;
-  logic [BLK_B*8-1:0] ins_data;
-  logic [  BLK_B-1:0] ins_strb;
+  logic [  DLEN-1:0] g_data                                                       [8][4];
+  logic [    DB-1:0] g_strb                                                       [8][4];
+  logic [  DLEN-1:0] w_gd;
+  logic [    DB-1:0] w_gs;
+  logic [ LG_DB-1:0] w_rot;
+  logic [   LG_DB:0] w_ofs;  // DB - rotation: the pair's byte that becomes byte 0
+  logic [2*DLEN-1:0] w_dpair;
+  logic [  2*DB-1:0] w_spair;
+  logic [  DLEN-1:0] w_data;
+  logic [    DB-1:0] w_strb;
 
-  assign fb = blk_r[fp_r];
-  assign fs = bstrb_r[fp_r];
-
-  for (genvar x = 0; x < BLK_B; x++) begin : gen_ins
-    logic [7:0] d_sel[8][4];
-    logic       s_sel[8][4];
-    for (genvar n = 0; n < 8; n++) begin : gen_nf
-      for (genvar e = 0; e < 4; e++) begin : gen_eew
-        localparam int unsigned SLOT = x >> e;
-        localparam int unsigned EL = SLOT / (n + 1);
-        localparam bit INS = (n != 0) && ((SLOT % (n + 1)) == n) && (EL < (DB >> e));
-        localparam int unsigned SRC = INS ? ((EL << e) + (x & ((1 << e) - 1))) : 0;
-        localparam bit UPV = (x + (1 << e)) < BLK_B;
-        localparam int unsigned UP = UPV ? (x + (1 << e)) : 0;
-        assign d_sel[n][e] = INS ? i_in_data[8*SRC+:8] : (UPV ? fb[8*UP+:8] : 8'h00);
-        assign s_sel[n][e] = INS ? i_in_strb[SRC] : (UPV ? fs[UP] : 1'b0);
+  for (genvar n = 1; n < 8; n++) begin : gen_nf
+    for (genvar e = 0; e < 4; e++) begin : gen_eew
+      for (genvar b = 0; b < DB; b++) begin : gen_byte
+        localparam int unsigned SRC = seg_pi_src(b, n, e, 1'b1);
+        assign g_data[n][e][8*b+:8] = i_in_data[8*SRC+:8];
+        assign g_strb[n][e][b]      = i_in_strb[SRC];
       end
     end
-    assign ins_data[8*x+:8] = d_sel[i_in_nf][i_in_eew];
-    assign ins_strb[x] = s_sel[i_in_nf][i_in_eew];
+  end
+  for (genvar e = 0; e < 4; e++) begin : gen_nf0
+    assign g_data[0][e] = i_in_data;
+    assign g_strb[0][e] = i_in_strb;
   end
 
-  for (genvar k = 0; k < 2; k++) begin : gen_blk
+  assign w_gd    = g_data[i_in_nf][i_in_eew];
+  assign w_gs    = g_strb[i_in_nf][i_in_eew];
+  assign w_rot   = LG_DB'({3'b000, i_in_f} << i_in_eew);
+  assign w_ofs   = (LG_DB + 1)'(DB) - (LG_DB + 1)'(w_rot);
+  assign w_dpair = {w_gd, w_gd};
+  assign w_spair = {w_gs, w_gs};
+  assign w_data  = w_dpair[{w_ofs, 3'b000}+:DLEN];
+  assign w_strb  = w_spair[w_ofs+:DB];
+
+  for (genvar k = 0; k < 2; k++) begin : gen_buf
     always_ff @(posedge i_clk) begin
-      if (take && (fp_r == 1'(k))) begin
-        blk_r[k]   <= ins_data;
-        bstrb_r[k] <= ins_strb;
-        bi_r[k]    <= bi_in;
+      if (take && (fp_r == 1'(k))) bi_r[k] <= bi_in;
+    end
+    for (genvar r = 0; r < NROW; r++) begin : gen_row
+      always_ff @(posedge i_clk) begin
+        if (take && (fp_r == 1'(k)) && (i_in_f == 3'(r))) begin
+          row_r[k][r]   <= w_data;
+          rstrb_r[k][r] <= w_strb;
+        end
       end
     end
   end
 
   // ---------------------------------------------------------------------------------------
-  // Emission
+  // Emission: per byte the row of the field it holds (seg_rows), rotated down by seg_rot(pos)
+  // bytes, into the output register.
   // ---------------------------------------------------------------------------------------
-  assign o_out_valid = full_r[ep_r];
-  assign o_out_data  = blk_r[ep_r][pos*DLEN+:DLEN];
-  assign o_out_strb  = bstrb_r[ep_r][pos*DB+:DB];
-  assign o_out_first = bi_r[ep_r].fblk && (pos == bi_r[ep_r].pstart);
-  assign o_out_last  = bi_r[ep_r].lblk && (pos == bi_r[ep_r].pend);
-  assign o_out_lead  = bi_r[ep_r].lead;
-  assign o_out_trail = bi_r[ep_r].trail;
-  assign o_out_o     = bi_r[ep_r].o;
+  logic [  DB*3-1:0] e_row;
+  logic [ LG_DB-1:0] e_rot;
+  logic [  DLEN-1:0] e_rd;
+  logic [    DB-1:0] e_rs;
+  logic [2*DLEN-1:0] e_dpair;
+  logic [  2*DB-1:0] e_spair;
+  logic [  DLEN-1:0] out_data_r;
+  logic [    DB-1:0] out_strb_r;
+  logic              out_first_r;
+  logic              out_last_r;
+  logic              out_lead_r;
+  logic              out_trail_r;
+  logic [ LG_DB-1:0] out_o_r;
+
+  assign e_row = seg_rows(pos, eb.nf, eb.eew);
+  assign e_rot = seg_rot(pos, eb.nf, eb.eew);
+
+  for (genvar b = 0; b < DB; b++) begin : gen_rd
+    assign e_rd[8*b+:8] = row_r[ep_r][e_row[3*b+:3]][8*b+:8];
+    assign e_rs[b]      = rstrb_r[ep_r][e_row[3*b+:3]][b];
+  end
+
+  assign e_dpair = {e_rd, e_rd};
+  assign e_spair = {e_rs, e_rs};
+
+  always_ff @(posedge i_clk) begin
+    if (emit) begin
+      out_data_r  <= e_dpair[{1'b0, e_rot, 3'b000}+:DLEN];
+      out_strb_r  <= e_spair[{1'b0, e_rot}+:DB];
+      out_first_r <= eb.fblk && (pos == eb.pstart);
+      out_last_r  <= eb.lblk && (pos == eb.pend);
+      out_lead_r  <= eb.lead;
+      out_trail_r <= eb.trail;
+      out_o_r     <= eb.o;
+    end
+  end
+
+  assign o_out_valid = ov_r;
+  assign o_out_data  = out_data_r;
+  assign o_out_strb  = out_strb_r;
+  assign o_out_first = out_first_r;
+  assign o_out_last  = out_last_r;
+  assign o_out_lead  = out_lead_r;
+  assign o_out_trail = out_trail_r;
+  assign o_out_o     = out_o_r;
 
   // ---------------------------------------------------------------------------------------
   // Assertions
@@ -185,11 +247,16 @@ module pip_lsu_sil
   else $error("pip_lsu_sil: image EG taken while none is shown");
 
   a_pos_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_out_valid |-> (pos <= bi_r[ep_r].pend))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) full_r[ep_r] |-> (pos <= eb.pend))
   else $error("pip_lsu_sil: emission past the block's last image EG");
 
+  a_rows_in_block :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    emit |-> (e_row[2:0] <= eb.nf) && (e_row[3*DB-1-:3] <= eb.nf))
+  else $error("pip_lsu_sil: image byte read outside the rows of its fields");
+
   a_ctrl_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown({full_r, fp_r, ep_r}))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown({full_r, fp_r, ep_r, ov_r}))
   else $error("pip_lsu_sil: control state unknown");
 `endif
 
