@@ -41,7 +41,10 @@ pip_lsu_eag        element address generator: element addresses by accumulation,
 pip_lsu_ixr        index reader: index register reads (RQ_LSU_IX), index queue, index
                    extraction for the address generator of one walker at a time
 pip_lsu_chk        check walk of element accesses before commit (resolution)
-pip_lsu_fe         front end: accept, span computation, resolution (with v0 scan)
+pip_lsu_pgb        first element (segment) on page 1 of a two-page span access, in three
+                   registered steps (resolution)
+pip_lsu_span       span step: start and end of the span, pages, beat-stream parameters
+pip_lsu_fe         front end: accept, span step, resolution (with v0 scan)
 pip_lsu_xlate      translation port: page walk of span accesses, arbitration of the element
                    walkers' requests, in-order response tracking
 pip_lsu_ar         run-ahead read generator (AR channel): bursts and element reads
@@ -242,9 +245,17 @@ increments (AR, AW) and two decrements (last R beat, B response) per cycle; the 
 minus one and two are formed from the register and the cycle's net change selects one, so the
 AR issue of the cycle, which depends on the kill decision, passes one select.
 
+The snapshot of the entry offered on ``i_mfe`` is written into the free slot at the tail in every
+cycle in which the LIQ is not full; the slot becomes an entry when the accept sets its valid bit.
+So the enables of the snapshot registers are registered state: neither the accept handshake nor
+the kill of the offered entry (a tag compare on ``i_kill_tag``) reaches them. The ordering row
+of the entry at the resolution pointer reads that entry's span, pages and kind through a one-hot
+select (``i_chk_sel``, a register of the front end) instead of the binary index, so no index bit
+drives the selection of every field.
+
 Pointers walk the LIQ in order: span, translation request, resolution, AR (loads only) and issue.
-A pointer left on a killed entry moves to the new tail (the AR walk tests that from the kill
-vector: it is at or past the oldest killed entry when its own entry is killed or it is at the
+A pointer left on a killed entry moves to the new tail (the AR walk and the resolution step test
+that from the kill vector: it is at or past the oldest killed entry when its own entry is killed or it is at the
 tail, since killed entries are a suffix). The head entry is freed when its back
 end is done and its AR walk has passed it (a load with no accessed page can finish before the
 walk reaches it).
@@ -264,7 +275,11 @@ indexed access) and, for strided accesses, ``stride = opb``; for indexed accesse
 register ``ix_reg = dec.vs2`` and the index EEW ``ix_eew = dec.eew_vs2``. The front end expects legal LSU entries of the built access types only
 (assertion).
 
-**Span (one instruction per cycle, t+1 at the earliest).** ``s = base + ofs_s``,
+**Span (one instruction per cycle, in t+1).** Every entry is spanned in the cycle after its accept
+(at most one accept per cycle), so the span step (``pip_lsu_span``) works on its own copy of the
+accepted snapshot, loaded in every cycle with room in the LIQ, and reads nothing from the LIQ; a
+kill does not gate it (the span of an entry killed in t+1 goes into its freed slot and is never
+used). ``s = base + ofs_s``,
 ``e = base + ofs_e`` (two 64-bit adders). Stored: ``vpn0 = s >> 12``, ``s_lo = s[11:0]``,
 ``e_rel = {s[12] != e[12], e[11:0]}`` (offset of the last byte from page 0), ``two_pages``
 (``e_rel[12]``), ``misal = base[e-1:0] != 0``, ``o = base mod DB``, and the load beat-stream
@@ -304,6 +319,20 @@ resolution from the check walk ("Check walk"). For span accesses it decides the 
 - page 0 faults: ``[vs, two_pages && page 1 ok ? ib : evl)``; page 0 ok and page 1 faults:
   ``[ib, evl)``, where ``ib = vs + ((4096 - s_lo) >> e)`` is the first element on page 1; cause
   13/15 for a page fault, 5/7 for an access fault (of the page holding the trap element).
+  ``ib`` is formed by ``pip_lsu_pgb`` in three registered steps (``(4096 - s_lo) >> e``; the
+  quotient of a segment access, see "Segment accesses"; the sums with vs) while the entry is
+  ready at the resolution pointer, so an access that touches two pages and has a page fault waits
+  there three cycles before its resolution step; every other access resolves in the cycle it is
+  ready.
+
+**Resolution datapath.** The entry at the resolution pointer is read through one-hot copies of its
+index, not through the binary pointer: one selects the fields of the decision (kind, vm, vstart,
+evl, EEW, nf, tag, span offsets, page status), a second one, held one position ahead so that
+synthesis keeps the two apart, selects the wide fields that are only registered (base, stride,
+first page). A kill in the resolution cycle never gates a wide register: the R1 register below
+and the check walk's parameters are loaded regardless, and only the valid and state flops (R1
+valid, the state, the pointer, the check walk's and index reader's start) take the kill. The
+pointer moves back to the new tail when the entry before it is killed.
 
 Unmasked (``vm = 1``): trap at ``k = flo``. Masked with a non-empty range: the trap element is
 the first active element ``k`` in the range, which needs the final v0: the resolution waits
@@ -311,7 +340,8 @@ until every older instruction has retired (``Cn`` equals the entry's tag, ``i_ib
 ``i_sb_empty`` are high, in two consecutive cycles; the condition then holds until the entry is
 resolved, because nothing younger can issue), then scans ``i_v0`` (range mask in one cycle,
 trailing-zero count in the next). No active element in the range: OK.
-``tval = base + (k << e)`` (one more cycle).
+``tval = base + (k << e)`` (one more cycle); the page boundary ``(vpn0 + 1) << 12`` of a segment
+trapping on page 1 is formed in the same cycle, from the first page held in the R1 register.
 
 **Fault-only-first (RISC-V "V" Vector Extension 1.0, section 7.7).** A ``vle<eew>ff.v`` whose
 trap element k (found as above, misaligned included) is element 0 resolves as ``RESOL_TRAP``
@@ -325,7 +355,8 @@ DECERR never trim (they are not precise, see "Errors").
 
 ``o_mres`` is registered; the resolution of an unmasked span access is shown 3 cycles after its
 last translation response (2 cycles after span for an instruction without translation) when no
-older resolution is pending; the resolution of an element access 3 cycles after the check walk
+older resolution is pending, 6 cycles after it for an access that touches two pages and has a
+page fault (the ``pip_lsu_pgb`` steps); the resolution of an element access 3 cycles after the check walk
 took its deciding element (the trap element, or the last element). A killed entry's resolution is
 not shown after the kill cycle. The resolution also writes the *resolved vl* into the LIQ
 (``k`` for a trap, ``evl`` otherwise), which the AR walk of element loads uses for device pages.
@@ -439,9 +470,14 @@ Check walk
 ----------
 
 ``pip_lsu_chk`` resolves an element access before commit: it walks the elements ``[vs, evl)``
-with its address generator and finds the first faulting element. It starts in the cycle after
-the resolution step reaches the entry (an empty entry resolves OK without a walk) and takes one
-element per cycle.
+with its address generator and finds the first faulting element. Its start is registered: the
+walk parameters (base, stride, vstart, evl, EEW, vm, store, privilege, kind, LIQ index) are
+loaded in every cycle in which the walk is idle and no start is pending, the start of the
+resolution step (cycle t) is registered, and the generator starts from these registers in t+1
+and holds its first address in t+2 (an empty entry resolves OK without a walk). It then takes one
+element per cycle. A kill of the entry in t drops the start; a kill in t+1 stops the generator
+and the index reader in t+2, before the generator has shown an element or raised a translation
+request (assertion).
 
 - Pass 1 ignores the mask. No faulting element: OK. The first faulting element ``k1`` of an
   unmasked access is the trap element: ``RESOL_TRAP``, ``elem = k1``, cause 4/6 if misaligned,
@@ -456,9 +492,10 @@ element per cycle.
   resolution step waits for it at the entry, then for an idle index reader) and reads its indices
   through the index reader (owner: check walk; stopped with the generator). A masked indexed
   access that meets a faulting element goes on with pass 2 at once, since v0 is already final.
-  Its resolution is therefore shown at the earliest ``VRF_RD_LAT + 10`` cycles after the
+  Its resolution is therefore shown at the earliest ``VRF_RD_LAT + 11`` cycles after the
   retirement condition first holds, for an access of one element (two cycles of the condition,
-  the index reader's timing above, three cycles from the deciding element), and one cycle later
+  the registered start, the index reader's timing above, three cycles from the deciding
+  element), and one cycle later
   per further element while indices are queued and the cache hits.
 
 So an element access is translated once element by element before commit (this walk), and again
@@ -860,7 +897,11 @@ an ok page; the beat stream never releases more slots than the load's beats or e
 credits never underflow; every FIFO with overflow/underflow checks. Index reader: started only
 while idle, by one owner; credits within ``IXQ_DEPTH``; reads in flight within ``VRF_RD_LAT``;
 request stable until granted; an index taken only while shown; every index EG arrives with a read
-in flight; a generator takes indices only in indexed mode.
+in flight; a generator takes indices only in indexed mode. Front end: the one-hot copies of the
+resolution index equal the pointer (the ordering row's select equals the checked index); the
+pointer's rewind from the kill vector equals the comparison with the new tail; the span step
+takes only an allocated entry that is not yet spanned; a check walk whose entry was killed in
+its start cycle is stopped before its generator shows an element or raises a translation request.
 
 Segment accesses
 ----------------
@@ -901,9 +942,10 @@ NF likewise) treat it unchanged, and the memory port runs at the unit-stride rat
   (base not a multiple of EEW): ``[vs, evl)``. ``floor(q / NF)`` is a shift for NF = 1, 2, 4, 8
   and a multiplication by a constant reciprocal for NF = 3, 5, 6, 7 (``nf_div``: ``q * 2731 >>
   13``, ``q * 3277 >> 14``, ``(q >> 1) * 2731 >> 13``, ``q * 2341 >> 14``, exact for q below
-  4104), no divider; ``ceil`` adds one when ``floor * NF != q``. Both are registered in one cycle
-  at the resolution pointer before the resolution step of a segment access that touches two
-  pages (one cycle more for such an instruction). The cause of a trap at the segment that
+  4104), no divider; ``ceil`` adds one when ``floor * NF != q``. ``pip_lsu_pgb`` forms q, the
+  quotient and the two sums in three registered steps at the resolution pointer before the
+  resolution step of an access that touches two pages and has a page fault (three cycles more
+  for such an instruction; with NF = 1 both are ``ib``). The cause of a trap at the segment that
   straddles the page boundary is page 0's when page 0 faults, else page 1's. ``tval = base + ((k
   * NF) << e)``, except for the straddling segment trapping on page 1, whose first faulting
   field starts the page: ``tval`` is the page boundary. The masked scan and fault-only-first

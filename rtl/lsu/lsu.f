@@ -3,6 +3,8 @@ rtl/lsu/pip_lsu_liq.sv
 rtl/lsu/pip_lsu_eag.sv
 rtl/lsu/pip_lsu_ixr.sv
 rtl/lsu/pip_lsu_chk.sv
+rtl/lsu/pip_lsu_pgb.sv
+rtl/lsu/pip_lsu_span.sv
 rtl/lsu/pip_lsu_fe.sv
 rtl/lsu/pip_lsu_xlate.sv
 rtl/lsu/pip_lsu_ar.sv

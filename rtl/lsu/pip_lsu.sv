@@ -216,6 +216,7 @@ module pip_lsu
   lsu_page_t                 pg_wr;
   logic                      chk_valid;
   liq_idx_t                  chk_idx;
+  logic      [LIQ_DEPTH-1:0] chk_sel;
   logic                      rvl_valid;
   liq_idx_t                  rvl_idx;
   pip_vl_t                   rvl;
@@ -247,6 +248,7 @@ module pip_lsu
       .i_pg          (pg_wr),
       .i_chk_valid   (chk_valid),
       .i_chk_idx     (chk_idx),
+      .i_chk_sel     (chk_sel),
       .i_rvl_valid   (rvl_valid),
       .i_rvl_idx     (rvl_idx),
       .i_rvl         (rvl),
@@ -325,6 +327,7 @@ module pip_lsu
       .o_span       (span_wr),
       .o_chk_valid  (chk_valid),
       .o_chk_idx    (chk_idx),
+      .o_chk_sel    (chk_sel),
       .o_rvl_valid  (rvl_valid),
       .o_rvl_idx    (rvl_idx),
       .o_rvl        (rvl),

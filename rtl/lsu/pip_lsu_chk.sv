@@ -7,11 +7,14 @@
 // - a masked access stops at that element and waits for i_v0_final (every older instruction has
 //   retired, so i_v0 is final); pass 2 continues from it with the mask: the first active
 //   faulting element traps; inactive elements never fault.
+// Start: the walk parameters are registered in every idle cycle and i_start is registered, so
+// the generator starts in the cycle after i_start from registers. A kill of the entry in the
+// i_start cycle drops the start; a kill in the next cycle stops the generator one cycle later.
 // The walk ends at the trap element (generator stopped) or after the last element (OK). The
 // result (o_done, one-cycle pulse, with o_trap, o_k, o_cause, o_tval) is registered: shown in the
 // cycle after the deciding element was taken. A kill of the entry aborts the walk.
-// Indexed access: the generator takes its indices from the index reader (i_ix_*, o_ix_take);
-// the start with the reader's is decided by the resolution step; o_ix_stop stops the reader.
+// Indexed access: the generator takes its indices from the index reader (i_ix_*, o_ix_take),
+// which the resolution step starts in the same cycle as the generator; o_ix_stop stops it.
 module pip_lsu_chk
   import pip_cfg_pkg::*;
   import pip_pkg::*;
@@ -59,41 +62,76 @@ module pip_lsu_chk
     C_WAITV0  // masked: a faulting element was met, waiting for the final v0
   } state_e;
 
-  state_e    st_r;
-  logic      pass2_r;
-  logic      vm_r;
-  logic      store_r;
-  liq_idx_t  idx_r;
-  logic      killed;
+  state_e               st_r;
+  logic                 pass2_r;
+  logic                 start_r;  // start registered: the generator starts in this cycle
+  logic                 abort_r;  // the entry was killed in the start_r cycle
+  // Walk parameters, loaded in every idle cycle without a start pending
+  logic                 p_ix_r;
+  logic                 p_vm_r;
+  logic                 p_store_r;
+  liq_idx_t             p_idx_r;
+  logic      [XLEN-1:0] p_base_r;
+  logic      [XLEN-1:0] p_stride_r;
+  pip_vl_t              p_first_r;
+  pip_vl_t              p_end_r;
+  logic      [     1:0] p_eew_r;
+  logic      [     1:0] p_priv_r;
+  logic                 killed;
 
-  logic      e_valid;
+  logic                 e_valid;
   /* verilator lint_off UNUSEDSIGNAL */  // struct view: the physical address is not used here
-  lsu_elem_t e;
+  lsu_elem_t            e;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic      e_take;
-  logic      e_stop;
-  logic      eag_busy;
-  logic      fault;
-  logic      active;
-  logic      trap;
-  logic      pass;
-  logic      pause;
+  logic                 e_take;
+  logic                 e_stop;
+  logic                 eag_busy;
+  logic                 fault;
+  logic                 active;
+  logic                 trap;
+  logic                 pass;
+  logic                 pause;
 
-  assign killed = (st_r != C_IDLE) && i_kill_vec[idx_r];
+  assign killed = (st_r != C_IDLE) && i_kill_vec[p_idx_r];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      start_r <= 1'b0;
+      abort_r <= 1'b0;
+    end else begin
+      start_r <= i_start && !i_kill_vec[i_idx];
+      abort_r <= start_r && i_kill_vec[p_idx_r];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if ((st_r == C_IDLE) && !start_r) begin
+      p_ix_r     <= i_snap.ix;
+      p_vm_r     <= i_snap.vm;
+      p_store_r  <= i_snap.store;
+      p_idx_r    <= i_idx;
+      p_base_r   <= i_snap.base;
+      p_stride_r <= i_snap.stride;
+      p_first_r  <= i_snap.vstart;
+      p_end_r    <= i_snap.evl;
+      p_eew_r    <= i_snap.eew;
+      p_priv_r   <= i_snap.priv;
+    end
+  end
 
   pip_lsu_eag u_eag (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
-      .i_start     (i_start),
-      .i_ix        (i_snap.ix),
-      .i_base      (i_snap.base),
-      .i_stride    (i_snap.stride),
-      .i_first     (i_snap.vstart),
-      .i_end       (i_snap.evl),
-      .i_eew       (i_snap.eew),
-      .i_store     (i_snap.store),
-      .i_priv      (i_snap.priv),
-      .i_idx       (i_idx),
+      .i_start     (start_r),
+      .i_ix        (p_ix_r),
+      .i_base      (p_base_r),
+      .i_stride    (p_stride_r),
+      .i_first     (p_first_r),
+      .i_end       (p_end_r),
+      .i_eew       (p_eew_r),
+      .i_store     (p_store_r),
+      .i_priv      (p_priv_r),
+      .i_idx       (p_idx_r),
       .i_stop      (e_stop),
       .i_kill_vec  (i_kill_vec),
       .o_busy      (eag_busy),
@@ -115,22 +153,24 @@ module pip_lsu_chk
 
   // Decision on the element at the generator output
   assign fault = e.misal || !e.pg.ok;
-  assign active = vm_r || i_v0[ELEM_W'(e.i)];
-  assign trap = (st_r == C_RUN) && e_valid && fault && (vm_r || (pass2_r && active));
-  assign pause = (st_r == C_RUN) && e_valid && fault && !vm_r && !pass2_r;
+  assign active = p_vm_r || i_v0[ELEM_W'(e.i)];
+  assign trap = (st_r == C_RUN) && e_valid && fault && (p_vm_r || (pass2_r && active));
+  assign pause = (st_r == C_RUN) && e_valid && fault && !p_vm_r && !pass2_r;
   assign pass = (st_r == C_RUN) && e_valid && !trap && !pause;
   assign e_take = trap || pass;
-  assign e_stop = trap;
-  assign o_ix_stop = trap;
+  // A start whose entry was killed in the start cycle is stopped before the generator's first
+  // element or translation request (its first element reaches E1 two cycles after the start).
+  assign e_stop = trap || abort_r;
+  assign o_ix_stop = trap || abort_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       st_r <= C_IDLE;
-    end else if (killed) begin
+    end else if (killed || abort_r) begin
       st_r <= C_IDLE;
     end else begin
       case (st_r)
-        C_IDLE:  if (i_start) st_r <= C_RUN;
+        C_IDLE:  if (start_r) st_r <= C_RUN;
         C_RUN: begin
           if (trap || (pass && e.last)) st_r <= C_IDLE;
           else if (pause) st_r <= C_WAITV0;
@@ -141,10 +181,7 @@ module pip_lsu_chk
   end
 
   always_ff @(posedge i_clk) begin
-    if ((st_r == C_IDLE) && i_start) begin
-      vm_r    <= i_snap.vm;
-      store_r <= i_snap.store;
-      idx_r   <= i_idx;
+    if ((st_r == C_IDLE) && start_r) begin
       pass2_r <= 1'b0;
     end else if ((st_r == C_WAITV0) && i_v0_final) begin
       pass2_r <= 1'b1;
@@ -162,7 +199,7 @@ module pip_lsu_chk
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) done_r <= 1'b0;
-    else done_r <= !killed && (trap || (pass && e.last));
+    else done_r <= !killed && !abort_r && (trap || (pass && e.last));
   end
 
   always_ff @(posedge i_clk) begin
@@ -170,9 +207,9 @@ module pip_lsu_chk
       trap_r <= trap;
       k_r    <= e.i;
       tval_r <= e.va;
-      if (e.misal) cause_r <= store_r ? CAUSE_STORE_MISALIGNED : CAUSE_LOAD_MISALIGNED;
-      else if (e.pg.pf) cause_r <= store_r ? CAUSE_STORE_PAGE_FAULT : CAUSE_LOAD_PAGE_FAULT;
-      else cause_r <= store_r ? CAUSE_STORE_ACCESS : CAUSE_LOAD_ACCESS;
+      if (e.misal) cause_r <= p_store_r ? CAUSE_STORE_MISALIGNED : CAUSE_LOAD_MISALIGNED;
+      else if (e.pg.pf) cause_r <= p_store_r ? CAUSE_STORE_PAGE_FAULT : CAUSE_LOAD_PAGE_FAULT;
+      else cause_r <= p_store_r ? CAUSE_STORE_ACCESS : CAUSE_LOAD_ACCESS;
     end
   end
 
@@ -181,15 +218,14 @@ module pip_lsu_chk
   assign o_k     = k_r;
   assign o_cause = cause_r;
   assign o_tval  = tval_r;
-  assign o_busy  = (st_r != C_IDLE) || eag_busy;
+  assign o_busy  = (st_r != C_IDLE) || start_r || eag_busy;
 
   // ---------------------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------------------
 `ifndef SYNTHESIS
   a_start_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> (st_r == C_IDLE) &&
-                                                                     !eag_busy)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> !o_busy)
   else $error("pip_lsu_chk: check walk started while busy");
 
   a_start_elem :
@@ -198,11 +234,17 @@ module pip_lsu_chk
 
   a_elem_in_walk :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (e_valid && (st_r != C_IDLE)) |-> (e.i < i_snap.evl) && (e.i >= i_snap.vstart))
+    (e_valid && (st_r != C_IDLE)) |-> (e.i < p_end_r) && (e.i >= p_first_r))
   else $error("pip_lsu_chk: element outside [vstart, evl)");
 
+  a_abort_early :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) abort_r |-> !e_valid && !o_xreq_valid)
+  else $error("pip_lsu_chk: a killed start reached the generator's output or the port");
+
   a_state_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown({st_r, done_r, i_start}))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
+      {st_r, done_r, start_r, abort_r, i_start}
+  ))
   else $error("pip_lsu_chk: control state unknown");
 `endif
 

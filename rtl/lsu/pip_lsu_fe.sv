@@ -1,18 +1,19 @@
 // pip_lsu_fe: LSU front end before commit. Accept, span and resolution of memory instructions.
 // Accept: i_mfe_valid/o_mfe_ready (o_mfe_ready = LIQ not full, registered); an entry killed in
 //   its own cycle is dropped. The LIQ entry is written at the end of the accept cycle.
-// Span (one instruction per cycle, from the cycle after accept): start and last byte of the
-//   span (two 64-bit adds), pages, misalignment, load beat-stream parameters.
+// Span (pip_lsu_span, in the cycle after accept): start and last byte of the span, pages,
+//   misalignment, load beat-stream parameters, from a copy of the accepted snapshot.
 // Resolution (in order, one per cycle): when the entry is translated, its ordering row is
-//   written (o_chk) and its fault range computed. Unmasked: trap at the range's first element.
-//   Masked with a fault range: waits until every older instruction has retired (next commit
-//   tag = its tag, i_ib_wait, i_sb_empty), then scans i_v0 (range mask, then trailing-zero
-//   count: two cycles) for the first active element. A fault-only-first load whose trap
-//   element k is not element 0 resolves RESOL_TRIM (vl trimmed to k) instead. An element
-//   (strided, indexed) access is resolved by its check walk (pip_lsu_chk, instantiated here).
-//   An indexed access starts it only once every older instruction has retired (the condition
-//   of the mask scan) and the index reader is idle (i_ix.ready): its indices are then final.
-// o_mres is registered: shown two cycles after the resolution step (R1 register, tval add).
+//   written (o_chk) and its fault range computed (an access over two pages with a page fault
+//   first waits three cycles for its page-boundary element, pip_lsu_pgb). Unmasked: trap at the
+//   range's first element. Masked with a fault range: waits until every older instruction has
+//   retired (next commit tag = its tag, i_ib_wait, i_sb_empty), then scans i_v0 (range mask,
+//   trailing-zero count: two cycles). A fault-only-first load whose trap element k is not 0
+//   resolves RESOL_TRIM (vl trimmed to k). An element (strided, indexed) access is resolved by
+//   its check walk (pip_lsu_chk, start registered); an indexed one starts it only once every
+//   older instruction has retired and the index reader is idle (i_ix.ready).
+// The entry is read through one-hot copies of the pointer's index; a kill clears only valid and
+//   state flops. o_mres is registered: two cycles after the resolution step (R1, tval add).
 // A killed entry's resolution is never shown after its kill cycle.
 module pip_lsu_fe
   import pip_cfg_pkg::*;
@@ -46,6 +47,7 @@ module pip_lsu_fe
     output lsu_span_t                  o_span,
     output logic                       o_chk_valid,
     output liq_idx_t                   o_chk_idx,
+    output logic       [LIQ_DEPTH-1:0] o_chk_sel,
     output logic                       o_rvl_valid,
     output liq_idx_t                   o_rvl_idx,
     output pip_vl_t                    o_rvl,
@@ -138,151 +140,125 @@ module pip_lsu_fe
   end
 
   // ---------------------------------------------------------------------------------------
-  // Span step
+  // Span step: the entry accepted in the previous cycle (pip_lsu_span)
   // ---------------------------------------------------------------------------------------
-  liq_ptr_t             sp_ptr_r;
-  liq_idx_t             sp_idx;
-  /* verilator lint_off UNUSEDSIGNAL */  // struct view: only some fields are used here
-  lsu_snap_t            sp_snap;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic      [XLEN-1:0] sp_s;
-  logic      [XLEN-1:0] sp_e;
-  logic      [ LG_DB:0] sp_lead_sum;
-  logic      [EG_W-1:0] sp_j0;
-  logic      [EG_W-1:0] sp_j1;
-
-  assign sp_idx = sp_ptr_r[LIQ_W-1:0];
-  assign sp_snap = i_snap[sp_idx];
-  assign o_span_valid = (sp_ptr_r != i_tail) && i_valid[sp_idx] && !i_spanned[sp_idx] &&
-                        !i_kill_vec[sp_idx];
-  assign o_span_idx = sp_idx;
-
-  assign sp_s = sp_snap.base + XLEN'(sp_snap.ofs_s);
-  assign sp_e = sp_snap.base + XLEN'(sp_snap.ofs_e);
-  assign sp_lead_sum = (LG_DB + 1)'(sp_snap.base[LG_DB-1:0]) +
-                       (LG_DB + 1)'(sp_snap.ofs_s[LG_DB-1:0]);
-  assign sp_j0 = EG_W'(sp_snap.ofs_s >> LG_DB);
-  assign sp_j1 = EG_W'(sp_snap.ofs_e >> LG_DB);
-
-  always_comb begin
-    o_span.two_pages = !sp_snap.elem && (sp_s[PAGE_OFS_W] ^ sp_e[PAGE_OFS_W]);
-    o_span.vpn0      = sp_s[XLEN-1:PAGE_OFS_W];
-    o_span.s_lo      = sp_s[PAGE_OFS_W-1:0];
-    o_span.e_rel     = {o_span.two_pages, sp_e[PAGE_OFS_W-1:0]};
-    o_span.lead      = sp_lead_sum[LG_DB];
-    o_span.n_eg      = sp_snap.empty ? '0 : EG_W'(sp_j1 - sp_j0 + 1'b1);
-    case (sp_snap.eew)
-      2'd0:    o_span.misal = 1'b0;
-      2'd1:    o_span.misal = sp_snap.base[0];
-      2'd2:    o_span.misal = |sp_snap.base[1:0];
-      default: o_span.misal = |sp_snap.base[2:0];
-    endcase
-    // An element access checks every element's own address (check walk).
-    if (sp_snap.elem) o_span.misal = 1'b0;
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      sp_ptr_r <= '0;
-    end else if (i_kill && (liq_dist(sp_ptr_r, i_head) > liq_dist(i_new_tail, i_head))) begin
-      sp_ptr_r <= i_new_tail;
-    end else if (o_span_valid) begin
-      sp_ptr_r <= sp_ptr_r + 1'b1;
-    end
-  end
+  pip_lsu_span u_span (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_alloc_valid(o_alloc_valid),
+      .i_load       (o_mfe_ready),
+      .i_alloc_idx  (i_tail[LIQ_W-1:0]),
+      .i_alloc_snap (o_alloc_snap),
+      .o_span_valid (o_span_valid),
+      .o_span_idx   (o_span_idx),
+      .o_span       (o_span)
+  );
 
   // ---------------------------------------------------------------------------------------
   // Resolution step
   // ---------------------------------------------------------------------------------------
-  rs_state_e            rs_r;
-  liq_ptr_t             rs_ptr_r;
-  liq_idx_t             rs_idx;
-  /* verilator lint_off UNUSEDSIGNAL */  // struct view: only some fields are used here
-  lsu_snap_t            rs_snap;
+  // The entry at the resolution pointer is read through two one-hot copies of its index: rs_oh_r
+  // selects the fields of the decision, rs_ohw_r the wide fields that are only registered (base,
+  // stride, first page). rs_ohw_r is held one position ahead (bit i + 1 selects entry i), so
+  // synthesis keeps the two copies apart and neither drives more than one group of fields.
+  // A kill never gates a wide register: it clears the valid and state flops only.
+  rs_state_e                 rs_r;
+  liq_ptr_t                  rs_ptr_r;
+  logic      [LIQ_DEPTH-1:0] rs_oh_r;
+  logic      [LIQ_DEPTH-1:0] rs_ohw_r;
+  liq_idx_t                  rs_idx;
+  /* verilator lint_off UNUSEDSIGNAL */  // struct views: only some fields are used here
+  lsu_snap_t                 rs_snap;
+  lsu_span_t                 rs_span;
+  lsu_page_t                 rs_pg0;
+  lsu_page_t                 rs_pg1;
   /* verilator lint_on UNUSEDSIGNAL */
-  /* verilator lint_off UNUSEDSIGNAL */  // struct view: only some fields are used here
-  lsu_span_t            rs_span;
-  /* verilator lint_on UNUSEDSIGNAL */
-  /* verilator lint_off UNUSEDSIGNAL */  // struct view: only some fields are used here
-  lsu_page_t            rs_pg0;
-  /* verilator lint_on UNUSEDSIGNAL */
-  /* verilator lint_off UNUSEDSIGNAL */  // struct view: only some fields are used here
-  lsu_page_t            rs_pg1;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic                 rs_ready;
-  logic      [IB_W-1:0] rs_ib;
-  logic                 rs_has;
-  logic      [IB_W-1:0] rs_flo;
-  logic      [IB_W-1:0] rs_fhi;
-  logic                 rs_simple;
-  logic                 rs_elem;
-  logic                 rs_ix;
-  logic                 ix_go;
-  logic                 rs_fire;
-  logic                 chk_busy;
-  logic                 chk_done;
-  logic                 chk_trap;
-  pip_vl_t              chk_k;
-  logic      [     4:0] chk_cause;
-  logic      [XLEN-1:0] chk_tval;
+  logic      [     XLEN-1:0] rs_base;
+  logic      [     XLEN-1:0] rs_stride;
+  logic      [    VPN_W-1:0] rs_vpn0;
+  logic                      rs_ready;
+  logic                      rs_killed;
+  logic                      rs_back;
+  logic                      rs_has;
+  logic      [     IB_W-1:0] rs_flo;
+  logic      [     IB_W-1:0] rs_fhi;
+  logic                      rs_simple;
+  logic                      rs_elem;
+  logic                      rs_ix;
+  logic                      rs_seg;
+  logic                      ix_go;
+  logic                      rs_fire;
+  logic                      r1_load;  // the entry resolves (R1 register below)
+  logic                      chk_busy;
+  logic                      chk_done;
+  logic                      chk_trap;
+  pip_vl_t                   chk_k;
+  logic      [          4:0] chk_cause;
+  logic      [     XLEN-1:0] chk_tval;
 
   assign rs_idx = rs_ptr_r[LIQ_W-1:0];
-  assign rs_snap = i_snap[rs_idx];
-  assign rs_span = i_span[rs_idx];
-  assign rs_pg0 = i_page[rs_idx][0];
-  assign rs_pg1 = i_page[rs_idx][1];
-  assign rs_ready = (rs_ptr_r != i_tail) && i_valid[rs_idx] && i_xlated[rs_idx] &&
-                    !i_kill_vec[rs_idx];
 
-  // First element on page 1: vstart + (bytes left in page 0 >> eew). A segment access
-  // (nf != 0) counts segments: the first segment with a field on page 1 is vstart +
-  // floor(q / NF) (sib_fl_r), the first one with no field on page 0 is vstart + ceil(q / NF)
-  // (sib_ce_r), with q the fields left in page 0. Both take one registered step (the constant
-  // reciprocal multiplication of nf_div), done only for a segment access that touches two
-  // pages, in the cycle before its resolution step (sib_r).
-  logic                rs_seg;
-  logic                r1_load;  // the resolution step takes the entry (R1 register below)
-  logic                sib_r;
-  logic                sib_need;
-  logic [PAGE_OFS_W:0] sib_q;
-  // The quotient is below VLEN when the span touches two pages (the span holds at most VLEN
-  // bytes), so its top bit is not used at every configuration.
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [PAGE_OFS_W:0] sib_fl;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic [    IB_W-1:0] sib_fl_r;
-  logic [    IB_W-1:0] sib_ce_r;
-  logic [    IB_W-1:0] rs_ib_fl;
-  logic [    IB_W-1:0] rs_ib_ce;
+  always_comb begin
+    rs_snap   = '0;
+    rs_span   = '0;
+    rs_pg0    = '0;
+    rs_pg1    = '0;
+    rs_base   = '0;
+    rs_stride = '0;
+    rs_vpn0   = '0;
+    for (int unsigned i = 0; i < LIQ_DEPTH; i++) begin
+      rs_snap = rs_snap | ({$bits(lsu_snap_t) {rs_oh_r[i]}} & i_snap[i]);
+      rs_span = rs_span | ({$bits(lsu_span_t) {rs_oh_r[i]}} & i_span[i]);
+      rs_pg0 = rs_pg0 | ({$bits(lsu_page_t) {rs_oh_r[i]}} & i_page[i][0]);
+      rs_pg1 = rs_pg1 | ({$bits(lsu_page_t) {rs_oh_r[i]}} & i_page[i][1]);
+      rs_base = rs_base | ({XLEN{rs_ohw_r[(i+1)%LIQ_DEPTH]}} & i_snap[i].base);
+      rs_stride = rs_stride | ({XLEN{rs_ohw_r[(i+1)%LIQ_DEPTH]}} & i_snap[i].stride);
+      rs_vpn0 = rs_vpn0 | ({VPN_W{rs_ohw_r[(i+1)%LIQ_DEPTH]}} & i_span[i].vpn0);
+    end
+    rs_snap.base   = rs_base;
+    rs_snap.stride = rs_stride;
+    rs_span.vpn0   = rs_vpn0;
+  end
 
-  assign rs_ib = IB_W'(rs_snap.vstart) +
-                 IB_W'(((IB_W)'(1 << PAGE_OFS_W) - IB_W'(rs_span.s_lo)) >> rs_snap.eew);
-  assign rs_seg = (rs_snap.nf != 3'd0);
-  assign sib_need = rs_seg && rs_span.two_pages && !rs_snap.empty && !rs_snap.elem;
-  assign sib_q = (PAGE_OFS_W + 1)'(((PAGE_OFS_W + 1)'(1 << PAGE_OFS_W) -
-                                    (PAGE_OFS_W + 1)'(rs_span.s_lo)) >> rs_snap.eew);
-  assign sib_fl = nf_div(sib_q, rs_snap.nf);
-  assign rs_ib_fl = rs_seg ? sib_fl_r : rs_ib;
-  assign rs_ib_ce = rs_seg ? sib_ce_r : rs_ib;
+  assign rs_ready  = (rs_ptr_r != i_tail) && i_valid[rs_idx] && i_xlated[rs_idx];
+  assign rs_killed = i_kill_vec[rs_idx];
+  // Killed entries are a suffix: the pointer moves back to the new tail when the entry before
+  // it is killed (an entry at the pointer that is killed leaves the pointer at the new tail).
+  assign rs_back   = (rs_ptr_r != i_head) && i_kill_vec[liq_idx_t'(rs_idx-1'b1)];
+  assign rs_seg    = (rs_snap.nf != 3'd0);
+
+  // First element (segment) on page 1 of a span access that touches two pages and has a page
+  // fault range: registered by pip_lsu_pgb in three steps while the entry waits at the
+  // pointer (rs_age: cycles it has been ready there).
+  logic            pgb_need;
+  logic [     1:0] rs_age_r;
+  logic [IB_W-1:0] rs_ib_fl;
+  logic [IB_W-1:0] rs_ib_ce;
+
+  assign pgb_need = rs_span.two_pages && !(rs_pg0.ok && rs_pg1.ok) && !rs_span.misal &&
+                    !rs_snap.empty && !rs_snap.elem;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      sib_r <= 1'b0;
-    end else begin
-      // Valid for the entry at the resolution pointer; cleared whenever the pointer moves.
-      sib_r <= sib_r ? !(r1_load || i_kill) : (rs_ready && sib_need && (rs_r == RS_IDLE) &&
-                                               !i_kill);
+      rs_age_r <= '0;
+    end else if (!rs_ready || r1_load || rs_back || rs_killed) begin
+      rs_age_r <= '0;
+    end else if (rs_age_r != 2'd3) begin
+      rs_age_r <= rs_age_r + 1'b1;
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (!sib_r) begin
-      sib_fl_r <= IB_W'(rs_snap.vstart) + IB_W'(sib_fl);
-      sib_ce_r <= IB_W'(rs_snap.vstart) + IB_W'(sib_fl) + IB_W'(nf_mul(
-          IMG_W'(sib_fl), rs_snap.nf
-      ) != IMG_W'(sib_q));
-    end
-  end
+  pip_lsu_pgb u_pgb (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_en    (rs_ready),
+      .i_s_lo  (rs_span.s_lo),
+      .i_eew   (rs_snap.eew),
+      .i_nf    (rs_snap.nf),
+      .i_vstart(rs_snap.vstart),
+      .o_fl    (rs_ib_fl),
+      .o_ce    (rs_ib_ce)
+  );
 
   always_comb begin
     rs_has = 1'b0;
@@ -306,9 +282,10 @@ module pip_lsu_fe
   assign rs_simple = !rs_elem && (rs_snap.vm || !rs_has);
   // An indexed access reads its index register only after every older instruction retired.
   assign rs_fire = (rs_r == RS_IDLE) && rs_ready && !(rs_elem && chk_busy) && (!rs_ix || ix_go) &&
-                   (!sib_need || sib_r);
+                   (!pgb_need || (rs_age_r == 2'd3));
   assign o_chk_valid = rs_fire;
   assign o_chk_idx = rs_idx;
+  assign o_chk_sel = rs_oh_r;
 
   // Masked scan state
   logic [IB_W-1:0] mk_flo_r;
@@ -317,26 +294,23 @@ module pip_lsu_fe
   logic [ K_W-1:0] mk_cnt;
   logic            mk_zero;
   logic            mk_go;
-  logic            rs_killed;
 
   // Every older instruction has retired when all older ones are committed, the oldest IB entry
   // waits (it is this one) and the scoreboard is empty; the condition must hold in two
   // consecutive cycles, which covers the cycle in which an older entry moves from the IB to
-  // the scoreboard.
+  // the scoreboard. A kill of the entry in the second cycle takes the state machine to idle.
   logic            mk_cond;
   logic            mk_cond_r;
 
-  assign rs_killed = i_kill_vec[rs_idx];
-  assign mk_cond   = ((rs_r == RS_WAIT) || (rs_r == RS_ELEM) ||
-                      ((rs_r == RS_IDLE) && rs_ready && rs_ix)) && (i_cn == rs_snap.tag) &&
-                     i_ib_wait && i_sb_empty &&
-                     !rs_killed;
+  assign mk_cond = ((rs_r == RS_WAIT) || (rs_r == RS_ELEM) ||
+                    ((rs_r == RS_IDLE) && rs_ready && rs_ix)) && (i_cn == rs_snap.tag) &&
+                   i_ib_wait && i_sb_empty;
   assign mk_go = mk_cond && mk_cond_r;
   assign ix_go = mk_go && i_ix.ready;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) mk_cond_r <= 1'b0;
-    else mk_cond_r <= mk_cond;
+    else mk_cond_r <= mk_cond && !rs_killed;
   end
 
   pip_lzc #(
@@ -348,37 +322,42 @@ module pip_lsu_fe
       .o_zero (mk_zero)
   );
 
+  // The range mask is loaded in every waiting cycle after one with the condition, so in the
+  // cycle of mk_go as well (registered enable); v0 is final from then on.
   always_ff @(posedge i_clk) begin
     if ((rs_r == RS_IDLE) && rs_fire && !rs_simple && !rs_elem) begin
       mk_flo_r <= rs_flo;
       mk_fhi_r <= rs_fhi;
     end
-    if (mk_go) begin
+    if ((rs_r == RS_WAIT) && mk_cond_r) begin
       for (int unsigned i = 0; i < VLEN; i++) begin
         mk_vec_r[i] <= i_v0[i] && (IB_W'(i) >= mk_flo_r) && (IB_W'(i) < mk_fhi_r);
       end
     end
   end
 
-  // R1 register: resolution of one instruction, before the tval add
-  logic                r1_valid_r;
-  liq_idx_t            r1_idx_r;
-  pip_tag_t            r1_tag_r;
-  logic                r1_trap_r;
-  logic                r1_trim_r;
-  logic     [     4:0] r1_cause_r;
+  // R1 register: resolution of one instruction, before the tval add. Its fields are loaded in
+  // every cycle with an entry at the pointer (a registered enable) and used in the cycle after
+  // r1_load only.
+  logic                 r1_valid_r;
+  liq_idx_t             r1_idx_r;
+  pip_tag_t             r1_tag_r;
+  logic                 r1_trap_r;
+  logic                 r1_trim_r;
+  logic     [      4:0] r1_cause_r;
   /* verilator lint_off UNUSEDSIGNAL */  // trap element below VLEN: the top bit is not used
-  logic     [IB_W-1:0] r1_k_r;
+  logic     [ IB_W-1:0] r1_k_r;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic     [XLEN-1:0] r1_base_r;  // the base; the trap element's address for element accesses
-  logic                r1_direct_r;
-  logic     [     1:0] r1_eew_r;
-  logic     [     2:0] r1_nf_r;
-  logic                r1_bnd_r;  // tval is the page boundary (segment across it, page 1)
-  logic                r1_bnd;
-  logic                r1_trap;
-  logic     [IB_W-1:0] r1_k;
-  logic     [     4:0] r1_cause;
+  logic     [ XLEN-1:0] r1_base_r;  // the base; the trap element's address for element accesses
+  logic     [VPN_W-1:0] r1_vpn0_r;  // first page of the span
+  logic                 r1_direct_r;
+  logic     [      1:0] r1_eew_r;
+  logic     [      2:0] r1_nf_r;
+  logic                 r1_bnd_r;  // tval is the page boundary (segment across it, page 1)
+  logic                 r1_bnd;
+  logic                 r1_trap;
+  logic     [ IB_W-1:0] r1_k;
+  logic     [      4:0] r1_cause;
 
   function automatic logic [4:0] fault_cause(logic st, fault_kind_e kind);
     case (kind)
@@ -403,11 +382,11 @@ module pip_lsu_fe
       r1_trap = rs_has;
       r1_k    = rs_flo;
     end else if (rs_r == RS_SCAN2) begin
-      r1_load = !rs_killed;
+      r1_load = 1'b1;
       r1_trap = !mk_zero;
       r1_k    = IB_W'(mk_cnt);
     end else if (rs_r == RS_ELEM) begin
-      r1_load = chk_done && !rs_killed;
+      r1_load = chk_done;
       r1_trap = chk_trap;
       r1_k    = IB_W'(chk_k);
     end
@@ -426,10 +405,13 @@ module pip_lsu_fe
     if (!i_rst_n) begin
       rs_r     <= RS_IDLE;
       rs_ptr_r <= '0;
+      rs_oh_r  <= LIQ_DEPTH'(1);
+      rs_ohw_r <= LIQ_DEPTH'(2);
     end else begin
       case (rs_r)
         RS_IDLE: begin
-          if (rs_fire && rs_elem) rs_r <= RS_ELEM;
+          if (rs_killed) rs_r <= RS_IDLE;
+          else if (rs_fire && rs_elem) rs_r <= RS_ELEM;
           else if (rs_fire && !rs_simple) rs_r <= RS_WAIT;
         end
         RS_WAIT: begin
@@ -440,10 +422,14 @@ module pip_lsu_fe
         RS_ELEM:  if (rs_killed || chk_done) rs_r <= RS_IDLE;
         default:  rs_r <= RS_IDLE;
       endcase
-      if (i_kill && (liq_dist(rs_ptr_r, i_head) > liq_dist(i_new_tail, i_head))) begin
+      if (rs_back) begin
         rs_ptr_r <= i_new_tail;
-      end else if (r1_load) begin
+        rs_oh_r  <= LIQ_DEPTH'(1) << i_new_tail[LIQ_W-1:0];
+        rs_ohw_r <= LIQ_DEPTH'(1) << liq_idx_t'(i_new_tail[LIQ_W-1:0] + 1'b1);
+      end else if (r1_load && !rs_killed) begin
         rs_ptr_r <= rs_ptr_r + 1'b1;
+        rs_oh_r  <= {rs_oh_r[LIQ_DEPTH-2:0], rs_oh_r[LIQ_DEPTH-1]};
+        rs_ohw_r <= {rs_ohw_r[LIQ_DEPTH-2:0], rs_ohw_r[LIQ_DEPTH-1]};
       end
     end
   end
@@ -452,12 +438,12 @@ module pip_lsu_fe
     if (!i_rst_n) begin
       r1_valid_r <= 1'b0;
     end else begin
-      r1_valid_r <= r1_load;
+      r1_valid_r <= r1_load && !rs_killed;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (r1_load) begin
+    if (rs_ptr_r != i_tail) begin
       r1_idx_r    <= rs_idx;
       r1_tag_r    <= rs_snap.tag;
       r1_trap_r   <= r1_trap;
@@ -465,12 +451,12 @@ module pip_lsu_fe
       r1_trim_r   <= r1_trap && rs_snap.fof && (r1_k != '0);
       r1_cause_r  <= r1_cause;
       r1_k_r      <= r1_k;
-      r1_base_r   <= (rs_r == RS_ELEM) ? chk_tval : rs_snap.base;
+      r1_base_r   <= (rs_r == RS_ELEM) ? chk_tval : rs_base;
+      r1_vpn0_r   <= rs_vpn0;
       r1_direct_r <= rs_r == RS_ELEM;
       r1_eew_r    <= rs_snap.eew;
       r1_nf_r     <= rs_snap.nf;
       r1_bnd_r    <= r1_bnd;
-      if (r1_bnd) r1_base_r <= {rs_span.vpn0, PAGE_OFS_W'(0)} + XLEN'(1 << PAGE_OFS_W);
     end
   end
 
@@ -480,7 +466,7 @@ module pip_lsu_fe
   assign o_rvl       = r1_trap ? pip_vl_t'(r1_k) : rs_snap.evl;
 
   // ---------------------------------------------------------------------------------------
-  // Check walk of element accesses
+  // Check walk of element accesses (start registered there) and its index walk
   // ---------------------------------------------------------------------------------------
   pip_lsu_chk u_chk (
       .i_clk       (i_clk),
@@ -511,15 +497,30 @@ module pip_lsu_fe
       .i_xrsp      (i_xrsp)
   );
 
-  // Index walk of the check walk: [vstart, evl) of the index group
-  assign o_ix.start = rs_fire && rs_ix;
-  assign o_ix.walk.idx    = rs_idx;
-  assign o_ix.walk.ix_reg = rs_snap.ix_reg;
-  assign o_ix.walk.ix_eew = rs_snap.ix_eew;
-  assign o_ix.walk.first  = rs_snap.vstart;
-  assign o_ix.walk.fin    = rs_snap.evl;
+  // Index walk [vstart, evl) of the index group: started in the cycle after the resolution step,
+  // with the check walk, from registers loaded while the resolution step is idle.
+  logic     ix_start_r;
+  lsu_ixw_t ix_walk_r;
 
-  // Resolution output register (tval = base + (k << eew))
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) ix_start_r <= 1'b0;
+    else ix_start_r <= rs_fire && rs_ix && !rs_killed;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (rs_r == RS_IDLE) begin
+      ix_walk_r.idx    <= rs_idx;
+      ix_walk_r.ix_reg <= rs_snap.ix_reg;
+      ix_walk_r.ix_eew <= rs_snap.ix_eew;
+      ix_walk_r.first  <= rs_snap.vstart;
+      ix_walk_r.fin    <= rs_snap.evl;
+    end
+  end
+
+  assign o_ix.start = ix_start_r;
+  assign o_ix.walk  = ix_walk_r;
+
+  // Resolution output register (tval = base + ((k * nf) << eew), or the page boundary)
   logic       mres_valid_r;
   pip_resol_t mres_r;
 
@@ -539,7 +540,8 @@ module pip_lsu_fe
       else mres_r.kind <= RESOL_OK;
       mres_r.cause <= (r1_trap_r && !r1_trim_r) ? r1_cause_r : '0;
       if (!r1_trap_r || r1_trim_r) mres_r.tval <= '0;
-      else if (r1_direct_r || r1_bnd_r) mres_r.tval <= r1_base_r;
+      else if (r1_direct_r) mres_r.tval <= r1_base_r;
+      else if (r1_bnd_r) mres_r.tval <= {r1_vpn0_r + 1'b1, PAGE_OFS_W'(0)};
       else mres_r.tval <= r1_base_r + (XLEN'(nf_mul(IMG_W'(r1_k_r), r1_nf_r)) << r1_eew_r);
       mres_r.elem <= r1_trap_r ? pip_vl_t'(r1_k_r) : '0;
     end
@@ -570,21 +572,31 @@ module pip_lsu_fe
   else $error("pip_lsu_fe: offered entry withdrawn or changed without a handshake");
 
   a_ptr_order :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (liq_dist(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) liq_dist(
       rs_ptr_r, i_head
   ) <= liq_dist(
-      sp_ptr_r, i_head
-  )) && (liq_dist(
-      sp_ptr_r, i_head
-  ) <= liq_dist(
       i_tail, i_head
-  )))
-  else $error("pip_lsu_fe: resolution pointer ahead of the span pointer or the tail");
+  ))
+  else $error("pip_lsu_fe: resolution pointer ahead of the tail");
 
-  a_span_fits :
+  a_ptr_onehot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (o_span_valid && !sp_snap.empty) |-> (sp_e - sp_s) < XLEN'(1 << PAGE_OFS_W))
-  else $error("pip_lsu_fe: span longer than one page");
+    (rs_oh_r == (LIQ_DEPTH'(1) << rs_idx)) &&
+    (rs_ohw_r == (LIQ_DEPTH'(1) << liq_idx_t'(rs_idx + 1'b1))))
+  else $error("pip_lsu_fe: one-hot copies of the resolution index differ from the pointer");
+
+  a_ptr_back :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_kill |-> (rs_back == (liq_dist(
+      rs_ptr_r, i_head
+  ) > liq_dist(
+      i_new_tail, i_head
+  ))))
+  else $error("pip_lsu_fe: resolution pointer rewind differs from the new tail");
+
+  a_span_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_span_valid |-> i_valid[o_span_idx] && !i_spanned[o_span_idx])
+  else $error("pip_lsu_fe: span step of an entry that is not waiting for its span");
 
   a_state_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(

@@ -16,70 +16,71 @@ module pip_lsu_liq
   import pip_lsu_pkg::*;
 (
     // Clock and reset
-    input  logic                      i_clk,
-    input  logic                      i_rst_n,
+    input logic i_clk,
+    input logic i_rst_n,
     // Commit and kill broadcasts
-    input  logic                      i_commit_valid,
-    input  pip_tag_t                  i_commit_tag,
-    input  logic                      i_kill_valid,
-    input  pip_tag_t                  i_kill_tag,
+    input logic i_commit_valid,
+    input pip_tag_t i_commit_tag,
+    input logic i_kill_valid,
+    input pip_tag_t i_kill_tag,
     // Allocation by the front end
-    input  logic                      i_alloc_valid,
-    input  lsu_snap_t                 i_alloc_snap,
+    input logic i_alloc_valid,
+    input lsu_snap_t i_alloc_snap,
     // Front-end results
-    input  logic                      i_span_valid,
-    input  liq_idx_t                  i_span_idx,
-    input  lsu_span_t                 i_span,
-    input  logic                      i_pg_valid,
-    input  liq_idx_t                  i_pg_idx,
-    input  logic                      i_pg_sel,
-    input  lsu_page_t                 i_pg,
-    input  logic                      i_chk_valid,
-    input  liq_idx_t                  i_chk_idx,
-    input  logic                      i_rvl_valid,
-    input  liq_idx_t                  i_rvl_idx,
-    input  pip_vl_t                   i_rvl,
+    input logic i_span_valid,
+    input liq_idx_t i_span_idx,
+    input lsu_span_t i_span,
+    input logic i_pg_valid,
+    input liq_idx_t i_pg_idx,
+    input logic i_pg_sel,
+    input lsu_page_t i_pg,
+    input logic i_chk_valid,
+    input liq_idx_t i_chk_idx,
+    input logic [LIQ_DEPTH-1:0] i_chk_sel,  // one-hot of i_chk_idx (the row's fields)
+    input logic i_rvl_valid,
+    input liq_idx_t i_rvl_idx,
+    input pip_vl_t i_rvl,
     // Issue: the entry at the issue pointer is issued
-    input  logic                      i_iss_fire,
-    input  pip_tag_t                  i_iss_tag,
-    input  pip_sbid_t                 i_iss_sb,
-    output liq_idx_t                  o_iss_idx,
+    input logic i_iss_fire,
+    input pip_tag_t i_iss_tag,
+    input pip_sbid_t i_iss_sb,
+    output liq_idx_t o_iss_idx,
     // Walk done, burst counts and done: [0] load path, [1] store path
-    input  logic                      i_walk_valid  [        2],
-    input  liq_idx_t                  i_walk_idx    [        2],
-    input  logic                      i_inc_valid   [        2],
-    input  liq_idx_t                  i_inc_idx     [        2],
-    input  logic                      i_dec_valid   [        2],
-    input  liq_idx_t                  i_dec_idx     [        2],
-    input  logic                      i_done_valid  [        2],
-    input  liq_idx_t                  i_done_idx    [        2],
+    input logic i_walk_valid[2],
+    input liq_idx_t i_walk_idx[2],
+    input logic i_inc_valid[2],
+    input liq_idx_t i_inc_idx[2],
+    input logic i_dec_valid[2],
+    input liq_idx_t i_dec_idx[2],
+    input logic i_done_valid[2],
+    input liq_idx_t i_done_idx[2],
     // A bus-error check of this entry is in progress: the entry is not freed
-    input  logic                      i_hold_valid,
-    input  liq_idx_t                  i_hold_idx,
+    input logic i_hold_valid,
+    input liq_idx_t i_hold_idx,
     // Entry state
-    output lsu_snap_t                 o_snap        [LIQ_DEPTH],
-    output lsu_span_t                 o_span        [LIQ_DEPTH],
-    output lsu_page_t                 o_page        [LIQ_DEPTH][2],
-    output pip_vl_t                   o_res_vl      [LIQ_DEPTH],
-    output pip_sbid_t                 o_sb          [LIQ_DEPTH],
-    output logic      [LIQ_DEPTH-1:0] o_issued,
-    output logic      [LIQ_DEPTH-1:0] o_valid,
-    output logic      [LIQ_DEPTH-1:0] o_spanned,
-    output logic      [LIQ_DEPTH-1:0] o_xlated,
-    output logic      [LIQ_DEPTH-1:0] o_ordered,
-    output logic      [LIQ_DEPTH-1:0] o_resolved,
-    output logic      [LIQ_DEPTH-1:0] o_committed,
-    output logic      [LIQ_DEPTH-1:0] o_mem_done,
-    output logic      [LIQ_DEPTH-1:0] o_dep_clear,
+    output lsu_snap_t o_snap[LIQ_DEPTH],
+    output lsu_span_t o_span[LIQ_DEPTH],
+    output lsu_page_t o_page[LIQ_DEPTH][2],
+    output pip_vl_t o_res_vl[LIQ_DEPTH],
+    output pip_sbid_t o_sb[LIQ_DEPTH],
+    output logic [LIQ_DEPTH-1:0] o_issued,
+    output logic [LIQ_DEPTH-1:0] o_valid,
+    output logic [LIQ_DEPTH-1:0] o_spanned,
+    output logic [LIQ_DEPTH-1:0] o_xlated,
+    output logic [LIQ_DEPTH-1:0] o_ordered,
+    output logic [LIQ_DEPTH-1:0] o_resolved,
+    output logic [LIQ_DEPTH-1:0] o_committed,
+    output logic [LIQ_DEPTH-1:0] o_mem_done,
+    output logic [LIQ_DEPTH-1:0] o_dep_clear,
     // Pointers and kill
-    output liq_ptr_t                  o_head,
-    output liq_ptr_t                  o_tail,
-    output logic                      o_full,
-    output logic                      o_empty,
-    output logic                      o_kill,
-    output logic      [LIQ_DEPTH-1:0] o_kill_vec,
-    output liq_ptr_t                  o_new_tail,
-    output pip_tag_t                  o_cn
+    output liq_ptr_t o_head,
+    output liq_ptr_t o_tail,
+    output logic o_full,
+    output logic o_empty,
+    output logic o_kill,
+    output logic [LIQ_DEPTH-1:0] o_kill_vec,
+    output liq_ptr_t o_new_tail,
+    output pip_tag_t o_cn
 );
 
   localparam int unsigned D = LIQ_DEPTH;
@@ -185,9 +186,13 @@ module pip_lsu_liq
   // ---------------------------------------------------------------------------------------
   // Entry fields (datapath: loaded by their events, no reset)
   // ---------------------------------------------------------------------------------------
+  // The snapshot is written into the free slot at the tail in every cycle with room (a
+  // registered enable), so neither the accept handshake nor a kill of the offered entry (a
+  // tag compare on i_kill_tag) reaches the enables of the snapshot registers; the slot
+  // becomes an entry when i_alloc_valid sets its valid bit.
   always_ff @(posedge i_clk) begin
     for (int unsigned i = 0; i < D; i++) begin
-      if (i_alloc_valid && (tail_idx == liq_idx_t'(i))) snap_r[i] <= i_alloc_snap;
+      if (!o_full && (tail_idx == liq_idx_t'(i))) snap_r[i] <= i_alloc_snap;
       if (i_span_valid && (i_span_idx == liq_idx_t'(i))) span_r[i] <= i_span;
       if (i_rvl_valid && (i_rvl_idx == liq_idx_t'(i))) res_vl_r[i] <= i_rvl;
       if (i_iss_fire && (o_iss_idx == liq_idx_t'(i))) sb_r[i] <= i_iss_sb;
@@ -338,19 +343,32 @@ module pip_lsu_liq
     /* verilator lint_off UNUSEDSIGNAL */  // struct views: only some fields are used here
     lsu_span_t sp_c;
     /* verilator lint_on UNUSEDSIGNAL */
-    lsu_page_t pg_c  [2];
-    liq_idx_t  pos_c;
-    sp_c    = span_r[i_chk_idx];
-    pg_c[0] = page_r[i_chk_idx][0];
-    pg_c[1] = page_r[i_chk_idx][1];
-    pos_c   = i_chk_idx - head_idx;
+    lsu_page_t pg_c[2];
+    liq_idx_t pos_c;
+    logic st_c;
+    logic el_c;
+    // The checked entry's fields through the one-hot select (a register of the front end), so
+    // that no binary index drives the selection of every field.
+    sp_c    = '0;
+    pg_c[0] = '0;
+    pg_c[1] = '0;
+    st_c    = 1'b0;
+    el_c    = 1'b0;
+    for (int unsigned i = 0; i < D; i++) begin
+      sp_c    = sp_c | ({$bits(lsu_span_t) {i_chk_sel[i]}} & span_r[i]);
+      pg_c[0] = pg_c[0] | ({$bits(lsu_page_t) {i_chk_sel[i]}} & page_r[i][0]);
+      pg_c[1] = pg_c[1] | ({$bits(lsu_page_t) {i_chk_sel[i]}} & page_r[i][1]);
+      st_c    = st_c | (i_chk_sel[i] && snap_r[i].store);
+      el_c    = el_c | (i_chk_sel[i] && snap_r[i].elem);
+    end
+    pos_c = i_chk_idx - head_idx;
     for (int unsigned j = 0; j < D; j++) begin
       logic older;
       logic ovl;
       older = valid_r[j] && (liq_idx_t'(liq_idx_t'(j) - head_idx) < pos_c) &&
-          (snap_r[j].store != snap_r[i_chk_idx].store);
+          (snap_r[j].store != st_c);
       // An element access has no span: it overlaps everything.
-      ovl = snap_r[j].elem || snap_r[i_chk_idx].elem;
+      ovl = snap_r[j].elem || el_c;
       for (int unsigned a = 0; a < 2; a++) begin
         for (int unsigned b = 0; b < 2; b++) begin
           if (pg_used(
@@ -436,6 +454,11 @@ module pip_lsu_liq
        (i_done_valid[1] && (i_done_idx[1] == liq_idx_t'(i)))) |-> valid_r[i] && committed_r[i])
     else $error("pip_lsu_liq: done event for an entry that is not committed");
   end
+
+  a_chk_sel :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_chk_valid |-> (i_chk_sel == (D'(1) << i_chk_idx)))
+  else $error("pip_lsu_liq: one-hot select of the checked entry differs from its index");
 
   a_ctrl_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
