@@ -502,6 +502,42 @@ entries) and the partials (3 levels of DLEN bits) are new; the multiplier arrays
 adder-only instances were not measured on their own (no per-instance report was run).
 Edge-DSP was not synthesized.
 
+pip_lsu front end at Sensor-Hub
+-------------------------------
+
+Read from the reports of ``make synth CONFIG=sensor_hub`` (pip_top, hierarchical; section
+"Results"): the ten worst paths (-366 to -223 ps at WC) all start at a LIQ pointer of
+``pip_lsu_fe``. ``rs_ptr_r[1]`` drives a chain of 30 buffers of fanout 10 (1,727 ps from the
+clock) before the selection of the LIQ entry at the resolution pointer, then the resolution
+decision (``u_fe`` is left at 1,816 ps) into the check walk generator's state
+(``u_chk.u_eag.st_r``, -366 ps: the start and ``i_first < i_end``) and the index reader's
+``g1_r`` (-287 ps); ``sp_ptr_r[1]`` drives 29 buffers (1,722 ps) into the span adds and the LIQ's
+span registers (-223 ps, most of the TNS). The flow's ABC buffers a net of many sinks as a chain
+of fanout-10 buffers with the least critical sinks at its far end, and in hierarchical synthesis
+each module is mapped alone, so sinks that leave the module look uncritical: a register that
+selects a whole LIQ entry (about 250 bits) costs about 1.7 ns before any logic. The unit run of
+the known issues (``pip_lsu`` alone, -408 ps) adds the kill: ``i_kill_tag`` through the kill
+vector, the resolution decision and the page-boundary compare into the enable of ``u_fe``
+``r1_base_r``.
+
+The change (:doc:`lsu`, "Front end", "Check walk"): the span step works on its own copy of the
+accepted snapshot (``pip_lsu_span``, no LIQ read); the resolution reads its entry through two
+one-hot copies of the pointer's index, one for the decision fields (about 60 bits) and one for
+the wide fields that are only registered (base, stride, first page, about 180 bits), so no
+register drives the selection of a whole entry; a kill reaches only valid and state flops (R1
+loads with a registered enable, the LIQ writes the offered snapshot into its free tail slot with
+a registered enable); ``r1_base_r`` loads a two-input multiplexer and the page boundary (+4096)
+is formed in the output stage; the page-boundary element is formed in three registered steps
+(``pip_lsu_pgb``); the check walk's parameters and start, and the index reader's start, are
+registered (element resolutions one cycle later). The LIQ's ordering row reads the checked
+entry through the front end's one-hot select. Latency: unchanged for span accesses except one
+over two pages with a page fault (three cycles more); one cycle more for element accesses.
+
+Measurement of the change: ``taskset -c 0-5 env TMPDIR=/tmp flock /tmp/pip-synth.lock make
+synth CONFIG=sensor_hub SYN_TOP=pip_lsu`` was queued at 21:31 UTC behind the machine's Edge-DSP
+pip_top run, which still held the lock when this was written; no figure of the changed RTL
+exists yet, and the slack figures above are those of the RTL before the change.
+
 Sequencer and host interface storage
 ------------------------------------
 
@@ -683,4 +719,7 @@ What was run and what was not
   ``SYN_TOP=pip_hif`` on the host interface's change was queued and did not run; Sensor-Hub
   pip_top was not synthesized again after these changes, so its 801,254 cells are those of the
   RTL before them.
+- ``flock /tmp/pip-synth.lock make synth CONFIG=sensor_hub SYN_TOP=pip_lsu`` on the front-end
+  change (section "pip_lsu front end at Sensor-Hub") was queued behind the Edge-DSP pip_top run
+  and had not started when this was written.
 - No gate-level smoke test of a netlist has been run.
