@@ -23,8 +23,11 @@ any vstart and both policies. The structure is the final one; see "Not built yet
 Unit-stride, fault-only-first, mask, whole-register and unit-stride segment accesses are *span
 accesses*: their bytes
 form one contiguous span of at most two pages, moved in full-width bursts. Strided and indexed
-accesses are *element accesses*: every element is its own narrow single-beat AXI transfer, checked
-and translated element by element (sections "Element address generator" to "Store back end").
+accesses are *element accesses*, checked and translated element by element (sections "Element
+address generator" to "Store back end"). A strided access of the *dense* stride class (a positive
+power-of-two stride from EEW to DB bytes) moves the elements of one aligned 16-beat block of an
+idempotent page in one INCR burst of the beats they occupy, every element of a beat in that beat;
+every other element is its own narrow single-beat AXI transfer.
 Indexed accesses take their element addresses from the index register, read by the index reader
 (section "Index reader").
 
@@ -333,10 +336,10 @@ not shown after the kill cycle. The resolution also writes the *resolved vl* int
 Element address generator
 -------------------------
 
-``pip_lsu_eag`` produces the addresses of one element access in element order, one element per
-cycle, and translates them through a one-page translation cache. Three instances: the check walk
-(before commit), the load access walk (in ``pip_lsu_ar``) and the store access walk (in
-``pip_lsu_ste``).
+``pip_lsu_eag`` produces the addresses of one element access in element order and translates them
+through a one-page translation cache. Three instances: the check walk (before commit), the load
+access walk (in ``pip_lsu_ar``) and the store access walk (in ``pip_lsu_ste``). Each output is
+either one element or, in dense mode, a *group* of consecutive elements.
 
 - **Start** (walker idle): parameters base, stride, first element ``f``, end element ``n`` (the
   walk covers ``[f, n)``), EEW, store, privilege and the LIQ index. The translation cache is
@@ -344,7 +347,30 @@ cycle, and translates them through a one-page translation cache. Three instances
   ``f * stride`` is formed by Horner's scheme over the ``VL_W`` bits of f (one shift and one
   64-bit add per cycle, ``VL_W`` cycles: 10 at Edge-DSP, 8 at Sensor-Hub) and ``base`` is added in
   one more cycle; no multiplier is used. After that each address is the previous one plus
-  ``stride`` (one 64-bit add per element).
+  ``stride`` (one 64-bit add per element), or plus ``c << ls`` after a group of c elements.
+- **Dense stride class** (``dense_ls`` of ``pip_lsu_pkg``, decided at the start from stride, EEW
+  and base, the same function in every walker and in the load aligner): a strided (not indexed)
+  walk is *dense* when ``stride = 2^ls`` with ``e <= ls <= log2 DB`` (EEW to DB bytes, positive)
+  and ``base`` is a multiple of EEW. Then no element is misaligned, every beat between the first
+  and the last element of a walk holds at least one element, and the elements of a beat sit at
+  the beat offsets ``(a mod DB) + m * stride``. Every other stride (0, negative, not a power of
+  two, below EEW or above DB, or a misaligned base) and every indexed walk is *sparse*: one
+  element per output, as below.
+- **Groups** (dense walk, E0 hits and its page is ok and idempotent): E0 takes the elements
+  ``[i, i + c)`` up to the end of the aligned 16-beat block (``BLK = 16 * DB`` bytes, a divisor
+  of 4 KiB, so one page) of its address a: ``c = min(n - i, ((BLK - 1 - (a mod BLK)) >> ls) +
+  1)``, which occupy the beats ``(a mod BLK) >> log2 DB`` to ``((a mod BLK) + ((c - 1) << ls)) >>
+  log2 DB`` of the block (``blen`` = beats - 1, at most 15). The group is one output (E1: first
+  element i, its addresses, ``cnt = c``, ``grp = 1``, ``blen``, ``last`` when ``i + c = n``) and E0
+  moves to element ``i + c`` at address ``a + (c << ls)``. On a page that is not ok or not
+  idempotent (device) a dense walk gives single elements (``cnt = 1``, ``grp = 0``), so faulting
+  and device elements are handled exactly as in a sparse walk. So a dense walk moves one block
+  per cycle while the cache hits (at most ``BLK >> ls`` elements).
+- **Check walk with groups**: an ok group carries no faulting element, so the check walk passes
+  it in one cycle (its ``last`` ends the walk); faulting elements come one per output, so the
+  first faulting element, the pause of a masked pass 1 and pass 2 are exact, and ``k`` and
+  ``tval`` are those of that element. A dense unmasked access without fault resolves after one
+  cycle per block instead of one per element.
 - **Indexed mode** (start with ``ix``): the walk has no multiplication phase; its index stream
   comes from the index reader (next section). E0 holds an address only once the index of its
   element has been taken: when E0 is empty, or moves on in that cycle, and the reader shows the
@@ -354,12 +380,14 @@ cycle, and translates them through a one-page translation cache. Three instances
 - **Element stage E0** (element index i, address a): a misaligned element needs no translation;
   otherwise the cache hits when it is valid and its page number equals ``a >> 12``. A hit, or a
   misaligned element, loads the output register E1 when E1 is free or taken in that cycle, and
-  E0 moves to element i + 1. A miss raises a translation request for page ``a >> 12`` (held until
-  the port takes it); when its response arrives the cache is filled and E0 hits in the next cycle.
-  Misses cost the port arbitration, the MMU latency and two cycles.
+  E0 moves to element i + 1 (or i + c after a group). A miss raises a translation request for
+  page ``a >> 12`` (held until the port takes it); when its response arrives the cache is filled
+  and E0 hits in the next cycle. Misses cost the port arbitration, the MMU latency and two
+  cycles.
 - **Output E1** (registered): element index, virtual address, physical address
-  ``{ppn, a[11:0]}``, misaligned, ok, page fault, access fault, idempotent, cacheable, last. The
-  consumer takes it with a take signal.
+  ``{ppn, a[11:0]}``, misaligned, ok, page fault, access fault, idempotent, cacheable, last, and
+  ``cnt``, ``grp``, ``blen`` (1, 0, 0 for a single element). The consumer takes it with a take
+  signal.
 - **Stop**: the walker stops before its end when its consumer has what it needs; a translation
   request in flight is drained (the walker is busy until its response). **Kill**: when the entry
   it walks is killed, the walker is idle from the next cycle and its request in flight is dropped
@@ -507,14 +535,21 @@ indices again through the reader (owner: load access walk), also before commit:
   and is the oldest executing instruction (``i_sb_head`` equals the scoreboard entry recorded in
   the LIQ at issue); an inactive element gets a zero slot. Younger loads wait behind it.
 
-A read is a narrow single-beat transfer: ARADDR = the element's physical address, ARLEN = 0,
-ARSIZE = e, the other fields as for bursts. It is loaded into the AR register when no older
-overlapping store has outstanding writes, a read-table entry is free, the read data buffer has a
-free slot and the AR register is free or accepted; a zero slot needs only the free slot. The walk
-of an element load ends with its last element; a kill that reaches it stops its generator. So the
-read data buffer bounds the elements read ahead (``RDB_BEATS``), and the read table the reads
-outstanding (``RT_ENTRIES``): with memory latency L, element loads move at most
-``RT_ENTRIES / L`` elements per cycle.
+A read of a single element is a narrow single-beat transfer: ARADDR = the element's physical
+address, ARLEN = 0, ARSIZE = e, the other fields as for bursts; it takes one slot. A group of a
+dense walk (always on an ok idempotent page, so read at once, active or not) is one INCR burst:
+ARADDR = the physical address of its first beat (``pa`` with the low ``log2 DB`` bits clear),
+ARLEN = ``blen``, ARSIZE = log2(DB); it takes ``blen + 1`` slots, marked *group slots* (one per
+beat), and its read-table entry records the first beat's physical address. A read is loaded into
+the AR register when no older overlapping store has outstanding writes, a read-table entry is
+free, the read data buffer has a free slot for each of its beats and the AR register is free or
+accepted; a zero slot needs only the free slot. The walk of an element load ends with its last
+element; a kill that reaches it stops its generator. So the read data buffer bounds the beats
+read ahead (``RDB_BEATS``), and the read table the transfers outstanding (``RT_ENTRIES``): with
+memory latency M, a sparse load moves at most ``RT_ENTRIES / M`` elements per cycle, and a dense
+load is bound by the R channel (one beat per cycle, ``DB >> ls`` elements per beat) as long as
+``RT_ENTRIES`` bursts of ``blen + 1`` beats cover M (at ``vlse32`` with stride 8 at Edge-DSP:
+16-beat bursts, 4 elements per beat, port bound 4 elements per cycle).
 
 Read table and read data buffer
 -------------------------------
@@ -524,8 +559,9 @@ Read table and read data buffer
   (``o_axi_rready`` = 1) of entry i are written to slot ``first + count``; RLAST frees the entry
   and decrements the LIQ entry's outstanding count (unless killed). When the count reaches zero
   and the AR walk is done, the load is *memory done*. An errored narrow beat (RRESP[1] set) is
-  written with the transfer's physical address in place of its data (zero-extended), which the
-  load aligner reports (its data is zero in any case).
+  written with the transfer's physical address in place of its data (zero-extended), and an
+  errored beat of a group burst with the physical address of that beat (recorded first beat plus
+  the beats received times DB), which the load aligner reports (its data is zero in any case).
 - Kill: entries of killed instructions are marked killed; their beats are not written and the
   entry is freed by its RLAST. The buffer tail moves back to the slot reserved first by the
   oldest killed load, so killed slots are free at once: the AR generator records the buffer tail
@@ -533,8 +569,9 @@ Read table and read data buffer
   the tail of a full LIQ, whose index is that of the head entry), and a kill of the entry the walk
   has only just reached keeps the current tail.
 - Read data buffer: ``RDB_BEATS`` slots in a ``pip_ram_1r1w`` (``AXI_DATA_W`` bits), and per slot
-  in flops a valid bit, the 2-bit response, a zero bit and the element's byte offset in the beat
-  (``log2 DB`` bits; 0 for bursts). Slots are reserved in AR order (valid bits of reserved slots
+  in flops a valid bit, the 2-bit response, a zero bit, a group bit (a beat of a dense group
+  burst; shown for the head slot in the cycle of its release decision) and the element's byte
+  offset in the beat (``log2 DB`` bits; 0 for bursts). Slots are reserved in AR order (valid bits of reserved slots
   are cleared at reservation, those of zero slots set), written in any order, released in order
   at the head (read data, response, zero bit and offset one cycle after the release). Since AR
   order is the program order of loads, the head slot always belongs to the oldest unfinished
@@ -554,7 +591,8 @@ AR handshake to the first R beat).
   port register adds one cycle to this loop and stays within the buffer. Sensor-Hub's 16 slots
   sustain 16 / (M + 4) beats per cycle (0.36 at M = 40); its buffer is the configuration's.
 - **Read table** (``RT_ENTRIES``, 24 / 8): the bursts in flight, from the configuration; the
-  table also bounds element reads to ``RT_ENTRIES / M`` per cycle.
+  table also bounds single-element reads to ``RT_ENTRIES / M`` per cycle (group bursts of a
+  dense load count as bursts).
 - **LIQ** (``LIQ_DEPTH`` = ``IB_DEPTH``): every memory instruction from acceptance to back-end
   done; at most ``IB_DEPTH`` instructions are in the IB, so run-ahead never waits for a LIQ
   entry before it would wait for the IB.
@@ -610,17 +648,37 @@ queue (t+2) and merge in t+2 if its op is there, ``o_res`` in t+3. The stepper r
 steady state one EG per cycle reaches ``o_res``.
 
 **Element loads.** The EG stepper and the merge are those above (EGs ``j0 .. j1`` of
-``[vs, evl)``, written up to ``jb1`` of the issued vl). The beat stream releases one slot per
-element of ``[vs, evl)``, in element order, one per cycle (waiting until the head slot is
-valid; zero slots are valid at once). In the next cycle the aligner moves the element's bytes
-from its offset ``ofs`` in the beat to its offset ``(i << e) mod DB`` in the EG (a DB-byte
-rotation by ``(ofs - (i << e)) mod DB``) and merges them into the EG being assembled; a zero slot
-or an errored beat gives zero bytes. The EG is pushed into the aligned queue with its last
-element (the last of the EG or of ``[vs, evl)``), so the stream makes exactly ``n_eg`` EGs; bytes
-of elements outside ``[vs, evl)`` in the first and last EG are undefined (the merge does not use
-them). An errored beat reports a bus error with the element's physical address (see "Read table
-and read data buffer"). Elements at or past the issued vl of a partial load are drained like
-the beats of a span load, and their bus errors are not reported.
+``[vs, evl)``, written up to ``jb1`` of the issued vl). The beat stream walks the elements of
+``[vs, evl)`` in element order and releases one slot per cycle (waiting until the head slot is
+valid; zero slots are valid at once): a slot that is not a group slot carries one element; a
+group slot (dense load, the head slot's group bit) carries the ``c = min(evl - i, ((DB - 1 - p)
+>> ls) + 1)`` elements from the current element i, where ``p`` = ``(base + i * stride) mod DB`` is
+kept by the stream itself (``(base + (vs << ls)) mod DB`` at the start, plus ``c << ls`` after a
+group slot, plus ``stride`` after a single element, modulo DB): exactly the elements that the
+generator put into that beat. The stream ends after element ``evl - 1``. In the next cycle the
+aligner places the slot's elements:
+
+- a single element: its bytes move from its offset ``ofs`` in the beat to its offset ``(i << e)
+  mod DB`` in the EG (a DB-byte rotation by ``(ofs - (i << e)) mod DB``);
+- a group slot: the beat is rotated right by ``p`` (element m at byte ``m << ls``), compacted
+  (byte ``(m << e) + b`` of the result is byte ``(m << ls) + b``, a fixed selection per ratio
+  ``ls - e`` and EEW), and rotated left by ``(i << e) mod DB``, so element ``i + m`` lands at its
+  EG offset ``((i + m) << e) mod DB``; the ``c << e`` bytes from that offset (modulo DB) are the
+  slot's.
+
+The slot's bytes are merged into the EG being assembled; bytes that wrap past the EG's end
+belong to the next EG (a group slot's elements can straddle an EG boundary) and start it. An EG
+is pushed into the aligned queue when its last element is placed (the last of the EG or of
+``[vs, evl)``); when a slot completes one EG and also holds the walk's last element in the next,
+the second EG is pushed in the following cycle and the stream waits one cycle. So the stream
+makes exactly ``n_eg`` EGs and a dense load one EG per ``2^(ls - e)`` beats; bytes of elements
+outside ``[vs, evl)`` in the first and last EG are undefined (the merge does not use them). A
+zero slot or an errored beat gives zero bytes. An errored single element reports a bus error
+with its physical address (see "Read table and read data buffer"). An errored group slot offers
+its body elements to the bus-error check one by one, in element order (element ``i + m`` at the
+beat's physical address plus ``p + (m << ls)``), one per cycle while the check is idle; the beat
+stream waits until they are offered. Elements at or past the issued vl of a partial load are
+drained like the beats of a span load, and their bus errors are not reported.
 
 Store back end
 --------------
@@ -651,20 +709,39 @@ enter the element queue of ``pip_lsu_ste`` (below).
   the body ``[vs, vl)`` of the issued vl when the store reaches the head of the element queue (so
   it runs ahead of the data); an indexed store also waits for an idle index reader (it is idle,
   or draining the reads of the same store's check walk) and reads its indices through it (owner:
-  store access walk). The element splitter takes, one element per cycle in element order,
-  the element's address from the generator and its data from the data-queue head EG (popped with
-  the EG's last body element): active = ``vm`` or the element's v0 bit (read after the data's
-  hazard check, so final). An active element makes one W beat: its bytes rotated from offset
-  ``(i << e) mod DB`` to the lane offset ``pa mod DB`` (a DB-byte rotation), WSTRB = its ``2^e``
-  bytes there; the beat enters the W queue. Every element makes one element record (physical
-  address, e, active, last, page attributes) in a 4-entry queue to ``pip_lsu_wr``. An active
-  element is never on a page that is not ok (the check walk resolved it; assertion).
+  store access walk). The element splitter takes, in element order, the element's address from
+  the generator and its data from the data-queue head EG (popped with the EG's last body
+  element); the last popped EG is kept in a register (*previous EG*): active = ``vm`` or the
+  element's v0 bit (read after the data's hazard check, so final).
+
+  - A single element (one per cycle): an active element makes one W beat: its bytes rotated from
+    offset ``(i << e) mod DB`` to the lane offset ``pa mod DB`` (a DB-byte rotation), WSTRB = its
+    ``2^e`` bytes there; the beat enters the W queue. It makes one element record (physical
+    address, e, active, last, page attributes, group 0) in a 4-entry queue to ``pip_lsu_wr``.
+  - A group (dense store, ``blen + 1`` beats): the splitter makes one W beat per beat of the
+    group, one per cycle, whatever the mask, and one element record for the group (group 1,
+    ``blen``, the physical address of its first beat, active when any of its elements is active)
+    with its first beat. Beat b carries the ``c = min(rest, ((DB - 1 - p) >> ls) + 1)`` elements
+    from the current element i (``p`` = its beat offset, ``rest`` = the group's elements left):
+    the data EGs are rotated right by ``(i << e) mod DB`` over the pair {head EG, previous EG}
+    (element ``i + m`` at byte ``m << e``), expanded (byte ``(m << ls) + b`` of the beat is byte
+    ``(m << e) + b``, the inverse selection of the load aligner) and rotated left by ``p``; WSTRB
+    = the bytes of the active elements among them. When the beat's elements end past the head
+    EG (they straddle an EG boundary), the head EG is first popped into the previous-EG register
+    (one cycle, no beat) and the beat is made from the pair in the next cycle. A beat whose
+    elements are all inactive has WSTRB 0 (it writes nothing).
+  An active element is never on a page that is not ok (the check walk resolved it; assertion).
 - **Element writes** (pip_lsu_wr): per element record in order: an active element loads the AW
   register (AWADDR = its physical address, AWLEN = 0, AWSIZE = e, AWID = low bits of the physical
   page number, attributes as for AR) under the same conditions as a burst, with a one-beat W
-  descriptor; an inactive element makes no transfer (an inactive last element makes a descriptor
-  without beats that ends the store's walk). So at most ``WR_BURSTS`` element writes are
-  outstanding: with B latency L, element stores move at most ``WR_BURSTS / L`` elements per cycle.
+  descriptor; a group record with an active element loads one INCR burst (AWADDR = its first
+  beat, AWLEN = ``blen``, AWSIZE = log2(DB)) with a descriptor of ``blen + 1`` beats; a group
+  without an active element makes no transfer and its beats are dropped; an inactive element
+  makes no transfer (an inactive last element or group makes a descriptor without beats that
+  ends the store's walk). So at most ``WR_BURSTS`` element writes or group bursts are
+  outstanding: with B latency M, a sparse store moves at most ``WR_BURSTS / M`` elements per
+  cycle, a dense store up to the W port bound (``DB >> ls`` elements per beat) while
+  ``WR_BURSTS`` bursts of ``blen + 1`` beats cover M.
   Writes of the same page keep element order (same AWID), so a later element wins where elements
   overlap (stride 0, or stride smaller than EEW).
 - **W**: beats are sent in AW order, each burst's beats only after its AW handshake, with WLAST
@@ -765,9 +842,10 @@ Errors
   ``[vs, vl)`` (vl as issued: the trap element or the trimmed vl of a partial or trimmed
   instruction), is active (``vm = 1`` or its v0 bit set), and its bytes were carried by an
   errored transfer: a read beat with RRESP = SLVERR/DECERR (every element of a span load whose
-  bytes lie in the beat; the element of an element read), or a write whose B response is
-  SLVERR/DECERR (every element with a strobed byte in the burst, or the element of an element
-  write; inactive elements are not written, so they carry no strobe). The transfer granularity is
+  bytes lie in the beat, every element of a group beat of a dense load; the element of an
+  element read), or a write whose B response is SLVERR/DECERR (every element with a strobed byte
+  in the burst, a group burst of a dense store included, or the element of an element write;
+  inactive elements are not written, so they carry no strobe). The transfer granularity is
   AXI's: a response applies to the whole beat or burst.
 - **Event address.** ``addr`` is the physical byte address of the first errored element, in
   element order, of the errored transfer; a transfer that carries no errored element (only
@@ -998,11 +1076,11 @@ Not built yet
   memory instructions resolve behind it.
 - Unordered indexed accesses run in element order like ordered ones (no reordering of elements
   by page).
-- Coalescing of element accesses: strided and indexed accesses still move one element per
-  narrow single-beat transfer; elements that fall into one aligned beat are not yet moved in one
-  transfer, nor consecutive beats of one page in one burst (the architecture's rule, section
-  "Vector LSU"), and indexed accesses still read their indices after every older instruction
-  has retired.
+- Coalescing of sparse element accesses: strided accesses outside the dense class (stride 0,
+  negative, not a power of two, above DB bytes) and indexed accesses move one element per narrow
+  single-beat transfer, also where adjacent elements share a beat (the architecture's rule,
+  section "Vector LSU", is met for the dense class only). Indexed accesses read their indices
+  after every older instruction has retired (first item).
 - Strided and indexed segment accesses (``vlsseg``, ``vssseg``, ``vluxseg``, ``vloxseg``,
   ``vsuxseg``, ``vsoxseg``): specified in "Segment accesses"; their classes (SEG_STRIDED,
   SEG_INDEXED) are not in the decoder's built set, so they resolve as illegal instructions.
