@@ -8,7 +8,9 @@
 // XW_LD) gives the elements of [vstart, evl), one per cycle, and each gets one buffer slot: a
 // narrow single-beat read (idempotent page; device page once committed, below the resolved vl
 // and active, v0 being final once the load is the oldest executing instruction), or a zero
-// slot without a read (misaligned, not ok, or not to be read). An indexed load starts its walk
+// slot without a read (misaligned, not ok, or not to be read). A group of a dense walk (the
+// elements of one 16-beat block of an ok idempotent page) is one INCR burst of the beats it
+// occupies, one group slot per beat. An indexed load starts its walk
 // once it is resolved (its check walk is over) and the index reader is idle, and takes its
 // indices from the reader (owner XW_LD).
 // Loading reserves the read-table entry and the slots (the buffer tail is owned here) and
@@ -45,6 +47,7 @@ module pip_lsu_ar
     output rdb_ptr_t                    o_rt_alloc_first,
     output logic       [           3:0] o_rt_alloc_len,
     output logic                        o_rt_alloc_narrow,
+    output logic                        o_rt_alloc_grp,
     output logic       [AXI_ADDR_W-1:0] o_rt_alloc_pa,
     // Read data buffer
     input  rdb_ptr_t                    i_rdb_head,
@@ -53,6 +56,7 @@ module pip_lsu_ar
     output logic       [           3:0] o_rsv_len,
     output logic                        o_rsv_zero,
     output logic       [     LG_DB-1:0] o_rsv_ofs,
+    output logic                        o_rsv_grp,
     // LIQ events
     output logic                        o_inc_valid,
     output liq_idx_t                    o_inc_idx,
@@ -186,6 +190,7 @@ module pip_lsu_ar
   logic      e_read_go;
   logic      e_zero_go;
   logic      e_take;
+  logic      e_room;
 
   assign e_mode = here && !sn.store && sn.elem && !sn.empty;
   assign e_start = e_mode && !e_run_r && !eag_busy && (!sn.ix || (i_resolved[idx] && i_ix.ready));
@@ -256,8 +261,10 @@ module pip_lsu_ar
     end
   end
 
+  // A group needs a slot for each of its beats (el.blen is 0 for a single element).
+  assign e_room = rdb_free > (RDB_W + 1)'(el.blen);
   assign e_read_go = e_mode && e_run_r && ev && e_read && i_dep_clear[idx] && i_rt_free_any &&
-                     (rdb_free != '0) && (!ar_valid_r || ar_fire);
+                     e_room && (!ar_valid_r || ar_fire);
   assign e_zero_go = e_mode && e_run_r && ev && !e_read && !e_wait && (rdb_free != '0);
   assign e_take = e_read_go || e_zero_go;
 
@@ -301,7 +308,7 @@ module pip_lsu_ar
     if (rewind)
       tail_nxt = rec_pend_r && (i_new_tail == ar_ptr_r) ? tail_r : start_r[i_new_tail[LIQ_W-1:0]];
     else if (go_burst) tail_nxt = tail_r + rdb_ptr_t'(blen) + 1'b1;
-    else if (e_take) tail_nxt = tail_r + 1'b1;
+    else if (e_take) tail_nxt = tail_r + rdb_ptr_t'(el.blen) + 1'b1;
     else tail_nxt = tail_r;
   end
 
@@ -342,13 +349,15 @@ module pip_lsu_ar
   assign o_rt_alloc_id     = i_rt_free_id;
   assign o_rt_alloc_idx    = idx;
   assign o_rt_alloc_first  = tail_r;
-  assign o_rt_alloc_len    = go_burst ? blen : '0;
-  assign o_rt_alloc_narrow = e_read_go;
+  assign o_rt_alloc_len    = go_burst ? blen : el.blen;
+  assign o_rt_alloc_narrow = e_read_go && !el.grp;
+  assign o_rt_alloc_grp    = e_read_go && el.grp;
   assign o_rt_alloc_pa     = el.pa;
   assign o_rsv_valid       = go_burst || e_take;
-  assign o_rsv_len         = go_burst ? blen : '0;
+  assign o_rsv_len         = go_burst ? blen : (e_read_go ? el.blen : '0);
   assign o_rsv_zero        = e_zero_go;
-  assign o_rsv_ofs         = e_read_go ? el.pa[LG_DB-1:0] : '0;
+  assign o_rsv_ofs         = (e_read_go && !el.grp) ? el.pa[LG_DB-1:0] : '0;
+  assign o_rsv_grp         = e_read_go && el.grp;
 
   logic [      RT_W-1:0] ar_id_r;
   logic [AXI_ADDR_W-1:0] ar_addr_r;
@@ -377,9 +386,9 @@ module pip_lsu_ar
       ar_priv_r  <= sn.priv != 2'd0;
     end else if (e_read_go) begin
       ar_id_r    <= i_rt_free_id;
-      ar_addr_r  <= el.pa;
-      ar_len_r   <= '0;
-      ar_size_r  <= 3'(sn.eew);
+      ar_addr_r  <= el.grp ? {el.pa[AXI_ADDR_W-1:LG_DB], LG_DB'(0)} : el.pa;
+      ar_len_r   <= el.blen;
+      ar_size_r  <= el.grp ? 3'(LG_DB) : 3'(sn.eew);
       ar_cache_r <= axcache(el.pg.idem, el.pg.cache);
       ar_priv_r  <= sn.priv != 2'd0;
     end
@@ -432,6 +441,11 @@ module pip_lsu_ar
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (e_mode && e_run_r && ev) |-> (el.i >= sn.vstart) && (el.i < sn.evl))
   else $error("pip_lsu_ar: element outside [vstart, evl) of the walked load");
+
+  a_grp_idem :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (e_mode && e_run_r && ev && el.grp) |-> el.pg.ok && el.pg.idem && !el.misal && e_read)
+  else $error("pip_lsu_ar: group of a dense load on a page that is not ok and idempotent");
 
   a_ar_len :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -10,8 +10,11 @@
 //   translation request (o_xreq_*, held until i_xreq_take); its response (i_xrsp_valid, routed
 //   to this walker only) fills the cache and E0 hits in the next cycle. One element per cycle
 //   while the cache hits.
-// E1 (o_valid, o_elem): registered output, taken by i_take.
-// i_stop ends the walk early (a request taken by the port is drained: o_busy until its
+// Dense walk (dense_ls: a positive power-of-two stride 2^ls from EEW to DB bytes, aligned
+//   base): on a hit of an ok idempotent page E0 takes, in one cycle, the group of elements up
+//   to the end of the aligned 16-beat block (o_elem.grp, cnt, blen: beats - 1); faulting and
+//   device elements stay single.
+// E1 (o_valid, o_elem): registered output, taken by i_take. i_stop ends the walk early (a request taken by the port is drained: o_busy until its
 //   response). A kill of the walked entry (i_kill_vec) ends it at once; the translation tracker
 //   drops the response of its request. o_busy: a walk, a drain or an untaken output; i_start
 //   only when o_busy is low.
@@ -57,6 +60,8 @@ module pip_lsu_eag
 );
 
   localparam int unsigned BIT_W = $clog2(VL_W);
+  localparam int unsigned BLK = 1 << LG_BLK;
+  localparam int unsigned CW = (VL_W > LG_BLK + 1) ? VL_W : LG_BLK + 1;  // element counts
 
   typedef enum logic [2:0] {
     S_IDLE,
@@ -66,39 +71,42 @@ module pip_lsu_eag
     S_DRAIN  // stopped with a translation request in flight
   } state_e;
 
-  state_e                st_r;
-  logic      [ XLEN-1:0] acc_r;
-  logic      [BIT_W-1:0] bit_r;
-  pip_vl_t               first_r;
-  pip_vl_t               cur_r;
-  pip_vl_t               end_r;
-  logic      [ XLEN-1:0] va_r;
-  logic      [ XLEN-1:0] base_r;
-  logic      [ XLEN-1:0] stride_r;
-  logic      [      1:0] eew_r;
-  logic                  store_r;
-  logic                  ix_r;  // indexed walk
-  logic                  va_ok_r;  // E0 holds an address (always, for a strided walk)
-  logic      [      1:0] priv_r;
-  liq_idx_t              idx_r;
-  logic                  c_valid_r;
-  logic      [VPN_W-1:0] c_vpn_r;
-  lsu_page_t             c_pg_r;
-  logic                  rq_pend_r;  // request raised, not yet taken by the port
-  logic                  rsp_wait_r;  // request taken, response not yet received
-  logic      [VPN_W-1:0] rq_vpn_r;
-  logic                  out_valid_r;
-  lsu_elem_t             out_r;
+  state_e                 st_r;
+  logic       [ XLEN-1:0] acc_r;
+  logic       [BIT_W-1:0] bit_r;
+  pip_vl_t                first_r;
+  pip_vl_t                cur_r;
+  pip_vl_t                end_r;
+  logic       [ XLEN-1:0] va_r;
+  logic       [ XLEN-1:0] base_r;
+  logic       [ XLEN-1:0] stride_r;
+  logic       [      1:0] eew_r;
+  logic                   store_r;
+  logic                   ix_r;  // indexed walk
+  logic                   va_ok_r;  // E0 holds an address (always, for a strided walk)
+  logic       [      1:0] priv_r;
+  liq_idx_t               idx_r;
+  logic                   c_valid_r;
+  logic       [VPN_W-1:0] c_vpn_r;
+  lsu_page_t              c_pg_r;
+  logic                   rq_pend_r;  // request raised, not yet taken by the port
+  logic                   rsp_wait_r;  // request taken, response not yet received
+  logic       [VPN_W-1:0] rq_vpn_r;
+  logic                   out_valid_r;
+  lsu_elem_t              out_r;
+  logic                   dense_r;  // dense walk: groups per block
+  logic       [ LS_W-1:0] ls_r;
+  lsu_dense_t             dn;
 
-  logic                  killed;
-  logic                  misal;
-  logic                  hit;
-  logic                  adv;
-  logic                  miss;
-  logic                  last;
-  logic                  drain;
-  logic                  e0_ok;
-  logic                  ld_va;
+  logic                   killed;
+  logic                   misal;
+  logic                   hit;
+  logic                   adv;
+  logic                   miss;
+  logic                   last;
+  logic                   drain;
+  logic                   e0_ok;
+  logic                   ld_va;
 
   assign killed = (st_r != S_IDLE || out_valid_r) && i_kill_vec[idx_r];
 
@@ -112,7 +120,34 @@ module pip_lsu_eag
   end
 
   assign hit = c_valid_r && (c_vpn_r == va_r[XLEN-1:PAGE_OFS_W]);
-  assign last = (cur_r + 1'b1) == end_r;
+
+  // ---------------------------------------------------------------------------------------
+  // Group of a dense walk: the elements from cur_r up to the end of the 16-beat block of va_r
+  // (all on the cached page). When the group ends at the block end, the next element is at
+  // the same offset modulo the stride in the next block (the stride divides the block).
+  // ---------------------------------------------------------------------------------------
+  logic    [LG_BLK-1:0] a_blk;
+  logic    [    CW-1:0] room;
+  logic    [    CW-1:0] rem;
+  pip_vl_t              g_cnt;
+  logic    [LG_BLK-1:0] g_lastb;
+  logic    [       3:0] g_blen;
+  logic                 grp;
+  logic    [  XLEN-1:0] va_blk_nxt;
+  logic    [LG_BLK-1:0] smask;
+
+  assign grp = dense_r && hit && c_pg_r.ok && c_pg_r.idem;
+  assign a_blk = va_r[LG_BLK-1:0];
+  assign room = CW'(LG_BLK'(BLK - 1) - a_blk) >> ls_r;
+  assign rem = CW'(end_r - cur_r);
+  // room + 1 elements fit in the block; the group is min(rem, room + 1)
+  assign g_cnt = (rem <= room) ? pip_vl_t'(rem) : pip_vl_t'(room + 1'b1);
+  assign g_lastb = a_blk + LG_BLK'(LG_BLK'(g_cnt - 1'b1) << ls_r);
+  assign g_blen = 4'(g_lastb[LG_BLK-1:LG_DB] - a_blk[LG_BLK-1:LG_DB]);
+  assign smask = LG_BLK'((1 << ls_r) - 1);
+  assign va_blk_nxt = {va_r[XLEN-1:LG_BLK] + 1'b1, a_blk & smask};
+
+  assign last = grp ? (CW'(g_cnt) == rem) : ((cur_r + 1'b1) == end_r);
   assign e0_ok = !ix_r || va_ok_r;
   assign adv = (st_r == S_RUN) && e0_ok && (misal || hit) && (!out_valid_r || i_take);
   assign miss = (st_r == S_RUN) && e0_ok && !misal && !hit && !rq_pend_r && !rsp_wait_r;
@@ -150,6 +185,8 @@ module pip_lsu_eag
     end
   end
 
+  assign dn = dense_ls(i_ix, i_stride, i_eew, i_base[2:0]);
+
   always_ff @(posedge i_clk) begin
     if ((st_r == S_IDLE) && i_start) begin
       first_r  <= i_first;
@@ -165,14 +202,17 @@ module pip_lsu_eag
       bit_r    <= BIT_W'(VL_W - 1);
       cur_r    <= i_first;
       va_r     <= i_base;
+      dense_r  <= dn.dense;
+      ls_r     <= dn.ls;
     end else if (st_r == S_MUL) begin
       acc_r <= {acc_r[XLEN-2:0], 1'b0} + (first_r[bit_r] ? stride_r : '0);
       bit_r <= bit_r - 1'b1;
     end else if (st_r == S_BASE) begin
       va_r <= base_r + acc_r;
     end else begin
-      if (adv) cur_r <= cur_r + 1'b1;
+      if (adv) cur_r <= cur_r + (grp ? g_cnt : pip_vl_t'(1));
       if (ld_va) va_r <= base_r + i_ix_index;
+      else if (adv && grp) va_r <= va_blk_nxt;
       else if (adv && !ix_r) va_r <= va_r + stride_r;
     end
   end
@@ -247,6 +287,9 @@ module pip_lsu_eag
       out_r.misal <= misal;
       out_r.pg    <= misal ? '0 : c_pg_r;
       out_r.last  <= last;
+      out_r.grp   <= grp;
+      out_r.cnt   <= grp ? g_cnt : pip_vl_t'(1);
+      out_r.blen  <= grp ? g_blen : 4'd0;
     end
   end
 
@@ -288,6 +331,16 @@ module pip_lsu_eag
   a_ix_take_mode :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ix_take |-> ix_r && i_ix_valid)
   else $error("pip_lsu_eag: index taken outside an indexed walk");
+
+  a_grp_in_block :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (adv && grp) |-> (g_cnt != '0) && (g_cnt <= pip_vl_t'(end_r - cur_r)) &&
+                     (g_lastb >= a_blk))
+  else $error("pip_lsu_eag: group outside the walk or the block");
+
+  a_grp_aligned :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (adv && grp) |-> !misal)
+  else $error("pip_lsu_eag: misaligned element in a dense walk");
 
   a_state_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(

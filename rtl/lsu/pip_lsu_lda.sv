@@ -11,7 +11,12 @@
 // An element load releases one slot per element of [vstart, evl) (zero slots included); the
 // aligner moves the element's bytes from its offset in the beat to its offset in the EG (a
 // DB-byte rotation), merges them into the EG being assembled and pushes the EG with its last
-// element. Throughput: one beat or element per cycle, no bubble between loads.
+// element. A group slot (a beat of a dense group burst, i_head_grp) carries the elements of
+// its beat from the stream's own beat offset: rotated right by it, compacted (byte
+// (m << eew) + b from (m << ls) + b), rotated left to their EG offset; bytes past the EG's end
+// start the next EG (pushed a cycle later when it ends the load). An errored group slot offers
+// its body elements to the bus-error check one per cycle. One beat, group slot or element per
+// cycle, no bubble between loads.
 module pip_lsu_lda
   import pip_cfg_pkg::*;
   import pip_pkg::*;
@@ -31,6 +36,7 @@ module pip_lsu_lda
     input  lsu_page_t                  i_page      [LIQ_DEPTH][2],
     // Read data buffer
     input  logic                       i_head_valid,
+    input  logic                       i_head_grp,
     output logic                       o_pop,
     input  logic      [AXI_DATA_W-1:0] i_rdata,
     input  logic      [           1:0] i_rresp,
@@ -154,49 +160,74 @@ module pip_lsu_lda
   // ---------------------------------------------------------------------------------------
   // Beat stream (B0)
   // ---------------------------------------------------------------------------------------
-  logic                    act_r;
-  logic     [    NK_W-1:0] k_r;
-  logic     [    NK_W-1:0] ntotal_r;
-  logic     [    NK_W-1:0] nreal_r;
-  logic                    elem_r;
-  pip_vl_t                 ei_r;  // element index of the next element (element loads)
-  pip_vl_t                 vl_r;
-  logic     [         1:0] eew_r;
-  logic     [  BEAT_W-1:0] r_r;
-  logic     [         1:0] ok_r;
-  logic     [   LG_DB-1:0] o_r;
-  logic                    lead_r;
-  liq_idx_t                idx_r;
-  logic                    seg_r;
-  logic     [         2:0] nf_r;
-  logic     [         2:0] p0_r;
+  logic                      act_r;
+  logic       [    NK_W-1:0] k_r;
+  logic       [    NK_W-1:0] ntotal_r;
+  logic       [    NK_W-1:0] nreal_r;
+  logic                      elem_r;
+  pip_vl_t                   ei_r;  // element index of the next element (element loads)
+  pip_vl_t                   vl_r;
+  logic       [         1:0] eew_r;
+  logic       [  BEAT_W-1:0] r_r;
+  logic       [         1:0] ok_r;
+  logic       [   LG_DB-1:0] o_r;
+  logic                      lead_r;
+  liq_idx_t                  idx_r;
+  logic                      seg_r;
+  logic       [         2:0] nf_r;
+  logic       [         2:0] p0_r;
+  logic                      dense_r;  // dense element load: group slots
+  logic       [    LS_W-1:0] ls_r;
+  logic       [   LG_DB-1:0] gpos_r;  // beat offset of the next element of a dense load
 
-  logic                    b0_real;
-  logic                    b0_psel;
-  logic                    b0_rdb;
-  logic                    b0_space;
-  logic                    b0_fire;
-  logic                    b0_last;
-  logic                    load;
+  lsu_dense_t                h_dn;
+  logic                      b0_grp;
+  logic       [     LG_DB:0] b0_room;
+  logic       [    NK_W-1:0] b0_rem;
+  logic       [    NK_W-1:0] b0_cnt;
+  logic       [     LG_DB:0] b0_end;
+  logic                      b0_two;
+  logic                      hold_r;  // B1 pushes two EGs: the stream waits one cycle
+  logic                      ext_r;  // the second EG of a two-EG group slot is pushed now
+  logic                      rp_act;
 
-  logic     [AF_CNT_W-1:0] af_cnt;
-  logic                    b1_valid_r;
-  logic                    cand_push;
-  logic                    lerr_busy;
+  logic                      b0_real;
+  logic                      b0_psel;
+  logic                      b0_rdb;
+  logic                      b0_space;
+  logic                      b0_fire;
+  logic                      b0_last;
+  logic                      load;
 
-  assign b0_real  = k_r < nreal_r;
-  assign b0_psel  = r_r[BEAT_W-1];
-  assign b0_rdb   = elem_r || (b0_real && ok_r[b0_psel]);
-  assign b0_space = ((AF_CNT_W + 1)'(af_cnt) + (AF_CNT_W + 1)'(b1_valid_r)) <
-                    (AF_CNT_W + 1)'(AFD);
+  logic       [AF_CNT_W-1:0] af_cnt;
+  logic                      b1_valid_r;
+  logic                      cand_push;
+  logic                      lerr_busy;
+
+  assign b0_real = k_r < nreal_r;
+  assign b0_psel = r_r[BEAT_W-1];
+  assign b0_rdb = elem_r || (b0_real && ok_r[b0_psel]);
+  // A group slot carries the elements of its beat from the next one: min(rest, room).
+  assign h_dn = dense_ls(h_sn.ix, h_sn.stride, h_sn.eew, h_sn.base[2:0]);
+  assign b0_grp = elem_r && dense_r && i_head_grp;
+  assign b0_room = (LG_DB + 1)'(LG_DB'(DB - 1) - gpos_r) >> ls_r;
+  assign b0_rem = ntotal_r - k_r;
+  assign b0_cnt   = (b0_grp && (b0_rem > NK_W'(b0_room))) ? NK_W'(b0_room) + 1'b1 :
+                    (b0_grp ? b0_rem : NK_W'(1));
+  // EG end of the slot's bytes: past DB, the slot also starts the next EG.
+  assign b0_end = (LG_DB + 1)'(LG_DB'(ei_r << eew_r)) + (LG_DB + 1)'(b0_cnt << eew_r);
+  assign b0_two = b0_grp && b0_last && (b0_end > (LG_DB + 1)'(DB));
+  assign b0_space = ((AF_CNT_W + 1)'(af_cnt) + (AF_CNT_W + 1)'(b1_valid_r) +
+                     (AF_CNT_W + 1)'(ext_r) + (AF_CNT_W + 1)'(b0_two)) < (AF_CNT_W + 1)'(AFD);
   // The beat stream stops while the bus-error check holds a candidate or takes one now.
-  assign b0_fire  = act_r && b0_space && (!b0_rdb || i_head_valid) && !lerr_busy && !cand_push;
-  assign b0_last  = (k_r + 1'b1) == ntotal_r;
-  assign o_pop    = b0_fire && b0_rdb;
+  assign b0_fire  = act_r && b0_space && (!b0_rdb || i_head_valid) && !lerr_busy && !cand_push &&
+                    !hold_r && !rp_act;
+  assign b0_last = (k_r + b0_cnt) == ntotal_r;
+  assign o_pop = b0_fire && b0_rdb;
 
   // A new load is taken when idle or in the cycle of the current load's last beat; a load
   // without beats is taken and finished in one cycle.
-  assign load  = q_valid && (!act_r || (b0_fire && b0_last));
+  assign load = q_valid && (!act_r || (b0_fire && b0_last));
   assign q_pop = load;
 
   always_ff @(posedge i_clk) begin
@@ -226,11 +257,21 @@ module pip_lsu_lda
       seg_r    <= (h_sn.nf != 3'd0) && !h_sn.elem;
       nf_r     <= h_sn.nf;
       p0_r     <= h_p0;
+      dense_r  <= h_sn.elem && h_dn.dense;
+      ls_r     <= h_dn.ls;
+      gpos_r   <= h_sn.base[LG_DB-1:0] + LG_DB'(h_sn.vstart << h_dn.ls);
     end else if (b0_fire) begin
-      k_r  <= k_r + 1'b1;
-      r_r  <= r_r + 1'b1;
-      ei_r <= ei_r + 1'b1;
+      k_r    <= k_r + b0_cnt;
+      r_r    <= r_r + 1'b1;
+      ei_r   <= ei_r + pip_vl_t'(b0_cnt);
+      // next element's beat offset (modulo DB): after a group its elements, else one stride
+      gpos_r <= gpos_r + (b0_grp ? LG_DB'(b0_cnt << ls_r) : LG_DB'(1 << ls_r));
     end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) hold_r <= 1'b0;
+    else hold_r <= b0_fire && b0_two;
   end
 
   // ---------------------------------------------------------------------------------------
@@ -266,6 +307,10 @@ module pip_lsu_lda
   logic                  pfresh_r;
   logic     [       2:0] pos;
   af_t                   af_in;
+  logic                  b1_grp_r;
+  logic     [ LG_DB-1:0] b1_gpos_r;
+  pip_vl_t               b1_cnt_r;
+  logic     [  LS_W-1:0] b1_ls_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -294,6 +339,10 @@ module pip_lsu_lda
       b1_seg_r     <= seg_r;
       b1_nf_r      <= nf_r;
       b1_p0_r      <= p0_r;
+      b1_grp_r     <= b0_grp;
+      b1_gpos_r    <= gpos_r;
+      b1_cnt_r     <= pip_vl_t'(b0_cnt);
+      b1_ls_r      <= ls_r;
     end
   end
 
@@ -322,34 +371,59 @@ module pip_lsu_lda
     af_in.blk_end = (pos == b1_nf_r) || b1_last_r;
   end
 
-  assign b1_err   = !b1_virtual_r && i_rresp[1];
-  assign beat     = (b1_virtual_r || b1_err || i_rzero) ? '0 : i_rdata;
+  assign b1_err = !b1_virtual_r && i_rresp[1];
+  assign beat = (b1_virtual_r || b1_err || i_rzero) ? '0 : i_rdata;
   assign prev_eff = b1_first_r ? '0 : prev_r;
-  assign pair     = {beat, prev_eff};
-  assign eg       = b1_elem_r ? e_acc : ((b1_o_r == '0) ? beat : DLEN'(pair >> {b1_o_r, 3'b000}));
-  assign af_push  = b1_valid_r && (b1_elem_r ? e_emit : b1_emit_r);
+  assign pair = {beat, prev_eff};
+  assign eg = ext_r ? acc_r :
+              (b1_elem_r ? e_acc : ((b1_o_r == '0) ? beat : DLEN'(pair >> {b1_o_r, 3'b000})));
+  assign af_push = ext_r || (b1_valid_r && (b1_elem_r ? e_emit : b1_emit_r));
 
-  // Element loads: the element's bytes move from offset i_rofs in the beat to offset
-  // (i << eew) mod DB in the EG, merged into the EG being assembled.
+  // Element loads: the slot's elements (one, or a group slot's c elements at beat offsets
+  // p + (m << ls)) move to their EG offsets ((i + m) << eew) mod DB: the beat is rotated right
+  // by p, compacted (byte (m << eew) + b from byte (m << ls) + b; one element needs no
+  // compaction) and rotated left by (i << eew) mod DB. Bytes that wrap past the EG's end
+  // belong to the next EG, which they start (e_acc_nxt).
+  logic [DLEN-1:0] e_acc_nxt;
+  logic [DLEN-1:0] e_slot;
+
   always_comb begin
-    logic [LG_DB-1:0] egofs;
-    logic [LG_DB-1:0] rot;
-    logic [LG_DB-1:0] nxt;
-    logic [ DLEN-1:0] rotd;
-    logic [   DB-1:0] emask;
+    logic [ LG_DB-1:0] egofs;
+    logic [ LG_DB-1:0] pofs;
+    logic [   LG_DB:0] nb;
+    logic [   LG_DB:0] bend;
+    logic [  DLEN-1:0] r1;
+    logic [  DLEN-1:0] cmp;
+    /* verilator lint_off UNUSEDSIGNAL */  // the low half of the doubled word is not used
+    logic [2*DLEN-1:0] r2;
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic [    DB-1:0] mcur;
+    logic              wrap;
     egofs = LG_DB'(b1_ei_r << b1_eew_r);
-    rot   = i_rofs - egofs;
-    rotd  = DLEN'({beat, beat} >> {rot, 3'b000});
-    emask = DB'(((1 << (1 << b1_eew_r)) - 1) << egofs);
+    pofs  = b1_grp_r ? b1_gpos_r : i_rofs;
+    nb    = (LG_DB + 1)'(b1_cnt_r << b1_eew_r);
+    bend  = (LG_DB + 1)'(egofs) + nb;
+    wrap  = bend > (LG_DB + 1)'(DB);
+    r1    = DLEN'({beat, beat} >> {pofs, 3'b000});
+    cmp   = b1_grp_r ? dense_compact(r1, b1_eew_r, b1_ls_r) : r1;
+    r2    = {cmp, cmp} << {egofs, 3'b000};
+    e_slot = r2[2*DLEN-1:DLEN];
     for (int unsigned x = 0; x < DB; x++) begin
-      e_acc[8*x+:8] = emask[x] ? rotd[8*x+:8] : acc_r[8*x+:8];
+      mcur[x] = ((LG_DB + 1)'(x) >= (LG_DB + 1)'(egofs)) && ((LG_DB + 1)'(x) < bend);
+      e_acc[8*x+:8] = mcur[x] ? e_slot[8*x+:8] : acc_r[8*x+:8];
     end
-    nxt    = LG_DB'((b1_ei_r + 1'b1) << b1_eew_r);
-    e_emit = b1_elast_r || (nxt == '0);
+    // the slot completes its EG (or the load); its wrapped bytes start the next EG
+    e_emit    = b1_elast_r || (bend >= (LG_DB + 1)'(DB));
+    e_acc_nxt = (wrap || (bend == (LG_DB + 1)'(DB))) ? e_slot : e_acc;
   end
 
   always_ff @(posedge i_clk) begin
-    if (b1_valid_r && b1_elem_r) acc_r <= e_acc;
+    if (b1_valid_r && b1_elem_r) acc_r <= e_acc_nxt;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) ext_r <= 1'b0;
+    else ext_r <= hold_r;
   end
 
   always_ff @(posedge i_clk) begin
@@ -361,17 +435,60 @@ module pip_lsu_lda
   // finds its first active body element (the address of an errored narrow read is in its
   // data bits, read table).
   // ---------------------------------------------------------------------------------------
-  lsu_lcand_t cand;
+  // An errored group slot: its first body element is offered at once, the others one per
+  // cycle while the check is idle (rp_*), at the beat's address plus p + (m << ls).
+  lsu_lcand_t                  cand;
+  lsu_lcand_t                  rp_cand_r;
+  pip_vl_t                     rp_end_r;  // end of the slot's body elements
+  logic                        rp_act_r;
+  logic                        b1_cand;
+  logic                        rp_push;
+  logic       [      LS_W-1:0] rp_ls_r;
+  pip_vl_t                     g_end;
+  logic       [AXI_ADDR_W-1:0] g_pa;
 
-  assign cand_push = b1_valid_r && b1_err && b1_inbody_r;
+  assign b1_cand   = b1_valid_r && b1_err && b1_inbody_r;
+  assign rp_push   = rp_act_r && !lerr_busy;
+  assign cand_push = b1_cand || rp_push;
+  assign rp_act    = rp_act_r;
+  assign g_end     = ((b1_ei_r + b1_cnt_r) < b1_vl_r) ? (b1_ei_r + b1_cnt_r) : b1_vl_r;
+  assign g_pa      = {i_rdata[AXI_ADDR_W-1:LG_DB], b1_gpos_r};
+
   always_comb begin
-    cand.idx  = b1_idx_r;
-    cand.elem = b1_elem_r;
-    cand.r    = b1_r_r;
-    cand.i    = b1_ei_r;
-    cand.vl   = b1_vl_r;
-    cand.pa   = i_rdata[AXI_ADDR_W-1:0];
-    cand.resp = i_rresp;
+    if (rp_act_r) begin
+      cand = rp_cand_r;
+    end else begin
+      cand.idx  = b1_idx_r;
+      cand.elem = b1_elem_r;
+      cand.r    = b1_r_r;
+      cand.i    = b1_ei_r;
+      cand.vl   = b1_vl_r;
+      cand.pa   = b1_grp_r ? g_pa : i_rdata[AXI_ADDR_W-1:0];
+      cand.resp = i_rresp;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rp_act_r <= 1'b0;
+    end else if (b1_cand && b1_grp_r) begin
+      rp_act_r <= (b1_ei_r + 1'b1) < g_end;
+    end else if (rp_push) begin
+      rp_act_r <= (rp_cand_r.i + 1'b1) < rp_end_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (b1_cand && b1_grp_r) begin
+      rp_cand_r    <= cand;
+      rp_cand_r.i  <= b1_ei_r + 1'b1;
+      rp_cand_r.pa <= g_pa + AXI_ADDR_W'(1 << b1_ls_r);
+      rp_end_r     <= g_end;
+      rp_ls_r      <= b1_ls_r;
+    end else if (rp_push) begin
+      rp_cand_r.i  <= rp_cand_r.i + 1'b1;
+      rp_cand_r.pa <= rp_cand_r.pa + AXI_ADDR_W'(1 << rp_ls_r);
+    end
   end
 
   pip_lsu_lerr u_lerr (
@@ -456,9 +573,18 @@ module pip_lsu_lda
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_push |-> !o_full)
   else $error("pip_lsu_lda: load queue overflow");
 
+  a_grp_elem :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (b0_fire && elem_r && i_head_grp) |-> dense_r)
+  else $error("pip_lsu_lda: group slot of a load that is not dense");
+
+  a_ext_no_b1 :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ext_r |-> !b1_valid_r)
+  else $error("pip_lsu_lda: second EG of a group slot pushed with another slot");
+
   a_ctrl_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
-      {act_r, b1_valid_r, i_head_valid}
+      {act_r, b1_valid_r, i_head_valid, hold_r, ext_r, rp_act_r}
   ))
   else $error("pip_lsu_lda: control state unknown");
 `endif

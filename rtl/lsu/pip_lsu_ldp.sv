@@ -109,6 +109,9 @@ module pip_lsu_ldp
   rdb_ptr_t                  rt_alloc_first;
   logic     [           3:0] rt_alloc_len;
   logic                      rt_alloc_narrow;
+  logic                      rt_alloc_grp;
+  logic                      rsv_grp;
+  logic                      rdb_head_grp;
   logic     [AXI_ADDR_W-1:0] rt_alloc_pa;
   logic                      rsv_valid;
   logic     [           3:0] rsv_len;
@@ -156,6 +159,7 @@ module pip_lsu_ldp
       .o_rt_alloc_first (rt_alloc_first),
       .o_rt_alloc_len   (rt_alloc_len),
       .o_rt_alloc_narrow(rt_alloc_narrow),
+      .o_rt_alloc_grp   (rt_alloc_grp),
       .o_rt_alloc_pa    (rt_alloc_pa),
       .i_rdb_head       (rdb_head),
       .o_rdb_tail       (rdb_tail),
@@ -163,6 +167,7 @@ module pip_lsu_ldp
       .o_rsv_len        (rsv_len),
       .o_rsv_zero       (rsv_zero),
       .o_rsv_ofs        (rsv_ofs),
+      .o_rsv_grp        (rsv_grp),
       .o_inc_valid      (o_inc_valid),
       .o_inc_idx        (o_inc_idx),
       .o_walk_valid     (o_walk_valid),
@@ -207,6 +212,7 @@ module pip_lsu_ldp
       .i_alloc_first (rt_alloc_first),
       .i_alloc_len   (rt_alloc_len),
       .i_alloc_narrow(rt_alloc_narrow),
+      .i_alloc_grp   (rt_alloc_grp),
       .i_alloc_pa    (rt_alloc_pa),
       .o_free_any    (rt_free_any),
       .o_free_id     (rt_free_id),
@@ -235,12 +241,14 @@ module pip_lsu_ldp
       .i_rsv_len    (rsv_len),
       .i_rsv_zero   (rsv_zero),
       .i_rsv_ofs    (rsv_ofs),
+      .i_rsv_grp    (rsv_grp),
       .i_wr_valid   (rdb_wr_valid),
       .i_wr_slot    (rdb_wr_slot),
       .i_wr_data    (rdb_wr_data),
       .i_wr_resp    (rdb_wr_resp),
       .o_head       (rdb_head),
       .o_head_valid (rdb_head_valid),
+      .o_head_grp   (rdb_head_grp),
       .i_pop        (rdb_pop),
       .o_rdata      (rdb_rdata),
       .o_rresp      (rdb_rresp),
@@ -265,6 +273,7 @@ module pip_lsu_ldp
       .i_span      (i_span),
       .i_page      (i_page),
       .i_head_valid(rdb_head_valid),
+      .i_head_grp  (rdb_head_grp),
       .o_pop       (rdb_pop),
       .i_rdata     (rdb_rdata),
       .i_rresp     (rdb_rresp),

@@ -1,5 +1,6 @@
 // pip_lsu_rdb: read data buffer. RDB_BEATS slots of one beat in a pip_ram_1r1w, with a valid
-// bit, the 2-bit response, a zero bit and a byte offset per slot in flops. Slots are reserved
+// bit, the 2-bit response, a zero bit, a group bit (a beat of a dense group burst, shown for the
+// head slot on o_head_grp) and a byte offset per slot in flops. Slots are reserved
 // in AR order by the AR generator (which owns the tail; i_rsv_* clears the valid bits of the
 // reserved slots, or, for a zero slot of an element that is not read, sets valid and zero),
 // written in any order by the read table, and released in order at the head (o_head_valid =
@@ -23,6 +24,7 @@ module pip_lsu_rdb
     input  logic     [           3:0] i_rsv_len,
     input  logic                      i_rsv_zero,
     input  logic     [     LG_DB-1:0] i_rsv_ofs,
+    input  logic                      i_rsv_grp,
     // Write (read table)
     input  logic                      i_wr_valid,
     input  logic     [     RDB_W-1:0] i_wr_slot,
@@ -31,6 +33,7 @@ module pip_lsu_rdb
     // Release (load back end)
     output rdb_ptr_t                  o_head,
     output logic                      o_head_valid,
+    output logic                      o_head_grp,
     input  logic                      i_pop,
     output logic     [AXI_DATA_W-1:0] o_rdata,
     output logic     [           1:0] o_rresp,
@@ -53,6 +56,7 @@ module pip_lsu_rdb
   logic     [      1:0] rresp_r;
   logic     [    N-1:0] zero_r;
   logic     [LG_DB-1:0] ofs_r    [N];
+  logic     [    N-1:0] grp_r;
   logic                 rzero_r;
   logic     [LG_DB-1:0] rofs_r;
   logic     [RDB_W-1:0] head_idx;
@@ -60,6 +64,7 @@ module pip_lsu_rdb
   assign head_idx     = head_r[RDB_W-1:0];
   assign o_head       = head_r;
   assign o_head_valid = (head_r != i_tail) && valid_r[head_idx];
+  assign o_head_grp   = grp_r[head_idx];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -88,6 +93,7 @@ module pip_lsu_rdb
       if (i_rsv_valid && (rel <= RDB_W'(i_rsv_len))) begin
         zero_r[i] <= i_rsv_zero;
         ofs_r[i]  <= i_rsv_ofs;
+        grp_r[i]  <= i_rsv_grp;
         if (i_rsv_zero) resp_r[i] <= 2'b00;
       end
     end

@@ -6,8 +6,10 @@
 // cycle they arrive; RLAST frees the entry and counts the burst as completed in the LIQ
 // (o_dec). Entries of killed loads (i_kill_vec) are marked killed: their beats are not written,
 // no completion is counted, and the entry is freed by its RLAST. An errored beat of a narrow
-// read (RRESP[1]) is written with the transfer's physical address in place of its data, for the
-// bus-error report of the load aligner.
+// read (RRESP[1]) is written with the transfer's physical address in place of its data, and an
+// errored beat of a group burst of a dense load with that beat's physical address (first beat
+// plus the beats received; the burst lies in one 16-beat block), for the bus-error report of
+// the load aligner.
 module pip_lsu_rt
   import pip_cfg_pkg::*;
   import pip_pkg::*;
@@ -23,6 +25,7 @@ module pip_lsu_rt
     input  rdb_ptr_t                  i_alloc_first,
     input  logic     [           3:0] i_alloc_len,
     input  logic                      i_alloc_narrow,
+    input  logic                      i_alloc_grp,
     input  logic     [AXI_ADDR_W-1:0] i_alloc_pa,
     output logic                      o_free_any,
     output logic     [      RT_W-1:0] o_free_id,
@@ -59,6 +62,7 @@ module pip_lsu_rt
   logic     [           3:0] len_r            [N];
   logic     [           3:0] cnt_r            [N];
   logic     [         N-1:0] narrow_r;
+  logic     [         N-1:0] grp_r;
   logic     [AXI_ADDR_W-1:0] pa_r             [N];
 
   logic     [      RT_W-1:0] rid;
@@ -79,12 +83,21 @@ module pip_lsu_rt
       .o_count(o_free_id),
       .o_zero (unused_none_free)
   );
-  assign o_free_any  = !unused_none_free;
+  assign o_free_any = !unused_none_free;
 
   // RDB write in the arrival cycle
-  assign o_wr_valid  = r_live;
-  assign o_wr_slot   = RDB_W'(first_r[rid] + rdb_ptr_t'(cnt_r[rid]));
-  assign o_wr_data   = (narrow_r[rid] && i_axi_rresp[1]) ? AXI_DATA_W'(pa_r[rid]) : i_axi_rdata;
+  assign o_wr_valid = r_live;
+  assign o_wr_slot  = RDB_W'(first_r[rid] + rdb_ptr_t'(cnt_r[rid]));
+  logic [AXI_ADDR_W-1:0] beat_pa;
+
+  assign beat_pa = {
+    pa_r[rid][AXI_ADDR_W-1:LG_BLK], pa_r[rid][LG_BLK-1:LG_DB] + cnt_r[rid], LG_DB'(0)
+  };
+  always_comb begin
+    o_wr_data = i_axi_rdata;
+    if (i_axi_rresp[1] && narrow_r[rid]) o_wr_data = AXI_DATA_W'(pa_r[rid]);
+    else if (i_axi_rresp[1] && grp_r[rid]) o_wr_data = AXI_DATA_W'(beat_pa);
+  end
   assign o_wr_resp   = i_axi_rresp;
 
   assign o_dec_valid = r_live && i_axi_rlast;
@@ -117,6 +130,7 @@ module pip_lsu_rt
       first_r[i_alloc_id]  <= i_alloc_first;
       len_r[i_alloc_id]    <= i_alloc_len;
       narrow_r[i_alloc_id] <= i_alloc_narrow;
+      grp_r[i_alloc_id]    <= i_alloc_grp;
       pa_r[i_alloc_id]     <= i_alloc_pa;
     end
   end

@@ -9,6 +9,13 @@
 // (i << eew) mod DB to the lane offset pa mod DB, WSTRB = its bytes there; o_w_push, only while
 // i_w_ready); every element makes one element record (o_er_*, a 4-entry queue) for the write
 // path, which issues one narrow AW per active element and none for an inactive one.
+// A group of a dense store (the elements of one 16-beat block of an ok idempotent page) makes
+// one W beat per beat, one per cycle, whatever the mask: the beat's elements are rotated right
+// to byte 0 from the pair {head EG, previous EG} (the last popped EG, kept in a register),
+// expanded (byte (m << ls) + b from byte (m << eew) + b) and rotated left to their beat offset;
+// WSTRB = the bytes of its active elements. A beat whose elements end past the head EG first
+// pops the head into the previous-EG register (one cycle without a beat). The group makes one
+// element record (a burst of blen + 1 beats) with its first beat.
 // An indexed store starts its walk when the index reader is idle and takes its indices from it
 // (owner XW_ST).
 module pip_lsu_ste
@@ -195,29 +202,140 @@ module pip_lsu_ste
   logic     [    DB-1:0] emask;
   lsu_ewr_t              er_in;
 
+  logic                  s_take;  // single element taken
+  logic                  g_take;  // last beat of a group: the group is taken
+
   assign active = q_head.vm || i_v0[ELEM_W'(el.i)];
-  assign e_take = run_r && ev && i_sd_valid && (!active || i_w_ready) && !er_full;
+  assign s_take = run_r && ev && !el.grp && i_sd_valid && (!active || i_w_ready) && !er_full;
+  assign e_take = s_take || g_take;
   assign egofs  = LG_DB'(el.i << h_sn.eew);
   assign nxt    = LG_DB'((el.i + 1'b1) << h_sn.eew);
   // The EG's last body element pops it: the next element starts a new EG, or this is the last.
-  assign o_sd_pop = e_take && ((nxt == '0) || el.last);
+  logic s_pop;
+  logic g_pop;
+  assign s_pop    = s_take && ((nxt == '0) || el.last);
+  assign o_sd_pop = s_pop || g_pop;
 
   // Data rotated left by (pa - egofs) mod DB bytes: byte egofs lands on lane pa mod DB.
   assign rot    = el.pa[LG_DB-1:0] - egofs;
   assign twice  = {DLEN'(i_sd_data), DLEN'(i_sd_data)} << {rot, 3'b000};
   assign emask  = DB'(((1 << (1 << h_sn.eew)) - 1) << el.pa[LG_DB-1:0]);
 
-  assign o_w_push = e_take && active;
-  assign o_w_data = twice[2*DLEN-1:DLEN];
-  assign o_w_strb = emask;
+  // ---------------------------------------------------------------------------------------
+  // Group beats of a dense store
+  // ---------------------------------------------------------------------------------------
+  localparam int unsigned VW = (VLEN + 31) / 32;  // 32-bit words of v0
+
+  lsu_dense_t             h_dn;
+  logic                   g_act_r;  // inside a group: g_i_r, g_rem_r, g_pos_r are current
+  pip_vl_t                g_i_r;
+  pip_vl_t                g_rem_r;
+  logic       [LG_DB-1:0] g_pos_r;
+  logic                   sp_r;  // the beat's first elements are in the previous EG
+  logic       [ DLEN-1:0] prev_r;
+  pip_vl_t                g_i;
+  pip_vl_t                g_rem;
+  logic       [LG_DB-1:0] g_pos;
+  logic       [  LG_DB:0] g_room;
+  pip_vl_t                g_c;
+  logic       [LG_DB-1:0] g_egofs;
+  logic       [  LG_DB:0] g_bend;
+  logic                   g_here;
+  logic                   g_first;
+  logic                   g_strad;
+  logic                   g_beat;
+  logic                   g_spl;  // straddle pop: head EG into the previous-EG register
+  logic       [ DLEN-1:0] g_data;
+  logic       [   DB-1:0] g_strb;
+  logic       [   DB-1:0] g_act;  // v0 bits of the beat's elements
+
+  assign h_dn    = dense_ls(h_sn.ix, h_sn.stride, h_sn.eew, h_sn.base[2:0]);
+  assign g_here  = run_r && ev && el.grp;
+  assign g_first = !g_act_r;
+  assign g_i     = g_act_r ? g_i_r : el.i;
+  assign g_rem   = g_act_r ? g_rem_r : el.cnt;
+  assign g_pos   = g_act_r ? g_pos_r : el.pa[LG_DB-1:0];
+  assign g_room  = (LG_DB + 1)'(LG_DB'(DB - 1) - g_pos) >> h_dn.ls;
+  assign g_c     = (g_rem > pip_vl_t'(g_room)) ? pip_vl_t'(g_room) + 1'b1 : g_rem;
+  assign g_egofs = LG_DB'(g_i << h_sn.eew);
+  assign g_bend  = (LG_DB + 1)'(g_egofs) + (LG_DB + 1)'(g_c << h_sn.eew);
+  assign g_strad = !sp_r && (g_bend > (LG_DB + 1)'(DB));
+  // A straddling beat pops the head EG first; the beat itself needs the W queue, and its first
+  // beat the element-record queue.
+  assign g_spl   = g_here && g_strad && i_sd_valid;
+  assign g_beat  = g_here && !g_strad && i_sd_valid && i_w_ready && (!g_first || !er_full);
+  assign g_take  = g_beat && (g_c == g_rem);
+  assign g_pop   = g_spl || (g_beat && ((g_bend[LG_DB-1:0] == '0) || (el.last && g_take)));
 
   always_comb begin
-    er_in.pa     = el.pa;
+    logic [2*DLEN-1:0] pair;
+    logic [  DLEN-1:0] r1;
+    logic [  DLEN-1:0] ex;
+    logic [  DLEN-1:0] mb;
+    logic [  DLEN-1:0] exm;
+    /* verilator lint_off UNUSEDSIGNAL */  // the low halves of the doubled words are not used
+    logic [2*DLEN-1:0] w2;
+    logic [2*DLEN-1:0] m2;
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic [VW*32+31:0] v0w;
+    logic [      63:0] v64;
+    logic [ELEM_W-1:0] vi;
+    vi = ELEM_W'(g_i);
+    v0w = (VW * 32 + 32)'(i_v0);
+    v64 = v0w[32*(vi>>5)+:64];
+    g_act = DB'(v64 >> vi[4:0]);
+    pair = {DLEN'(i_sd_data), sp_r ? prev_r : DLEN'(i_sd_data)};
+    r1 = DLEN'(pair >> {g_egofs, 3'b000});
+    ex = dense_expand(r1, h_sn.eew, h_dn.ls);
+    w2 = {ex, ex} << {g_pos, 3'b000};
+    for (int unsigned x = 0; x < DB; x++) begin
+      logic [LG_DB-1:0] m;
+      m = LG_DB'(x >> h_sn.eew);
+      mb[8*x+:8] = {8{(pip_vl_t'(m) < g_c) && (q_head.vm || g_act[m])}};
+    end
+    exm = dense_expand(mb, h_sn.eew, h_dn.ls);
+    m2 = {exm, exm} << {g_pos, 3'b000};
+    g_data = w2[2*DLEN-1:DLEN];
+    for (int unsigned x = 0; x < DB; x++) g_strb[x] = m2[DLEN+8*x];
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      g_act_r <= 1'b0;
+      sp_r    <= 1'b0;
+    end else begin
+      if (g_take) g_act_r <= 1'b0;
+      else if (g_beat) g_act_r <= 1'b1;
+      if (g_spl) sp_r <= 1'b1;
+      else if (g_beat) sp_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (g_beat) begin
+      g_i_r   <= g_i + g_c;
+      g_rem_r <= g_rem - g_c;
+      g_pos_r <= g_pos + LG_DB'(g_c << h_dn.ls);
+    end
+    if (g_spl) prev_r <= DLEN'(i_sd_data);
+  end
+
+  assign o_w_push = (s_take && active) || g_beat;
+  assign o_w_data = g_beat ? g_data : twice[2*DLEN-1:DLEN];
+  assign o_w_strb = g_beat ? g_strb : emask;
+
+  logic er_push;
+  assign er_push = s_take || (g_beat && g_first);
+
+  always_comb begin
+    er_in.pa     = el.grp ? {el.pa[AXI_ADDR_W-1:LG_DB], LG_DB'(0)} : el.pa;
     er_in.eew    = h_sn.eew;
-    er_in.active = active;
+    er_in.active = el.grp || active;
     er_in.last   = el.last;
     er_in.idem   = el.pg.idem;
     er_in.cache  = el.pg.cache;
+    er_in.grp    = el.grp;
+    er_in.blen   = el.blen;
   end
 
   logic [$clog2(ERD+1)-1:0] unused_er_cnt;
@@ -233,7 +351,7 @@ module pip_lsu_ste
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_flush     (1'b0),
-      .i_push_valid(e_take),
+      .i_push_valid(er_push),
       .o_push_ready(unused_er_ready),
       .i_push_data (er_in),
       .o_pop_valid (o_er_valid),
@@ -257,8 +375,17 @@ module pip_lsu_ste
 
   a_sd_eg :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    e_take |-> (i_sd_j == (EG_W - 1)'((IMG_W'(el.i) << h_sn.eew) >> LG_DB)))
+    s_take |-> (i_sd_j == (EG_W - 1)'((IMG_W'(el.i) << h_sn.eew) >> LG_DB)))
   else $error("pip_lsu_ste: element paired with the data of another EG");
+
+  a_sd_eg_grp :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    g_beat |-> (i_sd_j == (EG_W - 1)'((IMG_W'(pip_vl_t'(g_i + g_c - 1'b1)) << h_sn.eew) >> LG_DB)))
+  else $error("pip_lsu_ste: group beat paired with the data of another EG");
+
+  a_grp_dense :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) g_here |-> h_dn.dense && !el.misal)
+  else $error("pip_lsu_ste: group of a store that is not dense");
 
   a_elem_in_body :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

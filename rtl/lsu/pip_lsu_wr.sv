@@ -7,12 +7,13 @@
 // AW: o_axi_aw* from the AW register, held until i_axi_awready. AWID = low bits of the
 //   physical page number, so writes to the same 4 KiB page share an ID and keep their order.
 // W: beats from the store aligner in descriptor order, after the burst's AW handshake, WLAST on
-//   the burst's last beat; skip
-//   descriptors drop their beats. The last descriptor of a store marks its walk done (LIQ).
+//   the burst's last beat; skip descriptors drop their beats. The last descriptor of a store
+//   marks its walk done (LIQ).
 // Element stores: instead of bursts, the element records of pip_lsu_ste (i_er_*, in element
 //   order): an active element is one narrow write (AWLEN 0, AWSIZE = eew, AWID = low bits of its
-//   physical page number) with a one-beat descriptor; an inactive one makes no transfer (an
-//   inactive last element makes a descriptor without beats that ends the store's walk).
+//   physical page number) with a one-beat descriptor, a dense store's group record one INCR
+//   burst of blen + 1 full beats; an inactive element makes no transfer (an inactive last
+//   element makes a descriptor without beats that ends the store's walk).
 // B (o_axi_bready = 1): completes the oldest outstanding burst of that ID; SLVERR/DECERR raise a
 //   bus-error event (first error of a store only). Completion: in store order, when the
 //   oldest store is memory done, a completion request (o_cpl_*) goes to the top, which always
@@ -256,7 +257,7 @@ module pip_lsu_wr
     dq_in.idx      = bq_head.idx;
     dq_in.wt       = wt_free_id;
     dq_in.beat0    = aw_addr_nxt[PAGE_OFS_W-1:LG_DB];
-    dq_in.len      = sn.elem ? '0 : blen;
+    dq_in.len      = sn.elem ? (i_er.grp ? i_er.blen : '0) : blen;
     dq_in.skip     = go_skip;
     dq_in.nobeat   = go_nobeat || go_eend;
     dq_in.last_ins = sn.elem ? (go_nobeat || i_er.last) : (go_nobeat || (bend == last));
@@ -307,8 +308,8 @@ module pip_lsu_wr
     if (go_aw) begin
       aw_id_r    <= aw_id_nxt;
       aw_addr_r  <= aw_addr_nxt;
-      aw_len_r   <= go_eaw ? '0 : blen;
-      aw_size_r  <= go_eaw ? 3'(i_er.eew) : 3'(LG_DB);
+      aw_len_r   <= go_eaw ? (i_er.grp ? i_er.blen : '0) : blen;
+      aw_size_r  <= (go_eaw && !i_er.grp) ? 3'(i_er.eew) : 3'(LG_DB);
       aw_cache_r <= go_eaw ? axcache(i_er.idem, i_er.cache) : axcache(pg.idem, pg.cache);
       aw_priv_r  <= sn.priv != 2'd0;
     end

@@ -23,6 +23,8 @@ package pip_lsu_pkg;
   localparam int unsigned OUT_W = VL_W + 1;  // outstanding bursts of one instruction
   localparam int unsigned NTAGS = 2 * IB_DEPTH;
   localparam int unsigned ELEM_W = $clog2(VLEN);  // index of an element below VLEN (v0 bit)
+  localparam int unsigned LS_W = $clog2(LG_DB + 1);  // log2 of a dense stride (0 .. log2 DB)
+  localparam int unsigned LG_BLK = LG_DB + 4;  // log2 of the bytes of an aligned 16-beat block
 
   typedef logic [LIQ_W-1:0] liq_idx_t;
   typedef logic [LIQ_W:0] liq_ptr_t;  // index plus wrap bit
@@ -72,14 +74,19 @@ package pip_lsu_pkg;
     logic             cache;  // cacheable
   } lsu_page_t;
 
-  // One element of an element access, from an element address generator (pip_lsu_eag).
+  // One element of an element access, or a group of a dense walk (the elements [i, i + cnt)
+  // of one aligned 16-beat block of an ok idempotent page), from an element address generator
+  // (pip_lsu_eag).
   typedef struct packed {
-    pip_vl_t               i;      // element index
+    pip_vl_t               i;      // element index (first element of a group)
     logic [XLEN-1:0]       va;     // virtual address
     logic [AXI_ADDR_W-1:0] pa;     // physical address (meaningless when misaligned or not ok)
     logic                  misal;  // not aligned to the element size (not translated)
     lsu_page_t             pg;     // translation of its page
-    logic                  last;   // last element of the walk
+    logic                  last;   // last element of the walk (in the group)
+    logic                  grp;    // a group of a dense walk
+    pip_vl_t               cnt;    // elements (1 for a single element)
+    logic [3:0]            blen;   // beats of a group minus one (0 for a single element)
   } lsu_elem_t;
 
   // One element of an element store, from the element splitter to the write path.
@@ -90,6 +97,8 @@ package pip_lsu_pkg;
     logic                  last;    // last element of the store
     logic                  idem;
     logic                  cache;
+    logic                  grp;     // group of a dense store: one burst of blen + 1 beats
+    logic [3:0]            blen;
   } lsu_ewr_t;
 
   // Errored read beat or element read of a load, offered to the load error check
@@ -187,6 +196,67 @@ package pip_lsu_pkg;
       default: return q >> 3;
     endcase
     return p[PAGE_OFS_W:0];
+  endfunction
+
+  // Dense stride class of a strided walk: stride = 2^ls with eew <= ls <= log2 DB and a base
+  // aligned to the element size. Returns valid and ls.
+  typedef struct packed {
+    logic            dense;
+    logic [LS_W-1:0] ls;
+  } lsu_dense_t;
+
+  function automatic lsu_dense_t dense_ls(logic ix, logic [XLEN-1:0] stride, logic [1:0] eew,
+                                          logic [2:0] base_lo);
+    lsu_dense_t r;
+    r = '0;
+    for (int unsigned l = 0; l <= LG_DB; l++) begin
+      if ((stride == XLEN'(1) << l) && (l >= 32'(eew))) begin
+        r.dense = 1'b1;
+        r.ls    = LS_W'(l);
+      end
+    end
+    if (ix || ((base_lo & 3'((1 << eew) - 1)) != '0)) r.dense = 1'b0;
+    return r;
+  endfunction
+
+  // Compaction of a dense group beat rotated to its first element: element m of the beat
+  // (bytes (m << ls) + b) moves to bytes (m << eew) + b. A fixed byte selection per (eew, ls).
+  function automatic logic [DLEN-1:0] dense_compact(logic [DLEN-1:0] d, logic [1:0] eew,
+                                                    logic [LS_W-1:0] ls);
+    logic [DLEN-1:0] r;
+    r = '0;
+    for (int unsigned e = 0; e < 4; e++) begin
+      for (int unsigned l = e; l <= LG_DB; l++) begin
+        if ((32'(eew) == e) && (32'(ls) == l)) begin
+          for (int unsigned x = 0; x < DLEN_BYTES; x++) begin
+            if ((((x >> e) << l) + (x & ((1 << e) - 1))) < DLEN_BYTES) begin
+              r[8*x+:8] = d[8*(((x>>e)<<l)+(x&((1<<e)-1)))+:8];
+            end
+          end
+        end
+      end
+    end
+    return r;
+  endfunction
+
+  // Expansion for a dense group beat of a store, the inverse of dense_compact: bytes
+  // (m << eew) + b move to bytes (m << ls) + b.
+  function automatic logic [DLEN-1:0] dense_expand(logic [DLEN-1:0] d, logic [1:0] eew,
+                                                   logic [LS_W-1:0] ls);
+    logic [DLEN-1:0] r;
+    r = '0;
+    for (int unsigned e = 0; e < 4; e++) begin
+      for (int unsigned l = e; l <= LG_DB; l++) begin
+        if ((32'(eew) == e) && (32'(ls) == l)) begin
+          for (int unsigned x = 0; x < DLEN_BYTES; x++) begin
+            if ((((x >> e) << l) + (x & ((1 << e) - 1))) < DLEN_BYTES) begin
+              r[8*(((x>>e)<<l)+(x&((1<<e)-1)))+:8] = d[8*x+:8];
+            end
+          end
+        end
+      end
+    end
+    return r;
   endfunction
 
   // Age distance of pointer a from pointer b in the LIQ (0 .. LIQ_DEPTH).
