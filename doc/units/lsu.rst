@@ -720,8 +720,7 @@ enter the element queue of ``pip_lsu_ste`` (below).
     address, e, active, last, page attributes, group 0) in a 4-entry queue to ``pip_lsu_wr``.
   - A group (dense store, ``blen + 1`` beats): the splitter makes one W beat per beat of the
     group, one per cycle, whatever the mask, and one element record for the group (group 1,
-    ``blen``, the physical address of its first beat, active when any of its elements is active)
-    with its first beat. Beat b carries the ``c = min(rest, ((DB - 1 - p) >> ls) + 1)`` elements
+    ``blen``, the physical address of its first beat, always active) with its first beat. Beat b carries the ``c = min(rest, ((DB - 1 - p) >> ls) + 1)`` elements
     from the current element i (``p`` = its beat offset, ``rest`` = the group's elements left):
     the data EGs are rotated right by ``(i << e) mod DB`` over the pair {head EG, previous EG}
     (element ``i + m`` at byte ``m << e``), expanded (byte ``(m << ls) + b`` of the beat is byte
@@ -729,16 +728,16 @@ enter the element queue of ``pip_lsu_ste`` (below).
     = the bytes of the active elements among them. When the beat's elements end past the head
     EG (they straddle an EG boundary), the head EG is first popped into the previous-EG register
     (one cycle, no beat) and the beat is made from the pair in the next cycle. A beat whose
-    elements are all inactive has WSTRB 0 (it writes nothing).
+    elements are all inactive has WSTRB 0 (it writes nothing; a group burst is written whatever
+    the mask, so no range of v0 bits is reduced for it).
   An active element is never on a page that is not ok (the check walk resolved it; assertion).
 - **Element writes** (pip_lsu_wr): per element record in order: an active element loads the AW
   register (AWADDR = its physical address, AWLEN = 0, AWSIZE = e, AWID = low bits of the physical
   page number, attributes as for AR) under the same conditions as a burst, with a one-beat W
-  descriptor; a group record with an active element loads one INCR burst (AWADDR = its first
-  beat, AWLEN = ``blen``, AWSIZE = log2(DB)) with a descriptor of ``blen + 1`` beats; a group
-  without an active element makes no transfer and its beats are dropped; an inactive element
-  makes no transfer (an inactive last element or group makes a descriptor without beats that
-  ends the store's walk). So at most ``WR_BURSTS`` element writes or group bursts are
+  descriptor; a group record loads one INCR burst (AWADDR = its first beat, AWLEN = ``blen``,
+  AWSIZE = log2(DB)) under the same conditions, with a descriptor of ``blen + 1`` beats; an
+  inactive element makes no transfer (an inactive last element makes a descriptor without beats
+  that ends the store's walk). So at most ``WR_BURSTS`` element writes or group bursts are
   outstanding: with B latency M, a sparse store moves at most ``WR_BURSTS / M`` elements per
   cycle, a dense store up to the W port bound (``DB >> ls`` elements per beat) while
   ``WR_BURSTS`` bursts of ``blen + 1`` beats cover M.
