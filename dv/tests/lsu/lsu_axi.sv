@@ -160,7 +160,7 @@ class lsu_axi;
                         ));
         end
       end
-    end else if (!x.pg_idem[x.bursts[x.n_addr].page] && !x.committed) begin
+    end else if (!x.bursts[x.n_addr].grp && !x.pg_idem[x.bursts[x.n_addr].page] && !x.committed) begin
       tb_log::error($sformatf("lsu: AR %h of %s to a device page before commit", a, x.name()));
     end
     foreach (ctx.mems[i]) begin

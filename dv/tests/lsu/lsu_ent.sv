@@ -12,8 +12,11 @@
 // every element of [vstart, evl) that is aligned and on an ok idempotent page (run-ahead,
 // active or not, also past a trap element), and, after commit, the elements on ok device pages
 // that are below the resolved vl and active; a store writes the active elements of
-// [vstart, vl) of the issued vl. Mask and store data come from the reference model's register
-// file at commit (the architectural state before the instruction).
+// [vstart, vl) of the issued vl. A strided access of the dense class (a positive power-of-two
+// stride from EEW to DB bytes, element-aligned base) moves the elements of one aligned 16-beat
+// block of an ok idempotent page as one burst of the beats they occupy, whatever the mask
+// ("Element address generator", groups). Mask and store data come from the reference model's
+// register file at commit (the architectural state before the instruction).
 // An indexed access (vluxei/vloxei/vsuxei/vsoxei) is an element access whose element i is at
 // base + zext(index element i) (RISC-V "V" Vector Extension 1.0, section 7.6; doc/units/lsu.rst:
 // indexed accesses run on the element machinery). Its index values are taken from the bench's
@@ -33,6 +36,7 @@ class lsu_ent;
     bit              narrow;  // single-element transfer of an element access
     int unsigned     idx;     // narrow: element index
     bit              dev;     // narrow: device page (loads: read after commit only)
+    bit              grp;     // group burst of a dense strided access (ok idempotent page)
   } burst_t;
 
   typedef logic [pip_pkg::VLEN-1:0] vreg_t;
@@ -364,12 +368,37 @@ class lsu_ent;
     return vm || (have_snap && i < pip_pkg::VLEN && v0c[i]);
   endfunction
 
-  // Element transfers of [vstart, vl_lim); masked: only active elements (mask known).
+  // Dense stride class: stride 2^l with EEW <= 2^l <= DB, element-aligned base, not indexed.
+  function bit dense();
+    if (indexed || stride == 0 || (stride & (stride - 1)) != 0) return 0;
+    if (stride < (64'd1 << e) || stride > 64'(DB)) return 0;
+    return (base & ((64'd1 << e) - 1)) == 0;
+  endfunction
+
+  // Element transfers of [vstart, vl_lim); masked: only active elements (mask known). A dense
+  // access takes the elements of one 16-beat block of an ok idempotent page as one burst of
+  // the beats they occupy, active or not.
   function void make_elem(int unsigned vl_lim, bit masked);
+    int unsigned lim = (vl_lim < evl) ? vl_lim : evl;
+    bit dn = dense();
     bursts.delete();
-    for (int unsigned i = vs; i < vl_lim && i < evl; i++) begin
+    for (int unsigned i = vs; i < lim; i++) begin
       burst_t b;
       if (!el_ok[i]) continue;
+      if (dn && el_idem[i]) begin
+        int unsigned j = i;
+        while (j + 1 < lim && ((el_pa[j+1] >> (LG_DB + 4)) == (el_pa[i] >> (LG_DB + 4)))) j++;
+        b.addr = el_pa[i] & ~(64'(DB) - 1);
+        b.len = int'((el_pa[j] >> LG_DB) - (el_pa[i] >> LG_DB));
+        b.page = 0;
+        b.narrow = 0;
+        b.idx = i;
+        b.dev = 0;
+        b.grp = 1;
+        bursts.push_back(b);
+        i = j;
+        continue;
+      end
       if (masked && !active(i)) continue;
       b.addr = el_pa[i];
       b.len = 0;
@@ -377,6 +406,7 @@ class lsu_ent;
       b.narrow = 1;
       b.idx = i;
       b.dev = !el_idem[i];
+      b.grp = 0;
       bursts.push_back(b);
     end
   endfunction
@@ -461,6 +491,7 @@ class lsu_ent;
         b.narrow = 0;
         b.idx = 0;
         b.dev = 0;
+        b.grp = 0;
         bursts.push_back(b);
       end
       cur = fin + 1;
