@@ -8,7 +8,7 @@
 //            (a round trip), and a vlseg of random memory from a base in the middle of a beat;
 //            per EEW at LMUL 2 (NF 2 .. 4), LMUL 4 (NF 2) and LMUL 1/2 (NF 8); masked (v0 from
 //            planted mask bytes) with mask agnostic, vstart > 0, a short vl with tail agnostic
-//            and undisturbed, vl = 0.
+//            and undisturbed, vl = 0; every base is a multiple of its EEW (no trap).
 //   segtrap  traps at segment k: per EEW and NF 2, 3, 5, 8, a load and a store whose field f of
 //            segment k (k = 1 .. 5, f = 0, 1 or NF - 1) starts a faulting page (with f > 0 the
 //            segment straddles the page boundary): a partial instruction, segments [vstart, k)
@@ -179,12 +179,12 @@ class lsu_seg_test extends lsu_test;
       if (eew < 8) sg(s, 0, 0, 8, eew, -1, 1, 16, pg(5) + 64 * longint'(k), vlmax / 2);  // 1/2
       set_v0(s, 0);
       sg(s, 0, 0, 3, eew, 0, 0, 8, pg(6) + 100 * longint'(eew), vlmax, 0, 1);  // masked, vma
-      sg(s, 0, 0, 5, eew, 0, 0, 16, pg(6) + 700, vlmax, 0, 0);  // masked, undisturbed
+      sg(s, 0, 0, 5, eew, 0, 0, 16, pg(6) + 712, vlmax, 0, 0);  // masked, undisturbed
       sg(s, 1, 0, 4, eew, 0, 0, 24, pg(3) + 3000, vlmax);  // masked store
       sg(s, 0, 0, 6, eew, 0, 1, 8, pg(7) + 40 * longint'(eew), vlmax, 3);  // vstart 3
       sg(s, 1, 0, 7, eew, 0, 1, 16, pg(10) + 3000, vlmax, 2);  // store, vstart 2
       sg(s, 0, 0, 2, eew, 0, 1, 24, pg(7) + 2000, 3, 0, 0, 1);  // vl 3, tail agnostic
-      sg(s, 0, 0, 8, eew, 0, 1, 8, pg(7) + 2500, 5, 1, 0, 0);  // vl 5, vstart 1, undisturbed
+      sg(s, 0, 0, 8, eew, 0, 1, 8, pg(7) + 2504, 5, 1, 0, 0);  // vl 5, vstart 1, undisturbed
       sg(s, 0, 0, 4, eew, 0, 1, 16, pg(7), 0);  // vl = 0
     end
   endfunction
