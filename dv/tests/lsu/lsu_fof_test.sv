@@ -13,51 +13,19 @@
 // Data region pages: 0 register contents, 1 mask patterns, 2..9 plain, 10 error beats,
 // 11 device, 12 persistent fault, 13 plain, 14 persistent fault, 15 plain, 16..31 faulting
 // pages that the host repairs after their trap.
-class lsu_fof_test extends lsu_test;
-  localparam int unsigned P_MASK = 1;
+class lsu_fof_test extends lsu_dir_test;
   localparam int unsigned P_ERR = 10;
   localparam int unsigned P_DEV = 11;
   localparam int unsigned P_F1 = 12;
   localparam int unsigned P_F2 = 14;
-  localparam int unsigned P_FIX0 = 16;
-  int unsigned next_fix;
 
   function new(virtual lsu_if v, virtual tb_clk_if c, virtual tb_axi_if a, virtual tb_xlate_if x);
     super.new(v, c, a, x);
   endfunction
 
   virtual function void scenario(string name);
-    cfg.data_pages    = 32;
-    cfg.fault_pages   = 0;
-    cfg.p_filler      = 10;
-    cfg.cdly_max      = 10;
+    dir_defaults(32, 10);
     cfg.fof_stall_pct = 50;
-  endfunction
-
-  function longint unsigned pg(int unsigned p);
-    return cfg.data_base + 4096 * longint'(p);
-  endfunction
-
-  function void plant_mask(int unsigned k, logic [7:0] b);
-    for (int unsigned i = 0; i < pip_cfg_pkg::VLEN / 8; i++) begin
-      env.fixed_byte_pa.push_back(pg(P_MASK) + 256 * longint'(k) + longint'(i));
-      env.fixed_byte_val.push_back(b);
-    end
-  endfunction
-
-  function void set_v0(host_seq s, int unsigned k);
-    void'(s.add_vec(
-        "vlm",
-        host_isa::mem(
-            0, 0, 1, pip_isa_pkg::UMOP_MASK, 10, pip_isa_pkg::MW_E8, 0
-        ),
-        pg(
-            P_MASK
-        ) + 256 * longint'(k),
-        3'd0,
-        pip_isa_pkg::LMUL_8,
-        pip_cfg_pkg::VLEN
-    ));
   endfunction
 
   // vle<eew>ff.v at SEW = EEW, LMUL = 4 (vl at most VLMAX).
@@ -65,7 +33,8 @@ class lsu_fof_test extends lsu_test;
                    int unsigned vl, int unsigned vstart = 0, bit vma = 0, bit vta = 0);
     int unsigned vlmax = 4 * pip_cfg_pkg::VLEN / (8 * eew);
     if (vl > vlmax) vl = vlmax;
-    void'(s.add_vec(
+    void'(add_e(
+        s,
         $sformatf(
             "vle%0dff", 8 * eew
         ),
@@ -73,9 +42,7 @@ class lsu_fof_test extends lsu_test;
             0, 0, vm, pip_isa_pkg::UMOP_FOF, 10, host_isa::mem_width(eew), vd
         ),
         base,
-        3'($clog2(
-            eew
-        )),
+        eew,
         pip_isa_pkg::LMUL_4,
         vl,
         vstart,
@@ -84,38 +51,15 @@ class lsu_fof_test extends lsu_test;
     ));
   endfunction
 
-  function longint unsigned fix_page();
-    int unsigned p = P_FIX0 + next_fix;
-    next_fix++;
-    env.fixed_faults.push_back(pg(p) >> 12);
-    return pg(p);
-  endfunction
-
   virtual function host_seq make_program();
     host_seq s = new();
-    int unsigned vb = pip_cfg_pkg::VLEN / 8;
-    longint db = longint'(pip_pkg::DLEN_BYTES);
-    env.fixed_faults.push_back(pg(P_F1) >> 12);
-    env.fixed_faults.push_back(pg(P_F2) >> 12);
-    env.fixed_device.push_back(pg(P_DEV) >> 12);
-    begin
-      axi_err_range r0 = new(pg(P_ERR) + 2 * db, pg(P_ERR) + 3 * db - 1, 2'b10);
-      env.fixed_errs.push_back(r0);
-    end
+    fault_page(P_F1);
+    fault_page(P_F2);
+    device_page(P_DEV);
+    err_beat(P_ERR, 2, 2'b10);
     plant_mask(0, 8'hFB);  // element 2 of every 8 inactive
     plant_mask(1, 8'h03);  // elements 0 and 1 of every 8 active
-    for (int r = 0; r < 32; r += 8) begin
-      void'(s.add_vec(
-          "vl8re64",
-          host_isa::mem(
-              0, 7, 1, pip_isa_pkg::UMOP_WHOLE, 10, pip_isa_pkg::MW_E64, r
-          ),
-          cfg.data_base + longint'(r * vb),
-          3'd0,
-          pip_isa_pkg::LMUL_1,
-          0
-      ));
-    end
+    load_regs(s);
     for (int unsigned k = 0; k < 4; k++) begin
       int unsigned eew = 1 << k;
       longint e = longint'(eew);
@@ -139,20 +83,7 @@ class lsu_fof_test extends lsu_test;
       ff(s, eew, 1, 24, pg(P_ERR) + 2 * db - 3 * e, vlmax);  // SLVERR beat: no trim
       ff(s, eew, 1, 8, pg(4), 0);  // vl = 0
     end
-    for (int r = 0; r < 32; r += 8) begin
-      void'(s.add_vec(
-          "vs8r",
-          host_isa::mem(
-              1, 7, 1, pip_isa_pkg::UMOP_WHOLE, 10, pip_isa_pkg::MW_E8, r
-          ),
-          pg(
-              9
-          ) + longint'(r * vb),
-          3'd0,
-          pip_isa_pkg::LMUL_1,
-          0
-      ));
-    end
+    dump_regs(s, 9);
     return s;
   endfunction
 

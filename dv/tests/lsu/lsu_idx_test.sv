@@ -23,20 +23,16 @@
 // Data region pages: 0 register contents, 1 mask patterns, 2 plain, 3..8 targets, 9 device,
 // 10 register dump, 11 error beats, 12..13 plain, 14 persistent fault, 15 plain, 16..31
 // faulting pages that the host repairs after their trap; index tables from page 40.
-class lsu_idx_test extends lsu_test;
-  localparam int unsigned P_MASK = 1;
+class lsu_idx_test extends lsu_dir_test;
   localparam int unsigned P_T0 = 3;
   localparam int unsigned P_NT = 6;
   localparam int unsigned P_DEV = 9;
   localparam int unsigned P_DUMP = 10;
   localparam int unsigned P_ERR = 11;
   localparam int unsigned P_NOFIX = 14;
-  localparam int unsigned P_FIX0 = 16;
   localparam int unsigned P_TAB = 40;
   localparam int unsigned VIX = 24;  // index register group (up to 8 registers)
-  int unsigned     next_fix;
   longint unsigned tab_next;
-  longint unsigned db;
 
   function new(virtual lsu_if v, virtual tb_clk_if c, virtual tb_axi_if a, virtual tb_xlate_if x);
     super.new(v, c, a, x);
@@ -48,49 +44,13 @@ class lsu_idx_test extends lsu_test;
 
   virtual function void scenario(string name);
     if (!handles(name)) tb_log::finish($sformatf("unknown +test=%s", name));
-    cfg.data_pages  = 32;
-    cfg.fault_pages = 0;
-    cfg.p_filler    = 5;
-    cfg.cdly_max    = 10;
+    dir_defaults(32, 5);
     if (name == "ilate") begin
       cfg.lat_min    = 150;
       cfg.lat_max    = 200;
       cfg.wb_pop_pct = 30;
       cfg.rgnt_pct   = 50;
     end
-  endfunction
-
-  function longint unsigned pg(int unsigned p);
-    return cfg.data_base + 4096 * longint'(p);
-  endfunction
-
-  function void plant_mask(int unsigned k, logic [7:0] b);
-    for (int unsigned i = 0; i < pip_cfg_pkg::VLEN / 8; i++) begin
-      env.fixed_byte_pa.push_back(pg(P_MASK) + 256 * longint'(k) + longint'(i));
-      env.fixed_byte_val.push_back(b);
-    end
-  endfunction
-
-  function void set_v0(host_seq s, int unsigned k);
-    void'(s.add_vec(
-        "vlm",
-        host_isa::mem(
-            0, 0, 1, pip_isa_pkg::UMOP_MASK, 10, pip_isa_pkg::MW_E8, 0
-        ),
-        pg(
-            P_MASK
-        ) + 256 * longint'(k),
-        3'd0,
-        pip_isa_pkg::LMUL_8,
-        pip_cfg_pkg::VLEN
-    ));
-  endfunction
-
-  function longint unsigned fix_page();
-    int unsigned p = P_FIX0 + next_fix;
-    next_fix++;
-    env.fixed_faults.push_back((pg(p) >> 12));
-    return pg(p);
   endfunction
 
   // A table of index values of ie (log2 bytes) planted at page P_TAB on; its address.
@@ -188,40 +148,6 @@ class lsu_idx_test extends lsu_test;
     ix_of(base, ie, target, ix);
     set_index(s, ie, sew, VIX, ix, target.size(), l);
     ixa(s, store, ordered, ie, sew, vm, vd, VIX, base, target.size(), vstart, 0, 0, l);
-  endfunction
-
-  function void preamble(host_seq s);
-    int unsigned vb = pip_cfg_pkg::VLEN / 8;
-    for (int r = 0; r < 32; r += 8) begin
-      void'(s.add_vec(
-          "vl8re64",
-          host_isa::mem(
-              0, 7, 1, pip_isa_pkg::UMOP_WHOLE, 10, pip_isa_pkg::MW_E64, r
-          ),
-          cfg.data_base + longint'(r * vb),
-          3'd0,
-          pip_isa_pkg::LMUL_1,
-          0
-      ));
-    end
-  endfunction
-
-  function void postamble(host_seq s);
-    int unsigned vb = pip_cfg_pkg::VLEN / 8;
-    for (int r = 0; r < 32; r += 8) begin
-      void'(s.add_vec(
-          "vs8r",
-          host_isa::mem(
-              1, 7, 1, pip_isa_pkg::UMOP_WHOLE, 10, pip_isa_pkg::MW_E8, r
-          ),
-          pg(
-              P_DUMP
-          ) + longint'(r * vb),
-          3'd0,
-          pip_isa_pkg::LMUL_1,
-          0
-      ));
-    end
   endfunction
 
   // +test=idirect
@@ -385,31 +311,15 @@ class lsu_idx_test extends lsu_test;
 
   virtual function host_seq make_program();
     host_seq s = new();
-    db = longint'(pip_pkg::DLEN_BYTES);
     tab_next = pg(P_TAB);
-    env.fixed_faults.push_back(pg(P_NOFIX) >> 12);
-    env.fixed_device.push_back(pg(P_DEV) >> 12);
-    begin
-      axi_err_range r0 = new(pg(P_ERR) + 2 * db, pg(P_ERR) + 3 * db - 1, 2'b10);
-      axi_err_range r1 = new(pg(P_ERR) + 5 * db, pg(P_ERR) + 6 * db - 1, 2'b11);
-      env.fixed_errs.push_back(r0);
-      env.fixed_errs.push_back(r1);
-    end
-    plant_mask(0, 8'h55);  // even elements active
-    plant_mask(1, 8'hAA);  // odd elements active
-    plant_mask(2, 8'hFD);  // element 1 of every 8 inactive
-    preamble(s);
+    elem_region(s, P_DEV, P_ERR, P_NOFIX);
     case (cfg.test)
       "idup":  make_dup(s);
       "ilate": make_late(s);
       default: make_direct(s);
     endcase
-    postamble(s);
+    dump_regs(s, P_DUMP);
     return s;
-  endfunction
-
-  local function void need(bit ok, string what);
-    if (!ok) tb_log::error($sformatf("%s: the stimulus of this test did not occur", what));
   endfunction
 
   virtual function void report();

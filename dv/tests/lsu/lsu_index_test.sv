@@ -80,10 +80,6 @@ class lsu_index_test extends lsu_test;
     endcase
   endfunction
 
-  local function void need(bit ok, string what);
-    if (!ok) tb_log::error($sformatf("%s: the stimulus of this test did not occur", what));
-  endfunction
-
   virtual function void report();
     lsu_ctx c = env.ctx;
     string  t = cfg.test;

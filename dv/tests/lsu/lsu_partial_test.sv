@@ -5,7 +5,7 @@
 // vsm.v and vle32.v in turn, at vstart 0 or 1. The host commits each as partial (elements
 // [vstart, k) only; nothing at or past k may change, tail included, so the EG holding k keeps
 // its old bytes from k on), repairs the page and restarts the instruction at vstart = k.
-class lsu_partial_test extends lsu_test;
+class lsu_partial_test extends lsu_dir_test;
   function new(virtual lsu_if v, virtual tb_clk_if c, virtual tb_axi_if a, virtual tb_xlate_if x);
     super.new(v, c, a, x);
   endfunction
@@ -18,25 +18,14 @@ class lsu_partial_test extends lsu_test;
   virtual function host_seq make_program();
     host_seq s = new();
     longint unsigned base_vpn = cfg.data_base >> 12;
-    int unsigned vb = pip_cfg_pkg::VLEN / 8;  // bytes of one register
-    for (int r = 0; r < 32; r += 8) begin
-      void'(s.add_vec(
-          "vl8re64",
-          host_isa::mem(
-              0, 7, 1, pip_isa_pkg::UMOP_WHOLE, 10, pip_isa_pkg::MW_E64, r
-          ),
-          cfg.data_base + longint'(r * vb),
-          3'd0,
-          pip_isa_pkg::LMUL_1,
-          0
-      ));
-    end
+    int unsigned vb = VB;  // bytes of one register
+    load_regs(s);
     for (int unsigned i = 0; i < 7; i++) begin
-      longint unsigned pg = base_vpn + 2 * longint'(i) + 1;
+      longint unsigned vpn = base_vpn + 2 * longint'(i) + 1;
       int unsigned off = 5 + 2 * (i % 4);
-      longint unsigned a = (pg << 12) - longint'(off);
+      longint unsigned a = (vpn << 12) - longint'(off);
       int unsigned vs = i % 2;
-      env.fixed_faults.push_back(pg);
+      env.fixed_faults.push_back(vpn);
       case (i % 5)
         0:
         void'(s.add_vec(

@@ -25,13 +25,10 @@
 // 13 and 15 plain, 16.. faulting pages (even) that the host repairs after their trap, each
 // behind a plain (odd) page.
 // The tests need the decoder's built classes to include CLS_SEGMENT and fail otherwise.
-class lsu_seg_test extends lsu_test;
+class lsu_seg_test extends lsu_dir_test;
   localparam bit SEG_BUILT = pip_pkg::CLS_BUILT[pip_pkg::CLS_SEGMENT];
-  localparam int unsigned P_MASK = 1;
   localparam int unsigned P_F1 = 12;
   localparam int unsigned P_F2 = 14;
-  localparam int unsigned P_FIX0 = 16;
-  int unsigned next_fix;
   int unsigned n_seg;  // segment instructions in the program
   int unsigned n_exp_partial;  // planned traps at segment k > vstart
   int unsigned n_exp_trim;  // planned trims
@@ -39,6 +36,7 @@ class lsu_seg_test extends lsu_test;
 
   function new(virtual lsu_if v, virtual tb_clk_if c, virtual tb_axi_if a, virtual tb_xlate_if x);
     super.new(v, c, a, x);
+    fix_step = 2;  // faulting pages 16, 18, ..., each behind a plain page
   endfunction
 
   static function bit handles(string name);
@@ -46,38 +44,9 @@ class lsu_seg_test extends lsu_test;
   endfunction
 
   virtual function void scenario(string name);
-    cfg.data_pages  = 48;
-    cfg.fault_pages = 0;
-    cfg.p_filler    = 5;
-    cfg.cdly_max    = 10;
+    dir_defaults(48, 5);
     if (name == "segtrap") cfg.data_pages = 112;  // 48 repaired pages, every other page
     if (name == "segfof") cfg.fof_stall_pct = 50;
-  endfunction
-
-  function longint unsigned pg(int unsigned p);
-    return cfg.data_base + 4096 * longint'(p);
-  endfunction
-
-  function void plant_mask(int unsigned k, logic [7:0] b);
-    for (int unsigned i = 0; i < pip_cfg_pkg::VLEN / 8; i++) begin
-      env.fixed_byte_pa.push_back(pg(P_MASK) + 256 * longint'(k) + longint'(i));
-      env.fixed_byte_val.push_back(b);
-    end
-  endfunction
-
-  function void set_v0(host_seq s, int unsigned k);
-    void'(s.add_vec(
-        "vlm",
-        host_isa::mem(
-            0, 0, 1, pip_isa_pkg::UMOP_MASK, 10, pip_isa_pkg::MW_E8, 0
-        ),
-        pg(
-            P_MASK
-        ) + 256 * longint'(k),
-        3'd0,
-        pip_isa_pkg::LMUL_8,
-        pip_cfg_pkg::VLEN
-    ));
   endfunction
 
   // A unit-stride (or fault-only-first) segment access of nf fields at SEW = EEW, LMUL
@@ -114,48 +83,6 @@ class lsu_seg_test extends lsu_test;
         vta
     ));
     n_seg++;
-  endfunction
-
-  // A faulting page that the host repairs after its trap (even pages from P_FIX0).
-  function longint unsigned fix_page();
-    int unsigned p = P_FIX0 + 2 * next_fix;
-    next_fix++;
-    env.fixed_faults.push_back(pg(p) >> 12);
-    return pg(p);
-  endfunction
-
-  function void prologue(host_seq s);
-    int unsigned vb = pip_cfg_pkg::VLEN / 8;
-    for (int r = 0; r < 32; r += 8) begin
-      void'(s.add_vec(
-          "vl8re64",
-          host_isa::mem(
-              0, 7, 1, pip_isa_pkg::UMOP_WHOLE, 10, pip_isa_pkg::MW_E64, r
-          ),
-          cfg.data_base + longint'(r) * longint'(vb),
-          3'd0,
-          pip_isa_pkg::LMUL_1,
-          0
-      ));
-    end
-  endfunction
-
-  function void epilogue(host_seq s);
-    int unsigned vb = pip_cfg_pkg::VLEN / 8;
-    for (int r = 0; r < 32; r += 8) begin
-      void'(s.add_vec(
-          "vs8r",
-          host_isa::mem(
-              1, 7, 1, pip_isa_pkg::UMOP_WHOLE, 10, pip_isa_pkg::MW_E8, r
-          ),
-          pg(
-              8
-          ) + longint'(r) * longint'(vb),
-          3'd0,
-          pip_isa_pkg::LMUL_1,
-          0
-      ));
-    end
   endfunction
 
   function void make_ilv(host_seq s);
@@ -239,15 +166,15 @@ class lsu_seg_test extends lsu_test;
 
   virtual function host_seq make_program();
     host_seq s = new();
-    env.fixed_faults.push_back(pg(P_F1) >> 12);
-    env.fixed_faults.push_back(pg(P_F2) >> 12);
-    prologue(s);
+    fault_page(P_F1);
+    fault_page(P_F2);
+    load_regs(s);
     case (cfg.test)
       "segilv":  make_ilv(s);
       "segtrap": make_trap(s);
       default:   make_fof(s);
     endcase
-    epilogue(s);
+    dump_regs(s, 8);
     return s;
   endfunction
 

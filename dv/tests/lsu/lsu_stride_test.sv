@@ -15,24 +15,17 @@
 // Data region pages: 0 register contents, 1 mask patterns, 2..8 plain, 9 device, 10 plain,
 // 11 error beats, 12..13 plain, 14 persistent fault, 15 plain, 16..31 faulting pages that the
 // host repairs after their trap.
-class lsu_stride_test extends lsu_test;
-  localparam int unsigned P_MASK = 1;
+class lsu_stride_test extends lsu_dir_test;
   localparam int unsigned P_DEV = 9;
   localparam int unsigned P_ERR = 11;
   localparam int unsigned P_NOFIX = 14;
-  localparam int unsigned P_FIX0 = 16;
-  int unsigned next_fix;
-  longint unsigned db;
 
   function new(virtual lsu_if v, virtual tb_clk_if c, virtual tb_axi_if a, virtual tb_xlate_if x);
     super.new(v, c, a, x);
   endfunction
 
   virtual function void scenario(string name);
-    cfg.data_pages  = 32;
-    cfg.fault_pages = 0;
-    cfg.p_filler    = 5;
-    cfg.cdly_max    = 10;
+    dir_defaults(32, 5);
     if (name == "kback") begin
       // The host holds each load uncommitted until its data is back, flushes it and
       // dispatches it again; the second instance is committed at once and issued while its
@@ -78,69 +71,6 @@ class lsu_stride_test extends lsu_test;
       sx(s, 0, 8, 1, 16, pg(4) + 'h80, 8, 8);
     end
     return s;
-  endfunction
-
-  function longint unsigned pg(int unsigned p);
-    return cfg.data_base + 4096 * longint'(p);
-  endfunction
-
-  // Mask pattern k: VLEN/8 bytes of value b at page P_MASK, offset 256 * k.
-  function void plant_mask(int unsigned k, logic [7:0] b);
-    for (int unsigned i = 0; i < pip_cfg_pkg::VLEN / 8; i++) begin
-      env.fixed_byte_pa.push_back(pg(P_MASK) + 256 * longint'(k) + longint'(i));
-      env.fixed_byte_val.push_back(b);
-    end
-  endfunction
-
-  function void set_v0(host_seq s, int unsigned k);
-    void'(s.add_vec(
-        "vlm",
-        host_isa::mem(
-            0, 0, 1, pip_isa_pkg::UMOP_MASK, 10, pip_isa_pkg::MW_E8, 0
-        ),
-        pg(
-            P_MASK
-        ) + 256 * longint'(k),
-        3'd0,
-        pip_isa_pkg::LMUL_8,
-        pip_cfg_pkg::VLEN
-    ));
-  endfunction
-
-  // A strided access at SEW = EEW, LMUL = 4 (vl at most VLMAX).
-  function void sx(host_seq s, bit store, int unsigned eew, bit vm, int unsigned vd,
-                   longint unsigned base, longint stride, int unsigned vl, int unsigned vstart = 0,
-                   bit vma = 0, bit vta = 0);
-    int unsigned vlmax = 4 * pip_cfg_pkg::VLEN / (8 * eew);
-    host_item it;
-    if (vl > vlmax) vl = vlmax;
-    it = s.add_vec(
-        store ? $sformatf(
-            "vsse%0d", 8 * eew
-        ) : $sformatf(
-            "vlse%0d", 8 * eew
-        ),
-        lsu_rand_seq::strided_insn(
-            store, vm, eew, vd
-        ),
-        base,
-        3'($clog2(
-            eew
-        )),
-        pip_isa_pkg::LMUL_4,
-        vl,
-        vstart,
-        vma,
-        vta
-    );
-    it.disp.opb = stride;
-  endfunction
-
-  function longint unsigned fix_page();
-    int unsigned p = P_FIX0 + next_fix;
-    next_fix++;
-    env.fixed_faults.push_back((pg(p) >> 12));
-    return pg(p);
   endfunction
 
   // +test=strap0: traps at element k = vstart of strided accesses whose later elements lie on
@@ -193,35 +123,11 @@ class lsu_stride_test extends lsu_test;
 
   virtual function host_seq make_program();
     host_seq s = new();
-    int unsigned vb = pip_cfg_pkg::VLEN / 8;
-    db = longint'(pip_pkg::DLEN_BYTES);
     if (cfg.test == "strap0") return make_trap0();
     if (cfg.test == "skill") return make_kill();
     if (cfg.test == "kback") return make_back();
     if (cfg.test == "kstale") return make_stale();
-    env.fixed_faults.push_back(pg(P_NOFIX) >> 12);
-    env.fixed_device.push_back(pg(P_DEV) >> 12);
-    begin
-      axi_err_range r0 = new(pg(P_ERR) + 2 * db, pg(P_ERR) + 3 * db - 1, 2'b10);
-      axi_err_range r1 = new(pg(P_ERR) + 5 * db, pg(P_ERR) + 6 * db - 1, 2'b11);
-      env.fixed_errs.push_back(r0);
-      env.fixed_errs.push_back(r1);
-    end
-    plant_mask(0, 8'h55);  // even elements active
-    plant_mask(1, 8'hAA);  // odd elements active
-    plant_mask(2, 8'hFD);  // element 1 of every 8 inactive
-    for (int r = 0; r < 32; r += 8) begin
-      void'(s.add_vec(
-          "vl8re64",
-          host_isa::mem(
-              0, 7, 1, pip_isa_pkg::UMOP_WHOLE, 10, pip_isa_pkg::MW_E64, r
-          ),
-          cfg.data_base + longint'(r * vb),
-          3'd0,
-          pip_isa_pkg::LMUL_1,
-          0
-      ));
-    end
+    elem_region(s, P_DEV, P_ERR, P_NOFIX);
     for (int unsigned k = 0; k < 4; k++) begin
       int unsigned eew = 1 << k;
       longint e = longint'(eew);
@@ -272,21 +178,7 @@ class lsu_stride_test extends lsu_test;
       sx(s, 0, eew, 1, 16, pg(P_ERR) + db - 2 * e, e * 2, int'(3 * db / (2 * e)) + 4);
       sx(s, 1, eew, 1, 24, pg(P_ERR) + 4 * db + e, db, 4);
     end
-    // Everything back to memory (the final image covers the registers)
-    for (int r = 0; r < 32; r += 8) begin
-      void'(s.add_vec(
-          "vs8r",
-          host_isa::mem(
-              1, 7, 1, pip_isa_pkg::UMOP_WHOLE, 10, pip_isa_pkg::MW_E8, r
-          ),
-          pg(
-              10
-          ) + longint'(r * vb),
-          3'd0,
-          pip_isa_pkg::LMUL_1,
-          0
-      ));
-    end
+    dump_regs(s, 10);  // the final image covers the registers
     return s;
   endfunction
 

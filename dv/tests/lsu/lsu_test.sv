@@ -144,6 +144,11 @@ class lsu_test;
   virtual function void report();
   endfunction
 
+  // A test that exists for a stimulus fails when that stimulus did not occur.
+  protected function void need(bit ok, string what);
+    if (!ok) tb_log::error($sformatf("%s: the stimulus of this test did not occur", what));
+  endfunction
+
   task run();
     string   why;
     host_seq prog;

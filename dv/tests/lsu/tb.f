@@ -34,6 +34,7 @@ dv/tests/lsu/lsu_axi.sv
 dv/tests/lsu/lsu_rand_seq.sv
 dv/tests/lsu/lsu_env.sv
 dv/tests/lsu/lsu_test.sv
+dv/tests/lsu/lsu_dir_test.sv
 dv/tests/lsu/lsu_elem_test.sv
 dv/tests/lsu/lsu_perf_test.sv
 dv/tests/lsu/lsu_partial_test.sv
