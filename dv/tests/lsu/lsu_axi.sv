@@ -9,13 +9,25 @@
 // for read data. Writes to the same page share an AWID. At most RT_ENTRIES reads and
 // WR_BURSTS writes are outstanding, and no more read beats than the read data buffer holds.
 // Bursts have AxSIZE = log2(DLEN/8).
-// Element (strided) accesses: their ordering range is everything (any older live access of
-// the other kind orders against them). Each element transfer is narrow: AxADDR = the
-// element's physical address, AxLEN = 0, AxSIZE = EEW, in element order; a device element
-// read comes after commit (and, masked, once the load is issued and the oldest executing
-// instruction). W beats follow their AW (none before its AW handshake, in AW order); the
-// beat of an element write has WLAST, WSTRB = exactly the element's bytes at its offset in
-// the beat, and the element's data from the model's register file.
+// Element (strided and indexed) accesses: their ordering range is everything (any older live
+// access of the other kind orders against them). Their transfers are not one per element
+// (architecture "Vector LSU": the elements of one aligned beat in one transfer, consecutive
+// beats of a page in one burst), so each transfer is checked for its shape and attributed by
+// the elements it carries: no transfer crosses 4 KiB (end from AxADDR, AxLEN, AxSIZE); a read
+// of an idempotent page carries in every beat an aligned element of [vstart, evl) on an ok
+// page of its load, and marks the elements whose bytes it covers as read; a read of a device
+// page is one element (AxLEN = 0, AxSIZE = EEW, AxADDR = the element's address), the next
+// element of the load in element order that is active and below the resolved vl, after
+// commit (masked: once the load is issued and the oldest executing instruction), so no byte
+// of a device page is read that the load does not ask for. A load's walk is over when a
+// younger load's transfer comes (AR order is program order): it must have read every active
+// element below its resolved vl by then. An AW of an element store starts at the next
+// element in element order that no earlier AW took and takes the following elements while
+// they lie in its range (a device page: that one element, AxLEN = 0, AxSIZE = EEW); each
+// W beat has WSTRB exactly on whole taken elements of that beat (the active elements of
+// [vstart, vl): no other byte) with their data from the model's register file, and WLAST on
+// the burst's last beat; taken elements that no beat strobed are released at WLAST. An
+// element access has moved its elements when every required element was carried.
 // Indexed accesses are element accesses at base + zext(index); their element writes to one
 // address keep element order (AW order is checked) and share the page's AWID, so a later
 // duplicate index wins whatever order the slave returns B responses of different IDs in
@@ -31,10 +43,13 @@ class lsu_axi;
   } out_t;
   typedef struct {
     lsu_ent          owner;
-    int unsigned     beats;   // W beats still due
-    bit              narrow;
-    int unsigned     idx;     // element index of a narrow write
+    int unsigned     beats;    // W beats still due
+    int unsigned     n_beats;  // W beats of the burst
+    bit              elem;     // a write of an element store
+    int unsigned     k_lo;     // element store: the entries [k_lo, k_hi] of its bursts[] that
+    int unsigned     k_hi;     // this AW took (element order); k_hi < k_lo: none
     longint unsigned addr;
+    int unsigned     size;     // log2 bytes per beat
   } wdesc_t;
 
   lsu_ctx          ctx;
@@ -109,19 +124,66 @@ class lsu_axi;
     if (v.bvalid && v.bready) take_b(v.bid, v.bresp);
   endfunction
 
+  // Last byte of a transfer at a with len + 1 beats of 2^size bytes (INCR).
+  static function longint unsigned xfer_end(longint unsigned a, int unsigned len,
+                                            int unsigned size);
+    longint unsigned bpb = longint'(1) << size;
+    return (a & ~(bpb - 1)) + (longint'(len) + 1) * bpb - 1;
+  endfunction
+
+  local function void check_4k(string ch, longint unsigned a, int unsigned len, int unsigned size);
+    if ((a >> 12) != (xfer_end(a, len, size) >> 12)) begin
+      tb_log::error($sformatf(
+                    "lsu: %s %h len %0d size %0d crosses a 4 KiB boundary", ch, a, len, size));
+    end
+  endfunction
+
+  // Whether a read of [lo, hi] carries a required element of element load m not yet read.
+  static function bit carries_new(lsu_ent m, longint unsigned lo, longint unsigned hi);
+    foreach (m.bursts[k]) begin
+      longint unsigned a;
+      longint unsigned b;
+      if (m.el_cov[m.bursts[k].idx]) continue;
+      m.el_range(m.bursts[k].idx, a, b);
+      if (a >= lo && b <= hi) return 1;
+    end
+    return 0;
+  endfunction
+
   local function void take_ar(longint unsigned a, int unsigned len, int unsigned size,
                               logic [pip_pkg::AXI_ID_W-1:0] id);
     lsu_ent x = null;
+    lsu_ent cand = null;
     out_t o;
     int unsigned beats = 0;
+    longint unsigned hi = xfer_end(a, len, size);
     ctx.n_ar++;
+    check_4k("AR", a, len, size);
     foreach (ctx.mems[i]) begin
       lsu_ent m = ctx.mems[i];
-      if (m.store || !m.decoded || m.no_more || m.n_addr >= m.bursts.size()) continue;
+      if (m.store || !m.decoded || m.no_more) continue;
+      if (!m.elem && m.n_addr >= m.bursts.size()) continue;
       // A killed load takes at most the AR that was valid in its kill cycle; a later AR of
       // the same address belongs to a younger load (a re-dispatched instance, for example).
       if (m.killed && ar_valid_since > m.kill_cyc) begin
         m.no_more = 1;
+        continue;
+      end
+      if (m.elem) begin
+        // the oldest element load that this read carries a new element for
+        if (carries_new(m, a, hi)) begin
+          x = m;
+          break;
+        end
+        if (m.el_in(a, hi, 1)) begin
+          // a read of elements read before (stride 0, equal indices, inactive elements):
+          // m's while its walk is not over, else perhaps a younger load's
+          if (m.xfer_left()) begin
+            x = m;
+            break;
+          end
+          if (cand == null) cand = m;
+        end
         continue;
       end
       if (burst_match(m, a, len, size)) begin
@@ -132,34 +194,23 @@ class lsu_axi;
         m.no_more = 1;
         continue;
       end
+      // a read of elements that an older element load read before (stride 0)
+      if (cand != null) break;
       tb_log::error(
           $sformatf(
           "lsu: AR %h len %0d size %0d; the next read of %s is %s", a, len, size, m.name(), bstr(m)
           ));
       return;
     end
+    if (x == null) x = cand;
     if (x == null) begin
-      tb_log::error($sformatf("lsu: AR %h len %0d belongs to no load", a, len));
+      tb_log::error($sformatf("lsu: AR %h len %0d size %0d belongs to no load", a, len, size));
       return;
     end
     if (x.killed && ctx.cyc >= x.kill_cyc) x.no_more = 1;  // the AR held in its kill cycle
-    if (x.bursts[x.n_addr].narrow) begin
-      ctx.n_nar++;
-      if (x.indexed) ctx.n_ix_nar++;
-      if (x.bursts[x.n_addr].dev) begin
-        ctx.n_nar_dev++;
-        if (!x.committed) begin
-          tb_log::error($sformatf(
-                        "lsu: element read %h of %s to a device page before commit", a, x.name()));
-        end else if (!x.vm && (!x.issued || !oldest_executing(x))) begin
-          tb_log::error($sformatf(
-                        "lsu: masked element read %h of %s to a device page %s",
-                        a,
-                        x.name(),
-                        "before it is issued and the oldest executing instruction (v0 not final)"
-                        ));
-        end
-      end
+    walks_over(x);
+    if (x.elem) begin
+      elem_read(x, a, len, size);
     end else if (!x.pg_idem[x.bursts[x.n_addr].page] && !x.committed) begin
       tb_log::error($sformatf("lsu: AR %h of %s to a device page before commit", a, x.name()));
     end
@@ -170,15 +221,15 @@ class lsu_axi;
       if (!s.decoded) begin
         tb_log::error($sformatf("lsu: AR of %s before the older %s was accepted", x.name(), s.name()
                       ));
-      end else if (s.n_resp < s.bursts.size() && overlap(s, x)) begin
+      end else if (s.mem_pending() && overlap(s, x)) begin
         tb_log::error($sformatf(
                       "lsu: AR %h of %s while the older overlapping %s has %0d of %0d %s",
                       a,
                       x.name(),
                       s.name(),
                       s.n_resp,
-                      s.bursts.size(),
-                      "write responses"
+                      s.n_addr,
+                      "write responses (or writes still to do)"
                       ));
       end
     end
@@ -212,6 +263,111 @@ class lsu_axi;
     end
   endfunction
 
+  // A read of load x: the AR walks of older element loads are over. Each must have read every
+  // element it must read (committed: final; uncommitted: a device element would have to wait
+  // for its commit, and younger loads wait behind it). An uncommitted one that has elements
+  // left is not closed (a repeated read of an older load's elements may be taken for x's).
+  local function void walks_over(lsu_ent x);
+    foreach (ctx.mems[i]) begin
+      lsu_ent m = ctx.mems[i];
+      if (m.uid >= x.uid) break;
+      if (m.store || !m.elem || !m.decoded || m.no_more) continue;
+      if (m.killed || !m.xfer_left()) begin
+        m.no_more = 1;
+        continue;
+      end
+      if (m.committed) m.no_more = 1;
+      foreach (m.bursts[k]) begin
+        int unsigned q = m.bursts[k].idx;
+        if (m.el_cov[q] || (!m.committed && !m.bursts[k].dev)) continue;
+        tb_log::error($sformatf(
+                      "lsu: read of %s while the older %s has not read its element %0d at %h%s",
+                      x.name(),
+                      m.name(),
+                      q,
+                      m.el_pa[q],
+                      m.bursts[k].dev ? " (device page)" : ""
+                      ));
+        break;
+      end
+    end
+  endfunction
+
+  // A read of element load x over [a, end]: shape, device rules, elements carried.
+  local function void elem_read(lsu_ent x, longint unsigned a, int unsigned len, int unsigned size);
+    longint unsigned hi = xfer_end(a, len, size);
+    longint unsigned bpb = longint'(1) << size;
+    bit dev = 0;
+    for (int unsigned i = x.vs; i < x.evl; i++) begin
+      longint unsigned lo_i;
+      longint unsigned hi_i;
+      if (!x.el_ok[i] || x.el_idem[i]) continue;
+      x.el_range(i, lo_i, hi_i);
+      if ((lo_i >> 12) == (a >> 12)) dev = 1;
+    end
+    ctx.n_nar++;
+    if (x.indexed) ctx.n_ix_nar++;
+    x.n_xfer++;
+    x.n_xbeats += len + 1;
+    if (dev) begin
+      int k0 = -1;
+      ctx.n_nar_dev++;
+      foreach (x.bursts[k]) begin
+        if (!x.el_cov[x.bursts[k].idx] && x.bursts[k].dev) begin
+          k0 = k;
+          break;
+        end
+      end
+      if (!x.committed) begin
+        tb_log::error($sformatf("lsu: read %h of %s to a device page before commit", a, x.name()));
+      end else if (!x.vm && (!x.issued || !oldest_executing(x))) begin
+        tb_log::error($sformatf(
+                      "lsu: masked read %h of %s to a device page %s",
+                      a,
+                      x.name(),
+                      "before it is issued and the oldest executing instruction (v0 not final)"
+                      ));
+      end else if (k0 < 0 || len != 0 || size != x.e || a != x.el_pa[x.bursts[k0].idx]) begin
+        tb_log::error($sformatf(
+                      "lsu: read %h len %0d size %0d of %s to a device page; %s%s",
+                      a,
+                      len,
+                      size,
+                      x.name(),
+                      "expected one element, in element order, active and below the resolved vl: ",
+                      (k0 < 0) ? "none is left" : $sformatf(
+                          "element %0d at %h", x.bursts[k0].idx, x.el_pa[x.bursts[k0].idx]
+                      )
+                      ));
+      end else begin
+        x.el_cov[x.bursts[k0].idx] = 1;
+      end
+      return;
+    end
+    for (longint unsigned b = a & ~(bpb - 1); b <= hi; b += bpb) begin
+      longint unsigned blo = (b < a) ? a : b;
+      if (!x.el_in(blo, b + bpb - 1, 0)) begin
+        tb_log::error($sformatf(
+                      "lsu: read %h len %0d size %0d of %s: its beat at %h holds no element %s",
+                      a,
+                      len,
+                      size,
+                      x.name(),
+                      b,
+                      "of the load"
+                      ));
+        break;
+      end
+    end
+    for (int unsigned i = x.vs; i < x.evl; i++) begin
+      longint unsigned lo_i;
+      longint unsigned hi_i;
+      if (!x.el_ok[i]) continue;
+      x.el_range(i, lo_i, hi_i);
+      if (lo_i >= a && hi_i <= hi) x.el_cov[i] = 1;
+    end
+  endfunction
+
   local function void take_r(logic [pip_pkg::AXI_ID_W-1:0] id, bit last);
     if (r_beats == 0) r_first = ctx.cyc;
     r_beats++;
@@ -235,59 +391,113 @@ class lsu_axi;
     return 0;
   endfunction
 
+  // Element store m has a required element that no AW took and no W beat carried.
+  static function int next_free(lsu_ent m);
+    foreach (m.bursts[k]) begin
+      int unsigned i = m.bursts[k].idx;
+      if (!m.el_cov[i] && !m.el_rsv[i]) return k;
+    end
+    return -1;
+  endfunction
+
+  static function bit overlaps_el(lsu_ent m, int unsigned k_lo, int unsigned k, longint unsigned lo,
+                                  longint unsigned hi);
+    for (int unsigned q = k_lo; q < k; q++) begin
+      longint unsigned a;
+      longint unsigned b;
+      m.el_range(m.bursts[q].idx, a, b);
+      if (a <= hi && lo <= b) return 1;
+    end
+    return 0;
+  endfunction
+
   local function void take_aw(longint unsigned a, int unsigned len, int unsigned size,
                               logic [pip_pkg::AXI_ID_W-1:0] id);
     lsu_ent x = null;
-    out_t   o;
+    out_t o;
     wdesc_t d;
+    longint unsigned hi = xfer_end(a, len, size);
     ctx.n_aw++;
+    check_4k("AW", a, len, size);
     foreach (ctx.mems[i]) begin
       lsu_ent m = ctx.mems[i];
-      if (!m.store || !m.issued || m.n_addr >= m.bursts.size()) continue;
+      if (!m.store || !m.issued) continue;
+      if (m.elem ? (next_free(m) < 0) : (m.n_addr >= m.bursts.size())) continue;
       x = m;
       break;
     end
-    if (x == null || !burst_match(x, a, len, size)) begin
-      if (x == null)
-        tb_log::error($sformatf("lsu: AW %h len %0d belongs to no issued store", a, len));
-      else
-        tb_log::error($sformatf(
-                      "lsu: AW %h len %0d size %0d; the next write of %s is %s",
-                      a,
-                      len,
-                      size,
-                      x.name(),
-                      bstr(
-                          x
-                      )
-                      ));
+    if (x == null) begin
+      tb_log::error($sformatf("lsu: AW %h len %0d belongs to no issued store", a, len));
       return;
     end
     d.owner = x;
     d.beats = len + 1;
-    d.narrow = x.bursts[x.n_addr].narrow;
-    d.idx = x.bursts[x.n_addr].idx;
+    d.n_beats = len + 1;
+    d.elem = x.elem;
     d.addr = a;
-    w_due.push_back(d);
-    if (d.narrow) ctx.n_naw++;
-    if (d.narrow && x.indexed) begin
-      ctx.n_ix_naw++;
-      if (x.aw_seen.exists(a)) ctx.n_ix_dup++;
-      x.aw_seen[a] = 1;
+    d.size = size;
+    d.k_lo = 1;
+    d.k_hi = 0;
+    if (x.elem) begin
+      int k0 = next_free(x);
+      longint unsigned lo0;
+      longint unsigned hi0;
+      int unsigned i0 = x.bursts[k0].idx;
+      x.el_range(i0, lo0, hi0);
+      if (lo0 < a || hi0 > hi || (x.bursts[k0].dev && (len != 0 || size != x.e || a != lo0))) begin
+        tb_log::error($sformatf(
+                      "lsu: AW %h len %0d size %0d of %s; its next element %0d is at %h%s",
+                      a,
+                      len,
+                      size,
+                      x.name(),
+                      i0,
+                      lo0,
+                      x.bursts[k0].dev ? " on a device page (one element per write)" : ""
+                      ));
+        return;
+      end
+      d.k_lo = k0;
+      d.k_hi = k0;
+      x.el_rsv[i0] = 1;
+      for (int unsigned k = k0 + 1; k < x.bursts.size() && !x.bursts[k0].dev; k++) begin
+        int unsigned i = x.bursts[k].idx;
+        longint unsigned lo_i;
+        longint unsigned hi_i;
+        x.el_range(i, lo_i, hi_i);
+        if (x.el_cov[i] || x.el_rsv[i] || lo_i < a || hi_i > hi) break;
+        if (overlaps_el(x, k0, k, lo_i, hi_i)) break;
+        x.el_rsv[i] = 1;
+        d.k_hi = k;
+      end
+      x.n_xfer++;
+      ctx.n_naw++;
+      if (x.indexed) begin
+        ctx.n_ix_naw++;
+        if (x.aw_seen.exists(a)) ctx.n_ix_dup++;
+        x.aw_seen[a] = 1;
+      end
+    end else if (!burst_match(x, a, len, size)) begin
+      tb_log::error(
+          $sformatf(
+          "lsu: AW %h len %0d size %0d; the next write of %s is %s", a, len, size, x.name(), bstr(x)
+          ));
+      return;
     end
+    w_due.push_back(d);
     foreach (ctx.mems[i]) begin
       lsu_ent l = ctx.mems[i];
       if (l.uid >= x.uid) break;
       if (l.store || l.killed || !l.decoded) continue;
-      if (l.n_resp < l.bursts.size() && overlap(l, x)) begin
+      if (l.mem_pending() && overlap(l, x)) begin
         tb_log::error($sformatf(
                       "lsu: AW %h of %s while the older overlapping %s has %0d of %0d %s",
                       a,
                       x.name(),
                       l.name(),
                       l.n_resp,
-                      l.bursts.size(),
-                      "reads complete"
+                      l.n_addr,
+                      "reads complete (or reads still to do)"
                       ));
       end
     end
@@ -326,36 +536,68 @@ class lsu_axi;
       return;
     end
     d = w_due[0];
-    if (d.narrow) begin
-      lsu_ent x = d.owner;
+    if (d.elem) elem_beat(d, data, strb, last);
+    if (--w_due[0].beats == 0) void'(w_due.pop_front());
+  endfunction
+
+  // W beat of an element store's write d: WSTRB on whole elements that the AW took and that
+  // lie in the beat, nothing else; the elements' data; WLAST on the last beat. At WLAST the
+  // taken elements that no beat carried are released.
+  local function void elem_beat(wdesc_t d, logic [pip_cfg_pkg::AXI_DATA_W-1:0] data,
+                                logic [pip_pkg::AXI_STRB_W-1:0] strb, bit last);
+    lsu_ent x = d.owner;
+    int unsigned bi = d.n_beats - d.beats;
+    longint unsigned bpb = longint'(1) << d.size;
+    longint unsigned b0 = (d.addr & ~(bpb - 1)) + longint'(bi) * bpb;
+    longint unsigned blo = (bi == 0) ? d.addr : b0;
+    longint unsigned bhi = b0 + bpb - 1;
+    logic [pip_pkg::AXI_STRB_W-1:0] exp_strb = '0;
+    bit bad = last != (d.beats == 1);
+    x.n_xbeats++;
+    for (int unsigned k = d.k_lo; k <= d.k_hi && k < x.bursts.size(); k++) begin
+      int unsigned i = x.bursts[k].idx;
+      longint unsigned lo_i;
+      longint unsigned hi_i;
+      logic [63:0] ed = x.elem_data(i);
+      int unsigned ofs;
       int unsigned nb = 1 << x.e;
-      int unsigned ofs = int'(d.addr & (DB - 1));
-      logic [pip_pkg::AXI_STRB_W-1:0] exp_strb = '0;
-      logic [63:0] ed = x.elem_data(d.idx);
-      bit bad = !last;
+      bit all = 1;
+      bit any = 0;
+      x.el_range(i, lo_i, hi_i);
+      if (lo_i < blo || hi_i > bhi) continue;
+      ofs = int'(lo_i & (DB - 1));
+      for (int unsigned b = 0; b < nb; b++) begin
+        if (strb[ofs+b]) any = 1;
+        else all = 0;
+      end
+      if (!any) continue;
+      if (!all) bad = 1;
       for (int unsigned b = 0; b < nb; b++) begin
         exp_strb[ofs+b] = 1'b1;
         if (data[8*(ofs+b)+:8] !== ed[8*b+:8]) bad = 1;
       end
-      if (strb != exp_strb) bad = 1;
-      if (bad) begin
-        tb_log::error($sformatf(
-                      "lsu: W of element %0d of %s at %h: WSTRB %h WLAST %0d data %h; %s %h, %s %h",
-                      d.idx,
-                      x.name(),
-                      d.addr,
-                      strb,
-                      last,
-                      data,
-                      "expected WSTRB",
-                      exp_strb,
-                      "WLAST 1, element",
-                      ed
-                      ));
-      end
-      ctx.n_nw_checked++;
+      x.el_cov[i] = 1;
     end
-    if (--w_due[0].beats == 0) void'(w_due.pop_front());
+    if (strb != exp_strb) bad = 1;
+    if (bad) begin
+      tb_log::error($sformatf(
+                    "lsu: W beat %0d of %s's write %h (%0d beats): WSTRB %h WLAST %0d data %h; %s",
+                    bi,
+                    x.name(),
+                    d.addr,
+                    d.n_beats,
+                    strb,
+                    last,
+                    data,
+                    "expected WSTRB on whole active elements of the store in the beat, their data"
+                    ));
+    end
+    ctx.n_nw_checked++;
+    if (d.beats == 1) begin
+      for (int unsigned k = d.k_lo; k <= d.k_hi && k < x.bursts.size(); k++) begin
+        x.el_rsv[x.bursts[k].idx] = 0;
+      end
+    end
   endfunction
 
   local function void take_b(logic [pip_pkg::AXI_ID_W-1:0] id, logic [1:0] resp);

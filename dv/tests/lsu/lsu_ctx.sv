@@ -26,6 +26,8 @@ class lsu_ctx;
   logic [63:0] vrf[pip_pkg::VRF_WORDS][NL];
 
   longint unsigned last_kill_cyc;
+  // Element accesses that completed (coalescing checks of lsu_idx_test)
+  lsu_ent fin_elem[$];
 
   // Statistics
   int unsigned n_disp;
@@ -104,12 +106,24 @@ class lsu_ctx;
     end
   endfunction
 
+  // Whether every older live instruction than alive[i] that may write word w has written it
+  // (an issued load whose token of w is out, or a finished one).
+  function bit word_final(int i, int unsigned w);
+    for (int k = 0; k < i; k++) begin
+      lsu_ent o = alive[k];
+      if (o.done || !o.may_write(w, w)) continue;
+      if (o.issued && (!o.wr_valid || !o.pending_word(w, o.wr_k))) continue;
+      return 0;
+    end
+    return 1;
+  endfunction
+
   // Removes memory instructions that can no longer take part in any check.
   function void prune_mems();
     for (int i = mems.size() - 1; i >= 0; i--) begin
       lsu_ent x = mems[i];
       if ((x.retired || x.killed) && x.n_resp >= x.n_addr &&
-          (x.killed || x.n_resp >= x.bursts.size()) && cyc > x.done_cyc + 8 &&
+          (x.killed || !x.mem_pending()) && cyc > x.done_cyc + 8 &&
           cyc > x.kill_cyc + 8) begin
         mems.delete(i);
       end

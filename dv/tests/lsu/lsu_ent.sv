@@ -7,13 +7,15 @@
 // repaired, and that flushes every younger instruction; with an element access in flight the
 // host waits for the LSU to be idle before it changes the table, as the host interface's
 // sfence.vma rule requires, because element accesses translate again after commit).
-// An element (strided) access expects one narrow single-beat transfer per element instead of
-// bursts ("Run-ahead reads", element loads; "Store back end", element writes): a load reads
-// every element of [vstart, evl) that is aligned and on an ok idempotent page (run-ahead,
-// active or not, also past a trap element), and, after commit, the elements on ok device pages
-// that are below the resolved vl and active; a store writes the active elements of
-// [vstart, vl) of the issued vl. Mask and store data come from the reference model's register
-// file at commit (the architectural state before the instruction).
+// An element (strided or indexed) access keeps, instead of bursts, the list of the elements it
+// must move (bursts[] with narrow = 1, one record per element): a load the aligned elements of
+// [vstart, evl) on ok pages (before commit; at commit only the active ones below the resolved
+// vl), a store the active elements of [vstart, vl) of the issued vl. The transfers that move
+// them are not fixed one per element (architecture "Vector LSU": the elements of one aligned
+// beat in one transfer, consecutive beats of a page in one burst): lsu_axi attributes every
+// transfer to the access and marks the elements it carries (el_cov), and checks its shape.
+// Mask and store data come from the reference model's register file at commit (the
+// architectural state before the instruction).
 // An indexed access (vluxei/vloxei/vsuxei/vsoxei) is an element access whose element i is at
 // base + zext(index element i) (RISC-V "V" Vector Extension 1.0, section 7.6; doc/units/lsu.rst:
 // indexed accesses run on the element machinery). Its index values are taken from the bench's
@@ -126,6 +128,22 @@ class lsu_ent;
   longint unsigned           ixv                                                               [$];
   longint unsigned           ix_words[int unsigned];
   bit                        aw_seen[longint unsigned];
+  bit                        el_known                                                          [$];
+  // Index chaining: first cycle in which every older writer had written the first index word
+  // while the access waited for it at the LSU, and the first index read request after it
+  bit                        ix_lo_wait;
+  bit                        ix_rdy_seen;
+  bit                        ix_rdy_at_lsu;
+  longint unsigned           ix_rdy_cyc;
+  bit                        ix_rq_seen;
+  longint unsigned           ix_rq_cyc;
+  // Element access: per element of [0, evl), carried by a transfer (loads: read by an AR;
+  // stores: strobed in a W beat), and taken by an AW whose beats are not all sent; transfers
+  // and beats attributed to it
+  bit                        el_cov                                                            [$];
+  bit                        el_rsv                                                            [$];
+  int unsigned               n_xfer;
+  int unsigned               n_xbeats;
   // Model state before the instruction, taken at commit: v0 and the store's source words
   bit                        have_snap;
   vreg_t                     v0c;
@@ -288,6 +306,10 @@ class lsu_ent;
   // of [vstart, evl), the mask not yet known).
   function void set_elements(xlate_table tbl);
     longint unsigned amask = (64'd1 << e) - 1;
+    while (el_cov.size() < evl) begin
+      el_cov.push_back(0);
+      el_rsv.push_back(0);
+    end
     misal = 0;
     two_pages = 0;
     pg_ok[0] = 0;
@@ -298,7 +320,8 @@ class lsu_ent;
     for (int unsigned i = 0; i < evl; i++) begin
       longint unsigned va = elem_va(i);
       pip_pkg::pip_xrsp_t r = tbl.lookup(va >> 12, store);
-      el_ok.push_back((va & amask) == 0 && !r.page_fault && !r.access_fault);
+      bit known = !indexed || (i < el_known.size() && el_known[i]);
+      el_ok.push_back(known && (va & amask) == 0 && !r.page_fault && !r.access_fault);
       el_idem.push_back(r.idempotent);
       el_pa.push_back((longint'(r.ppn) << 12) | (va & 64'hFFF));
     end
@@ -339,25 +362,67 @@ class lsu_ent;
     return a <= hi && lo <= b;
   endfunction
 
-  // Index values of [0, evl) from register-file words vrf (the state before the instruction),
-  // then the element addresses and expected transfers. Elements below vstart are not accessed;
-  // their index values are recorded as read.
+  // Word of the index register group that holds index element i.
+  function int unsigned ix_word(int unsigned i);
+    return vs2 * EGS + (i << ie) / DB;
+  endfunction
+
+  // Index values of [0, evl) from register-file words vrf (the state the instruction must
+  // read), for the elements whose index word is final (rdy: every older writer of it has
+  // written it; all words when rdy is empty), then the element addresses and expected
+  // transfers. Index operands chain on their writer, so the LSU may read the first index words
+  // before the later ones are written; ix_known is set when every index value is taken.
+  // Elements below vstart are not accessed; their index values are recorded as read.
   function void learn_index(const ref logic [63:0] vrf[pip_pkg::VRF_WORDS][pip_pkg::NLANES],
-                            input xlate_table tbl);
-    ixv.delete();
-    ix_words.delete();
+                            input xlate_table tbl, input bit rdy[int unsigned]);
+    bit all = 1;
+    while (ixv.size() < evl) begin
+      ixv.push_back(0);
+      el_known.push_back(0);
+    end
     for (int unsigned i = 0; i < evl; i++) begin
       int unsigned gb = i << ie;
-      int unsigned w = vs2 * EGS + gb / DB;
+      int unsigned w = ix_word(i);
       int unsigned l = (gb % DB) / 8;
       logic [63:0] d = (w < pip_pkg::VRF_WORDS) ? vrf[w][l] : '0;
+      if (el_known[i]) continue;
+      if (rdy.size() != 0 && !rdy.exists(w) && i >= vs) begin
+        all = 0;
+        continue;
+      end
       d = d >> (8 * (gb % 8));
       if (ie < 3) d = d & ((64'd1 << (8 << ie)) - 1);
-      ixv.push_back(d);
+      ixv[i] = d;
+      el_known[i] = 1;
       if (i >= vs && w < pip_pkg::VRF_WORDS) ix_words[w*pip_pkg::NLANES+l] = vrf[w][l];
     end
-    ix_known = 1;
+    ix_known = all;
     set_elements(tbl);
+  endfunction
+
+  // Required elements not yet carried by a transfer (span accesses: bursts not yet started).
+  function bit xfer_left();
+    if (!elem) return n_addr < bursts.size();
+    if (indexed && !empty && !ix_known) return 1;
+    foreach (bursts[i]) if (!el_cov[bursts[i].idx]) return 1;
+    return 0;
+  endfunction
+
+  // The access still has memory traffic to do or to receive.
+  function bit mem_pending();
+    return xfer_left() || n_resp < n_addr;
+  endfunction
+
+  // Element i is required (in bursts[]).
+  function bit required(int unsigned i);
+    foreach (bursts[k]) if (bursts[k].idx == i) return 1;
+    return 0;
+  endfunction
+
+  // Physical byte range [lo, hi] of element i.
+  function void el_range(int unsigned i, output longint unsigned lo, output longint unsigned hi);
+    lo = el_pa[i];
+    hi = el_pa[i] + (longint'(1) << e) - 1;
   endfunction
 
   function bit active(int unsigned i);
@@ -381,26 +446,38 @@ class lsu_ent;
     end
   endfunction
 
-  // Element load at commit: device elements are read only below the resolved vl and when
-  // active; the other reads stay (run-ahead reads of idempotent pages).
+  // Element load at commit: the elements it must read are the active ones below the resolved
+  // vl (device elements are read only then; reads of other elements of idempotent pages are
+  // allowed, not required).
   function void commit_elem_load();
-    int unsigned vl_res = (res.kind == pip_pkg::RESOL_TRAP) ? int'(res.elem) : evl;
-    burst_t keep[$];
-    foreach (bursts[i]) begin
-      burst_t b = bursts[i];
-      if (i >= n_addr && b.dev && !(b.idx < vl_res && active(b.idx))) continue;
-      keep.push_back(b);
+    make_elem(vl_res(), 1);
+  endfunction
+
+  // The resolved vl: the trap element, or evl.
+  function int unsigned vl_res();
+    return (resolved && res.kind == pip_pkg::RESOL_TRAP) ? int'(res.elem) : evl;
+  endfunction
+
+  // Aligned elements of [vstart, evl) on ok pages whose bytes lie in the physical range
+  // [lo, hi] (transfers of an element load may carry any of them).
+  function bit el_in(longint unsigned lo, longint unsigned hi, bit any_dev);
+    for (int unsigned i = vs; i < evl; i++) begin
+      longint unsigned a;
+      longint unsigned b;
+      if (!el_ok[i] || (!any_dev && !el_idem[i])) continue;
+      el_range(i, a, b);
+      if (a >= lo && b <= hi) return 1;
     end
-    bursts = keep;
+    return 0;
   endfunction
 
   // A masked element load with an element on an ok device page below the resolved vl: the
   // LSU decides that element's read (or zero slot) only when v0 is final, so the load stays
   // pending for the ordering handshake until then even when every expected read is back.
   function bit masked_device_wait();
-    int unsigned vl_res = (resolved && res.kind == pip_pkg::RESOL_TRAP) ? int'(res.elem) : evl;
+    int unsigned vr = vl_res();
     if (store || !elem || vm) return 0;
-    for (int unsigned i = vs; i < vl_res && i < evl; i++) if (el_ok[i] && !el_idem[i]) return 1;
+    for (int unsigned i = vs; i < vr && i < evl; i++) if (el_ok[i] && !el_idem[i]) return 1;
     return 0;
   endfunction
 

@@ -228,25 +228,34 @@ class lsu_env;
     ctx.mems.delete();
   endfunction
 
-  // Indexed accesses whose index words no older live instruction may still write take their
-  // index values from the bench's register file now (the state the LSU has to read).
+  // Indexed accesses take the index values of the words that no older live instruction may
+  // still write from the bench's register file now (the state the LSU has to read): index
+  // operands chain on their writer. The cycle in which the first index word becomes final
+  // while the access waits at the LSU is recorded for the chaining latency (lsu_idx_test).
   function void learn_indices();
     foreach (ctx.alive[i]) begin
       lsu_ent x = ctx.alive[i];
       int unsigned lo;
       int unsigned hi;
-      bit ready = 1;
+      bit rdy[int unsigned];
+      bit all = 1;
       if (x.filler || !x.indexed || !x.decoded || x.ix_known) continue;
       if (!x.index_words(lo, hi)) continue;
-      for (int k = 0; k < i; k++) begin
-        lsu_ent o = ctx.alive[k];
-        if (!o.done && o.may_write(lo, hi)) ready = 0;
+      for (int unsigned w = lo; w <= hi; w++) begin
+        if (ctx.word_final(i, w)) rdy[w] = 1;
+        else all = 0;
       end
-      if (!ready) begin
-        x.ix_waited = 1;
-        continue;
+      if (!rdy.exists(lo)) begin
+        x.ix_lo_wait = 1;
+      end else if (x.ix_lo_wait && !x.ix_rdy_seen) begin
+        x.ix_rdy_seen = 1;
+        x.ix_rdy_cyc = ctx.cyc;
+        x.ix_rdy_at_lsu = x.at_lsu;
       end
-      x.learn_index(ctx.vrf, ctx.tbl);
+      if (!all) x.ix_waited = 1;
+      if (rdy.size() == 0) continue;
+      x.learn_index(ctx.vrf, ctx.tbl, rdy);
+      if (!x.ix_known) continue;
       ctx.n_ix_learned++;
       if (x.ix_waited) ctx.n_ix_late++;
       tb_log::debug($sformatf("index of %s known%s", x.name(), x.ix_waited ? " (late writer)" : ""

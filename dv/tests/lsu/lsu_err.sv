@@ -168,7 +168,7 @@ class lsu_err;
       longint unsigned lo = m.bursts[i].addr;
       longint unsigned hi = lo + (longint'(m.bursts[i].len) + 1) * DB;
       if (m.bursts[i].narrow) begin
-        if (a == lo && i < m.n_addr) return 1;
+        if (a == lo && m.el_cov[m.bursts[i].idx]) return 1;
         continue;
       end
       if (beat >= lo && beat < hi) return 1;

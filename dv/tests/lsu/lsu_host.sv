@@ -159,7 +159,10 @@ class lsu_host;
                       x.name(),
                       "had written it (the check walk cannot have read the index)"
                       ));
-        x.learn_index(ctx.vrf, ctx.tbl);
+        begin
+          bit all[int unsigned];
+          x.learn_index(ctx.vrf, ctx.tbl, all);
+        end
       end
       x.resolved = 1;
       x.res = r;
@@ -261,7 +264,7 @@ class lsu_host;
       foreach (ctx.alive[i]) begin
         lsu_ent x = ctx.alive[i];
         if (x.filler || !x.hold_back || !x.decoded) continue;
-        if (x.n_addr < x.bursts.size() || x.n_resp < x.n_addr) continue;
+        if (x.mem_pending()) continue;
         flushed_bk[x.prog_idx] = 1;
         do_kill = 1;
         ktag = x.tag;

@@ -20,6 +20,22 @@
 // latency 150..200, slow writeback), a unit-stride load overwriting an index register between
 // two indexed accesses (WAW/WAR around the index), and an indexed store followed by a load
 // into its index group.
+// +test=scoal, ssparse, icoal, ichain: coalesced element accesses (architecture "Vector LSU":
+// the elements of one aligned beat in one transfer, consecutive beats of a page in one burst,
+// index operands chained on their writer), with lsu_axi's transfer-shape checks and
+// lsu_coal_chk's rate checks (beats and transfers per access, chaining latency); scoal checks
+// the rate of the LSU specification's dense stride class, ssparse (the same program) that of
+// every other stride, icoal that of indexed accesses. scoal: strided loads and stores per EEW
+// 8..64 at strides EEW, 2 EEW, 3 EEW, 4 EEW and DLEN/16 (several elements per beat), DLEN/8,
+// -EEW and -2 EEW, 0, and DLEN/8 + EEW, 2 DLEN/8 and 3 DLEN/8 (one element per beat), from
+// bases in the middle of a beat and across a page boundary; masked (even elements, element
+// 1 of 8 inactive), vstart in the middle, tail agnostic; a load and a store into a faulting
+// page at element k (partial, repaired, restarted); device pages (element by element after
+// commit); SLVERR/DECERR beats. icoal: indexed accesses with ascending, descending, shuffled
+// and duplicate indices inside a few beats of one page, across a page boundary, masked, with
+// vstart, a fault at element k, a device page. ichain: indexed accesses dispatched right behind
+// the load of their index register, whose data comes late (memory latency 150..200) and in two
+// bursts; the first index read must follow the index word's write within ix_chain_max cycles.
 // Data region pages: 0 register contents, 1 mask patterns, 2 plain, 3..8 targets, 9 device,
 // 10 register dump, 11 error beats, 12..13 plain, 14 persistent fault, 15 plain, 16..31
 // faulting pages that the host repairs after their trap; index tables from page 40.
@@ -39,12 +55,23 @@ class lsu_idx_test extends lsu_dir_test;
   endfunction
 
   static function bit handles(string name);
-    return name inside {"idirect", "idup", "ilate"};
+    return name inside {"idirect", "idup", "ilate", "scoal", "ssparse", "icoal", "ichain"};
   endfunction
 
   virtual function void scenario(string name);
     if (!handles(name)) tb_log::finish($sformatf("unknown +test=%s", name));
     dir_defaults(32, 5);
+    if (name == "ichain") begin
+      // The index writer's data comes late; the hazard ports, VRF grants and the writeback
+      // answer at once, so the latency measured is the LSU's.
+      cfg.lat_min = 150;
+      cfg.lat_max = 200;
+      cfg.hz_hold_pct = 0;
+      cfg.rgnt_pct = 100;
+      cfg.wb_pop_pct = 100;
+      cfg.credit_dly_max = 0;
+      cfg.p_filler = 0;
+    end
     if (name == "ilate") begin
       cfg.lat_min    = 150;
       cfg.lat_max    = 200;
@@ -309,13 +336,142 @@ class lsu_idx_test extends lsu_dir_test;
     end
   endfunction
 
+  // +test=scoal
+  function void make_scoal(host_seq s);
+    for (int unsigned k = 0; k < 4; k++) begin
+      int unsigned eew = 1 << k;
+      longint e = longint'(eew);
+      longint sd = longint'(db);
+      int unsigned vlmax = 4 * pip_cfg_pkg::VLEN / (8 * eew);
+      longint strides[$] = '{e, 2 * e, 3 * e, 4 * e, sd, -e, -2 * e, 0, sd + e, 2 * sd, 3 * sd};
+      longint unsigned f;
+      if (sd / 2 > 3 * e) strides.push_back(sd / 2);
+      if (vlmax > 64) vlmax = 64;  // at most 64 elements per access (run time)
+      foreach (strides[i]) begin
+        longint st = strides[i];
+        // every access starts at its own address (a beat's middle)
+        int unsigned i2 = i / 2;
+        int unsigned i4 = i / 4;
+        longint unsigned b = pg(2 + i % 2) + 1024 + 128 * longint'(i2) + longint'(db) / 2 + e;
+        sx(s, 1, eew, 1, 8, b, st, vlmax);
+        sx(s, 0, eew, 1, 16, b, st, vlmax);  // reads back what the store wrote
+        sx(s, 0, eew, 1, 24, pg(4 + i % 4) + 512 + 256 * longint'(i4) + e, st, vlmax);
+      end
+      // Across a page boundary: the bursts end at the page
+      sx(s, 0, eew, 1, 8, pg(5) - 5 * longint'(db) - e, e, vlmax);
+      sx(s, 1, eew, 1, 16, pg(6) - 3 * longint'(db) - 2 * e, 2 * e, vlmax);
+      // Masked, vstart, tail agnostic
+      set_v0(s, 0);
+      sx(s, 0, eew, 0, 8, pg(7) + 64, e, vlmax, 0, 1);
+      sx(s, 1, eew, 0, 16, pg(7) + 1024 + e, 2 * e, vlmax);
+      set_v0(s, 2);
+      sx(s, 1, eew, 0, 24, pg(8) + 256, -e, vlmax, 3);
+      sx(s, 0, eew, 0, 8, pg(8) + 256, -e, vlmax, 0, 0, 0);
+      sx(s, 0, eew, 1, 16, pg(3) + 8, e, vlmax, vlmax / 2, 0, 1);
+      // Into a faulting page at element k (k = 5 + eew), repaired and restarted
+      f = fix_page();
+      sx(s, 0, eew, 1, 24, f - (longint'(eew) + 5) * e, e, vlmax);
+      f = fix_page();
+      sx(s, 1, eew, 1, 8, f - (longint'(eew) + 5) * 2 * e, 2 * e, vlmax, 1);
+      // Device page: element by element after commit
+      set_v0(s, 1);
+      sx(s, 0, eew, 0, 16, pg(P_DEV) + 64, e, 16, 0, 1);
+      sx(s, 0, eew, 1, 24, pg(P_DEV) + 512, 2 * e, 16, 2);
+      sx(s, 1, eew, 1, 8, pg(P_DEV) + 1024, e, 16);
+      // SLVERR/DECERR beats
+      sx(s, 0, eew, 1, 16, pg(P_ERR) + db - 2 * e, e, int'(5 * db / e));
+      sx(s, 1, eew, 1, 24, pg(P_ERR) + 4 * db + e, e, int'(2 * db / e));
+    end
+  endfunction
+
+  // +test=icoal: element i at target[i]; index EEW ie, SEW sew.
+  function void make_icoal(host_seq s);
+    for (int unsigned ie = 0; ie < 4; ie++) begin
+      for (int unsigned sew = 0; sew < 4; sew++) begin
+        longint unsigned e = longint'(1 << sew);
+        int unsigned vl = host_isa::vlmax(3'(sew), 3'(lmul_for(ie, sew)));
+        longint unsigned b = pg(4) + 256 * (4 * longint'(ie) + longint'(sew));
+        longint unsigned t[$];
+        if (vl > 32) vl = 32;
+        // ascending in element steps, then descending
+        t.delete();
+        for (int unsigned i = 0; i < vl; i++) t.push_back(b + e * i);
+        ixt(s, 1, 0, ie, sew, 1, 16, b, t);
+        ixt(s, 0, 1, ie, sew, 1, 8, b, t);
+        t.delete();
+        for (int unsigned i = 0; i < vl; i++) t.push_back(b + e * (longint'(vl) - 1 - longint'(i)));
+        ixt(s, 0, 0, ie, sew, 1, 8, b, t);
+        // shuffled inside a few beats, masked, vstart 1
+        t.delete();
+        for (int unsigned i = 0; i < vl; i++) begin
+          int unsigned j = (5 * i + 3) % vl;
+          t.push_back(b + e * longint'(j));
+        end
+        set_v0(s, 0);
+        ixt(s, 1, 1, ie, sew, 0, 16, b, t, 1);
+        ixt(s, 0, 0, ie, sew, 0, 8, b, t);
+        // duplicates and a page boundary
+        t.delete();
+        for (int unsigned i = 0; i < vl; i++)
+        t.push_back(pg(6) - 2 * db + e * ((longint'(i) / 2) % (4 * db / e)));
+        ixt(s, 0, 1, ie, sew, 1, 8, pg(6) - 2 * db, t);
+        ixt(s, 1, 0, ie, sew, 1, 16, pg(6) - 2 * db, t);
+        if (ie > 0 && sew == ie) begin
+          longint unsigned f = fix_page();
+          // element 4 on a faulting page
+          t.delete();
+          for (int unsigned i = 0; i < 8; i++) t.push_back(f - 4 * e + e * i);
+          ixt(s, 0, 0, ie, sew, 1, 8, f - 64, t);
+          // device page
+          t.delete();
+          for (int unsigned i = 0; i < 8; i++) t.push_back(pg(P_DEV) + 128 + e * ((3 * i) % 8));
+          ixt(s, 0, 1, ie, sew, 1, 8, pg(P_DEV) + 128, t);
+          ixt(s, 1, 0, ie, sew, 1, 16, pg(P_DEV) + 128, t);
+        end
+      end
+    end
+  endfunction
+
+  // +test=ichain: the index load from a page-crossing table (two bursts), the access right
+  // behind it.
+  function void make_ichain(host_seq s);
+    for (int unsigned k = 0; k < 16; k++) begin
+      int unsigned ie = k % 4;
+      int unsigned sew = (k / 4) % 4;
+      int unsigned vl = pip_cfg_pkg::VLEN / (8 << sew);
+      longint unsigned base;
+      longint unsigned ix[$];
+      longint unsigned t;
+      lsu_rand_seq::index_values(vl, 1 << sew, ie, pg(P_T0), 4096 * 2, k % 7, 0, 0, base, ix);
+      // the table ends 8 bytes after a page boundary, so the index load reads two pages
+      tab_next = ((tab_next + 4095) & ~longint'(4095)) + 4096 - ((longint'(vl) << ie) - 8);
+      t = ix_table(ie, ix);
+      void'(s.add_vec(
+          $sformatf(
+              "vle%0d", 8 << ie
+          ),
+          host_isa::mem(
+              0, 0, 1, pip_isa_pkg::UMOP_UNIT, 10, host_isa::mem_width(1 << ie), VIX
+          ),
+          t,
+          3'(sew),
+          3'd0,
+          vl
+      ));
+      ixa(s, k[0], 0, ie, sew, 1, 8, VIX, base, vl);
+    end
+  endfunction
+
   virtual function host_seq make_program();
     host_seq s = new();
     tab_next = pg(P_TAB);
     elem_region(s, P_DEV, P_ERR, P_NOFIX);
     case (cfg.test)
-      "idup":  make_dup(s);
+      "idup": make_dup(s);
       "ilate": make_late(s);
+      "scoal", "ssparse": make_scoal(s);
+      "icoal": make_icoal(s);
+      "ichain": make_ichain(s);
       default: make_direct(s);
     endcase
     dump_regs(s, P_DUMP);
@@ -324,13 +480,16 @@ class lsu_idx_test extends lsu_dir_test;
 
   virtual function void report();
     lsu_ctx c = env.ctx;
-    need(c.n_ix_rd != 0 && c.n_ix_nar != 0 && c.n_ix_naw != 0, $sformatf(
-         "index reads %0d, element reads %0d, writes %0d (%s)",
-         c.n_ix_rd,
-         c.n_ix_nar,
-         c.n_ix_naw,
-         "indexed classes not in the decoder's built set?"
-         ));
+    if (cfg.test inside {"scoal", "ssparse"})
+      need(c.n_nar != 0 && c.n_naw != 0, "no strided transfer");
+    else
+      need(c.n_ix_rd != 0 && c.n_ix_nar != 0 && c.n_ix_naw != 0, $sformatf(
+           "index reads %0d, element reads %0d, writes %0d (%s)",
+           c.n_ix_rd,
+           c.n_ix_nar,
+           c.n_ix_naw,
+           "indexed classes not in the decoder's built set?"
+           ));
     if (cfg.test == "idirect") begin
       need(c.n_ix_trap >= 16, $sformatf("only %0d indexed traps", c.n_ix_trap));
       need(c.n_partial_k >= 8, $sformatf("only %0d traps at k > vstart", c.n_partial_k));
@@ -340,6 +499,24 @@ class lsu_idx_test extends lsu_dir_test;
     if (cfg.test == "idup") begin
       need(c.n_ix_dup != 0, "no element write to an address written before by the same store");
       need(env.ax.n_b_reorder != 0, "no write response returned ahead of an older one");
+    end
+    if (cfg.test inside {"scoal", "ssparse", "icoal", "ichain"}) begin
+      lsu_coal_chk cc = new(
+          c,
+          (cfg.test == "scoal") ? lsu_coal_chk::RATE_DENSE :
+                            (cfg.test == "ichain") ? lsu_coal_chk::RATE_NONE :
+                            lsu_coal_chk::RATE_SPARSE
+      );
+      cc.run();
+      need(cc.n_rate >= 16 || cfg.test == "ichain", $sformatf(
+           "only %0d element accesses checked for coalescing", cc.n_rate));
+      if (cfg.test == "ichain")
+        need(cc.n_chain >= 8, $sformatf("only %0d index chaining latencies measured", cc.n_chain));
+      if (cfg.test == "scoal") begin
+        need(c.n_nar_dev != 0, "no element read of a device page");
+        need(c.n_partial_k >= 4, $sformatf("only %0d traps at k > vstart", c.n_partial_k));
+        need(c.n_buserr >= 4, $sformatf("only %0d bus error events", c.n_buserr));
+      end
     end
     if (cfg.test == "ilate")
       need(c.n_ix_late >= 6, $sformatf("only %0d index sets after a late writer", c.n_ix_late));

@@ -57,7 +57,7 @@ class lsu_ord;
     if (x.store || store) begin
       if (!x.decoded) return 1;
       if (x.indexed && !x.ix_known && !x.empty) return 1;  // its transfers are not known yet
-      if (x.n_resp < x.bursts.size()) return 1;
+      if (x.mem_pending()) return 1;
       if (live && x.bursts.size() == 0 && !x.done) return 1;
       if (live && x.masked_device_wait() && !x.done) return 1;
     end

@@ -6,10 +6,12 @@
 // (port 0) are role vs3, in body order and after their hazard check passed; old-destination
 // reads (port 1) are of a load's body word after its hazard check. Index reads (port 2,
 // doc/units/lsu.rst, "Index reader") have role ROLE_VS2 and the sb_id shown on i_sb_head, and
-// come only while their indexed instruction is the oldest live one (every older instruction has
-// retired), for a word of its index group that holds an element of [vstart, evl); the word must
-// still hold what the bench took as the instruction's index values. A request held in its
-// kill cycle may be granted a few cycles after the kill.
+// are granted only for a word of the index group of a live indexed instruction that holds an
+// element of [vstart, evl) and that every older writer has written (index operands chain on
+// their writer, architecture "Vector LSU"); the word must still hold what the bench took as
+// the instruction's index values. A request held in its kill cycle may be granted a few
+// cycles after the kill. The first index request of an indexed instruction is recorded for
+// the chaining latency (lsu_idx_test).
 class lsu_vrf;
   typedef struct {
     longint unsigned  due;
@@ -58,6 +60,7 @@ class lsu_vrf;
       p_gnt[p]   = ctx.vif.rgnt[p];
       p_req[p]   = r;
       if (!r.valid) continue;
+      if (p == 2) first_index_request(int'(r.word));
       if (ctx.vif.rgnt[p]) begin
         rsp_t x;
         if (p == 2) check_index_grant(r);
@@ -77,6 +80,18 @@ class lsu_vrf;
     return w >= lo && w <= hi;
   endfunction
 
+  // The first index read request of the oldest live indexed instruction that reads word w and
+  // has not requested one yet.
+  local function void first_index_request(int unsigned w);
+    foreach (ctx.alive[i]) begin
+      lsu_ent x = ctx.alive[i];
+      if (!in_index(x, w) || x.ix_rq_seen) continue;
+      x.ix_rq_seen = 1;
+      x.ix_rq_cyc  = ctx.cyc;
+      return;
+    end
+  endfunction
+
   local function void check_index_grant(pip_pkg::pip_vrf_rreq_t r);
     int unsigned w = int'(r.word);
     lsu_ent o = null;
@@ -85,7 +100,12 @@ class lsu_vrf;
       tb_log::error($sformatf("lsu: index read sb_id %0d, i_sb_head %0d", r.sb_id, ctx.vif.sb_head
                     ));
     end
-    if (ctx.alive.size() != 0 && in_index(ctx.alive[0], w)) o = ctx.alive[0];
+    foreach (ctx.alive[i]) begin
+      if (in_index(ctx.alive[i], w) && ctx.word_final(i, w)) begin
+        o = ctx.alive[i];
+        break;
+      end
+    end
     if (o == null) begin
       // A request held when its instruction was killed is granted later (and dropped).
       foreach (ctx.mems[i]) begin
@@ -93,21 +113,13 @@ class lsu_vrf;
         if (m.killed && ctx.cyc <= m.kill_cyc + 64 && in_index(m, w)) return;
       end
       tb_log::error($sformatf(
-                    "lsu: index read of word %0d while %s",
+                    "lsu: index read of word %0d: %s",
                     w,
-                    ctx.alive.size() == 0 ? "no instruction is live" : $sformatf(
-                        "the oldest live instruction is %s (not its indexed owner)",
-                        ctx.alive[0].name()
-                    )
+                    "no live indexed instruction reads it whose older writers of it have written it"
                     ));
       return;
     end
     ctx.n_ix_rd++;
-    if (!o.ix_known) begin
-      tb_log::error($sformatf("bench: index read of %s before its index values were taken", o.name()
-                    ));
-      return;
-    end
     for (int unsigned l = 0; l < pip_pkg::NLANES; l++) begin
       int unsigned k = w * pip_pkg::NLANES + l;
       if (o.ix_words.exists(k) && o.ix_words[k] != ctx.vrf[w][l]) begin

@@ -114,14 +114,16 @@ class lsu_wb;
                     "token)"
                     ));
     end
-    if (x.n_addr < x.bursts.size() || x.n_resp < x.bursts.size()) begin
+    if (x.mem_pending()) begin
       tb_log::error($sformatf(
-                    "lsu: store %s completed with %0d of %0d bursts acknowledged",
+                    "lsu: store %s completed with %0d of %0d writes acknowledged%s",
                     x.name(),
                     x.n_resp,
-                    x.bursts.size()
+                    x.n_addr,
+                    x.xfer_left() ? ", writes still to do" : ""
                     ));
     end
+    if (x.elem) ctx.fin_elem.push_back(x);
   endfunction
 
   local function void load_token(lsu_ent x, pip_pkg::pip_res_t t);
@@ -233,15 +235,16 @@ class lsu_wb;
             "lsu: load %s done with words %0d..%0d not written", x.name(), x.next_word, x.wr_hi));
       end
       // Every beat of a load comes from its own reads: it cannot finish before they return.
-      if (x.n_addr < x.bursts.size() || x.n_resp < x.n_addr) begin
+      if (x.mem_pending()) begin
         tb_log::error($sformatf(
-                      "lsu: load %s finished with %0d of %0d reads issued and %0d returned",
+                      "lsu: load %s finished with %0d reads issued and %0d returned%s",
                       x.name(),
                       x.n_addr,
-                      x.bursts.size(),
-                      x.n_resp
+                      x.n_resp,
+                      x.xfer_left() ? ", elements not read" : ""
                       ));
       end
+      if (x.elem) ctx.fin_elem.push_back(x);
       compare_vrf(x);
     end
     err.at_done(x);

@@ -42,6 +42,7 @@ dv/tests/lsu/lsu_stride_test.sv
 dv/tests/lsu/lsu_drain_test.sv
 dv/tests/lsu/lsu_fof_test.sv
 dv/tests/lsu/lsu_index_test.sv
+dv/tests/lsu/lsu_coal_chk.sv
 dv/tests/lsu/lsu_idx_test.sv
 dv/tests/lsu/lsu_seg_test.sv
 dv/tests/lsu/tb_lsu.sv
