@@ -154,6 +154,7 @@ class lsu_axi;
                               logic [pip_pkg::AXI_ID_W-1:0] id);
     lsu_ent x = null;
     lsu_ent cand = null;
+    bit gap = 0;  // an unfinished element load lies between cand and the load examined
     out_t o;
     int unsigned beats = 0;
     longint unsigned hi = xfer_end(a, len, size);
@@ -171,8 +172,10 @@ class lsu_axi;
       end
       if (m.elem) begin
         // the oldest element load that this read carries a new element for
+        // (reads come in program order: a younger load's read cannot pass an unfinished
+        // older load, so a repeated read of cand's elements stays cand's)
         if (carries_new(m, a, hi)) begin
-          x = m;
+          x = (cand != null && gap) ? cand : m;
           break;
         end
         if (m.el_in(a, hi, 1)) begin
@@ -183,10 +186,12 @@ class lsu_axi;
             break;
           end
           if (cand == null) cand = m;
+        end else if (cand != null && !m.killed && m.xfer_left()) begin
+          gap = 1;
         end
         continue;
       end
-      if (burst_match(m, a, len, size)) begin
+      if (burst_match(m, a, len, size) && !(cand != null && gap)) begin
         x = m;
         break;
       end
