@@ -114,7 +114,7 @@ class lsu_coal_chk;
     if (lat > longint'(ix_chain_max)) begin
       n_chain_fail++;
       tb_log::error($sformatf(
-                    "lsu: %s requested its first index word %0d cycles after it was written%s",
+                    "lsu: %s requested its first index word %0d cycles after it was written %s",
                     x.name(),
                     lat,
                     $sformatf(

@@ -80,12 +80,12 @@ class lsu_vrf;
     return w >= lo && w <= hi;
   endfunction
 
-  // The first index read request of the oldest live indexed instruction that reads word w and
-  // has not requested one yet.
+  // The first index read request of the oldest live indexed instruction that reads word w, whose
+  // older writers of w have written it, and that has not requested one yet.
   local function void first_index_request(int unsigned w);
     foreach (ctx.alive[i]) begin
       lsu_ent x = ctx.alive[i];
-      if (!in_index(x, w) || x.ix_rq_seen) continue;
+      if (!in_index(x, w) || x.ix_rq_seen || !ctx.word_final(i, w)) continue;
       x.ix_rq_seen = 1;
       x.ix_rq_cyc  = ctx.cyc;
       return;
