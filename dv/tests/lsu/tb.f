@@ -47,6 +47,7 @@ dv/tests/lsu/lsu_axi.sv
 dv/tests/lsu/lsu_rand_seq.sv
 dv/tests/lsu/lsu_env.sv
 dv/tests/lsu/lsu_test.sv
+dv/tests/lsu/lsu_dir_test.sv
 dv/tests/lsu/lsu_elem_test.sv
 dv/tests/lsu/lsu_perf_test.sv
 dv/tests/lsu/lsu_partial_test.sv
@@ -54,6 +55,7 @@ dv/tests/lsu/lsu_stride_test.sv
 dv/tests/lsu/lsu_drain_test.sv
 dv/tests/lsu/lsu_fof_test.sv
 dv/tests/lsu/lsu_index_test.sv
+dv/tests/lsu/lsu_coal_chk.sv
 dv/tests/lsu/lsu_idx_test.sv
 dv/tests/lsu/lsu_seg_test.sv
 dv/tests/lsu/tb_lsu.sv
