@@ -19,49 +19,56 @@ continuations of a reason, is an error.
 Failing tests
 -------------
 
-- ``edge_dsp/top_vpu/bench_stride`` -- strided accesses move one element per narrow transfer
-  (not coalesced per beat): vlse32 0.571 and vsse32 0.190 elements per cycle against 3.
 - ``edge_dsp/top_vpu/bench_index`` -- indexed accesses are not coalesced and read their indices
-  only once every older instruction has retired: vluxei32 0.267, vsuxei32 0.143 elements per
-  cycle against 0.5; 147 cycles from the index writer's first EG write to the first index read
-  against 3.
-- ``edge_dsp/top_vpu/bench_seg`` -- vsseg2e32.v at LMUL 2 reaches 0.545 of the write port bound
-  (target 0.75); vlseg4e32.v at LMUL 1 keeps the R channel busy 100% (target 85%). Not analysed:
-  the segment store's interleaving stage or its store data reads in (EG, field) order.
-- ``*/lsu/segilv`` -- 2 of its 139 unit-stride segment accesses end in a trap although no page
-  faults (the test expects none); the RTL's resolutions equal the reference model's, so model and
-  RTL agree on a trap the test's stimulus was not meant to make: the access and the cause are not
-  yet analysed. ``segtrap`` and ``segfof`` pass.
-- ``sensor_hub/top_vpu/rand_seg_errors`` -- masked unit-stride segment loads with bus errors: the
-  RTL treats every field of an errored beat as active (listed under "Features not yet built"),
-  so it reports the first errored byte of the beat (0x...2ff0 against the model's first active
-  element's 0x...2ffb) and an event for a load whose errored bytes are all inactive, where the
-  model reports none.
+  only once every older instruction has retired, so indexed accesses do not overlap: vluxei32
+  0.263, vsuxei32 0.141 elements per cycle against 0.5; 150 cycles from the index writer's first
+  EG write to the first index read against 3.
+- ``edge_dsp/top_vpu/bench_seg`` -- vsseg2e32.v at LMUL 2 reached 0.545 of the write port bound
+  (target 0.75) with a 4-entry store completion queue, which held stores of a few beats to four
+  per memory round trip; the queue now has ``SB_DEPTH`` entries, and the figure was not measured
+  with it before this list was written.
+- ``sensor_hub/top_vpu/rand_seg_errors`` -- 1 of its 7 bus-error events differs: a masked
+  ``vlseg5e16.v`` with vl 1 at 0x8000b69e, where the RTL reports 0x...b6a0 (SLVERR) and the
+  reference model reports none; not analysed.
+- ``*/lsu/ssparse`` -- strided accesses outside the dense stride class (a stride that is zero,
+  negative, not a power of two or above DLEN/8 bytes) move one element per narrow transfer also
+  where elements share a beat (LSU specification, "Not built yet").
+- ``*/lsu/icoal`` -- indexed accesses move one element per narrow transfer (not coalesced per
+  beat).
+- ``*/lsu/ichain`` -- index reads wait until every older instruction has retired: 16 of 16
+  accesses above the 3-cycle bound, up to 27 cycles (Sensor-Hub).
+- ``*/lsu/smixed`` -- since the dense strided store path met the bench's transfer-shape checks:
+  "AW 0x80003520 len 1 belongs to no issued store" (Sensor-Hub); not yet decided whether the
+  RTL or the bench's attribution is wrong.
+- ``*/lsu/skill`` -- 5 strided loads killed with element reads in flight where the test asks for
+  6 (Sensor-Hub): its flushes are aimed at random cycles, and the element resolutions, one cycle
+  later since the front end's timing change, move that seed's aims; every functional check
+  passes.
 - ``*/top_vpu/trace_ldst_seg`` -- the program's strided and indexed segment accesses are not
   built (they resolve as illegal instructions and the trace agent drops them), so the final memory
   differs from Spike's; every VRF write of the executed instructions matches the model.
 - ``*/top_vpu/trace_seg_transpose`` -- its ``vlsseg2e32.v`` is a strided segment load, not built.
-- ``sensor_hub/mutants/M21`` -- survives: it changes only element-load bytes outside [vs, evl) of
-  the first and last EG, which the LSU specification leaves undefined and the writeback merge
-  does not write (their byte enables are clear), so no test written from the specification can
-  kill it; a proof (a miter of the load path with the merge rule) is not built.
 
 Missed targets
 --------------
 
 - Segment stores at memory rate (``bench_seg``): see its item above.
-- Strided and indexed accesses at memory rate (``bench_stride``, ``bench_index``): not coalesced;
-  see their items above.
+- Indexed accesses at memory rate (``bench_index``): see its item above. Dense strided accesses
+  meet their figures (``make test``, ``bench_stride`` at Edge-DSP: vlse32 4.000 and vsse32 3.368
+  elements per cycle against 3).
 - vcompress.vm at LMUL 8 below 0.5 EG per cycle when few elements are selected (0.47 with none
   selected, measured by the permute unit's designer on the unit alone).
 - Area: Sensor-Hub ``pip_top`` has 776,868 cells, 82,839 flops, 99,208 um^2 (hierarchical
-  synthesis, ``make synth CONFIG=sensor_hub``, on commit 65b4320 of this round, which still held
-  the withdrawn lane-select change; 801,254 before the round) against its 350,000-cell target:
+  synthesis, ``make synth CONFIG=sensor_hub``, on an RTL that still held the withdrawn
+  lane-select change of ``pip_cluster_lane``; 801,254 before) against its 350,000-cell target:
   ``u_perm`` 95,893 (was 159,631), each ``u_cluster_lane`` about 112,000, ``u_wb`` 44,594,
   ``u_seq_a2`` 33,092, ``u_seq_a1`` 27,975, ``u_hif`` 27,298; Edge-DSP (target 700,000) has not been synthesized
   (a run was stopped unfinished after an hour on the shared machine). Units at Sensor-Hub
   (``make synth CONFIG=sensor_hub SYN_TOP=<unit>``): ``pip_seq`` 30,565 (ARITH0 parameters; was
-  34,239), ``pip_lsu`` 174,900 with segment accesses (was 114,357; the segment block registers),
+  34,239), ``pip_lsu`` 174,900 with segment accesses (was 114,357; the segment block
+  registers, before their rotated field layout: Yosys's generic-gate count of ``pip_lsu_sdi``
+  and ``pip_lsu_sil`` alone fell from 30,664 and 21,119 to 11,310 and 10,406; the flow was not
+  run on it),
   ``pip_sched`` 20,162 (was 16,878: the look-ahead compares), ``pip_vrf_ctrl`` 8,972,
   ``pip_wb`` 45,085, ``pip_hif`` 30,801 before its decode-feed change (not run after it),
   ``pip_perm`` 158,158 on the RTL before its private 4-stage adders (not run after them),
@@ -80,43 +87,38 @@ Missed targets
   -175 ps (port to port), ``pip_sched`` -145 ps (the PERM and LSU hazard ports, still same-cycle),
   ``pip_cluster_lane`` -108 ps (scalar and vector requests into the first stages of the
   multiplier and the FMA; a registered select in the lane measured -151 ps and was withdrawn),
-  ``pip_perm`` -240 ps on the RTL before this round's change (not run after it).
+  ``pip_perm`` -240 ps on the RTL before its private FP adders (not run after them). Not yet
+  synthesized at all: the LSU front end's timing change against the paths above (LIQ entry read
+  through one-hot selects, span step on its own copy of the accepted snapshot, registered check
+  walk start, the page-boundary element in three registered steps; LSU specification, "Front
+  end"), the dense strided load aligner (rotation, compaction and rotation off the read data
+  buffer in one cycle), the scheduler's order keys and look-ahead PERM port (about two gate
+  levels more on every hazard port, the two same-cycle LSU ports included) and the segment
+  block layout.
 - ``make pnr`` on Sensor-Hub was not run: the design is several times the 40,000 cells of a
   partition the flow routes in an hour, and the hierarchical partitioning proposed in
   doc/units/syn.rst (per-block constraints, wrapper modules) is not built. No netlist smoke
   test exists yet: the top-level bench compares VRF writes through probes bound into
   ``pip_wb`` and ``pip_vrf_ctrl``, which a netlist does not have; a probe-free mode checking
   completions and the memory image is needed.
-- Coverage data files of size zero: in one ``make lint test elab coverage formal mutants`` run
-  of the merged tree (8 cores), 153 tests left an empty ``.cov.dat``; ``make coverage`` now
-  treats an empty file as missing data and runs the test again (it then reported the figures of
-  the README). The cause is not traced.
-- CI time: ``.ci/run`` of six targets costs about 13,700 CPU seconds (doc/test-plan.rst, "CI run
-  time": 33.5 minutes on 8 cores for all but the mutant runs and the coverage report, plus
-  2,335 CPU seconds of ``make mutants``), so the aim of 30 minutes on 8 cores is missed (about 40
-  expected) and 2 cores come to about 115 minutes, at the 120-minute limit; not run on 2 cores.
-  The top-level and LSU benches are two thirds of it.
 
 Features not yet built
 ----------------------
 
-- Strided and indexed accesses are not coalesced: every element is its own narrow single-beat
-  transfer; indexed accesses read their index register only once every older instruction has
-  retired, not once every older writer of the index register has written it.
+- Coalescing of sparse strided accesses (a stride that is zero, negative, not a power of two or
+  above DLEN/8 bytes) and of indexed accesses: every element is its own narrow single-beat
+  transfer, also where elements share a beat. Only the dense stride class moves beat-wise.
+- Indexed accesses read their index register only once every older instruction has retired,
+  not once every older writer of the index register has written it (index chaining); the wait
+  is in the front end's resolution step and keeps indexed accesses from overlapping.
 - Scan and MBIST opening the lane and unit clock gates are checked by the ICG bench and by
   construction only (the top-level harness ties them off).
 - Strided and indexed segment loads and stores (decoder classes ``CLS_SEG_STRIDED`` and
   ``CLS_SEG_INDEXED``) resolve as illegal instructions; unit-stride and fault-only-first
   segments are built.
-- Chaining on segment field groups other than the first: a consumer of field group f > 0 waits
-  until the segment access is done (a per-entry field-group compare in the scheduler's hazard
-  check is not built).
-- The bus-error address of a masked unit-stride segment load treats every field of the errored
-  beat as active (doc/units/lsu.rst, "Segment accesses").
-- The scheduler's hazard answer is registered (look-ahead) for ARITH0, ARITH1 and ARITH2 only;
-  the PERM and the two LSU ports are same-cycle ports until ``pip_perm_step``, ``pip_lsu_ld`` and
+- The scheduler's two LSU hazard ports are same-cycle ports until ``pip_lsu_ld`` and
   ``pip_lsu_st`` present their next request (doc/units/sched.rst, "Same-cycle and look-ahead
-  ports").
+  ports"); the arithmetic and PERM ports are look-ahead ports.
 - ``pip_vrf_ctrl``'s read grant is combinational from the requests; a registered grant needs
   every VRF requester to present its next request a cycle early.
 - The IB entry records stay in flops, read whole by the LSU feed and the issue register; a RAM
@@ -176,32 +178,32 @@ Weaknesses found by review, not yet fixed
 - ``pip_top_checker``'s X rules (``R_AXI_X``, ``R_HOST_X``, ``R_APB_X``) cannot fire in the
   two-state simulator and have not been exercised.
 - The ``duplicates`` tool finds repeated blocks beyond port lists: the EG stepping of
-  ``pip_lsu_ld`` and ``pip_lsu_st``, the bench harnesses of ``tb_harness`` and ``tb_lsu``, the
-  directed-program scaffolding of the LSU bench's strided, fault-only-first, indexed and segment
-  tests, the RAM-body queue with a registered head of ``pip_seq_mdq`` and ``pip_wb_resq``, the
-  lane and unit clock probes of the top-level bench,
-  the address-pattern code of ``host_rand_seq`` and ``lsu_rand_seq``, and the range helpers of
-  ``cl_sb`` and ``perm_sb``; they are to be factored into shared modules and classes.
-  ``host_rand_seq`` is one class of about 1,500 lines.
+  ``pip_lsu_ld`` and ``pip_lsu_st``, the RAM-body queue with a registered head of
+  ``pip_seq_mdq`` and ``pip_wb_resq``, the register draws shared by the host agent's
+  instruction-group classes and ``host_cover_seq``, the EEW/EMUL draw of ``host_gen_unit`` and
+  ``lsu_rand_seq``, and scenario knob blocks of the LSU bench's directed tests; they are to be
+  factored into shared modules and classes.
 - The verification sources (benches, agents, reference model, runner) are larger than the RTL.
 - The FP units check an invalid ``frm`` (5 .. 7) and the FP16 operation shapes only by
   assertions; the decoder keeps both from reaching them.
-- The scheduler bench instantiates every hazard port as a same-cycle port (its engines present
-  each request in its own cycle): the look-ahead ports of ``pip_top`` are checked only at the
-  top level, by the unit's assertions comparing the registered answer with the same-cycle rule.
 - The LSU bench models unit-stride and fault-only-first segments only; strided and indexed
   segments (not built) are generated by the top-level segment sequence, where they must trap.
 - The top-level scoreboard assigns an errored write response to a store by address, so a younger
   store's errored burst overlapping an older store's elements could be taken for the older one's;
   the LSU bench accepts any address in a store's errored burst's 16-beat block.
-- The new top-level checks of the gated-cycle counters (``clkgate``), of the read-latency
-  histogram's buckets (``ctrl``) and of a store's bus-error address were not shown to fail on a
-  planted fault (each top-level build took about an hour on the shared machine); the LSU bench's
-  bus-error bound was.
+- The read-latency histogram check of ``ctrl`` catches a bucket bound off by one only where a
+  burst's latency equals that bound: at Sensor-Hub six of seven planted bounds survived (all but
+  64); its fixed-latency phases sit in the middle of each bucket (doc/test-plan.rst, "Planted
+  faults (top level)").
+- ``axi_errors`` makes no store bus error at Sensor-Hub (one bus-error instruction, not a
+  store): the store bus-error address check is shown to fail on its planted fault only in
+  ``rand_elem_mix``.
+- No top-level test checks chaining per segment field group; the scheduler bench does
+  (``seg_s8``, ``seg_full_s9``).
 - ``pip_lsu_st`` (about 670 lines) and ``pip_perm_fred`` (about 640 lines) exceed the coding
   standard's guide of about 600 lines per module.
-- The segment deinterleaver and interleaver (``pip_lsu_sdi``, ``pip_lsu_sil``) hold two block
-  registers of 8 EGs each with shifts by EEW; ``pip_lsu`` grew from 114,357 to 174,900 cells at
-  Sensor-Hub (``make synth CONFIG=sensor_hub SYN_TOP=pip_lsu``).
+- The segment deinterleaver and interleaver (``pip_lsu_sdi``, ``pip_lsu_sil``) still hold two
+  blocks of 8 EGs each (derived in the LSU specification, "Segment accesses"); their cell count
+  in the flow after the rotated field layout is not measured.
 - ``sensor_hub/seq_cluster/a1_scalar``'s coverage check (fflags bit 2 raised) depends on the
   instruction mix of its seed's timing.
