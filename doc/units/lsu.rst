@@ -1114,16 +1114,12 @@ NF likewise) treat it unchanged, and the memory port runs at the unit-stride rat
 - **Scoreboard and chaining** (scheduler specification, "Segment accesses"). The entry of a
   segment access holds one contiguous range over all field groups (``NF * max(1, EMUL)``
   registers, at most 8): ``lo = vd * EGS``, ``hi = lo + nf * G + off(vl - 1)``. Its writes (loads)
-  or store-data reads (stores) come in (j, f) order; the scheduler keeps only the EG offset
-  inside a field group from each progress word (``word mod G``, a mask of the low bits: ``lo`` is
-  a multiple of G by the register alignment rule), so its pointer is ``lo + j + 1`` after any
-  field of EG j. Hence a consumer of field group 0 chains on EG j in the cycle after the
-  segment access's write of EG j of field 0, exactly as for a one-field access, and a consumer of
-  field group f > 0 (any word at or above ``lo + G``) waits until the segment access is done;
-  WAR against a segment store likewise. The earlier text's chaining of every field group
-  (progress counted in blocks, compared with ``(w - lo) mod G`` in the hazard check) needs a
-  per-entry mask in every hazard compare of ``pip_sched_hz``, on the scheduler's critical path
-  (-221 ps as a unit), and is not built (see "Not built yet").
+  or store-data reads (stores) come in (j, f) order, which is the order of the word address
+  rotated right by log2 of the field-group size (the scheduler's *order key*): the entry's write
+  and ``ROLE_VS3`` pointers count in keys, so after the access's write (read) of EG j of field f
+  every word before it in (j, f) order is done and no later one. Hence a consumer of EG j of any
+  field group chains in the cycle after the segment access's write of that word, exactly as for
+  a one-field access, and a younger writer of the word waits (WAW, WAR) for that word only.
 
 Strided and indexed segments (not built) are to be element accesses whose element is a whole
 segment of ``NF * EEW`` bytes (at most 64). The element address generator steps segments; the
@@ -1166,9 +1162,6 @@ Not built yet
 - Strided and indexed segment accesses (``vlsseg``, ``vssseg``, ``vluxseg``, ``vloxseg``,
   ``vsuxseg``, ``vsoxseg``): specified in "Segment accesses"; their classes (SEG_STRIDED,
   SEG_INDEXED) are not in the decoder's built set, so they resolve as illegal instructions.
-- Chaining of segment accesses on field groups other than field group 0: a consumer of field
-  group f > 0 waits until the segment access is done ("Segment accesses", "Scoreboard and
-  chaining").
 - Masked span loads of device pages read the inactive elements of the beats they fetch (whole
   beats), and a partial span load whose page 0 faults still reads its ok device page 1 after
   commit (elements at or past the trap element): span accesses do not consult v0 or the trap

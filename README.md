@@ -35,8 +35,8 @@ them in lanes with chaining at element-group granularity, and reports completion
 - Full RVV 1.0 decode and legality checking; strided and indexed segment loads and stores
   (next release) resolve as illegal-instruction traps.
 - Scheduler with an 8-entry scoreboard: RAW, WAR and WAW checks per element group, chaining;
-  the arithmetic channels' hazard answers are registered (look-ahead on the sequencers' next
-  request).
+  the hazard answers of the arithmetic channels and the permute unit are registered
+  (look-ahead on the requesters' next request).
 - ARITH0 channel: every RVV 1.0 integer, fixed-point and mask-logical instruction executed by
   the VALU, at SEW 8 to 64 and every LMUL, masked or not, any vstart, both policies.
 - Shared arithmetic cluster: per lane a fused multiply-add unit (one FP64 or two FP32 per
@@ -51,7 +51,9 @@ them in lanes with chaining at element-group granularity, and reports completion
   private 4-stage FP adders; ordered ones in element order.
 - Vector LSU for unit-stride, strided, indexed, fault-only-first, mask and whole-register loads
   and stores: run-ahead reads before commit, element-by-element checks of strided and indexed
-  accesses, 24-entry read table (8 at Sensor-Hub), out-of-order AXI ID returns, 8 write bursts,
+  accesses, strided accesses of a positive power-of-two stride up to the bus width moved
+  beat-wise (one burst per 16-beat block, every element of a beat in that beat), 24-entry read
+  table (8 at Sensor-Hub), out-of-order AXI ID returns, 8 write bursts,
   translation port with precise faults and vl trimming, SLVERR/DECERR handling, scalar ordering
   handshake.
 - Lane-sliced VRF: four 1R1W banks per lane, oldest-first bank arbitration in its own pipeline
@@ -67,7 +69,7 @@ them in lanes with chaining at element-group granularity, and reports completion
 - Segment loads and stores (next release): unit-stride and fault-only-first segment loads and
   unit-stride segment stores (nf 2 to 8, every EEW) are built: read and written with the
   unit-stride bursts, fields (de)interleaved between the bus beats and the field register
-  groups; consumers chain on field group 0. Strided and indexed segments are specified in
+  groups; consumers chain on every field group. Strided and indexed segments are specified in
   doc/units/lsu.rst and executed by the reference model, not built.
 
 What is not built yet, failing tests and missed targets are listed in
@@ -119,11 +121,11 @@ against the targets of the requirements; missed targets are in the known-issues 
 | vfredusum.vs FP32, LMUL=8, vl=128, issue to result (`bench_red`) | 64 cycles | at most 80 |
 | vfredosum.vs, same shape (`bench_red`) | 4.11 cycles per element | at most 5 |
 | vredsum.vs SEW=32, LMUL=8 (`bench_red`) | 32 cycles | at most 32 |
-| vlse32.v / vsse32.v, LMUL=8, 8-byte stride (`bench_stride`) | 0.56 / 0.19 elements per cycle (listed) | at least 3 |
+| vlse32.v / vsse32.v, LMUL=8, 8-byte stride (`bench_stride`) | 4.00 / 3.37 elements per cycle | at least 3 |
 | vluxei32.v / vsuxei32.v, LMUL=4, one page (`bench_index`) | 0.26 / 0.14 elements per cycle (listed) | at least 0.5 |
 | index writer's first EG write to the indexed load's first index read (`bench_index`) | 150 cycles (listed) | at most 3 |
 | vlseg4e32.v, LMUL=1, 40-cycle memory (`bench_seg`) | R channel busy 100% | at least 85% |
-| vsseg2e32.v, LMUL=2 (`bench_seg`) | 0.55 of the write port bound (listed) | at least 0.75 |
+| vsseg2e32.v, LMUL=2 (`bench_seg`) | 0.55 of the write port bound with a 4-entry store completion queue (listed; not measured with its `SB_DEPTH` entries) | at least 0.75 |
 
 The unit bench `lsu/perf` (`make test`) measures the same vle32 stream on the LSU alone: 100% at
 Edge-DSP; 33% at Sensor-Hub, whose 16-beat read data buffer limits it against a 40-cycle
@@ -134,9 +136,10 @@ Coverage (`make coverage`, both configurations): lines 99.2% and branches 98.7% 
 hit, every bin not hit listed with its reason in doc/test-plan.rst. `make formal`: 17
 SymbiYosys proofs pass (common cells and the VRF arbiter by k-induction, the writeback's
 allocation and credits bounded at depth 16). `make mutants`: 30 planted faults behind run-time
-guards in one copy of the RTL (one build per bench): 26 killed, M06 proved equivalent by
-k-induction, M13 and M27 waived, M21 survives (listed: it changes only bytes the specification
-leaves undefined). `.ci/run` ends with one `N passed, N failed` line over the six targets.
+guards in one copy of the RTL (one build per bench): 26 killed, M06 and M21 proved equivalent
+by k-induction, M13 and M27 waived. `.ci/run` ends with one `N passed, N failed` line over the
+six targets; on 2 cores (a fresh clone pinned to two cores) it took 79 min 46 s and 8,411 CPU
+seconds (doc/test-plan.rst, "CI run time").
 
 Area and timing on ASAP7 are not signed off. Units at Sensor-Hub (`make synth CONFIG=sensor_hub
 SYN_TOP=<unit>`, before placement): pip_wb 45,085 cells, pip_seq 30,565 (three instances),
@@ -144,8 +147,9 @@ pip_lsu 174,900 with segment accesses (-408 ps at the slow corner), pip_hif 30,8
 158,158 before its private adders, pip_sched 20,162, pip_vrf_ctrl 8,972, pip_cluster_lane 83,566
 (two instances); the Sensor-Hub target for pip_top is 350,000. Sensor-Hub pip_top (`make synth
 CONFIG=sensor_hub`, hierarchical, before placement): 776,868 cells, 82,839 flops, 99,208 um^2
-(801,254 cells before this round); worst setup slack -366 ps at the slow corner, all inside the
-LSU (a path added with segment accesses), +256 ps at the fast corner. Edge-DSP pip_top has not been synthesized and layout
+(801,254 cells before); worst setup slack -366 ps at the slow corner, all inside the
+LSU (a path added with segment accesses), +256 ps at the fast corner; these figures predate the
+LSU front end's timing change, which has not been synthesized yet. Edge-DSP pip_top has not been synthesized and layout
 (`make pnr`) has not been run. See doc/units/syn.rst and doc/known-issues.rst.
 
 ## Documents
