@@ -2069,14 +2069,28 @@ same with vstart = k; a misaligned base. ``segfof``: vlseg..ff trimmed to k whol
 (segment k starting or straddling a persistent faulting page, vstart = k, a masked-off segment
 k), and trapping at segment 0. Each fails when its planned traps and trims did not happen.
 Strided and indexed segments are not modelled by this bench (the top-level tests cover them).
-On this tree they fail, as the segment class is not built (Sensor-Hub, measured: the bench stops
-at the decoder's illegal record of the first segment access). Planted fault (the copy of the
-tree of "Segment accesses" above, ``CLS_BUILT`` with the segment class and no segment datapath),
+Planted fault (a copy of the tree with the segment class built and no segment datapath),
 Sensor-Hub: all three fail (``segilv``: an AW of the first ``vsseg2e8.v`` that is not its next
-expected burst; ``segtrap`` and ``segfof``: resolutions against the model). On this tree
-the 52 other tests of the bench pass at Sensor-Hub with the bench's segment changes.
+expected burst; ``segtrap`` and ``segfof``: resolutions against the model). Every base of
+``segilv`` is a multiple of its EEW (a misaligned base traps, RISC-V "V" Vector Extension 1.0,
+section 7.8).
 
-Not covered by this bench: indexed accesses (not built); the
+Element transfers by shape (``lsu_axi``, ``lsu_coal_chk``; written from :doc:`units/lsu`,
+"Element address generator" to "Element writes"): strided and indexed transfers are checked by
+the elements they carry, not against one transfer per element: no transfer crosses 4 KiB, every
+beat of an idempotent read holds an element of the load, a device-page read is the next active
+element below the resolved vl after commit, WSTRB is exactly the active in-bound element bytes
+with their data and WLAST. ``lsu_coal_chk`` bounds the beats and bursts of each access by the
+distinct beats and per-page runs of its elements, and an index read's start by 3 cycles after
+its writer's word is written. Tests: ``scoal`` (the dense stride class), ``ssparse`` (zero,
+negative, non-power-of-two and above-beat strides), ``icoal`` (indexed accesses whose elements
+share beats), ``ichain`` (index registers written by the instruction before). Planted faults in
+a copy of the RTL (Sensor-Hub): an ARLEN one too long at a page's last beat (``unit``: "crosses a
+4 KiB boundary"), one extra WSTRB byte on element stores (``sdirect``), masked device loads
+reading inactive elements (``sdirect``): each is caught. ``ssparse``, ``icoal`` and ``ichain``
+fail on this tree as listed (not built).
+
+Not covered by this bench: the
 translation request sequence per instruction is not compared with a list (a missing or extra
 request shows as a hang, a wrong resolution or the agent's limit check); W beats are checked
 through the memory image and later loads, not beat by beat; device accesses are checked to wait
