@@ -180,9 +180,11 @@ Weaknesses found by review, not yet fixed
 - The ``duplicates`` tool finds repeated blocks beyond port lists: the EG stepping of
   ``pip_lsu_ld`` and ``pip_lsu_st``, the RAM-body queue with a registered head of
   ``pip_seq_mdq`` and ``pip_wb_resq``, the register draws shared by the host agent's
-  instruction-group classes and ``host_cover_seq``, the EEW/EMUL draw of ``host_gen_unit`` and
-  ``lsu_rand_seq``, and scenario knob blocks of the LSU bench's directed tests; they are to be
-  factored into shared modules and classes.
+  instruction-group classes and ``host_cover_seq``, the row-draw and operand-pick loops that the
+  split of the random program left in several group classes (``host_gen_fp``, ``host_gen_mul``,
+  ``host_gen_arith``, ``host_gen_perm``, ``host_gen_valu``, ``host_gen_unit``), the EEW/EMUL draw
+  of ``host_gen_unit`` and ``lsu_rand_seq``, and scenario knob blocks of the LSU bench's directed
+  tests; they are to be factored into shared modules and classes.
 - The verification sources (benches, agents, reference model, runner) are larger than the RTL.
 - The FP units check an invalid ``frm`` (5 .. 7) and the FP16 operation shapes only by
   assertions; the decoder keeps both from reaching them.
