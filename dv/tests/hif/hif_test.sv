@@ -61,7 +61,7 @@ class hif_test;
     h = pip_model_dpi_pkg::pip_model_new_cfg();
     if (h < 0) $fatal(1, "TEST FAILED: reference model rejects the configuration");
     if (!use_model) pip_model_dpi_pkg::pip_model_set_built_classes(h, BUILT);
-    gen  = new(h, 1'b1);
+    gen  = new(h, 1'b1, 0);  // no segment accesses: the scheduler bench draws those
     ibm  = new(vif);
     lsu  = new(vif);
     host = new(vif, lsu, gen, h);
