@@ -62,8 +62,11 @@ Missed targets
   synthesis, ``make synth CONFIG=sensor_hub``, on an RTL that still held the withdrawn
   lane-select change of ``pip_cluster_lane``; 801,254 before) against its 350,000-cell target:
   ``u_perm`` 95,893 (was 159,631), each ``u_cluster_lane`` about 112,000, ``u_wb`` 44,594,
-  ``u_seq_a2`` 33,092, ``u_seq_a1`` 27,975, ``u_hif`` 27,298; Edge-DSP (target 700,000) has not been synthesized
-  (a run was stopped unfinished after an hour on the shared machine). Units at Sensor-Hub
+  ``u_seq_a2`` 33,092, ``u_seq_a1`` 27,975, ``u_hif`` 27,298. Edge-DSP ``pip_top`` (``make
+  synth``, on the RTL before this list's LSU, scheduler and segment changes) has 1,490,654 cells,
+  152,487 flops, 189,714 um^2 against its 700,000-cell target: four ``u_cluster_lane`` of about
+  111,600, ``u_lsu`` about 318,000, ``u_perm`` 187,697, ``u_wb`` 79,645, the three sequencers
+  157,592 (doc/units/syn.rst). Units at Sensor-Hub
   (``make synth CONFIG=sensor_hub SYN_TOP=<unit>``): ``pip_seq`` 30,565 (ARITH0 parameters; was
   34,239), ``pip_lsu`` 174,900 with segment accesses (was 114,357; the segment block
   registers, before their rotated field layout: Yosys's generic-gate count of ``pip_lsu_sdi``
@@ -74,8 +77,11 @@ Missed targets
   ``pip_perm`` 158,158 on the RTL before its private 4-stage adders (not run after them),
   ``pip_cluster_lane`` 83,566 (two instances). Storage not yet sized: the LSU's read table
   addresses and 4-entry stage queues, the IB records (need port-type changes).
-- Timing at 500 MHz is not signed off. Sensor-Hub ``pip_top`` (``make synth CONFIG=sensor_hub``,
-  same run): -366 ps at the slow corner, TNS -82,076 ps, every failing path inside ``pip_lsu``
+- Timing at 500 MHz is not signed off. Edge-DSP ``pip_top`` (``make synth``, same RTL as its
+  area figure): -481 ps at the slow corner, TNS -231,191 ps, every failing path register to
+  register from ``u_lsu.u_fe`` ``rs_ptr_r`` (the paths below); in to register +154 ps, in to out
+  +97 ps; fast corner +227 ps, hold -12 ps before clock-tree synthesis. Sensor-Hub ``pip_top``
+  (``make synth CONFIG=sensor_hub``, the area figure's run): -366 ps at the slow corner, TNS -82,076 ps, every failing path inside ``pip_lsu``
   (register to register ``u_fe`` ``rs_ptr_r`` to the check walk's ``st_r``, added with segment
   accesses); the permute unit's -436 ps of the previous run is gone; in to register +214 ps,
   register to out +477 ps, in to out +160 ps; fast corner +256 ps, hold -12 ps before clock-tree

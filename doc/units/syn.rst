@@ -239,18 +239,34 @@ Every path within 100 ps of the limit started at a host or AXI input port, where
 paths inside the block kept about 400 ps. The VRF arbitration and hazard paths of findings 2
 and 3, which fail as unit ports, passed inside pip_top with more than 400 ps.
 
-pip_top of the current RTL (with the shared cluster and the permute unit) has no figures yet at
-either configuration; see "What was run and what was not". ``make synth`` now keeps the unit
+``make synth`` keeps the unit
 modules (``SYNTH_HIERARCHICAL``, keep size 2,000 NAND2 equivalents) and prints cells, flops and
 area per unit instance (``synth: pip_top unit <instance> ...`` lines); checked on ``pip_dec``
 alone (``make synth CONFIG=sensor_hub SYN_TOP=pip_dec SYNTH_MINIMUM_KEEP_SIZE=100``: 2,963
 cells, of them 1,026 at its top level and 806 in ``u_chk``; flat it had 1,975).
 
 
-Sensor-Hub ``pip_top`` after this round's permute, sequencer, host interface, scheduler and
-segment changes (``make synth CONFIG=sensor_hub``, hierarchical, on commit 65b4320, which still
-held the later withdrawn lane-select change of ``pip_cluster_lane``; Yosys 61 minutes, 2.5 GB
-peak, on 8 cores shared with test runs): 776,868 cells, 82,839 flops, 99,208 um^2; slow corner
+Edge-DSP ``pip_top`` (``make synth``, hierarchical, on the RTL before the LSU front end's timing
+change, the dense strided path, the scheduler's order keys and the segment block layout; Yosys
+2 h 28 min and 4.5 GB peak on one core reserved for it, the whole target 2 h 38 min and 7.2 GB
+peak): 1,490,654 cells (4 macros: the read data buffer's fakeregfile_64x64), 152,487 flops,
+189,714 um^2, against the 700,000-cell target; slow corner worst -481 ps (TNS -231,191 ps),
+register to register, every failing path starting at ``u_lsu.u_fe`` ``rs_ptr_r`` (into the
+check walk's ``u_chk.u_eag`` ``st_r`` and the index reader's ``u_ixr`` group registers: the
+paths the front end's timing change addresses); in to register +154 ps, register to out
++495 ps, in to out +97 ps (``i_ord_tag`` to ``o_ord_ready``); fast corner +227 ps, hold
++24 ps (WC) and -12 ps (BC) before clock-tree synthesis. Per unit: each of the four
+``u_cluster_lane`` about 111,600 cells (``u_imul`` 37,350, ``u_fma.u_core64`` 32,900,
+``u_fma.u_core32`` 10,000, the divider 17,300, the FP miscellaneous unit 9,900), ``u_perm``
+187,697, ``u_lsu`` about 318,000 (``u_stp`` 103,741, ``u_ldp.u_lda`` 76,439, ``u_liq`` 37,695,
+``u_fe`` 28,567), ``u_wb`` 79,645, ``u_seq_a2`` 57,693, ``u_seq_a0`` 52,624, ``u_seq_a1``
+47,275, ``u_hif`` 54,195, each ``u_vrf_slice`` about 34,800, each ``u_valu_lane`` about
+11,300, ``u_vrf_ctrl`` 16,942, ``u_ctrl`` 14,781, the scheduler about 23,400, ``u_dec`` 2,194.
+
+Sensor-Hub ``pip_top`` after the permute, sequencer, host interface, scheduler and segment
+changes (``make synth CONFIG=sensor_hub``, hierarchical, on an RTL that still held the later
+withdrawn lane-select change of ``pip_cluster_lane``; Yosys 61 minutes, 2.5 GB peak, on 8 cores
+shared with test runs): 776,868 cells, 82,839 flops, 99,208 um^2; slow corner
 worst -366 ps (TNS -82,076 ps), every failing path inside ``pip_lsu``, the worst register to
 register from ``u_fe`` ``rs_ptr_r`` to the check walk's ``u_chk.u_eag`` ``st_r`` (the segment
 page-boundary wait); in to register +214 ps, register to out +477 ps, in to out +160 ps; fast

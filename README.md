@@ -149,8 +149,10 @@ pip_lsu 174,900 with segment accesses (-408 ps at the slow corner), pip_hif 30,8
 CONFIG=sensor_hub`, hierarchical, before placement): 776,868 cells, 82,839 flops, 99,208 um^2
 (801,254 cells before); worst setup slack -366 ps at the slow corner, all inside the
 LSU (a path added with segment accesses), +256 ps at the fast corner; these figures predate the
-LSU front end's timing change, which has not been synthesized yet. Edge-DSP pip_top has not been synthesized and layout
-(`make pnr`) has not been run. See doc/units/syn.rst and doc/known-issues.rst.
+LSU front end's timing change, which has not been synthesized yet. Edge-DSP pip_top (`make
+synth`, same RTL): 1,490,654 cells, 152,487 flops, 189,714 um^2 (target 700,000 cells); -481 ps
+at the slow corner on the same LSU paths, +227 ps at the fast corner. Layout (`make pnr`) has
+not been run. See doc/units/syn.rst and doc/known-issues.rst.
 
 ## Documents
 
