@@ -405,6 +405,31 @@ class lsu_axi;
     return -1;
   endfunction
 
+  // Dense element store m (the LSU specification's dense stride class): its first element of
+  // [vstart, vl) on an ok idempotent page that no group burst has passed yet, or -1. Every such
+  // element, active or not, is moved by one group burst ("Store back end": a group burst is
+  // written whatever the mask, with WSTRB 0 on beats without active elements).
+  static function int next_grp(lsu_ent m);
+    if (!m.dense_class()) return -1;
+    for (int unsigned i = m.vs; i < m.vl_iss && i < m.evl; i++) begin
+      if (m.el_ok[i] && m.el_idem[i] && !m.el_pass[i]) return i;
+    end
+    return -1;
+  endfunction
+
+  // Last element of the group of dense store m that starts at element i0: the elements from i0
+  // to the end of its aligned 16-beat block, below vl ("Element address generator", "Groups").
+  static function int unsigned grp_last(lsu_ent m, int unsigned i0);
+    int unsigned lg_blk = LG_DB + 4;
+    longint unsigned blk = m.el_pa[i0] >> lg_blk;
+    int unsigned i = i0;
+    while (i + 1 < m.vl_iss && i + 1 < m.evl && m.el_ok[i+1] && m.el_idem[i+1] &&
+           (m.el_pa[i+1] >> lg_blk) == blk) begin
+      i++;
+    end
+    return i;
+  endfunction
+
   static function bit overlaps_el(lsu_ent m, int unsigned k_lo, int unsigned k, longint unsigned lo,
                                   longint unsigned hi);
     for (int unsigned q = k_lo; q < k; q++) begin
@@ -427,7 +452,7 @@ class lsu_axi;
     foreach (ctx.mems[i]) begin
       lsu_ent m = ctx.mems[i];
       if (!m.store || !m.issued) continue;
-      if (m.elem ? (next_free(m) < 0) : (m.n_addr >= m.bursts.size())) continue;
+      if (m.elem ? (next_free(m) < 0 && next_grp(m) < 0) : (m.n_addr >= m.bursts.size())) continue;
       x = m;
       break;
     end
@@ -445,11 +470,46 @@ class lsu_axi;
     d.k_hi = 0;
     if (x.elem) begin
       int k0 = next_free(x);
+      int g0 = next_grp(x);
+      bit grp;
+      bit idle = 0;
       longint unsigned lo0;
       longint unsigned hi0;
-      int unsigned i0 = x.bursts[k0].idx;
-      x.el_range(i0, lo0, hi0);
-      if (lo0 < a || hi0 > hi || (x.bursts[k0].dev && (len != 0 || size != x.e || a != lo0))) begin
+      int unsigned i0 = 0;
+      if (k0 >= 0) begin
+        i0 = x.bursts[k0].idx;
+        x.el_range(i0, lo0, hi0);
+      end
+      // The next transfer in element order is a group burst when the store's next group starts
+      // at or before its next active element (that one then lies in the group, or the group has
+      // no active element).
+      grp = g0 >= 0 && (k0 < 0 || g0 <= int'(i0));
+      if (grp) begin
+        // AWADDR the beat of the group's first element, AWLEN its beats - 1, AWSIZE log2(DB),
+        // whatever the mask of its elements
+        int unsigned gl = grp_last(x, g0);
+        longint unsigned gb0 = x.el_pa[g0] >> LG_DB;
+        int unsigned glen = int'((x.el_pa[gl] >> LG_DB) - gb0);
+        if (a != (gb0 << LG_DB) || len != glen || size != LG_DB) begin
+          tb_log::error($sformatf(
+                        "lsu: AW %h len %0d size %0d of %s; its next group is elements %0d..%0d: %s",
+                        a,
+                        len,
+                        size,
+                        x.name(),
+                        g0,
+                        gl,
+                        $sformatf(
+                            "AW %h len %0d size %0d", gb0 << LG_DB, glen, LG_DB
+                        )
+                        ));
+          return;
+        end
+        for (int unsigned i = g0; i <= gl; i++) x.el_pass[i] = 1;
+        idle = k0 < 0 || int'(i0) > int'(gl);
+      end
+      if (!idle && (lo0 < a || hi0 > hi ||
+                    (x.bursts[k0].dev && (len != 0 || size != x.e || a != lo0)))) begin
         tb_log::error($sformatf(
                       "lsu: AW %h len %0d size %0d of %s; its next element %0d is at %h%s",
                       a,
@@ -462,25 +522,32 @@ class lsu_axi;
                       ));
         return;
       end
-      d.k_lo = k0;
-      d.k_hi = k0;
-      x.el_rsv[i0] = 1;
-      for (int unsigned k = k0 + 1; k < x.bursts.size() && !x.bursts[k0].dev; k++) begin
-        int unsigned i = x.bursts[k].idx;
-        longint unsigned lo_i;
-        longint unsigned hi_i;
-        x.el_range(i, lo_i, hi_i);
-        if (x.el_cov[i] || x.el_rsv[i] || lo_i < a || hi_i > hi) break;
-        if (overlaps_el(x, k0, k, lo_i, hi_i)) break;
-        x.el_rsv[i] = 1;
-        d.k_hi = k;
-      end
-      x.n_xfer++;
-      ctx.n_naw++;
-      if (x.indexed) begin
-        ctx.n_ix_naw++;
-        if (x.aw_seen.exists(a)) ctx.n_ix_dup++;
-        x.aw_seen[a] = 1;
+      if (idle) begin
+        // A group burst without active elements: every beat WSTRB 0 (d.k_lo > d.k_hi)
+        x.n_xfer++;
+        ctx.n_naw++;
+        ctx.n_grp_idle++;
+      end else begin
+        d.k_lo = k0;
+        d.k_hi = k0;
+        x.el_rsv[i0] = 1;
+        for (int unsigned k = k0 + 1; k < x.bursts.size() && !x.bursts[k0].dev; k++) begin
+          int unsigned i = x.bursts[k].idx;
+          longint unsigned lo_i;
+          longint unsigned hi_i;
+          x.el_range(i, lo_i, hi_i);
+          if (x.el_cov[i] || x.el_rsv[i] || lo_i < a || hi_i > hi) break;
+          if (overlaps_el(x, k0, k, lo_i, hi_i)) break;
+          x.el_rsv[i] = 1;
+          d.k_hi = k;
+        end
+        x.n_xfer++;
+        ctx.n_naw++;
+        if (x.indexed) begin
+          ctx.n_ix_naw++;
+          if (x.aw_seen.exists(a)) ctx.n_ix_dup++;
+          x.aw_seen[a] = 1;
+        end
       end
     end else if (!burst_match(x, a, len, size)) begin
       tb_log::error(

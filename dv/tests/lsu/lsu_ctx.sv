@@ -48,6 +48,7 @@ class lsu_ctx;
   // Element and fault-only-first accesses
   int unsigned n_nar;  // narrow (element) reads
   int unsigned n_naw;  // narrow (element) writes
+  int unsigned n_grp_idle;  // of them, group bursts of dense stores without an active element
   int unsigned n_nar_dev;  // element reads of device pages
   int unsigned n_nw_checked;  // element W beats checked (WSTRB and data)
   int unsigned n_elem_trap;  // traps of strided accesses

@@ -139,9 +139,11 @@ class lsu_ent;
   longint unsigned           ix_rq_cyc;
   // Element access: per element of [0, evl), carried by a transfer (loads: read by an AR;
   // stores: strobed in a W beat), and taken by an AW whose beats are not all sent; transfers
-  // and beats attributed to it
+  // and beats attributed to it. el_pass: element of a dense store passed by a group burst's AW
+  // (active or not: a group burst writes every beat of its elements whatever the mask)
   bit                        el_cov                                                            [$];
   bit                        el_rsv                                                            [$];
+  bit                        el_pass                                                           [$];
   int unsigned               n_xfer;
   int unsigned               n_xbeats;
   // Model state before the instruction, taken at commit: v0 and the store's source words
@@ -309,6 +311,7 @@ class lsu_ent;
     while (el_cov.size() < evl) begin
       el_cov.push_back(0);
       el_rsv.push_back(0);
+      el_pass.push_back(0);
     end
     misal = 0;
     two_pages = 0;
@@ -417,6 +420,15 @@ class lsu_ent;
   function bit required(int unsigned i);
     foreach (bursts[k]) if (bursts[k].idx == i) return 1;
     return 0;
+  endfunction
+
+  // The LSU specification's dense stride class (strided, stride 2^ls with EEW <= 2^ls <= DB
+  // bytes, base a multiple of EEW).
+  function bit dense_class();
+    int ls = -1;
+    if (!elem || indexed || (base & ((longint'(1) << e) - 1)) != 0) return 0;
+    for (int k = 0; k < 64; k++) if (stride == (longint'(1) << k)) ls = k;
+    return ls >= int'(e) && ls <= $clog2(pip_pkg::DLEN_BYTES);
   endfunction
 
   // Physical byte range [lo, hi] of element i.

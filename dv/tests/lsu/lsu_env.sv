@@ -514,6 +514,8 @@ class lsu_env;
                  ctx.n_elem_trap
                  ));
     tb_log::info($sformatf(
+                 "group bursts of dense stores without an active element %0d", ctx.n_grp_idle));
+    tb_log::info($sformatf(
                  "strided loads killed with element reads in flight %0d (%0d %s",
                  ctx.n_killed_rd_elem,
                  ctx.n_flush_rd,
