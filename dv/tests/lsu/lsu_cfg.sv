@@ -35,6 +35,9 @@ class lsu_cfg extends env_cfg;
   int unsigned fof_stall_pct    = 50;  // the host stalls dispatch behind an unresolved vleff
   bit          refault_fresh    = 0;  // a repaired fault moves to a page without one
   int unsigned flush_rd_pm      = 0;  // per mille per cycle: flush a load whose reads return
+  // Aimed instead: every strided load, once, at a cycle drawn from the first lat_min / 2 cycles
+  // after its element reads are first seen in flight (no read returns before lat_min)
+  bit          flush_rd_aim     = 0;
   int unsigned flush_back_pct   = 0;  // loads held uncommitted, flushed once their data is back
 
   function void apply_plusargs();
@@ -63,6 +66,7 @@ class lsu_cfg extends env_cfg;
     void'($value$plusargs("fof_stall_pct=%d", fof_stall_pct));
     void'($value$plusargs("refault_fresh=%d", refault_fresh));
     void'($value$plusargs("flush_rd_pm=%d", flush_rd_pm));
+    void'($value$plusargs("flush_rd_aim=%d", flush_rd_aim));
     void'($value$plusargs("flush_back_pct=%d", flush_back_pct));
   endfunction
 

@@ -13,9 +13,9 @@
 // flight (they keep their translations); with an element access in flight the host stops
 // dispatch and waits until the LSU is idle, as it waits for o_mem_idle before sfence.vma.
 // It also flushes random speculative entries (and a dispatch of the flush cycle), with
-// flush_rd_pm a strided load whose element reads are in flight, with flush_back_pct a load
-// that it holds uncommitted until all its reads have returned (each once per program item),
-// and re-dispatches them. As
+// flush_rd_pm (or aimed: flush_rd_aim) a strided load whose element reads are in flight, with
+// flush_back_pct a load that it holds uncommitted until all its reads have returned (each
+// once per program item), and re-dispatches them. As
 // pip_hif does, commit and kill are broadcast one cycle after the host's commit and flush (a
 // host commit at least one cycle after the LSU's resolution, as the IB shows it then); a
 // dispatch of the flush cycle is discarded by the IB and killed by the broadcast; i_dmem_* is
@@ -33,6 +33,8 @@ class lsu_host;
   bit stop;  // no further dispatch (reset test)
   bit fix_pending;  // a page-table change waits for the LSU to be idle
   bit flushed_rd[int];  // program items flushed once while their element reads returned
+  longint unsigned rd_aim[int];  // flush_rd_aim: flush cycle of the item's strided load
+  lsu_ent rd_aim_x[int];  // the instance it was drawn for (a killed one is drawn again)
   bit flushed_bk[int];  // program items flushed once after all their reads returned
   // Program items on a wrong path: held uncommitted until their reads are back, then flushed
   // and never dispatched again (a mispredicted branch of the host)
@@ -244,18 +246,27 @@ class lsu_host;
       end
     end
     // ---- flush of a strided load whose element reads are returning: flush_rd_pm per mille
-    // per cycle while they are, each program item once
-    if (!do_kill && ctx.cfg.flush_rd_pm != 0) begin
+    // per cycle while they are, or (flush_rd_aim) at a cycle drawn when the instance's reads
+    // are first seen in flight, within the first lat_min / 2 cycles after that, so while
+    // they still are; each program item once
+    if (!do_kill && (ctx.cfg.flush_rd_pm != 0 || ctx.cfg.flush_rd_aim)) begin
       foreach (ctx.alive[i]) begin
         lsu_ent x = ctx.alive[i];
         bit skip = x.filler || x.committed || !x.elem || x.store || x.n_addr <= x.n_resp;
         if (skip || flushed_rd.exists(x.prog_idx)) continue;
-        if (($urandom % 1000) < ctx.cfg.flush_rd_pm) begin
-          flushed_rd[x.prog_idx] = 1;
-          do_kill = 1;
-          ktag = x.tag;
-          ctx.n_flush_rd++;
+        if (ctx.cfg.flush_rd_aim) begin
+          if (!rd_aim.exists(x.prog_idx) || rd_aim_x[x.prog_idx] != x) begin
+            rd_aim[x.prog_idx]   = now + longint'(host_rand_seq::urange(0, ctx.cfg.lat_min / 2));
+            rd_aim_x[x.prog_idx] = x;
+          end
+          if (now < rd_aim[x.prog_idx]) continue;
+        end else if (($urandom % 1000) >= ctx.cfg.flush_rd_pm) begin
+          break;
         end
+        flushed_rd[x.prog_idx] = 1;
+        do_kill = 1;
+        ktag = x.tag;
+        ctx.n_flush_rd++;
         break;
       end
     end

@@ -46,7 +46,10 @@ class lsu_stride_test extends lsu_dir_test;
       cfg.p_filler = 0;
     end
     if (name == "skill") begin
-      cfg.flush_rd_pm = 100;
+      // Every strided load is aimed at while its first element read is certainly in flight
+      // (no read returns before lat_min), not left to a per-cycle draw that its read window
+      // may escape.
+      cfg.flush_rd_aim = 1;
       cfg.cdly_min = 60;
       cfg.cdly_max = 80;
     end
