@@ -21,15 +21,8 @@ Failing tests
 
 - ``edge_dsp/top_vpu/bench_index`` -- indexed accesses are not coalesced and read their indices
   only once every older instruction has retired, so indexed accesses do not overlap: vluxei32
-  0.263, vsuxei32 0.141 elements per cycle against 0.5; 150 cycles from the index writer's first
+  0.262, vsuxei32 0.140 elements per cycle against 0.5; 151 cycles from the index writer's first
   EG write to the first index read against 3.
-- ``edge_dsp/top_vpu/bench_seg`` -- vsseg2e32.v at LMUL 2 reached 0.545 of the write port bound
-  (target 0.75) with a 4-entry store completion queue, which held stores of a few beats to four
-  per memory round trip; the queue now has ``SB_DEPTH`` entries, and the figure was not measured
-  with it before this list was written.
-- ``sensor_hub/top_vpu/rand_seg_errors`` -- 1 of its 7 bus-error events differs: a masked
-  ``vlseg5e16.v`` with vl 1 at 0x8000b69e, where the RTL reports 0x...b6a0 (SLVERR) and the
-  reference model reports none; not analysed.
 - ``*/lsu/ssparse`` -- strided accesses outside the dense stride class (a stride that is zero,
   negative, not a power of two or above DLEN/8 bytes) move one element per narrow transfer also
   where elements share a beat (LSU specification, "Not built yet").
@@ -37,13 +30,12 @@ Failing tests
   beat).
 - ``*/lsu/ichain`` -- index reads wait until every older instruction has retired: 16 of 16
   accesses above the 3-cycle bound, up to 27 cycles (Sensor-Hub).
-- ``*/lsu/smixed`` -- since the dense strided store path met the bench's transfer-shape checks:
-  "AW 0x80003520 len 1 belongs to no issued store" (Sensor-Hub); not yet decided whether the
-  RTL or the bench's attribution is wrong.
-- ``*/lsu/skill`` -- 5 strided loads killed with element reads in flight where the test asks for
-  6 (Sensor-Hub): its flushes are aimed at random cycles, and the element resolutions, one cycle
-  later since the front end's timing change, move that seed's aims; every functional check
-  passes.
+- ``edge_dsp/lsu/sbackpres`` -- the bench's transfer-shape check takes a narrow element read
+  (AR 0x80002532 len 0 size 1) for the next read of an older ``vle8ff`` that it still expects;
+  whether the bench's attribution or the RTL's read order is wrong is not yet analysed (passes at
+  Sensor-Hub).
+- ``edge_dsp/lsu/smisal`` -- the same check with AR 0x80004d74 len 0 size 2 against an older
+  ``vlm``'s expected read; not yet analysed (passes at Sensor-Hub).
 - ``*/top_vpu/trace_ldst_seg`` -- the program's strided and indexed segment accesses are not
   built (they resolve as illegal instructions and the trace agent drops them), so the final memory
   differs from Spike's; every VRF write of the executed instructions matches the model.
@@ -52,10 +44,10 @@ Failing tests
 Missed targets
 --------------
 
-- Segment stores at memory rate (``bench_seg``): see its item above.
 - Indexed accesses at memory rate (``bench_index``): see its item above. Dense strided accesses
   meet their figures (``make test``, ``bench_stride`` at Edge-DSP: vlse32 4.000 and vsse32 3.368
-  elements per cycle against 3).
+  elements per cycle against 3), and so do segment accesses (``bench_seg``: vlseg4e32 R busy
+  1.000, vsseg2e32 0.900 of the write port bound).
 - vcompress.vm at LMUL 8 below 0.5 EG per cycle when few elements are selected (0.47 with none
   selected, measured by the permute unit's designer on the unit alone).
 - Area: Sensor-Hub ``pip_top`` has 776,868 cells, 82,839 flops, 99,208 um^2 (hierarchical

@@ -123,9 +123,9 @@ against the targets of the requirements; missed targets are in the known-issues 
 | vredsum.vs SEW=32, LMUL=8 (`bench_red`) | 32 cycles | at most 32 |
 | vlse32.v / vsse32.v, LMUL=8, 8-byte stride (`bench_stride`) | 4.00 / 3.37 elements per cycle | at least 3 |
 | vluxei32.v / vsuxei32.v, LMUL=4, one page (`bench_index`) | 0.26 / 0.14 elements per cycle (listed) | at least 0.5 |
-| index writer's first EG write to the indexed load's first index read (`bench_index`) | 150 cycles (listed) | at most 3 |
+| index writer's first EG write to the indexed load's first index read (`bench_index`) | 151 cycles (listed) | at most 3 |
 | vlseg4e32.v, LMUL=1, 40-cycle memory (`bench_seg`) | R channel busy 100% | at least 85% |
-| vsseg2e32.v, LMUL=2 (`bench_seg`) | 0.55 of the write port bound with a 4-entry store completion queue (listed; not measured with its `SB_DEPTH` entries) | at least 0.75 |
+| vsseg2e32.v, LMUL=2 (`bench_seg`) | 0.90 of the write port bound | at least 0.75 |
 
 The unit bench `lsu/perf` (`make test`) measures the same vle32 stream on the LSU alone: 100% at
 Edge-DSP; 33% at Sensor-Hub, whose 16-beat read data buffer limits it against a 40-cycle
