@@ -35,7 +35,8 @@ Failing tests
   whether the bench's attribution or the RTL's read order is wrong is not yet analysed (passes at
   Sensor-Hub).
 - ``edge_dsp/lsu/smisal`` -- the same check with AR 0x80004d74 len 0 size 2 against an older
-  ``vlm``'s expected read; not yet analysed (passes at Sensor-Hub).
+  ``vlm``'s expected read; not yet analysed (passes at Sensor-Hub). Both tests also fail, with a
+  store-side first error, when the current bench runs on the RTL before the dense strided path.
 - ``*/top_vpu/trace_ldst_seg`` -- the program's strided and indexed segment accesses are not
   built (they resolve as illegal instructions and the trace agent drops them), so the final memory
   differs from Spike's; every VRF write of the executed instructions matches the model.
@@ -60,10 +61,10 @@ Missed targets
   111,600, ``u_lsu`` about 318,000, ``u_perm`` 187,697, ``u_wb`` 79,645, the three sequencers
   157,592 (doc/units/syn.rst). Units at Sensor-Hub
   (``make synth CONFIG=sensor_hub SYN_TOP=<unit>``): ``pip_seq`` 30,565 (ARITH0 parameters; was
-  34,239), ``pip_lsu`` 174,900 with segment accesses (was 114,357; the segment block
-  registers, before their rotated field layout: Yosys's generic-gate count of ``pip_lsu_sdi``
-  and ``pip_lsu_sil`` alone fell from 30,664 and 21,119 to 11,310 and 10,406; the flow was not
-  run on it),
+  34,239), ``pip_lsu`` 171,374 with the rotated field layout of the segment
+  blocks and the dense strided path (174,900 before them, 114,357 before segment accesses;
+  Yosys's generic-gate count of ``pip_lsu_sdi`` and ``pip_lsu_sil`` alone fell from 30,664 and
+  21,119 to 11,310 and 10,406),
   ``pip_sched`` 20,162 (was 16,878: the look-ahead compares), ``pip_vrf_ctrl`` 8,972,
   ``pip_wb`` 45,085, ``pip_hif`` 30,801 before its decode-feed change (not run after it),
   ``pip_perm`` 158,158 on the RTL before its private 4-stage adders (not run after them),
@@ -78,7 +79,10 @@ Missed targets
   accesses); the permute unit's -436 ps of the previous run is gone; in to register +214 ps,
   register to out +477 ps, in to out +160 ps; fast corner +256 ps, hold -12 ps before clock-tree
   synthesis. Units synthesized alone at Sensor-Hub (slow corner, before placement,
-  40% port budgets): ``pip_lsu`` -408 ps with segment accesses (``i_kill_tag`` through the
+  40% port budgets): ``pip_lsu`` with the front end's timing change, the dense strided path and
+  the segment block layout -203 ps, TNS -17,163 ps, 171,374 cells, 21,828 flops (``i_kill_tag``
+  into the index reader ``u_ixr``; register to register -39 ps, ``u_stp.u_ste`` into ``u_ixr``'s
+  output register; hold +44 ps, fast corner +267 ps), before them -408 ps with segment accesses (``i_kill_tag`` through the
   page-boundary segment computation into ``u_fe`` ``r1_base_r``; register to register -284 ps,
   ``rs_ptr_r`` to the check walk's state) and -309 ps without them after the kill-path change
   (``i_kill_tag`` to ``u_ixr``; -133 ps in an earlier run), ``pip_vrf_ctrl`` request to grant
@@ -86,13 +90,10 @@ Missed targets
   ``pip_cluster_lane`` -108 ps (scalar and vector requests into the first stages of the
   multiplier and the FMA; a registered select in the lane measured -151 ps and was withdrawn),
   ``pip_perm`` -240 ps on the RTL before its private FP adders (not run after them). Not yet
-  synthesized at all: the LSU front end's timing change against the paths above (LIQ entry read
-  through one-hot selects, span step on its own copy of the accepted snapshot, registered check
-  walk start, the page-boundary element in three registered steps; LSU specification, "Front
-  end"), the dense strided load aligner (rotation, compaction and rotation off the read data
-  buffer in one cycle), the scheduler's order keys and look-ahead PERM port (about two gate
-  levels more on every hazard port, the two same-cycle LSU ports included) and the segment
-  block layout.
+  synthesized inside ``pip_top``: the LSU front end's timing change (LSU specification, "Front
+  end"), the dense strided path and the segment block layout, and the scheduler's order keys
+  and look-ahead PERM port (about two gate levels more on every hazard port, the two
+  same-cycle LSU ports included; ``pip_sched`` not run alone either).
 - ``make pnr`` on Sensor-Hub was not run: the design is several times the 40,000 cells of a
   partition the flow routes in an hour, and the hierarchical partitioning proposed in
   doc/units/syn.rst (per-block constraints, wrapper modules) is not built. No netlist smoke
@@ -203,7 +204,6 @@ Weaknesses found by review, not yet fixed
 - ``pip_lsu_st`` (about 670 lines) and ``pip_perm_fred`` (about 640 lines) exceed the coding
   standard's guide of about 600 lines per module.
 - The segment deinterleaver and interleaver (``pip_lsu_sdi``, ``pip_lsu_sil``) still hold two
-  blocks of 8 EGs each (derived in the LSU specification, "Segment accesses"); their cell count
-  in the flow after the rotated field layout is not measured.
+  blocks of 8 EGs each (derived in the LSU specification, "Segment accesses").
 - ``sensor_hub/seq_cluster/a1_scalar``'s coverage check (fflags bit 2 raised) depends on the
   instruction mix of its seed's timing.

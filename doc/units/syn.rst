@@ -263,6 +263,16 @@ paths the front end's timing change addresses); in to register +154 ps, register
 47,275, ``u_hif`` 54,195, each ``u_vrf_slice`` about 34,800, each ``u_valu_lane`` about
 11,300, ``u_vrf_ctrl`` 16,942, ``u_ctrl`` 14,781, the scheduler about 23,400, ``u_dec`` 2,194.
 
+``pip_lsu`` alone at Sensor-Hub with the front end's timing change, the dense strided path and
+the segment block layout (``make synth CONFIG=sensor_hub SYN_TOP=pip_lsu``, 14 minutes on one
+reserved core): 171,374 cells, 21,828 flops; slow corner -203 ps, TNS -17,163 ps, the worst
+path ``i_kill_tag`` into the index reader's output register ``u_ixr`` ``out_r`` (in to
+register; the kill decode reaches the reader's enables), register to register -39 ps
+(``u_stp.u_ste`` into ``u_ixr``'s output register), register to out +726 ps, in to out +179 ps;
+fast corner +267 ps, hold +44 ps (WC) and -2 ps (BC). The front end's resolution pointer paths
+of the pip_top runs below (-366 ps and -481 ps) are no longer among the failing paths. Units:
+``u_ldp`` 66,910 cells, ``u_stp`` 59,689, ``u_liq`` 16,827, ``u_fe`` 14,769, ``u_ixr`` 4,878.
+
 Sensor-Hub ``pip_top`` after the permute, sequencer, host interface, scheduler and segment
 changes (``make synth CONFIG=sensor_hub``, hierarchical, on an RTL that still held the later
 withdrawn lane-select change of ``pip_cluster_lane``; Yosys 61 minutes, 2.5 GB peak, on 8 cores

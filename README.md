@@ -143,7 +143,8 @@ seconds (doc/test-plan.rst, "CI run time").
 
 Area and timing on ASAP7 are not signed off. Units at Sensor-Hub (`make synth CONFIG=sensor_hub
 SYN_TOP=<unit>`, before placement): pip_wb 45,085 cells, pip_seq 30,565 (three instances),
-pip_lsu 174,900 with segment accesses (-408 ps at the slow corner), pip_hif 30,801, pip_perm
+pip_lsu 171,374 (-203 ps at the slow corner, from the kill tag into the index reader; -408 ps
+before its front end's timing change), pip_hif 30,801, pip_perm
 158,158 before its private adders, pip_sched 20,162, pip_vrf_ctrl 8,972, pip_cluster_lane 83,566
 (two instances); the Sensor-Hub target for pip_top is 350,000. Sensor-Hub pip_top (`make synth
 CONFIG=sensor_hub`, hierarchical, before placement): 776,868 cells, 82,839 flops, 99,208 um^2
