@@ -23,6 +23,12 @@ Failing tests
   only once every older instruction has retired, so indexed accesses do not overlap: vluxei32
   0.262, vsuxei32 0.140 elements per cycle against 0.5; 151 cycles from the index writer's first
   EG write to the first index read against 3.
+- ``*/coverage/pkg`` -- lines 54.1% and branches 68.6% of ``rtl/pkg`` (bar 90%): the segment
+  block layout's table functions of ``pip_lsu_pkg`` (``seg_gcd`` to ``seg_xm_table``) run at
+  elaboration only, so no simulation reaches their lines; they are not yet in a file of their
+  own that the coverage target can exclude with that reason. Besides them, ``nf_div``'s
+  power-of-two cases and ``axcache`` are not reached at run time at either configuration (not
+  analysed).
 - ``*/lsu/ssparse`` -- strided accesses outside the dense stride class (a stride that is zero,
   negative, not a power of two or above DLEN/8 bytes) move one element per narrow transfer also
   where elements share a beat (LSU specification, "Not built yet").

@@ -2240,33 +2240,16 @@ Survivors of the earlier runs and what was done (each row's resolution column):
   ``reset_traffic`` (three resets under traffic) and ``ctrl`` pass unmutated and fail with M15.
   Edge-DSP, a build of an unmodified copy of the tree (``dv/run_tests.py --src-root``): ``directed`` and ``reset_traffic`` pass with the check; ``ctrl`` fails
   only on its listed known issue (the read-latency histogram stimulus), not on the check.
-- M21 (``pip_lsu_lda``, ``1 >>`` for ``1 <<`` in the element byte mask of element loads): proved
-  equivalent under the writeback's merge rule. Every element load (strided and indexed, at every
-  EEW) goes through that mask: the mutant writes each element's bytes and every byte above them in
-  the EG being assembled. The walk takes the elements of ``[vstart, evl)`` one per slot in element
-  order, so the EG's later elements overwrite their own bytes, and only bytes above the last walked
-  element of the last EG change (bytes below vstart in the first EG keep what they held). The LSU
-  specification ("Element loads") leaves exactly those bytes undefined, and the writeback's merge
-  uses a result token's data only where ``be_new`` is set (active body bytes), so no test written
-  from the specification can kill it. Its proof, ``dv/mutants/proofs/M21.sby.in`` with the miter
-  ``pip_lsu_lda_m21_miter.sv``, runs ``pip_lsu_lda`` and the mutated copy side by side at
-  Sensor-Hub on free inputs, resets included, and asserts in every cycle, as one expression: equal
-  outputs, except that the EG shown is compared only on the bytes of its walked elements (every
-  byte of a beat EG); equal registers, except the EG accumulators (equal on the bytes walked into
-  the EG in assembly) and the EG data of the aligned-EG FIFO (equal on the bytes recorded with each
-  entry when it was written); and the walk order (the element after a walked one that is not its
-  load's last comes next from the beat stream, an EG in progress holds bytes below the end of its
-  last walked element only). The miter tracks those byte sets itself. The assertion is 1-inductive:
-  smtbmc k-induction (bitwuzla) ends with PASS in 7 minutes wall (46 CPU seconds) at a load of
-  about 28 (``run.py``'s proof step, by hand on this tree; the ``.ci/run`` of "CI run time" ran on
-  the commit before it; ``run.py summary`` of this tree on that run's mutant results then printed
-  ``mutants: 26 killed, 0 survived (0 listed in known issues), 2 equivalent, 2 waived``, exit
-  status 0, the M21 proof 3 min 30 s wall). The proof covers the aligner and its output; that the
-  writeback writes only the walked elements' bytes is the merge rule of the writeback specification
-  ("Merge (at the push) and encode"), checked by the ``wb`` and top-level tests, not by this proof.
-  Run by hand and not kept: with a planted non-equivalent fault (each element's mask one byte up)
-  the same proof ends UNKNOWN (induction fails), so ``run.py summary`` fails; with the output
-  compared on every byte, a bounded run (depth 10) finds the mutant's difference at step 3.
+- M21 (``pip_lsu_lda``, ``1 >>`` for ``1 <<`` in the element byte mask of element loads) was
+  proved equivalent under the writeback's merge rule (k-induction, a miter of the load aligner
+  that compared only the bytes of walked elements). Its line is gone: the load aligner of the
+  dense strided path forms the element byte mask by compares, and M21 was redrawn (below) with
+  its proof removed.
+- Redraws: the dense strided path rewrote the lines of M21 and M24 (``pip_lsu_lda``) and of M30
+  (``pip_lsu_eag``), so ``run.py check`` found them no longer; ``draw.py --redraw`` replaced
+  each by a new draw in the same unit and class with its recorded seed: M21 ``pip_lsu_eag``
+  (``smask``, ``+ 1`` for ``- 1``), M24 ``pip_lsu_lda`` (the beat count of an empty load,
+  ``'1`` for ``'0``; a first redraw, a condition of ``pip_lsu_fe``, has no run-time guard), M30 ``pip_lsu_ld`` (``'1`` for ``'0``). Their outcomes are in the table.
 - M07, M16, M17 and M23 (top-level tests) had no recorded outcome: killed in this run (table).
 
 Cost. The same run, measured with ``/usr/bin/time -v make -j3 mutants``: 2,147 CPU seconds
