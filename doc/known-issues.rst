@@ -205,6 +205,9 @@ Weaknesses found by review, not yet fixed
 - ``axi_errors`` makes no store bus error at Sensor-Hub (one bus-error instruction, not a
   store): the store bus-error address check is shown to fail on its planted fault only in
   ``rand_elem_mix``.
+- The segment covergroup ``cg_seg`` hits bins of shapes the decoder rejects (EMUL 8 with NF >= 2,
+  NF x EMUL > 8: ``cp_emul.m[6]`` and three ``x_nf_emul`` groups), so it samples some illegal
+  segment instructions as segment accesses; not analysed.
 - No top-level test checks chaining per segment field group; the scheduler bench does
   (``seg_s8``, ``seg_full_s9``).
 - ``pip_lsu_st`` (about 670 lines) and ``pip_perm_fred`` (about 640 lines) exceed the coding

@@ -909,10 +909,6 @@ Cover-point bins not hit
 - ``sensor_hub/cg_seg.x_nf_eew_kind.n[6]_x_e[2]_x_k[8]`` -- stimulus gap: no fault-only-first
   segment load with NF 8 and EEW 32 commits at Sensor-Hub in the tests' seeds (EMUL x NF <= 8
   leaves few vtype choices there).
-- ``*/cg_seg.cp_emul.m[6]`` -- EMUL 8 with NF >= 2 needs more than 8 registers: illegal.
-- ``*/cg_seg.x_nf_emul.n[{3..6}]_x_m[4]`` -- NF 5 .. 8 at EMUL 2: illegal (NF x EMUL > 8).
-- ``*/cg_seg.x_nf_emul.n[{1..6}]_x_m[5]`` -- NF 3 .. 8 at EMUL 4: illegal.
-- ``*/cg_seg.x_nf_emul.n[*]_x_m[6]`` -- EMUL 8: illegal.
 - ``*/cg_insn.x_hz.d[*]_x_k[0]`` -- a dependency at some distance always has a kind.
 - ``*/cg_insn.x_hz.none_x_k[{1..3}]`` -- no dependency within 8 instructions has no kind.
 - ``*/cg_insn.x_sew_lmul.s[{1..3}]_x_l[4]`` -- SEW above LMUL x ELEN (LMUL 1/8) is a reserved
