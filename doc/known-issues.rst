@@ -29,6 +29,10 @@ Failing tests
   own that the coverage target can exclude with that reason. Besides them, ``nf_div``'s
   power-of-two cases and ``axcache`` are not reached at run time at either configuration (not
   analysed).
+- ``sensor_hub/mutants/M24`` -- survives (57 LSU tests pass): the redrawn fault gives an empty
+  span load a beat count of all ones in the load aligner, but an empty load's total beat count is
+  0, so the aligner's stream takes no beat of it either way; likely equivalent, neither a proof
+  nor a killing test is built.
 - ``*/lsu/ssparse`` -- strided accesses outside the dense stride class (a stride that is zero,
   negative, not a power of two or above DLEN/8 bytes) move one element per narrow transfer also
   where elements share a beat (LSU specification, "Not built yet").
