@@ -136,9 +136,9 @@ Coverage (`make coverage`, both configurations): lines 99.2% and branches 98.7% 
 hit, every bin not hit listed with its reason in doc/test-plan.rst. `make formal`: 17
 SymbiYosys proofs pass (common cells and the VRF arbiter by k-induction, the writeback's
 allocation and credits bounded at depth 16). `make mutants`: 30 planted faults behind run-time
-guards in one copy of the RTL (one build per bench), M21, M24 and M30 redrawn after their
-lines were rewritten: see doc/test-plan.rst, "Mutants", for the outcomes; M06 proved equivalent
-by k-induction, M13 and M27 waived. `.ci/run` ends with one `N passed, N failed` line over the
+guards in one copy of the RTL (one build per bench): 26 killed, M06 proved equivalent by
+k-induction, M13 and M27 waived, M24 survives (listed); M21, M24 and M30 were redrawn after the
+LSU rewrote their lines (doc/test-plan.rst, "Mutants"). `.ci/run` ends with one `N passed, N failed` line over the
 six targets; on 2 cores (a fresh clone pinned to two cores) it took 79 min 46 s and 8,411 CPU
 seconds (doc/test-plan.rst, "CI run time").
 
