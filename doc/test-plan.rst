@@ -1090,7 +1090,14 @@ once (166 s CPU) and copied 416 times; Edge-DSP ``top_vpu`` 106 s CPU of Verilat
 compile, 74 tests in 739 s, Sensor-Hub ``top_vpu`` 74 s, 429 s, 61 tests in 319 s. ``make
 mutants``: 1,065 s CPU of builds and 171 s of unmutated runs (its runner's totals).
 
-Estimate for 8 cores (not run): 8,411 CPU seconds over 8 cores are about 18 minutes. The longest
+Measured on more cores: ``/usr/bin/time -v bash .ci/run`` in a fresh clone of the merged tree
+(empty HOME; the runner found 7 usable cores, one being held for a synthesis when the clone
+was made): 15 min 4 s wall, 6,027 CPU seconds (5,729 user, 298 system), 2.7 GB peak, ``544
+passed, 0 failed``, exit status 0; lint 1/1, test 466/466, elab 1/1, coverage 30/30 (2
+listed), formal 17/17, mutants 29/29 (M24 the listed survivor). The estimate made before it
+follows.
+
+Estimate for 8 cores (made before that run): 8,411 CPU seconds over 8 cores are about 18 minutes. The longest
 chain is the Edge-DSP ``top_vpu`` build and its tests: its Verilator run is one thread (106 s CPU
 here), its compile takes 729 CPU seconds in units that run in parallel (their longest was not
 measured), and its longest test (``trace_ldst_stride_index``, 166 s) starts when it is linked, so
