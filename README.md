@@ -131,8 +131,9 @@ The unit bench `lsu/perf` (`make test`) measures the same vle32 stream on the LS
 Edge-DSP; 33% at Sensor-Hub, whose 16-beat read data buffer limits it against a 40-cycle
 memory (the requirements set no Sensor-Hub figure).
 
-Coverage (`make coverage`, both configurations): lines 99.2% and branches 98.7% (Edge-DSP),
-99.1% and 98.5% (Sensor-Hub), every unit above 90%; cover-point bins 2,969 and 2,968 of 3,577
+Coverage (`make coverage`, both configurations): lines 98.5% and branches 98.3% (Edge-DSP),
+98.4% and 98.3% (Sensor-Hub), every unit above 90% except the packages of rtl/pkg (54% of
+lines: elaboration-only table functions; listed); cover-point bins 2,969 and 2,968 of 3,577
 hit, every bin not hit listed with its reason in doc/test-plan.rst. `make formal`: 17
 SymbiYosys proofs pass (common cells and the VRF arbiter by k-induction, the writeback's
 allocation and credits bounded at depth 16). `make mutants`: 30 planted faults behind run-time
