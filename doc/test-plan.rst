@@ -809,39 +809,39 @@ How it is measured
 Figures
 ~~~~~~~
 
-``make coverage``'s report on the data there was (``python3 dv/coverage/cov_report.py --config
-sensor_hub --no-run``), Sensor-Hub, from the 46 top-level tests and the unit benches
-``lsu`` (51 tests) and the eight ``common_*`` benches (21 tests); the other unit benches had no
-current data when it ran (the shared machine did not finish them in the time available), so
-the figures are a lower bound for the full run. 38 of the 46 top-level tests were run with
-``+verilator+error+limit`` because the boundary checker then in use fired a false
-``R_CPL_ORDER`` (fixed since, see "Boundary assertions"); apart from that report every one of
-them printed ``TEST PASSED``.
+``make coverage`` in the ``.ci/run`` of the merged tree ("CI run time"), every test of both
+configurations (E: Edge-DSP, S: Sensor-Hub); ``rtl/pkg`` is below its bar and listed in
+:doc:`known-issues` (its segment block layout tables are constant functions that only
+elaboration evaluates).
 
-========== ====================== ====================== ===========
-unit       lines                  branches               check
-========== ====================== ====================== ===========
-cluster    97.7 % (1,624 / 1,663) 96.6 % (706 / 731)     pass
-common     100.0 % (143 / 143)    100.0 % (50 / 50)      pass
-ctrl       96.5 % (109 / 113)     93.2 % (41 / 44)       pass
-dec        99.7 % (777 / 779)     99.4 % (342 / 344)     pass
-hif        100.0 % (129 / 129)    100.0 % (58 / 58)      pass
-lsu        99.6 % (1,214 / 1,219) 98.3 % (584 / 594)     pass
-perm       99.5 % (980 / 985)     98.4 % (433 / 440)     pass
-sched      99.0 % (202 / 204)     97.8 % (45 / 46)       pass
-seq        100.0 % (370 / 370)    100.0 % (125 / 125)    pass
-top        96.6 % (56 / 58)       92.3 % (12 / 13)       pass
-valu       100.0 % (178 / 178)    100.0 % (94 / 94)      pass
-vrf        96.7 % (145 / 150)     96.0 % (48 / 50)       pass
-wb         100.0 % (136 / 136)    100.0 % (37 / 37)      pass
-total      99.0 % (6,063 / 6,127) 98.1 % (2,575 / 2,626) pass
-========== ====================== ====================== ===========
+========== ============ ============ ============ ============ ================
+unit       lines E      branches E   lines S      branches S   check
+========== ============ ============ ============ ============ ================
+cluster    97.7 %       97.0 %       97.7 %       97.1 %       pass
+common     100.0 %      100.0 %      100.0 %      100.0 %      pass
+ctrl       96.5 %       93.5 %       96.5 %       93.5 %       pass
+dec        100.0 %      100.0 %      100.0 %      100.0 %      pass
+hif        100.0 %      100.0 %      100.0 %      100.0 %      pass
+lsu        99.8 %       98.9 %       99.8 %       98.7 %       pass
+perm       99.7 %       99.1 %       99.4 %       98.8 %       pass
+pkg        54.1 %       68.6 %       54.1 %       68.6 %       listed (below 90)
+sched      99.2 %       98.5 %       99.2 %       98.5 %       pass
+seq        100.0 %      100.0 %      100.0 %      100.0 %      pass
+top        97.5 %       94.7 %       97.5 %       94.7 %       pass
+valu       100.0 %      100.0 %      100.0 %      100.0 %      pass
+vrf        100.0 %      100.0 %      100.0 %      100.0 %      pass
+wb         100.0 %      100.0 %      100.0 %      100.0 %      pass
+total      98.5 %       98.3 %       98.4 %       98.3 %       pass
+========== ============ ============ ============ ============ ================
+
+Cover points in that run: 2,969 of 3,577 bins hit at Edge-DSP and 2,968 at Sensor-Hub, every
+other bin listed below (0 neither hit nor listed). An earlier, partial report follows.
 
 Cover points at Sensor-Hub (``python3 dv/coverage/cov_report.py --config sensor_hub --no-run``
 on the data of the 50 top-level tests of ``tests.list`` at Sensor-Hub, the trace tests included
 after ``make traces``, all passing; the data of the unit benches was not there, so the line and
 branch figures of that report, 98.5 % of lines and 97.6 % of branches in total, come from the
-top level alone and the table above is the earlier, fuller run): 2,855 of 3,265 bins hit
+top level alone): 2,855 of 3,265 bins hit
 (87.4 %); the 410 others are listed below, each a combination that cannot happen (0 neither hit
 nor listed). The bins that only chance reached before (legal combinations of ARITH1 and
 ARITH2 operations with LMUL, masking and vstart, of scalar-port operations with format and
