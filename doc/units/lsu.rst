@@ -36,6 +36,8 @@ Source files (``rtl/lsu/lsu.f``, compile order):
 ================== =========================================================================
 module             function
 ================== =========================================================================
+pip_lsu_seg_pkg    constant tables of the segment block layout, built at elaboration
+                   (``rtl/pkg/pip_lsu_seg_pkg.sv``)
 pip_lsu_pkg        LSU-internal constants and types (``rtl/pkg/pip_lsu_pkg.sv``)
 pip_lsu_liq        LSU instruction queue (LIQ): per-instruction state, commit, kill, issue
                    matching, ordering matrix, outstanding-burst counters, retirement

@@ -35,6 +35,11 @@ coverage_off -file "*rtl/common/pip_fakeregfile_model.sv"
 coverage_off -file "*rtl/common/pip_ram_macro_1r1w.sv"
 // Technology mapping onto the ASAP7 one-port macros (as pip_ram_macro_1r1w).
 coverage_off -file "*rtl/common/pip_ram_macro_1rw.sv"
+// Elaboration-only code: every function of the segment block layout's table package builds a
+// constant table or a fixed byte selection at elaboration (LSU specification, "Segment
+// accesses", "Block layout"); no simulation reaches its lines. The tables' use at run time
+// (seg_rot, seg_rows of pip_lsu_pkg) stays measured.
+coverage_off -file "*rtl/pkg/pip_lsu_seg_pkg.sv"
 // Assertion-only code: the boundary checker, never synthesized.
 coverage_off -file "*rtl/top/pip_top_checker.sv"
 // Not instrumentable: once the conditional operators of this counting tree are instrumented,

@@ -1,3 +1,4 @@
+rtl/pkg/pip_lsu_seg_pkg.sv
 rtl/pkg/pip_lsu_pkg.sv
 rtl/lsu/pip_lsu_liq.sv
 rtl/lsu/pip_lsu_eag.sv

@@ -15,6 +15,7 @@ module pip_lsu_sil
   import pip_cfg_pkg::*;
   import pip_pkg::*;
   import pip_lsu_pkg::*;
+  import pip_lsu_seg_pkg::seg_pi_src;
 (
     // Clock and reset
     input  logic                  i_clk,
