@@ -328,9 +328,19 @@ Behaviour (both)
   (read-first), as a write through the MBIST port does.
 - Addresses at or above ``WORDS`` are errors (assertion). Such a write changes no word below
   ``WORDS``; such a read returns undefined data.
-- Implementation: ``WORDS * WIDTH <= 4096`` bits: the flop array ``pip_ram_flop`` (below),
-  shared by both wrappers. Above 4,096 bits: ASAP7 macros, as below. Both give the same cycle
-  behaviour.
+- Implementation: pip_ram_1r1w follows the flop/macro rule below ("Flop or macro"): the flop
+  array ``pip_ram_flop`` (below) or ASAP7 register-file macros. pip_ram_1rw uses the flop
+  array up to ``WORDS * WIDTH <= 4096`` bits and the one-port macros above. Every
+  implementation gives the same cycle behaviour.
+- MBIST word (pip_ram_1r1w): parameter ``MBIST_W`` (default ``WIDTH``, 1 .. ``WIDTH``) sets the
+  width of ``i_mbist_wdata`` and ``o_mbist_rdata``; ``SLICES = ceil(WIDTH / MBIST_W)``. The
+  MBIST address is ``ADDR_W + $clog2(SLICES)`` bits (``ADDR_W`` alone for one slice): the low
+  ``ADDR_W`` bits are the row, the bits above it a slice index. An MBIST write stores
+  ``i_mbist_wdata`` repeated over the word (slice 0 in the low bits, the last slice truncated);
+  an MBIST read returns, from the next cycle, bits ``[k*MBIST_W +: MBIST_W]`` of ``o_rdata``
+  (zero above ``WIDTH``) where k is the slice index of the last MBIST read (a reset value of
+  0). A unit whose word is wider than the top-level MBIST port uses this to test every bit
+  through the narrower port.
 
 Flop array (``pip_ram_flop``). Parameters ``WORDS`` (>= 2) and ``WIDTH`` (>= 1); ports
 ``i_clk``, write port ``i_we``, ``i_waddr``, ``i_wdata``, read port ``i_re``, ``i_raddr``,
@@ -372,6 +382,97 @@ the macro's geometry, so ``rtl/common/pip_fakeram_model.sv`` and
 file list; a synthesis list may omit them.
 
 Assertions: addresses in range when used, enables never X after reset.
+
+Flop or macro
+~~~~~~~~~~~~~
+
+pip_ram_1r1w builds ``WORDS x WIDTH`` from macros when the macro set takes no more area than
+the flop array would, and always above the flow's 4,096-bit flop limit; the functions of
+``pip_ram_pkg`` (``ram_macro_select``, ``ram_use_macro``) hold the rule, and units that must
+know how a body is built call them. The figures behind it:
+
+- Flop array: one stored bit costs 5.4 cells and 0.77 um^2 (flop, write-enable select, its
+  share of the read multiplexer and of the read data register). Measured by ``make synth
+  CONFIG=sensor_hub`` (hierarchical, the whole-chip run of the area figure) on the read data
+  buffer's 16 x 128 flop array: 11,092 cells, 2,176 flops, 1,572 um^2 for 2,048 bits.
+- Macro: one cell per copy, plus the tie cells of unused address and data bits. Its footprint
+  is the LEF size plus the flow's 2 um placement halo (``MACRO_PLACE_HALO = 2 2``) on every
+  side, where no standard cell may sit:
+
+  ================== =============== ========== ============== ================= ==========
+  macro              LEF size (um)   Liberty    footprint with bits that pay     minimum
+                                     area       halo (um^2)    for one copy      fill
+  ================== =============== ========== ============== ================= ==========
+  fakeregfile_32x46  6.08 x 16.80    82.4       209.7          272 of 1,472      18.5 %
+  fakeregfile_64x64  8.36 x 28.00    229.3      395.5          514 of 4,096      12.5 %
+  fakeregfile_128x64 8.36 x 33.60    275.2      464.7          604 of 8,192      7.4 %
+  ================== =============== ========== ============== ================= ==========
+
+- In cells a macro pays for any array above a few bits (one cell against 5.4 per bit), so the
+  area decides. The threshold: ``WORDS * WIDTH * 0.77 um^2 >= copies * footprint``, copies =
+  ``ceil(WIDTH / macro width)`` of the macro whose copies take the least footprint among those
+  at least ``WORDS`` deep (first in table order on a tie). Per copy that is the "bits that pay"
+  column, and as a share of the copies' capacity the "minimum fill". No macro deep enough
+  (``WORDS > 128``): flops up to 4,096 bits, else elaboration stops in
+  ``pip_ram_macro_1r1w``.
+- Timing (the macros' Liberty files, one corner, read at both the slow and the fast corner):
+  clock to ``rdata_out`` 218 ps at every load and slew of the tables; setup and hold of every
+  input 50 ps; minimum period 157 ps. A flop array's read data comes from its read register
+  (about 50 ps clock to output at the slow corner), so a macro hands its reader about 170 ps
+  less of the cycle; its inputs need 50 ps setup instead of the flop array's write-decode and
+  read-multiplexer paths, and a hold of 50 ps that the layout's hold repair covers. Every
+  reader below registers the read data after at most one stage of logic: the VRF decodes and
+  corrects (SECDED) in the stage after the RAM read and registers the word, the result queue
+  heads feed the writeback's allocation stage (+934 ps register to register before, see the
+  writeback specification), the read data buffer feeds the load aligner's first register.
+- Read data hold: the wrapper's read data holds while no read is made. The project's model
+  holds it; the kit's behavioural Verilog of the macros drives ``rdata_out`` unknown while
+  ``ren_in`` is low, so a netlist simulation must use the project's model
+  (``pip_fakeregfile_model``) for the macros.
+
+Where the rule puts the RAMs (elaborated at both configurations):
+
+======================================= ============= ========== ==========================
+RAM (instance)                          Sensor-Hub    Edge-DSP   built from
+======================================= ============= ========== ==========================
+VRF bank (``pip_vrf_slice``), per bank  8 x 72        16 x 72    macros: 2 x 32x46
+                                        (19.6 %)      (39 %)     (both)
+LSU read data buffer (``pip_lsu_rdb``)  16 x 128      64 x 256   SH 3 x 32x46 (46 %), ED 4 x
+                                                                 64x64 (100 %)
+result queue body ARITH0                6 x 140       6 x 271    flops (14 %, 18.4 %)
+result queue body ARITH1                7 x 145       7 x 276    SH flops (17 %), ED 6 x
+                                                                 32x46 (22 %)
+result queue body ARITH2                9 x 144       9 x 275    macros: SH 4, ED 6 x 32x46
+result queue body PERM                  11 x 144      11 x 275   macros: SH 4, ED 6 x 32x46
+result queue body LSU                   3 x 139       3 x 270    flops (7 %, 9 %)
+sequencer metadata queue bodies         2..5 x 196    2..5 x 360 flops (at most 5 %, 15 %)
+======================================= ============= ========== ==========================
+
+Macros per configuration: Sensor-Hub 16 (VRF) + 3 (read data buffer) + 8 (result queues) = 27
+fakeregfile_32x46; Edge-DSP 32 (VRF) + 18 (result queues) fakeregfile_32x46 and 4
+fakeregfile_64x64. ``syn/<config>/config.mk`` lists the macros in ``PIP_MACROS`` (the flow's
+``ADDITIONAL_LEFS`` and ``ADDITIONAL_LIBS``).
+
+Queue bodies kept in ``pip_fifo`` flops, checked against the rule. In the wrapper such a queue
+would keep a one-word flop head (its readers take the head in its arrival cycle or through
+logic the macro's 218 ps would lengthen), so the body is ``DEPTH - 1`` words:
+
+=================================== ===================== ====================== ==========
+queue (entries x bits)              Sensor-Hub body       Edge-DSP body          result
+                                    (bits that pay)       (bits that pay)
+=================================== ===================== ====================== ==========
+sequencer operand data, 6 x DLEN    5 x 128 = 640 (816)   5 x 256 = 1,280        flops
+                                                          (1,632)
+sequencer micro-op queue, 7 entries 6 x 153 = 918 (1,088) 6 x 175 = 1,050        flops
+                                                          (1,088)
+permute FP reduction buffer, 6      5 x 133 = 665 (816)   5 x 265 = 1,325        flops
+                                                          (1,632)
+permute old-destination queue, 4    3 x 128 = 384 (816)   3 x 256 = 768 (1,632)  flops
+permute read queue, 2               1 word                1 word                 flops
+=================================== ===================== ====================== ==========
+
+None of them pays at these sizes; a body that grows past its "bits that pay" moves to the
+wrapper with its MBIST route.
 
 pip_icg
 -------

@@ -1,4 +1,5 @@
 rtl/common/pip_secded_pkg.sv
+rtl/common/pip_ram_pkg.sv
 rtl/common/pip_fifo.sv
 rtl/common/pip_skid.sv
 rtl/common/pip_credit_cnt.sv

@@ -1,15 +1,17 @@
 // pip_ram_macro_1r1w: maps a 1R1W RAM of WORDS x WIDTH onto the ASAP7 1R1W register-file macros;
-// instantiated only by pip_ram_1r1w for arrays above its flop limit.
-// Selection: among the macros with depth >= WORDS, the one needing the fewest bits in total when
-//   ceil(WIDTH / macro width) copies sit side by side (first in table order on a tie). No
-//   macro deep enough stops elaboration.
+// instantiated only by pip_ram_1r1w where pip_ram_pkg's policy chooses macros.
+// Selection (pip_ram_pkg::ram_macro_select): among the macros with depth >= WORDS, the one whose
+//   ceil(WIDTH / macro width) copies side by side take the least footprint area (first in table
+//   order on a tie). No macro deep enough stops elaboration.
 // Timing: read i_re/i_raddr in cycle t, data on o_rdata in t+1, held while no read; write
 //   i_we/i_waddr/i_wdata at the edge. Same-address read during write returns the old data (the
 //   kit does not specify it; the model implements it). Both macro clocks are i_clk, the per-bit
 //   write mask is all ones, unused address and data bits are tied to zero.
 // PIP_ASAP7_CELLS defined: the macro is instantiated by name (synthesis). Otherwise the
 //   project's model pip_fakeregfile_model is instantiated with the macro's geometry.
-module pip_ram_macro_1r1w #(
+module pip_ram_macro_1r1w
+  import pip_ram_pkg::*;
+#(
     parameter  int unsigned WORDS  = 128,
     parameter  int unsigned WIDTH  = 72,
     localparam int unsigned ADDR_W = (WORDS > 1) ? $clog2(WORDS) : 1
@@ -26,33 +28,9 @@ module pip_ram_macro_1r1w #(
     input  logic [ WIDTH-1:0] i_wdata
 );
 
-  // ASAP7 1R1W register-file macros of the OpenROAD flow platform: depth and width.
-  localparam int unsigned NUM_MACROS = 3;
-  localparam int unsigned MACRO_DEPTH[NUM_MACROS] = '{32, 64, 128};
-  localparam int unsigned MACRO_WIDTH[NUM_MACROS] = '{46, 64, 64};
-
-  // Index of the chosen macro, or -1 when none is deep enough.
-  function automatic int select_macro();
-    int unsigned best_bits;
-    int unsigned bits;
-    int          best;
-    best      = -1;
-    best_bits = '1;
-    for (int m = 0; m < NUM_MACROS; m++) begin
-      if (MACRO_DEPTH[m] >= WORDS) begin
-        bits = ((WIDTH + MACRO_WIDTH[m] - 1) / MACRO_WIDTH[m]) * MACRO_DEPTH[m] * MACRO_WIDTH[m];
-        if (bits < best_bits) begin
-          best      = m;
-          best_bits = bits;
-        end
-      end
-    end
-    return best;
-  endfunction
-
-  localparam int SEL = select_macro();
-  localparam int unsigned M_DEPTH = (SEL >= 0) ? MACRO_DEPTH[SEL] : 2;
-  localparam int unsigned M_WIDTH = (SEL >= 0) ? MACRO_WIDTH[SEL] : 1;
+  localparam int SEL = ram_macro_select(WORDS, WIDTH);
+  localparam int unsigned M_DEPTH = (SEL >= 0) ? RAM_MACRO_DEPTH[SEL] : 2;
+  localparam int unsigned M_WIDTH = (SEL >= 0) ? RAM_MACRO_WIDTH[SEL] : 1;
   localparam int unsigned M_ADDR_W = $clog2(M_DEPTH);
   localparam int unsigned TILES = (WIDTH + M_WIDTH - 1) / M_WIDTH;
   localparam int unsigned PAD_W = TILES * M_WIDTH;
