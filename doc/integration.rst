@@ -91,10 +91,16 @@ Interrupt, quiesce
 DFT
   ``i_scan_en`` (scan shift: RAM wrappers hold their contents, every lane clock gate open);
   MBIST: ``i_mbist_en``, ``i_mbist_sel[7:0]`` (RAM select: lane * 4 + bank for the VRF banks,
-  NLANES * 4 for the LSU read data buffer), ``i_mbist_we``, ``i_mbist_addr[7:0]``,
-  ``i_mbist_wdata[MBIST_W-1:0]``, ``o_mbist_rdata[MBIST_W-1:0]`` (read data one cycle after the
-  address; ``MBIST_W`` = max(72, AXI data width): 256 at Edge-DSP, 128 at Sensor-Hub; the VRF
-  banks use bits [71:0]). ``i_mbist_en`` opens every lane clock gate in the cycle it is high.
+  NLANES * 4 for the LSU read data buffer, NLANES * 4 + 1 + s for the body of writeback result
+  queue s, s = 0 ARITH0, 1 ARITH1, 2 ARITH2, 3 PERM, 4 LSU), ``i_mbist_we``,
+  ``i_mbist_addr[7:0]``, ``i_mbist_wdata[MBIST_W-1:0]``, ``o_mbist_rdata[MBIST_W-1:0]`` (read
+  data one cycle after the address; ``MBIST_W`` = max(72, AXI data width): 256 at Edge-DSP, 128
+  at Sensor-Hub; the VRF banks use bits [71:0]). A result queue body word (139 to 145 bits at
+  Sensor-Hub, 270 to 276 at Edge-DSP) is tested in MBIST_W-bit slices: the address is the body
+  row in the low bits and the slice index in the bit above it (bit 3 for ARITH0 and ARITH1,
+  bit 4 for ARITH2 and PERM, bit 2 for the LSU), and a write stores the write data repeated over
+  the word (the writeback specification, "Ports"). ``i_mbist_en`` opens every lane clock gate
+  in the cycle it is high.
 
 AXI4 attributes
 ---------------

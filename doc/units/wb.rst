@@ -47,6 +47,26 @@ o_cpl_valid         out   logic            completion (registered), one per cycl
 o_cpl               out   pip_cpl_t        tag, partial, fflags, vxsat, xres_valid, xres
 =================== ===== ================ ===============================================
 
+Test (from the top-level scan and MBIST port)
+
+=================== ===== ================ ===============================================
+i_scan_en           in    logic            scan shift: the queue bodies hold their contents
+i_mbist_en          in    logic [NRES-1:0] MBIST access to the body of queue s (one-hot or
+                                           zero, assertion); top-level RAM select
+                                           ``MBIST_SEL_RDB + 1 + s``
+i_mbist_we          in    logic            1 write, 0 read
+i_mbist_addr        in    logic [7:0]      body row in the low bits, word slice above it
+i_mbist_wdata       in    logic [MBIST_W]  write data, repeated over the body word
+o_mbist_rdata       out   logic [MBIST_W]  read slice of the queue of the last MBIST access
+                                           that selected a queue, the cycle after the read
+=================== ===== ================ ===============================================
+
+An MBIST access owns the body's wrapper; the queue's control state does not take part, so
+MBIST runs with the unit idle and is followed by a reset. The body word (139 to 145 bits at
+Sensor-Hub, 270 to 276 at Edge-DSP) is wider than the top-level MBIST port (128, 256): the
+wrapper's MBIST word is ``min(record, MBIST_W)`` bits and the slice bit above the row selects
+which part a read returns (the common-cells specification, "RAM wrappers").
+
 ``pip_alloc_t`` needs the field ``partial`` (the instruction trapped at element k and executes
 ``[vstart, k)`` only) so that the completion can report it; the scheduler copies it from
 ``pip_iss_t.partial``.
@@ -98,18 +118,22 @@ vector register); a token with a lane write must have ``xres`` = 0 (assertion). 
 per token, without and with both flag fields: 139 and 145 at Sensor-Hub, 270 and 276 at
 Edge-DSP (the former queues stored 370 and 661).
 
-**Queue structure** (``pip_wb_resq``): a head and a body of ``depth - 1`` words in the two-port
-RAM wrapper ``pip_ram_1r1w`` (a flop array at these sizes: the largest body, PERM's at Edge-DSP,
-is 11 x 275 = 3,025 bits, below the wrapper's 4,096-bit macro threshold; elaboration stops if a
-body exceeds it, because this unit does not route MBIST). A token pushed while the queue is
-empty, or while its only token leaves, is loaded into a bypass register and is the head in the
-next cycle; any other push writes the body. When the head leaves and the body holds tokens, the
-oldest body word is read into the wrapper's read register, which is the head in the next cycle.
-The head is thus the bypass register or the RAM read register behind one 2:1 select, and there
-is no multiplexer or shift path per entry. A push and a pop in the same cycle are both served,
-also when the queue is full (the body reads the oldest word in the cycle it writes the newest
-to the same address, and the wrapper returns the old word). Reset clears the control state
-(head valid, head source, pointers, body count); the bypass register and the body have none.
+**Queue structure** (``pip_wb_resq``): a head and a body of ``depth - 1`` words in the two-port RAM
+wrapper ``pip_ram_1r1w``, which builds it from flops or macros by its rule (the common-cells
+specification, "Flop or macro"): ARITH2's and PERM's bodies (9 and 11 words) in four copies of
+fakeregfile_32x46 at Sensor-Hub and six at Edge-DSP, ARITH1's (7 words) in six at Edge-DSP; the
+other bodies in flops. Every body has its MBIST route (see "Ports"). With a macro body, a head
+taken from the body is the macro's read data (218 ps after the clock, its Liberty file) behind the
+head's 2:1 select, about 170 ps later than a flop read register; the allocation stage that reads it
+had +934 ps before placement (:doc:`syn`, "Results"). A token pushed while the queue is empty, or
+while its only token leaves, is loaded into a bypass register and is the head in the next cycle;
+any other push writes the body. When the head leaves and the body holds tokens, the oldest body
+word is read into the wrapper's read register, which is the head in the next cycle. The head is
+thus the bypass register or the RAM read register behind one 2:1 select, and there is no
+multiplexer or shift path per entry. A push and a pop in the same cycle are both served, also when
+the queue is full (the body reads the oldest word in the cycle it writes the newest to the same
+address, and the wrapper returns the old word). Reset clears the control state (head valid, head
+source, pointers, body count); the bypass register and the body have none.
 
 A token pushed in cycle t is a queue head from cycle t+1. Only the head of a queue can be
 written, so the tokens of a source are written in push order.

@@ -689,6 +689,16 @@ module pip_top
   // ---------------------------------------------------------------------------------------
   // Writeback: result sources ARITH0, ARITH1, ARITH2, PERM and the LSU
   // ---------------------------------------------------------------------------------------
+  // MBIST of the result queue bodies: RAM select MBIST_SEL_RDB + 1 + source.
+  localparam int unsigned MBIST_SEL_RESQ = MBIST_SEL_RDB + 1;
+
+  logic [   NRES-1:0] wb_mbist_en;
+  logic [MBIST_W-1:0] wb_mbist_rdata;
+
+  for (genvar s = 0; s < NRES; s++) begin : gen_wb_mbist
+    assign wb_mbist_en[s] = i_mbist_en && (i_mbist_sel == 8'(MBIST_SEL_RESQ + s));
+  end
+
   pip_wb u_wb (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
@@ -701,7 +711,13 @@ module pip_top
       .o_retire_valid(retire_valid),
       .o_retire_sb   (retire_sb),
       .o_cpl_valid   (o_cpl_valid),
-      .o_cpl         (cpl)
+      .o_cpl         (cpl),
+      .i_scan_en     (i_scan_en),
+      .i_mbist_en    (wb_mbist_en),
+      .i_mbist_we    (i_mbist_we),
+      .i_mbist_addr  (i_mbist_addr),
+      .i_mbist_wdata (i_mbist_wdata),
+      .o_mbist_rdata (wb_mbist_rdata)
   );
 
   assign o_cpl_tag        = cpl.tag;
@@ -816,16 +832,20 @@ module pip_top
   // MBIST read data, one cycle after the access: the RAM selected by the access. The VRF
   // control returns zero when its last MBIST read selected none of its banks.
   logic mbist_rdb_sel_r;
+  logic mbist_wb_sel_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       mbist_rdb_sel_r <= 1'b0;
+      mbist_wb_sel_r  <= 1'b0;
     end else if (i_mbist_en) begin
       mbist_rdb_sel_r <= (i_mbist_sel == 8'(MBIST_SEL_RDB));
+      mbist_wb_sel_r  <= (wb_mbist_en != '0);
     end
   end
 
-  assign o_mbist_rdata = mbist_rdb_sel_r ? MBIST_W'(lsu_mbist_rdata) : MBIST_W'(vrf_mbist_rdata);
+  assign o_mbist_rdata = mbist_rdb_sel_r ? MBIST_W'(lsu_mbist_rdata) :
+                         mbist_wb_sel_r ? wb_mbist_rdata : MBIST_W'(vrf_mbist_rdata);
 
   // ---------------------------------------------------------------------------------------
   // Control block: APB4 registers, counters, read-latency monitor, error logs, interrupts,

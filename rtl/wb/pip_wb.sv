@@ -10,27 +10,36 @@
 // Write cycle (a+1): o_vrf_wr[c] (valid only when a lane is written), o_wprog[c] (every token),
 //   o_res_credit[s]; the retirement table takes the token's flags at the end of a+1.
 // Retirement: o_retire_* from a+2 at the earliest, o_cpl_* one cycle after the retirement.
+// MBIST: o_mbist_rdata is the body read data of the queue of the last MBIST access that selected
+//   a queue, one cycle after a read (zero before any).
 module pip_wb
   import pip_cfg_pkg::*;
   import pip_pkg::*;
 (
     // Clock and reset
-    input  logic        i_clk,
-    input  logic        i_rst_n,
+    input  logic                           i_clk,
+    input  logic                           i_rst_n,
     // Result sources (index = pip_unit_e)
-    input  pip_res_t    i_res         [NRES],
-    output logic        o_res_credit  [NRES],
+    input  pip_res_t                       i_res         [NRES],
+    output logic                           o_res_credit  [NRES],
     // VRF write channels and write progress (channel c writes bank c)
-    output pip_vrf_wr_t o_vrf_wr      [NWCH],
-    output pip_wprog_t  o_wprog       [NWCH],
+    output pip_vrf_wr_t                    o_vrf_wr      [NWCH],
+    output pip_wprog_t                     o_wprog       [NWCH],
     // Scheduler: allocation, age reference, retirement
-    input  pip_alloc_t  i_alloc,
-    input  pip_sbid_t   i_sb_head,
-    output logic        o_retire_valid,
-    output pip_sbid_t   o_retire_sb,
+    input  pip_alloc_t                     i_alloc,
+    input  pip_sbid_t                      i_sb_head,
+    output logic                           o_retire_valid,
+    output pip_sbid_t                      o_retire_sb,
     // Completion to the host
-    output logic        o_cpl_valid,
-    output pip_cpl_t    o_cpl
+    output logic                           o_cpl_valid,
+    output pip_cpl_t                       o_cpl,
+    // Test: scan shift and MBIST of the queue bodies (i_mbist_en[s]: queue s owns the access)
+    input  logic                           i_scan_en,
+    input  logic        [        NRES-1:0] i_mbist_en,
+    input  logic                           i_mbist_we,
+    input  logic        [MBIST_ADDR_W-1:0] i_mbist_addr,
+    input  logic        [     MBIST_W-1:0] i_mbist_wdata,
+    output logic        [     MBIST_W-1:0] o_mbist_rdata
 );
 
   localparam int unsigned SRC_IDX_W = $clog2(NRES);
@@ -50,11 +59,14 @@ module pip_wb
   // ---------------------------------------------------------------------------------------
   // Result queues
   // ---------------------------------------------------------------------------------------
-  pip_wb_tok_t                          head       [NRES];
-  logic        [NRES-1:0]               head_valid;
-  logic        [NRES-1:0]               pop;
-  logic        [NRES-1:0]               q_full;
-  logic        [NRES-1:0][SB_IDX_W-1:0] age;
+  pip_wb_tok_t                             head          [NRES];
+  logic        [   NRES-1:0]               head_valid;
+  logic        [   NRES-1:0]               pop;
+  logic        [   NRES-1:0]               q_full;
+  logic        [   NRES-1:0][SB_IDX_W-1:0] age;
+  logic        [   NRES-1:0][ MBIST_W-1:0] q_mbist_rdata;
+  logic        [   NRES-1:0]               mbist_sel_r;
+  logic        [MBIST_W-1:0]               mbist_rdata;
 
   for (genvar s = 0; s < NRES; s++) begin : gen_src
     pip_wb_resq #(
@@ -62,17 +74,41 @@ module pip_wb
         .HAS_FFLAGS(res_has_fflags(s)),
         .HAS_VXSAT (res_has_vxsat(s))
     ) u_resq (
-        .i_clk       (i_clk),
-        .i_rst_n     (i_rst_n),
-        .i_res       (i_res[s]),
-        .o_head_valid(head_valid[s]),
-        .o_head      (head[s]),
-        .i_pop       (pop[s]),
-        .o_full      (q_full[s])
+        .i_clk        (i_clk),
+        .i_rst_n      (i_rst_n),
+        .i_res        (i_res[s]),
+        .o_head_valid (head_valid[s]),
+        .o_head       (head[s]),
+        .i_pop        (pop[s]),
+        .o_full       (q_full[s]),
+        .i_scan_en    (i_scan_en),
+        .i_mbist_en   (i_mbist_en[s]),
+        .i_mbist_we   (i_mbist_we),
+        .i_mbist_addr (i_mbist_addr),
+        .i_mbist_wdata(i_mbist_wdata),
+        .o_mbist_rdata(q_mbist_rdata[s])
     );
 
     assign age[s] = head[s].sb_id - i_sb_head;
   end
+
+  // MBIST read data: the queue of the last MBIST access (the queue wrappers hold their read data).
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      mbist_sel_r <= '0;
+    end else if (!i_scan_en && (i_mbist_en != '0)) begin
+      mbist_sel_r <= i_mbist_en;
+    end
+  end
+
+  always_comb begin
+    mbist_rdata = '0;
+    for (int s = 0; s < NRES; s++) begin
+      mbist_rdata |= mbist_sel_r[s] ? q_mbist_rdata[s] : '0;
+    end
+  end
+
+  assign o_mbist_rdata = mbist_rdata;
 
   // ---------------------------------------------------------------------------------------
   // Allocation, select and encode (cycle a) into the channel registers
@@ -404,6 +440,13 @@ module pip_wb
     else $error("pip_wb: channel %0d writes another bank", c);
   end
   `undef PIP_WB_CHECKS
+`endif
+
+`ifndef SYNTHESIS
+  // One-hot select: one queue at most owns an MBIST access.
+  a_mbist_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(i_mbist_en))
+  else $error("pip_wb: MBIST access selects more than one queue");
 `endif
 
 endmodule

@@ -12,6 +12,8 @@
 //   cycle are both served, also when the queue is full.
 // Latency: a token pushed in cycle t is the head from cycle t+1 at the earliest.
 // Reset clears the control state; the bypass register and the body have no reset.
+// Test: scan and MBIST go to the body's wrapper: MBIST words of min(REC_W, MBIST_W) bits, the
+//   body row in the low address bits and the word slice above it (pip_ram_1r1w).
 module pip_wb_resq
   import pip_cfg_pkg::*;
   import pip_pkg::*;
@@ -21,16 +23,23 @@ module pip_wb_resq
     parameter bit          HAS_VXSAT  = 1'b1
 ) (
     // Clock and reset
-    input  logic        i_clk,
-    input  logic        i_rst_n,
+    input  logic                           i_clk,
+    input  logic                           i_rst_n,
     // Push side: token of the source
-    input  pip_res_t    i_res,
+    input  pip_res_t                       i_res,
     // Pop side: queue head
-    output logic        o_head_valid,
-    output pip_wb_tok_t o_head,
-    input  logic        i_pop,
+    output logic                           o_head_valid,
+    output pip_wb_tok_t                    o_head,
+    input  logic                           i_pop,
     // Status: every entry holds a token
-    output logic        o_full
+    output logic                           o_full,
+    // Test: scan shift and MBIST of the body (the queue's control state does not take part)
+    input  logic                           i_scan_en,
+    input  logic                           i_mbist_en,
+    input  logic                           i_mbist_we,
+    input  logic        [MBIST_ADDR_W-1:0] i_mbist_addr,
+    input  logic        [     MBIST_W-1:0] i_mbist_wdata,
+    output logic        [     MBIST_W-1:0] o_mbist_rdata
 );
 
   // Stored record: the token without the fields this source never sets.
@@ -42,15 +51,16 @@ module pip_wb_resq
   localparam int unsigned PTR_W = $clog2(BODY);
   localparam int unsigned CNT_W = $clog2(DEPTH + 1);
   localparam logic [PTR_W-1:0] PTR_LAST = PTR_W'(BODY - 1);
-  // The body must stay a flop array: above this the wrapper maps it to a macro, whose MBIST
-  // port this unit does not route.
-  localparam int unsigned FLOP_MAX_BITS = 4096;
+  // MBIST word of the body: the top-level MBIST width, or the record where that is narrower.
+  localparam int unsigned BODY_MBIST_W = (REC_W < MBIST_W) ? REC_W : MBIST_W;
+  localparam int unsigned BODY_SLICES = (REC_W + BODY_MBIST_W - 1) / BODY_MBIST_W;
+  localparam int unsigned BODY_MBIST_AW = PTR_W + ((BODY_SLICES > 1) ? $clog2(BODY_SLICES) : 0);
 
   if (DEPTH < 3) begin : gen_depth_check
     $error("pip_wb_resq: DEPTH must be at least 3 (a head and a body of two words)");
   end
-  if (BODY * REC_W > FLOP_MAX_BITS) begin : gen_body_check
-    $error("pip_wb_resq: body above the flop limit of the RAM wrapper (MBIST not routed)");
+  if (BODY_MBIST_AW > MBIST_ADDR_W) begin : gen_mbist_check
+    $error("pip_wb_resq: body row and MBIST slice do not fit the MBIST address");
   end
   if (XLEN > LANE_W) begin : gen_xres_check
     $error("pip_wb_resq: xres is carried in one lane word");
@@ -125,19 +135,19 @@ module pip_wb_resq
   // ---------------------------------------------------------------------------------------
   // Control: head valid and source, body pointers and count
   // ---------------------------------------------------------------------------------------
-  logic             push;
-  logic             hd_valid_r;
-  logic             hd_ram_r;  // the head is the body's read register (else the bypass)
-  logic [PTR_W-1:0] wr_ptr_r;
-  logic [PTR_W-1:0] rd_ptr_r;
-  logic [CNT_W-1:0] body_cnt_r;  // tokens in the body, not yet read into the head
-  logic             hd_free;  // the head slot is empty at the next edge unless refilled
-  logic             body_rd;  // the oldest body token becomes the head
-  logic             byp_ld;  // the pushed token becomes the head
-  logic             body_wr;  // the pushed token enters the body
-  logic [REC_W-1:0] byp_r;
-  logic [REC_W-1:0] ram_rdata;
-  logic [REC_W-1:0] unused_mbist;
+  logic                    push;
+  logic                    hd_valid_r;
+  logic                    hd_ram_r;  // the head is the body's read register (else the bypass)
+  logic [       PTR_W-1:0] wr_ptr_r;
+  logic [       PTR_W-1:0] rd_ptr_r;
+  logic [       CNT_W-1:0] body_cnt_r;  // tokens in the body, not yet read into the head
+  logic                    hd_free;  // the head slot is empty at the next edge unless refilled
+  logic                    body_rd;  // the oldest body token becomes the head
+  logic                    byp_ld;  // the pushed token becomes the head
+  logic                    body_wr;  // the pushed token enters the body
+  logic [       REC_W-1:0] byp_r;
+  logic [       REC_W-1:0] ram_rdata;
+  logic [BODY_MBIST_W-1:0] body_mbist_rdata;
 
   assign push    = i_res.valid;
   assign hd_free = i_pop || !hd_valid_r;
@@ -190,8 +200,9 @@ module pip_wb_resq
   end
 
   pip_ram_1r1w #(
-      .WORDS(BODY),
-      .WIDTH(REC_W)
+      .WORDS  (BODY),
+      .WIDTH  (REC_W),
+      .MBIST_W(BODY_MBIST_W)
   ) u_body (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
@@ -201,13 +212,24 @@ module pip_wb_resq
       .i_we         (body_wr),
       .i_waddr      (wr_ptr_r),
       .i_wdata      (rec_in),
-      .i_scan_en    (1'b0),
-      .i_mbist_en   (1'b0),
-      .i_mbist_we   (1'b0),
-      .i_mbist_addr ('0),
-      .i_mbist_wdata('0),
-      .o_mbist_rdata(unused_mbist)
+      .i_scan_en    (i_scan_en),
+      .i_mbist_en   (i_mbist_en),
+      .i_mbist_we   (i_mbist_we),
+      .i_mbist_addr (i_mbist_addr[BODY_MBIST_AW-1:0]),
+      .i_mbist_wdata(i_mbist_wdata[BODY_MBIST_W-1:0]),
+      .o_mbist_rdata(body_mbist_rdata)
   );
+
+  assign o_mbist_rdata = MBIST_W'(body_mbist_rdata);
+
+  if (BODY_MBIST_AW < MBIST_ADDR_W) begin : gen_mbist_addr_unused
+    logic unused_mbist_addr;
+    assign unused_mbist_addr = ^i_mbist_addr[MBIST_ADDR_W-1:BODY_MBIST_AW];
+  end
+  if (BODY_MBIST_W < MBIST_W) begin : gen_mbist_wdata_unused
+    logic unused_mbist_wdata;
+    assign unused_mbist_wdata = ^i_mbist_wdata[MBIST_W-1:BODY_MBIST_W];
+  end
 
   assign rec_head     = hd_ram_r ? ram_rdata : byp_r;
   assign o_head_valid = hd_valid_r;
