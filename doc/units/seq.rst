@@ -506,9 +506,10 @@ head when the head is empty or popped. A word pushed in cycle a is the head from
 earliest, and its response comes in a+2 or later (see "Functional-unit buses"); after a pop
 in cycle p the next word is read in p and is the head in p+1, so back-to-back responses find
 their metadata. The result stage thus reads the metadata from a register, not through a read
-multiplexer. The largest body, ARITH2's at Edge-DSP (5 words of 360 bits), is below the
-wrapper's 4,096-bit macro threshold, so the wrapper builds it from flops (MBIST port tied off;
-elaboration stops if a body would need a macro).
+multiplexer. The largest body, ARITH2's at Edge-DSP (5 words of 360 bits, 15 % of the eight
+fakeregfile_32x46 it would take), is below the fill at which the wrapper's rule (the
+common-cells specification, "Flop or macro") uses a macro, so the wrapper builds it from flops
+(MBIST port tied off; elaboration stops if the rule would give a body macros).
 
 The other queues stay in ``pip_fifo`` (pointer-addressed flop entries, no shift path): the data
 queues are fall-through, so an operand can be used in its arrival cycle, and the micro-op queue

@@ -39,15 +39,14 @@ module pip_seq_mdq
   localparam int unsigned CNT_W = $clog2(DEPTH + 1);
   localparam logic [PTR_W-1:0] PTR_LAST = PTR_W'(BODY - 1);
   localparam logic [CNT_W-1:0] CNT_FULL = CNT_W'(DEPTH);
-  // The body must stay a flop array: above this the wrapper maps it to a macro, whose MBIST
-  // port this unit does not route.
-  localparam int unsigned FLOP_MAX_BITS = 4096;
 
   if (DEPTH < 3) begin : gen_depth_check
     $error("pip_seq_mdq: DEPTH must be at least 3 (a head and a body of two words)");
   end
-  if (BODY * W > FLOP_MAX_BITS) begin : gen_body_check
-    $error("pip_seq_mdq: body above the flop limit of the RAM wrapper (MBIST not routed)");
+  // The body must stay a flop array (the RAM wrapper's policy, pip_ram_pkg): a macro would need
+  // the MBIST route, which this unit does not have.
+  if (pip_ram_pkg::ram_use_macro(BODY, W)) begin : gen_body_check
+    $error("pip_seq_mdq: the RAM wrapper would build the body from macros (MBIST not routed)");
   end
 
   logic             hd_valid_r;
