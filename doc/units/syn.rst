@@ -26,7 +26,8 @@ Settings
 
 - Front end ``SYNTH_HDL_FRONTEND = slang`` with ``SYNTHESIS`` and ``PIP_ASAP7_CELLS`` defined:
   assertions are dropped, ``pip_icg`` instantiates ``ICGx1_ASAP7_75t_R`` and the RAM wrappers
-  instantiate the kit's register-file macros above 4,096 bits (see :doc:`common`). The macros'
+  instantiate the kit's register-file macros where their rule says so (see :doc:`common`,
+  "Flop or macro"). The macros'
   LEF and Liberty files are the configuration's ``ADDITIONAL_LEFS`` and ``ADDITIONAL_LIBS``.
 - ``SYNTH_ARGS = -noabc`` and an empty ``ADDER_MAP_FILE``: the flow's own ABC run maps the
   logic against the Liberty files.

@@ -45,8 +45,13 @@ VRF_RD_LAT             3               3            grant to read data, cycles: 
 - Word ``w`` (absolute EG index, ``register * EGS_PER_REG + eg``) is in bank ``w[1:0]``, row
   ``w >> 2``, in every lane. Lane L holds bytes ``[8L, 8L+8)`` of the EG.
 - Each bank of each lane is one ``pip_ram_1r1w`` of ``BANK_ROWS`` x 72 bits: data in bits
-  [63:0], SECDED check bits in [71:64] (code of ``pip_secded_enc``/``pip_secded_dec``). At
-  these sizes (1,152 and 576 bits) the wrapper builds the bank from flops.
+  [63:0], SECDED check bits in [71:64] (code of ``pip_secded_enc``/``pip_secded_dec``). By
+  the wrapper's rule (the common-cells specification, "Flop or macro") a bank of 16 x 72 or
+  8 x 72 bits (1,152 and 576) is two fakeregfile_32x46 side by side (fill 39 % and 19.6 %,
+  above the 18.5 % at which the macro pays in area). Read timing: the macro's clock to read
+  data is 218 ps (its Liberty file), and the stage after the RAM read holds only the SECDED
+  decode and correct before the slice's decode register, so the RAM read stage ends at the
+  macro and the correction keeps its own stage.
 - Per lane and cycle a bank does at most one read and one write.
 
 Ports of pip_vrf_ctrl

@@ -1,5 +1,7 @@
-# OpenROAD flow settings of the Sensor-Hub configuration. Every RAM is within the flop limit
-# of the RAM wrapper (read data buffer 16 x 128 bits, VRF banks 8 x 72 bits): no macro.
+# OpenROAD flow settings of the Sensor-Hub configuration. Macros of the RAM wrapper's policy
+# (the common-cells specification, "Flop or macro"): VRF banks 8 x 72 (two fakeregfile_32x46
+# each), the result queue bodies of ARITH2 and PERM (four fakeregfile_32x46 each), the LSU read
+# data buffer 16 x 128 (three fakeregfile_32x46).
 export PIP_CONFIG = sensor_hub
-export PIP_MACROS =
+export PIP_MACROS = fakeregfile_32x46
 include $(dir $(lastword $(MAKEFILE_LIST)))../common.mk
