@@ -265,6 +265,15 @@ multiplexer. The payload stays in flops with one multiplexer per read point; the
 fields are flops by nature. ``disp`` is 256 bits at Sensor-Hub and 260 at Edge-DSP, the
 decoded record 78.
 
+Against the RAM wrapper's flop/macro rule (the common-cells specification, "Flop or macro"),
+two copies of ``disp`` (one per read point) in fakeregfile_32x46 take six macros each. At
+Sensor-Hub (8 x 256 = 2,048 bits per copy) the twelve macros' footprint, 2,516 um^2, is above
+the flops' 1,577 um^2 and their second read multiplexer, so flops stay. At Edge-DSP (16 x 260
+= 4,160 bits per copy, 47 % fill) the same 2,516 um^2 is below the flops' 3,203 um^2 and a
+16-entry second read multiplexer: two macro copies would pay there. A RAM copy is read a cycle
+before its value is needed (the wrapper's registered read data), so each read point must know
+its next entry one cycle ahead; with the ports below, that is the next step for Edge-DSP.
+
 Not built (it needs the port types of ``pip_pkg`` shared with the decoder, the LSU and the
 scheduler, and the unit bench, which compares the full records): ports that carry only the
 fields their consumer reads. The decoder reads insn, vtype, vl, vstart and frm; the LSU front
