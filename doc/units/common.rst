@@ -417,9 +417,10 @@ know how a body is built call them. The figures behind it:
   ``pip_ram_macro_1r1w``.
 - Timing (the macros' Liberty files, one corner, read at both the slow and the fast corner):
   clock to ``rdata_out`` 218 ps at every load and slew of the tables; setup and hold of every
-  input 50 ps; minimum period 157 ps. A flop array's read data comes from its read register
-  (about 50 ps clock to output at the slow corner), so a macro hands its reader about 170 ps
-  less of the cycle; its inputs need 50 ps setup instead of the flop array's write-decode and
+  input 50 ps; minimum period 157 ps (the file's one corner is typical; the flow applies it
+  at the slow corner too). A flop array's read data comes from its read register (70 to
+  110 ps clock to output at the slow corner: DFFHQNx1 of the SS sequential library at loads
+  of 1 to 6 fF), so a macro hands its reader about 110 to 150 ps less of the cycle; its inputs need 50 ps setup instead of the flop array's write-decode and
   read-multiplexer paths, and a hold of 50 ps that the layout's hold repair covers. Every
   reader below registers the read data after at most one stage of logic: the VRF decodes and
   corrects (SECDED) in the stage after the RAM read and registers the word, the result queue

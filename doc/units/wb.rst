@@ -124,9 +124,9 @@ specification, "Flop or macro"): ARITH2's and PERM's bodies (9 and 11 words) in 
 fakeregfile_32x46 at Sensor-Hub and six at Edge-DSP, ARITH1's (7 words) in six at Edge-DSP; the
 other bodies in flops. Every body has its MBIST route (see "Ports"). With a macro body, a head
 taken from the body is the macro's read data (218 ps after the clock, its Liberty file) behind the
-head's 2:1 select, about 170 ps later than a flop read register; the allocation stage that reads it
-had +934 ps before placement (:doc:`syn`, "Results"). A token pushed while the queue is empty, or
-while its only token leaves, is loaded into a bypass register and is the head in the next cycle;
+head's 2:1 select, 110 to 150 ps later than a flop read register; the allocation stage that reads
+it had +934 ps before placement (:doc:`syn`, "Results"). A token pushed while the queue is empty,
+or while its only token leaves, is loaded into a bypass register and is the head in the next cycle;
 any other push writes the body. When the head leaves and the body holds tokens, the oldest body
 word is read into the wrapper's read register, which is the head in the next cycle. The head is
 thus the bypass register or the RAM read register behind one 2:1 select, and there is no
