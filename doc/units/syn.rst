@@ -211,6 +211,39 @@ At Edge-DSP the same paths are the worst: ``pip_wb`` +219 ps from ``i_sb_head`` 
 register to register (``hd_ram_r`` -> ``wst_code_r``); ``pip_seq`` +612 ps from ``i_rrsp`` into
 a data queue and +1,127 ps into ``res_data_r``.
 
+RAM wrapper flop/macro rule (:doc:`common`, "Flop or macro"), Sensor-Hub. "Before" is the unit
+inside the whole-chip run ``make synth CONFIG=sensor_hub`` of the RTL before the rule (pip_top
+778,409 cells, 83,789 flops, no macro); "after" is ``flock /tmp/pip-synth.lock make synth
+CONFIG=sensor_hub SYN_TOP=<unit>`` with the rule (``PIP_MACROS = fakeregfile_32x46``). Area is
+the standard cells plus the macros' LEF area (102.1 um^2 each; with the 2 um placement halo
+209.7 um^2). Slack in ps; at a unit's own top the ports carry the SDC's 40 % budget.
+
+=================== ======== ======= ====== ========= ======== ======= ======= =============
+unit                RTL      cells   flops  macros    area     WC      BC      WC reg-reg
+                                                      um^2     worst   worst
+=================== ======== ======= ====== ========= ======== ======= ======= =============
+pip_vrf_slice       before   22,399  2,892  0         2,812    --      --      --
+pip_vrf_slice       after    9,863   308    8 (32x46) 1,811    105     232     1,084
+pip_wb              before   44,655  7,997  0         6,431    --      --      --
+pip_wb              after    31,015  4,847  8 (32x46) 5,221    97      644     633
+=================== ======== ======= ====== ========= ======== ======= ======= =============
+
+With the halo counted, ``pip_vrf_slice`` takes 2,670 um^2 (993 of cells and eight macros) and
+``pip_wb`` 6,081 um^2: both below the flops, the VRF bank by the margin its 19.6 % fill
+predicts. ``pip_vrf_slice``'s worst register path is the stage after the RAM read: macro read
+data through the SECDED decoder into the ECC flag register ``double_r`` (+1,084 ps, the
+218 ps clock to read data included); its worst path overall is MBIST read select to MBIST read
+data (port to port, +105 ps, judged in pip_top). ``pip_wb``'s worst register path now ends in
+the write port of a flop body (ARITH0): the head source ``hd_ram_r`` through the head select,
+allocation, pop, the body write enable and the wrapper's MBIST port-owner select into the body
+word (+633 ps; before, with the MBIST select constant, the worst register path was +934 ps into
+``wst_code_r``); its worst path
+overall is ``i_sb_head`` into the same body (+97 ps, a register of ``pip_sched`` inside
+pip_top). Hold before CTS: +49 ps and 0 ps (``pip_wb``), +54 ps and +3 ps
+(``pip_vrf_slice``), WC and BC. Not run: pip_top with the rule, the LSU with its read data
+buffer in three fakeregfile_32x46 (it was 11,092 cells, 2,176 flops, 1,572 um^2 of flops in the
+run above), and any Edge-DSP unit.
+
 pip_top, post-synthesis, 2,000 ps. The only complete pip_top figures are those of the earlier
 RTL (``make synth CONFIG=sensor_hub``, before the shared cluster and the permute unit were
 integrated; its largest inferred array had 2,960 bits):
