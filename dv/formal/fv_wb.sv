@@ -67,6 +67,8 @@ module fv_wb
     end
   end
 
+  logic [MBIST_W-1:0] unused_mbist_rdata;
+
   pip_wb u_dut (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
@@ -79,7 +81,13 @@ module fv_wb
       .o_retire_valid(unused_retire_valid),
       .o_retire_sb   (unused_retire_sb),
       .o_cpl_valid   (unused_cpl_valid),
-      .o_cpl         (unused_cpl)
+      .o_cpl         (unused_cpl),
+      .i_scan_en     (1'b0),
+      .i_mbist_en    ('0),
+      .i_mbist_we    (1'b0),
+      .i_mbist_addr  ('0),
+      .i_mbist_wdata ('0),
+      .o_mbist_rdata (unused_mbist_rdata)
   );
 
 endmodule

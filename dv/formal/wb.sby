@@ -29,6 +29,8 @@ sensor_hub: pip_cfg_pkg.sv ../../rtl/pkg/sensor_hub/pip_cfg_pkg.sv
 ../../rtl/pkg/pip_isa_pkg.sv
 ../../rtl/pkg/pip_pkg.sv
 ../../rtl/common/pip_secded_pkg.sv
+../../rtl/common/pip_ram_pkg.sv
+../../rtl/common/pip_fakeregfile_model.sv
 ../../rtl/common/pip_secded_enc.sv
 ../../rtl/common/pip_arb_age.sv
 ../../rtl/common/pip_ram_flop.sv

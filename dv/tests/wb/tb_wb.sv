@@ -10,6 +10,9 @@ module tb_wb;
   always #5 clk = ~clk;
 
   wb_if if_wb (.clk(clk));
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [pip_pkg::MBIST_W-1:0] unused_mbist_rdata;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   pip_wb u_dut (
       .i_clk         (clk),
@@ -23,7 +26,13 @@ module tb_wb;
       .o_retire_valid(if_wb.retire_valid),
       .o_retire_sb   (if_wb.retire_sb),
       .o_cpl_valid   (if_wb.cpl_valid),
-      .o_cpl         (if_wb.cpl)
+      .o_cpl         (if_wb.cpl),
+      .i_scan_en     (1'b0),
+      .i_mbist_en    ('0),
+      .i_mbist_we    (1'b0),
+      .i_mbist_addr  ('0),
+      .i_mbist_wdata ('0),
+      .o_mbist_rdata (unused_mbist_rdata)
   );
 
   initial begin
