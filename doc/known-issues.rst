@@ -131,8 +131,9 @@ Features not yet built
 - ``pip_vrf_ctrl``'s read grant is combinational from the requests; a registered grant needs
   every VRF requester to present its next request a cycle early.
 - The IB entry records stay in flops, read whole by the LSU feed and the issue register; a RAM
-  body needs ports that carry only the fields each consumer reads (doc/units/hif.rst, "Entry
-  storage").
+  body needs ports that carry only the fields each consumer reads, and at Edge-DSP two
+  fakeregfile_32x46 copies (one per read point) would take less area than the flops but need
+  each read point to know its next entry a cycle ahead (doc/units/hif.rst, "Entry storage").
 
 Waived or skipped checks
 ------------------------
@@ -179,11 +180,17 @@ Weaknesses found by review, not yet fixed
 - Instruction field positions in the decoder are literals.
 - The writeback's stage before the VRF write (head select, age arbitration, select, SECDED
   encode) and the VALU's narrowing-clip stage 2 hold more than one 64-bit add's worth of logic;
-  synthesized alone they meet timing before placement (+934 ps and +764 ps register to
-  register, doc/units/syn.rst), which placement has not confirmed.
+  synthesized alone they meet timing before placement (``pip_wb`` +633 ps register to register
+  since its queue bodies follow the RAM wrapper's rule, the VALU +764 ps; doc/units/syn.rst),
+  which placement has not confirmed.
 - Tags in flight are unique only while ``SB_DEPTH <= IB_DEPTH``; Sensor-Hub sits at that limit.
-- The writeback's queue bodies are flop arrays with MBIST tied off; elaboration stops if one
-  would need a macro.
+- The sequencers' metadata queue bodies are flop arrays with MBIST tied off; elaboration stops
+  if the RAM wrapper's flop/macro rule would give one macros.
+- The MBIST word slices of ``pip_ram_1r1w`` (``MBIST_W`` below the word) and the result queues'
+  MBIST route are checked by construction and by scratch runs only: no bench drives them.
+- A netlist simulation must use the project's ``pip_fakeregfile_model`` for the macros: the
+  kit's behavioural model drives read data unknown while ``ren_in`` is low, which breaks the
+  held queue heads (common-cells specification, "Flop or macro").
 - ``pip_top_checker``'s X rules (``R_AXI_X``, ``R_HOST_X``, ``R_APB_X``) cannot fire in the
   two-state simulator and have not been exercised.
 - The ``duplicates`` tool finds repeated blocks beyond port lists: the EG stepping of
