@@ -188,6 +188,18 @@ stage        logic (cycle t + k - 1 for stage k; registers at its end)
              significand increment, packing, overflow and special results, flags
 ============ ===================================================================================
 
+A Booth row can set only P + 4 columns (from column ``2i - 2``: the +1 of row i-1, a free
+column, the value and the inverted sign bit), and the sign-extension constant is known when the
+design is elaborated. ``pip_fma_booth`` passes each row on as these columns only (``o_dig``);
+``pip_fma_core`` places them in the product frame and gives ``pip_fma_csa`` the mask of the
+columns each row can set (parameter ``LIVE``) and the constant as the parameter ``K`` (a row
+added after the input rows). Synthesis keeps the tree and the partial products as separate
+modules (``SYNTH_MINIMUM_KEEP_SIZE``, :doc:`syn`) and cannot see constant columns across the
+boundary; with the mask and the constant inside the tree it builds no counter that a constant
+column leaves constant. The stage-1 rows have a register only in the columns they can set (a
+sum row: the columns of its three rows; a carry row: where two of them meet, one up): 331 of
+432 for binary64, 135 of 200 for binary32.
+
 Effective subtraction and magnitude
 -----------------------------------
 

@@ -80,10 +80,10 @@ enable and no reset.
 ======= ================================================================ ====================
 stage   logic                                                            registered
 ======= ================================================================ ====================
-1       operation decode; widening extension of a and b; selection of    8 rows of 128 bits,
-        the multiplicand (a or c) and the addend (c, a, rounding         controls, vsmul
-        constant or 0); radix-4 Booth recoding of b; 34 partial-product  saturation flags
-        rows; 4 levels of 3:2 counters (34 -> 23 -> 16 -> 11 -> 8 rows)
+1       operation decode; widening extension of a and b; selection of    the 750 columns of
+        the multiplicand (a or c) and the addend (c, a, rounding         the 8 rows that can
+        constant or 0); radix-4 Booth recoding of b; 34 partial-product  be set, controls,
+        rows; 4 levels of 3:2 counters (34 -> 23 -> 16 -> 11 -> 8 rows)  vsmul saturation
 2       4 levels of 3:2 counters (8 -> 6 -> 4 -> 3 -> 2 rows); eight     8 x 2 segment sums
         16-bit segment adds, each with carry-in 0 and with carry-in 1    and carry-outs
 3       carries between the segments (7 AND-OR gates deep), segment      result word, vxsat
@@ -149,6 +149,17 @@ modulo 2^(2W). The carry-propagate add works on eight 16-bit segments: stage 2 a
 segment with carry-in 0 and 1, stage 3 ripples the segment carry-outs and selects, with no
 carry into the first segment of a region (segments 0..7 at ``s`` = 0; 0, 2, 4, 6 at 1; 0, 4 at
 2; 0 at 3).
+
+**Constant columns.** A digit row can set only 68 columns (from column ``2i - 2``: the
+negation bit of digit i-1, the field of 66 columns), whatever the element width; the addend and
+constant rows cover the frame. ``pip_imul_booth`` passes each digit row on as these 68 columns
+only (``o_dig``), and ``pip_imul_tree`` takes a mask of the columns each input row can set
+(parameter ``LIVE``) and treats the others as zero. Synthesis keeps the tree and the partial
+products as separate modules (``SYNTH_MINIMUM_KEEP_SIZE``, :doc:`syn`) and cannot see constant
+columns across the boundary: without the mask every counter of the whole 128-column rows is
+built. ``pip_imul`` computes the mask of the stage-1 rows from the same rule (a sum row can set
+the columns of its three rows, a carry row the columns where two of them meet, one up): 750 of
+the 1,024 columns, the only ones with a register; the rest feed the stage-2 tree as zero.
 
 **Result.** Element e of the result is bits ``[2We, 2We+W)`` of the frame (low products,
 multiply-adds, widening forms), ``[2We+W, 2We+2W)`` (MULH, MULHU, MULHSU), or

@@ -138,21 +138,85 @@ module pip_fma_core #(
   // ---------------------------------------------------------------------------------------
   // Stage 1: partial products and the first tree levels
   // ---------------------------------------------------------------------------------------
-  logic [      NPP:0][NP-1:0] pp;
-  logic [S1_ROWS-1:0][NP-1:0] rows1;
+  // Columns a row can set: Booth row i covers DIG_W columns from column 2i - 2 (0 for row 0,
+  // pip_fma_booth), the sign-extension constant is a parameter of the tree. Through the tree,
+  // a sum row can set the columns of its three rows, a carry row the columns where two of them
+  // meet, one up (the constant row counts with its one bits).
+  localparam int unsigned DIG_W = P + 4;
+
+  function automatic int unsigned f_dig_off(input int unsigned i);
+    return (i == 0) ? 0 : 2 * i - 2;
+  endfunction
+
+  // Minus the sum of 2^(2i + P + 1): turns the rows' inverted sign bits into sign extension.
+  function automatic logic [NP-1:0] f_sign_const();
+    logic [NP-1:0] k;
+    k = '0;
+    for (int unsigned i = 0; i < NPP; i++) begin
+      k = k - (NP'(1) << (2 * i + P + 1));
+    end
+    return k;
+  endfunction
+
+  function automatic logic [NPP-1:0][NP-1:0] f_pp_live();
+    logic [NPP-1:0][NP-1:0] m;
+    for (int unsigned i = 0; i < NPP; i++) begin
+      m[i] = NP'({DIG_W{1'b1}}) << f_dig_off(i);
+    end
+    return m;
+  endfunction
+
+  function automatic logic [S1_ROWS-1:0][NP-1:0] f_s1_live();
+    logic [NPP:0][NP-1:0] m;
+    logic [NPP:0][NP-1:0] n;
+    logic [S1_ROWS-1:0][NP-1:0] r;
+    int unsigned rows;
+    int unsigned grp;
+    m[NPP-1:0] = f_pp_live();
+    m[NPP] = f_sign_const();
+    rows = NPP + 1;
+    while (rows > S1_ROWS) begin
+      n   = '0;
+      grp = rows / 3;
+      for (int unsigned g = 0; g < grp; g++) begin
+        n[2*g]   = m[3*g] | m[3*g+1] | m[3*g+2];
+        n[2*g+1] = ((m[3*g] & m[3*g+1]) | (m[3*g] & m[3*g+2]) | (m[3*g+1] & m[3*g+2])) << 1;
+      end
+      for (int unsigned q = 3 * grp; q < rows; q++) n[q-grp] = m[q];
+      m    = n;
+      rows = 2 * grp + (rows % 3);
+    end
+    r = '0;
+    for (int unsigned k = 0; k < rows; k++) r[k] = m[k];
+    return r;
+  endfunction
+
+  localparam logic [NPP-1:0][NP-1:0] PP_LIVE = f_pp_live();
+  localparam logic [NP-1:0] SIGN_CONST = f_sign_const();
+  localparam logic [S1_ROWS-1:0][NP-1:0] S1_LIVE = f_s1_live();
+
+  logic [    NPP-1:0][DIG_W-1:0] pp_dig;
+  logic [    NPP-1:0][   NP-1:0] pp;
+  logic [S1_ROWS-1:0][   NP-1:0] rows1;
 
   pip_fma_booth #(
       .P(P)
   ) u_booth (
-      .i_md(y_mant),
-      .i_mr(x_mant),
-      .o_pp(pp)
+      .i_md (y_mant),
+      .i_mr (x_mant),
+      .o_dig(pp_dig)
   );
+
+  for (genvar i = 0; i < NPP; i++) begin : gen_pp
+    assign pp[i] = NP'(pp_dig[i]) << f_dig_off(i);
+  end
 
   pip_fma_csa #(
       .WIDTH(NP),
-      .NIN  (NPP + 1),
-      .NOUT (S1_ROWS)
+      .NIN  (NPP),
+      .NOUT (S1_ROWS),
+      .LIVE (PP_LIVE),
+      .K    (SIGN_CONST)
   ) u_tree1 (
       .i_rows(pp),
       .o_rows(rows1)
@@ -212,7 +276,7 @@ module pip_fma_core #(
 
   always_ff @(posedge i_clk) begin
     if (i_valid) begin
-      rows1_r  <= rows1;
+      rows1_r  <= rows1 & S1_LIVE;  // columns that are always zero have no register
       zm1_r    <= z_mant;
       sh1_r    <= sh1;
       e_top1_r <= e_top1;
@@ -236,7 +300,8 @@ module pip_fma_core #(
   pip_fma_csa #(
       .WIDTH(NP),
       .NIN  (S1_ROWS),
-      .NOUT (2)
+      .NOUT (2),
+      .LIVE (S1_LIVE)
   ) u_tree2 (
       .i_rows(rows1_r),
       .o_rows(rows2)
@@ -509,6 +574,9 @@ module pip_fma_core #(
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_valid |-> NARROW || !(i_narrow || i_a_f32 || i_b_f32 || i_c_f32))
   else $error("pip_fma_core: binary32 operands or result requested from a binary32 core");
+  a_rows_live :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> ((rows1 & ~S1_LIVE) == '0))
+  else $error("pip_fma_core: a stage-1 row sets a column that has no register");
   a_shift_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) v1_r |-> (sh1_r <= SH_W'(SH_MAX)))
   else $error("pip_fma_core: alignment shift past the window");

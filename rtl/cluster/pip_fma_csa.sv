@@ -3,12 +3,17 @@
 // Function: each level groups its rows in threes; a group becomes a sum row and a carry row
 //   (shifted up by one, the carry out of bit WIDTH-1 dropped); one or two rows left over pass
 //   to the next level. Levels are added until at most NOUT rows remain; missing output rows
-//   are zero. The output rows sum to the input rows modulo 2^WIDTH.
+//   are zero. The output rows sum to the input rows modulo 2^WIDTH. LIVE marks per input row
+//   the columns that can be set, the others are taken as zero; a nonzero K is a constant row
+//   added after the input rows. Both let synthesis drop the counters that constant columns
+//   leave constant (the rows come from another module, whose constant columns it cannot see).
 // Latency: combinational; LEVELS counter delays.
 module pip_fma_csa #(
-    parameter int unsigned WIDTH = 108,
-    parameter int unsigned NIN   = 28,
-    parameter int unsigned NOUT  = 2
+    parameter int unsigned                        WIDTH = 108,
+    parameter int unsigned                        NIN   = 28,
+    parameter int unsigned                        NOUT  = 2,
+    parameter logic        [  NIN-1:0][WIDTH-1:0] LIVE  = '1,
+    parameter logic        [WIDTH-1:0]            K     = '0
 ) (
     // Rows in
     input  logic [ NIN-1:0][WIDTH-1:0] i_rows,
@@ -44,8 +49,10 @@ module pip_fma_csa #(
     return l;
   endfunction
 
-  localparam int unsigned LEVELS = f_levels(NIN, NOUT);
-  localparam int unsigned NFINAL = f_rows(NIN, LEVELS);
+  localparam int unsigned NK = (K != '0) ? 1 : 0;  // constant row
+  localparam int unsigned NI0 = NIN + NK;
+  localparam int unsigned LEVELS = f_levels(NI0, NOUT);
+  localparam int unsigned NFINAL = f_rows(NI0, LEVELS);
 
   if (NOUT < 2 || NIN < 1 || WIDTH < 2) begin : gen_param_check
     $error("pip_fma_csa: NOUT must be at least 2, NIN and WIDTH at least 1 and 2");
@@ -54,13 +61,16 @@ module pip_fma_csa #(
   // Level l has its own row vector of exactly f_rows(NIN, l) rows (the simulator's build time
   // grows with the size of a vector that is assigned in many parts); level 0 is the input.
   for (genvar l = 0; l <= LEVELS; l++) begin : gen_level
-    localparam int unsigned NI = f_rows(NIN, l);
+    localparam int unsigned NI = f_rows(NI0, l);
     logic [NI-1:0][WIDTH-1:0] rows;
 
     if (l == 0) begin : gen_in
-      assign rows = i_rows;
+      assign rows[NIN-1:0] = i_rows & LIVE;
+      if (NK != 0) begin : gen_k
+        assign rows[NIN] = K;
+      end
     end else begin : gen_csa_level
-      localparam int unsigned NP = f_rows(NIN, l - 1);  // rows of the level below
+      localparam int unsigned NP = f_rows(NI0, l - 1);  // rows of the level below
       localparam int unsigned NG = NP / 3;
       localparam int unsigned NR = NP % 3;
 
@@ -100,15 +110,15 @@ module pip_fma_csa #(
   always_comb begin
     chk_in  = '0;
     chk_out = '0;
-    for (int unsigned k = 0; k < NIN; k++) begin
-      chk_in = chk_in + i_rows[k];
+    for (int unsigned k = 0; k < NI0; k++) begin
+      chk_in = chk_in + gen_level[0].rows[k];
     end
     for (int unsigned k = 0; k < NOUT; k++) begin
       chk_out = chk_out + o_rows[k];
     end
     a_sum_kept :
     assert (chk_in == chk_out)
-    else $error("pip_fma_csa: output rows do not keep the sum of the input rows");
+    else $error("pip_fma_csa: output rows do not keep the sum of the input rows and K");
   end
 `endif
 

@@ -39,6 +39,8 @@ module pip_imul
   localparam int unsigned S1_ROWS = 8;
   localparam int unsigned S2_LEVELS = 4;  // tree levels in stage 2: 8 -> 6 -> 4 -> 3 -> 2
   localparam int unsigned SEGS = 8;  // 16-bit segments of the carry-propagate add
+  localparam int unsigned NDIG = 32;  // Booth digit rows
+  localparam int unsigned DIG_W = 68;  // columns a digit row can set (pip_imul_booth)
 
   // Source of the addend row.
   typedef enum logic [1:0] {
@@ -213,11 +215,57 @@ module pip_imul
   // ---------------------------------------------------------------------------------------
   // Stage 1: partial products and the first tree levels
   // ---------------------------------------------------------------------------------------
+  // Columns a row can set. Digit row i covers DIG_W columns from column 2i - 2 (pip_imul_booth);
+  // the addend and constant rows cover the frame. Through the tree, a sum row can set the
+  // columns of its three rows, a carry row the columns where two of them meet, one up.
+  function automatic int unsigned f_dig_off(input int unsigned i);
+    return (i == 0) ? 0 : 2 * i - 2;
+  endfunction
+
+  function automatic logic [PP_ROWS-1:0][PROD_W-1:0] f_pp_live();
+    logic [PP_ROWS-1:0][PROD_W-1:0] m;
+    for (int unsigned i = 0; i < NDIG; i++) begin
+      m[i] = ((PROD_W'(1) << DIG_W) - 1) << f_dig_off(i);
+    end
+    m[NDIG]   = '1;
+    m[NDIG+1] = '1;
+    return m;
+  endfunction
+
+  function automatic logic [S1_ROWS-1:0][PROD_W-1:0] f_s1_live();
+    logic        [PP_ROWS-1:0][PROD_W-1:0] m;
+    logic        [PP_ROWS-1:0][PROD_W-1:0] n;
+    logic        [S1_ROWS-1:0][PROD_W-1:0] r;
+    int unsigned                           rows;
+    int unsigned                           grp;
+    m    = f_pp_live();
+    rows = PP_ROWS;
+    for (int unsigned l = 0; l < S1_LEVELS; l++) begin
+      n   = '0;
+      grp = rows / 3;
+      for (int unsigned g = 0; g < grp; g++) begin
+        n[2*g]   = m[3*g] | m[3*g+1] | m[3*g+2];
+        n[2*g+1] = ((m[3*g] & m[3*g+1]) | (m[3*g] & m[3*g+2]) | (m[3*g+1] & m[3*g+2])) << 1;
+      end
+      for (int unsigned p = 3 * grp; p < rows; p++) n[p-grp] = m[p];
+      m    = n;
+      rows = 2 * grp + (rows % 3);
+    end
+    for (int unsigned k = 0; k < S1_ROWS; k++) r[k] = m[k];
+    return r;
+  endfunction
+
+  localparam logic [PP_ROWS-1:0][PROD_W-1:0] PP_LIVE = f_pp_live();
+  localparam logic [S1_ROWS-1:0][PROD_W-1:0] S1_LIVE = f_s1_live();
+
+  logic [   NDIG-1:0][ DIG_W-1:0] pp_dig;
+  logic [        1:0][PROD_W-1:0] pp_zk;  // addend row, constant row
   logic [PP_ROWS-1:0][PROD_W-1:0] pp_rows;
   logic [S1_ROWS-1:0][PROD_W-1:0] t1_rows;
 
   pip_imul_booth #(
-      .ROWS(PP_ROWS)
+      .ROWS (PP_ROWS),
+      .DIG_W(DIG_W)
   ) u_booth (
       .i_x      (x),
       .i_y      (opb),
@@ -226,14 +274,22 @@ module pip_imul
       .i_x_sgn  (c_x_sgn),
       .i_y_unsgn(c_y_unsgn),
       .i_neg    (c_neg),
-      .o_rows   (pp_rows)
+      .o_dig    (pp_dig),
+      .o_rows   (pp_zk)
   );
+
+  for (genvar i = 0; i < NDIG; i++) begin : gen_pp
+    assign pp_rows[i] = PROD_W'(pp_dig[i]) << f_dig_off(i);
+  end
+  assign pp_rows[NDIG]   = pp_zk[0];
+  assign pp_rows[NDIG+1] = pp_zk[1];
 
   pip_imul_tree #(
       .ROWS_IN (PP_ROWS),
       .LEVELS  (S1_LEVELS),
       .ROWS_OUT(S1_ROWS),
-      .WIDTH   (PROD_W)
+      .WIDTH   (PROD_W),
+      .LIVE    (PP_LIVE)
   ) u_tree1 (
       .i_rows(pp_rows),
       .i_kill(f_kill(i_req.sew)),
@@ -268,7 +324,7 @@ module pip_imul
       s1_vxrm_r <= i_req.vxrm;
       s1_sat_r  <= sat;
       s1_eact_r <= i_req.eact;
-      s1_rows_r <= t1_rows;
+      s1_rows_r <= t1_rows & S1_LIVE;  // columns that are always zero have no register
     end
   end
 
@@ -285,7 +341,8 @@ module pip_imul
       .ROWS_IN (S1_ROWS),
       .LEVELS  (S2_LEVELS),
       .ROWS_OUT(2),
-      .WIDTH   (PROD_W)
+      .WIDTH   (PROD_W),
+      .LIVE    (S1_LIVE)
   ) u_tree2 (
       .i_rows(s1_rows_r),
       .i_kill(f_kill(s1_sew_r)),
@@ -427,6 +484,10 @@ module pip_imul
   a_no_spurious :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rsp.valid |-> $past(i_req.valid, 3))
   else $error("pip_imul: response without a request three cycles earlier");
+  a_rows_live :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_req.valid |-> ((t1_rows & ~S1_LIVE) == '0))
+  else $error("pip_imul: a stage-1 row sets a column that has no register");
   a_vxsat_frac :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     s2_valid_r |-> (s2_frac_r || (s2_sat_r == '0)) && !(s2_frac_r && s2_hi_r))

@@ -7,25 +7,31 @@
 //   [2We, 2We + 2W) (a region). The tree drops carries into region boundaries, so every row
 //   only needs to be right modulo 2^(2W) of its region. Sign extension: each row's sign bit
 //   is inverted and the constant that this leaves is summed per region into one constant row.
-//   Row 32: the addend i_z (low half of each region) and, when i_y_unsgn, the unsigned
-//   multiplier correction y[W-1] * x * 2^W (high half). Row 33: the constant and the
-//   negation bit of digit 31 (every other digit's negation bit sits in the next row).
-//   i_neg negates every digit: the rows then sum to z - x * y in the low half of each region.
+//   o_rows[0] (row 32): the addend i_z (low half of each region) and, when i_y_unsgn, the
+//   unsigned multiplier correction y[W-1] * x * 2^W (high half). o_rows[1] (row 33): the
+//   constant and the negation bit of digit 31 (every other digit's negation bit sits in the
+//   next row). i_neg negates every digit: the rows then sum to z - x * y in the low half of
+//   each region. Digit row i leaves as o_dig[i], its DIG_W columns from column 2i - 2 (0 for
+//   row 0), the only ones it can set: no constant column crosses the module boundary, so the
+//   tree that takes the rows sees the zero columns (pip_imul_tree, parameter LIVE).
 // Latency: combinational.
 module pip_imul_booth #(
-    parameter int unsigned ROWS = 34  // 32 digit rows, addend row, constant row
+    parameter int unsigned ROWS  = 34,  // 32 digit rows, addend row, constant row
+    parameter int unsigned DIG_W = 68   // columns of a digit row: negation bit, field
 ) (
     // Operands
-    input  logic [    63:0]        i_x,        // multiplicand
-    input  logic [    63:0]        i_y,        // multiplier (Booth recoded)
-    input  logic [    63:0]        i_z,        // addend, one W-bit value per element
+    input  logic [    63:0]            i_x,        // multiplicand
+    input  logic [    63:0]            i_y,        // multiplier (Booth recoded)
+    input  logic [    63:0]            i_z,        // addend, one W-bit value per element
     // Controls
-    input  logic [     1:0]        i_sew,      // log2 bytes of the element
-    input  logic                   i_x_sgn,    // multiplicand elements are signed
-    input  logic                   i_y_unsgn,  // multiplier elements are unsigned
-    input  logic                   i_neg,      // negate the product
-    // Rows of the 128-bit product frame
-    output logic [ROWS-1:0][127:0] o_rows
+    input  logic [     1:0]            i_sew,      // log2 bytes of the element
+    input  logic                       i_x_sgn,    // multiplicand elements are signed
+    input  logic                       i_y_unsgn,  // multiplier elements are unsigned
+    input  logic                       i_neg,      // negate the product
+    // Digit rows (columns [f_dig_off(i), f_dig_off(i) + DIG_W) of the product frame)
+    output logic [ROWS-3:0][DIG_W-1:0] o_dig,
+    // Addend and correction row, constant row (whole product frame)
+    output logic [     1:0][    127:0] o_rows
 );
 
   localparam int unsigned NDIG = 32;  // radix-4 digits of a 64-bit multiplier
@@ -35,6 +41,14 @@ module pip_imul_booth #(
   if (ROWS != NDIG + 2) begin : gen_rows_check
     $error("pip_imul_booth: ROWS must be %0d", NDIG + 2);
   end
+  if (DIG_W != FIELD_W + 2) begin : gen_dig_check
+    $error("pip_imul_booth: DIG_W must be %0d", FIELD_W + 2);
+  end
+
+  // Lowest column of digit row i: the negation bit of digit i - 1 (column 2i - 2 at SEW 64).
+  function automatic int unsigned f_dig_off(input int unsigned i);
+    return (i == 0) ? 0 : 2 * i - 2;
+  endfunction
 
   // First multiplicand bit of the element that digit i belongs to at element width 8 << s.
   function automatic int unsigned f_elem_lo(input int unsigned i, input int unsigned s);
@@ -120,6 +134,7 @@ module pip_imul_booth #(
     logic                            sgn;
     logic [FIELD_W-1:0]              field;
     logic [ PROD_W-1:0]              negv;
+    logic [ PROD_W-1:0]              row;
 
     for (genvar s = 0; s < 4; s++) begin : gen_s
       localparam int unsigned W = 8 << s;
@@ -141,10 +156,11 @@ module pip_imul_booth #(
 
     // The negation bit of digit i - 1 sits below this row's lowest column.
     if (i == 0) begin : gen_first
-      assign o_rows[i] = PROD_W'(field);
+      assign row = PROD_W'(field);
     end else begin : gen_next
-      assign o_rows[i] = (PROD_W'(field) << (2 * i)) | gen_dig[i-1].negv;
+      assign row = (PROD_W'(field) << (2 * i)) | gen_dig[i-1].negv;
     end
+    assign o_dig[i] = row[f_dig_off(i)+:DIG_W];
   end
 
   // ---------------------------------------------------------------------------------------
@@ -160,8 +176,8 @@ module pip_imul_booth #(
     end
   end
 
-  assign o_rows[NDIG]   = zc_s[i_sew];
-  assign o_rows[NDIG+1] = SIGN_CONST[i_sew] | gen_dig[NDIG-1].negv;
+  assign o_rows[0] = zc_s[i_sew];
+  assign o_rows[1] = SIGN_CONST[i_sew] | gen_dig[NDIG-1].negv;
 
 `ifndef SYNTHESIS
   // Booth select: a digit is 0, +-1 or +-2, never both magnitudes.
@@ -170,6 +186,15 @@ module pip_imul_booth #(
       a_digit_sel :
       assert (!(dig_one[i] && dig_two[i]))
       else $error("pip_imul_booth: digit %0d selects both 1x and 2x", i);
+    end
+  end
+
+  // A digit row sets no column outside the ones it passes on.
+  for (genvar i = 0; i < NDIG; i++) begin : gen_dig_chk
+    always_comb begin
+      a_dig_cols :
+      assert ((gen_dig[i].row & ~(((PROD_W'(1) << DIG_W) - 1) << f_dig_off(i))) == '0)
+      else $error("pip_imul_booth: digit row %0d sets a column outside its window", i);
     end
   end
 `endif

@@ -5,13 +5,16 @@
 //   (shifted up by one column) and passes the one or two rows left over. R rows become
 //   2 * floor(R / 3) + R mod 3. The carry into a column marked in i_kill (the first column of a
 //   product region) is dropped, so the rows keep their sum modulo 2^n of every region of n
-//   columns between kill columns.
+//   columns between kill columns. LIVE marks per input row the columns that can be set; the
+//   others are taken as zero, so synthesis drops the counters they leave constant (the rows
+//   come from another module, whose constant columns it cannot see).
 // Latency: combinational, two XOR delays per level.
 module pip_imul_tree #(
-    parameter int unsigned ROWS_IN  = 34,
-    parameter int unsigned LEVELS   = 4,
-    parameter int unsigned ROWS_OUT = 8,
-    parameter int unsigned WIDTH    = 128
+    parameter int unsigned                          ROWS_IN  = 34,
+    parameter int unsigned                          LEVELS   = 4,
+    parameter int unsigned                          ROWS_OUT = 8,
+    parameter int unsigned                          WIDTH    = 128,
+    parameter logic        [ROWS_IN-1:0][WIDTH-1:0] LIVE     = '1
 ) (
     // Rows in
     input  logic [ ROWS_IN-1:0][WIDTH-1:0] i_rows,
@@ -49,7 +52,7 @@ module pip_imul_tree #(
     logic [R-1:0][WIDTH-1:0] v;
 
     if (l == 0) begin : gen_in
-      assign v = i_rows;
+      assign v = i_rows & LIVE;
     end else begin : gen_csa
       localparam int unsigned RP = f_rows(ROWS_IN, l - 1);
       localparam int unsigned G = RP / 3;
@@ -76,8 +79,8 @@ module pip_imul_tree #(
   assign o_rows = gen_lvl[LEVELS].v;
 
 `ifndef SYNTHESIS
-  // The tree keeps the partitioned sum: the rows in and out add up to the same value in every
-  // region (carries into kill columns dropped). Partitioned add: the top bit of every region
+  // The tree keeps the partitioned sum: the rows in (their LIVE columns) and out add up to the
+  // same value in every region (carries into kill columns dropped). Partitioned add: the top bit of every region
   // is added without carry-in from below it being passed on.
   logic [WIDTH-1:0] chk_top;  // top column of every region
   logic [WIDTH-1:0] chk_sum_in;
@@ -92,7 +95,9 @@ module pip_imul_tree #(
 
   always_comb begin
     chk_sum_in = '0;
-    for (int unsigned j = 0; j < ROWS_IN; j++) chk_sum_in = f_padd(chk_sum_in, i_rows[j], chk_top);
+    for (int unsigned j = 0; j < ROWS_IN; j++) begin
+      chk_sum_in = f_padd(chk_sum_in, gen_lvl[0].v[j], chk_top);
+    end
   end
 
   always_comb begin
