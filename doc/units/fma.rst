@@ -28,6 +28,7 @@ port        dir   type                           meaning
 =========== ===== ============================== ===============================================
 i_clk       in    logic                          clock
 i_rst_n     in    logic                          synchronous reset, active low (valid bits only)
+i_scan_en   in    logic                          scan shift: the stage clock gates open (default 0)
 i_req       in    pip_valu_pkg::pip_fu_req_t     micro-op of this lane (FP_ADD .. FP_WNMSAC)
 o_rsp       out   pip_valu_pkg::pip_fu_rsp_t     result, registered, 5 cycles after the request
 =========== ===== ============================== ===============================================
@@ -41,7 +42,8 @@ to 0 (DZ is never set). Inactive elements raise no flag; their result bits are d
 Timing: ``i_req.valid`` in cycle t gives ``o_rsp.valid`` in cycle t+5 with that micro-op's
 result, one micro-op per cycle, also when no element is active. Reset clears the valid
 flags only; every datapath register loads when its stage holds a valid element and has no
-reset.
+reset. In each core the load enable is a clock gate per stage (``pip_icg``, opened by
+``i_scan_en``; :doc:`cluster`, "Register bank clock gates").
 
 Operations
 ----------

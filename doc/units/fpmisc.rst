@@ -42,6 +42,7 @@ port        dir   type                           meaning
 =========== ===== ============================== ===============================================
 i_clk       in    logic                          clock
 i_rst_n     in    logic                          synchronous reset, active low (valid flags only)
+i_scan_en   in    logic                          scan shift: the stage clock gates open (default 0)
 i_req       in    pip_valu_pkg::pip_fu_req_t     micro-op of this lane
 o_rsp       out   pip_valu_pkg::pip_fu_rsp_t     result, 3 cycles later (registered)
 =========== ===== ============================== ===============================================
@@ -80,7 +81,9 @@ Each stage has at most one wide adder (up to 64 bits) on its path, besides 13-bi
 arithmetic. Reset clears the three
 valid flags; every datapath register has an enable (the request's valid, qualified by the
 operation class so that the conversion registers hold still during other operations) and no
-reset.
+reset. The enables of the non-conversion results, the output register and the conversion
+slices' stage registers are clock gates (``pip_icg``, one per register bank, opened by
+``i_scan_en``; :doc:`cluster`, "Register bank clock gates").
 
 Elements and layout
 -------------------

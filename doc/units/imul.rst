@@ -23,6 +23,7 @@ port        dir   type                           meaning
 =========== ===== ============================== ===============================================
 i_clk       in    logic                          clock
 i_rst_n     in    logic                          synchronous reset, active low (valid bits only)
+i_scan_en   in    logic                          scan shift: the stage clock gates open (default 0)
 i_req       in    pip_valu_pkg::pip_fu_req_t     micro-op of this lane (MUL_MUL .. MUL_SMUL)
 o_rsp       out   pip_valu_pkg::pip_fu_rsp_t     result, registered, 3 cycles after the request
 =========== ===== ============================== ===============================================
@@ -75,7 +76,8 @@ Pipeline
 Fixed latency 3, fully pipelined, never stalls: ``i_req.valid`` in cycle t gives
 ``o_rsp.valid`` in cycle t+3 with that micro-op's result; one micro-op is accepted every cycle.
 Reset clears the three valid flags; every datapath register has the valid of its stage as
-enable and no reset.
+enable and no reset. The enable is a clock gate per stage (``pip_icg``, opened by the input
+``i_scan_en``, which is 0 when not connected; :doc:`cluster`, "Register bank clock gates").
 
 ======= ================================================================ ====================
 stage   logic                                                            registered

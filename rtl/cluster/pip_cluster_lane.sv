@@ -6,10 +6,9 @@
 //   pip_fpmisc otherwise. A scalar request (i_s_sel: one registered valid per pipelined unit,
 //   lane 0 only) enters its unit in the cycle it is valid; the scalar port guarantees that the
 //   unit's channel sends no vector micro-op in that cycle.
-// Clock gates: each unit runs on its own gated copy of i_clk (pip_icg), enabled by
-//   i_unit_clk_en (registered in pip_cluster_top from its channel's and, in lane 0, the scalar
-//   port's activity); i_scan_en and i_mbist_en force the gates open. The tag and pad registers
-//   stay on i_clk.
+// Clock gates (pip_icg): a unit's clock is enabled by i_unit_clk_en (its channel's and, in
+//   lane 0, the scalar port's activity, registered in pip_cluster_top), a pad stage's and a
+//   unit's register bank's by its valid flag; i_scan_en (and i_mbist_en for units) opens them.
 // Latency: ARITH1 multiplier 3 cycles; ARITH2 5 cycles for both units (pip_fpmisc's 3-cycle
 //   result is delayed by 2 registers). Scalar results of every pipelined unit come back 5
 //   cycles after i_s_valid (the multiplier's scalar result is delayed by 2): at most one per
@@ -17,8 +16,7 @@
 // Slot tagging: a tag pipeline per unit marks scalar slots; a tagged result leaves on o_s_rsp
 //   only, an untagged one on the channel's response.
 // Divider: vector port with o_a1_div_busy and a result held until i_a1_div_ack; scalar port
-//   valid/ready on both sides (connected straight to pip_div).
-// Reset clears the valid flags and the tags; result registers have enables and no reset.
+//   valid/ready on both sides (connected straight to pip_div). Reset clears valids and tags.
 module pip_cluster_lane
   import pip_cfg_pkg::*;
   import pip_pkg::*;
@@ -125,10 +123,11 @@ module pip_cluster_lane
   pip_fu_rsp_t div_rsp;
 
   pip_imul u_imul (
-      .i_clk  (unit_clk[CL_CG_MUL]),
-      .i_rst_n(i_rst_n),
-      .i_req  (mul_req),
-      .o_rsp  (mul_rsp)
+      .i_clk    (unit_clk[CL_CG_MUL]),
+      .i_rst_n  (i_rst_n),
+      .i_scan_en(i_scan_en),
+      .i_req    (mul_req),
+      .o_rsp    (mul_rsp)
   );
 
   pip_div u_div (
@@ -148,17 +147,19 @@ module pip_cluster_lane
   );
 
   pip_fma u_fma (
-      .i_clk  (unit_clk[CL_CG_FMA]),
-      .i_rst_n(i_rst_n),
-      .i_req  (fma_req),
-      .o_rsp  (fma_rsp)
+      .i_clk    (unit_clk[CL_CG_FMA]),
+      .i_rst_n  (i_rst_n),
+      .i_scan_en(i_scan_en),
+      .i_req    (fma_req),
+      .o_rsp    (fma_rsp)
   );
 
   pip_fpmisc u_fpmisc (
-      .i_clk  (unit_clk[CL_CG_MISC]),
-      .i_rst_n(i_rst_n),
-      .i_req  (misc_req),
-      .o_rsp  (misc_rsp)
+      .i_clk    (unit_clk[CL_CG_MISC]),
+      .i_rst_n  (i_rst_n),
+      .i_scan_en(i_scan_en),
+      .i_req    (misc_req),
+      .o_rsp    (misc_rsp)
   );
 
   // ---------------------------------------------------------------------------------------
@@ -183,9 +184,9 @@ module pip_cluster_lane
   // ---------------------------------------------------------------------------------------
   // pip_fpmisc result padded to 5 cycles; the multiplier's scalar result likewise
   // ---------------------------------------------------------------------------------------
-  pip_fu_rsp_t misc_pad_r                                                    [MISC_PAD];
+  pip_fu_rsp_t misc_pad                                                      [MISC_PAD];
   logic        misc_pad_v_r                                                  [MISC_PAD];
-  pip_fu_rsp_t mul_pad_r                                                     [ MUL_PAD];
+  pip_fu_rsp_t mul_pad                                                       [ MUL_PAD];
   logic        mul_pad_v_r                                                   [ MUL_PAD];
   logic        mul_s_out;  // scalar multiplier result leaving the multiplier
 
@@ -199,7 +200,7 @@ module pip_cluster_lane
       assign d_in = misc_rsp;
     end else begin : gen_next
       assign v_in = misc_pad_v_r[i-1];
-      assign d_in = misc_pad_r[i-1];
+      assign d_in = misc_pad[i-1];
     end
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
@@ -208,11 +209,19 @@ module pip_cluster_lane
         misc_pad_v_r[i] <= v_in;
       end
     end
-    always_ff @(posedge i_clk) begin
-      if (v_in) begin
-        misc_pad_r[i] <= d_in;
-      end
+    // The stage loads on a clock gate (one gate instead of a multiplexer per register bit).
+    logic pad_clk;
+    pip_icg u_icg (
+        .i_clk    (i_clk),
+        .i_en     (v_in),
+        .i_test_en(i_scan_en),
+        .o_clk    (pad_clk)
+    );
+    pip_fu_rsp_t pad_r;
+    always_ff @(posedge pad_clk) begin
+      pad_r <= d_in;
     end
+    assign misc_pad[i] = pad_r;
   end
 
   for (genvar i = 0; i < MUL_PAD; i++) begin : gen_mul_pad
@@ -223,7 +232,7 @@ module pip_cluster_lane
       assign d_in = mul_rsp;
     end else begin : gen_next
       assign v_in = mul_pad_v_r[i-1];
-      assign d_in = mul_pad_r[i-1];
+      assign d_in = mul_pad[i-1];
     end
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
@@ -232,11 +241,19 @@ module pip_cluster_lane
         mul_pad_v_r[i] <= v_in;
       end
     end
-    always_ff @(posedge i_clk) begin
-      if (v_in) begin
-        mul_pad_r[i] <= d_in;
-      end
+    // The stage loads on a clock gate (one gate instead of a multiplexer per register bit).
+    logic pad_clk;
+    pip_icg u_icg (
+        .i_clk    (i_clk),
+        .i_en     (v_in),
+        .i_test_en(i_scan_en),
+        .o_clk    (pad_clk)
+    );
+    pip_fu_rsp_t pad_r;
+    always_ff @(posedge pad_clk) begin
+      pad_r <= d_in;
     end
+    assign mul_pad[i] = pad_r;
   end
 
   // ---------------------------------------------------------------------------------------
@@ -249,7 +266,7 @@ module pip_cluster_lane
   logic        mul_s_pad;
 
   assign misc_out_v = misc_pad_v_r[MISC_PAD-1];
-  assign misc_out   = misc_pad_r[MISC_PAD-1];
+  assign misc_out   = misc_pad[MISC_PAD-1];
   assign fma_s_out  = fma_rsp.valid && fma_tag_r[LAT-1];
   assign misc_s_out = misc_out_v && misc_tag_r[LAT-1];
   assign mul_s_pad  = mul_pad_v_r[MUL_PAD-1];
@@ -274,7 +291,7 @@ module pip_cluster_lane
     end else if (misc_s_out) begin
       o_s_rsp = misc_out;
     end else begin
-      o_s_rsp = mul_pad_r[MUL_PAD-1];
+      o_s_rsp = mul_pad[MUL_PAD-1];
     end
     o_s_rsp.valid = fma_s_out || misc_s_out || mul_s_pad;
   end

@@ -17,9 +17,10 @@ module pip_fma
   import pip_pkg::*;
   import pip_valu_pkg::*;
 (
-    // Clock and reset
+    // Clock and reset; scan shift opens the cores' stage clock gates (low when not connected)
     input  logic        i_clk,
     input  logic        i_rst_n,
+    input  logic        i_scan_en = 1'b0,
     // Micro-op from the sequencer or the scalar port
     input  pip_fu_req_t i_req,
     // Result, five cycles later
@@ -122,26 +123,27 @@ module pip_fma
       .EXP_W (11),
       .NARROW(1'b1)
   ) u_core64 (
-      .i_clk   (i_clk),
-      .i_rst_n (i_rst_n),
-      .i_valid (e0_valid),
-      .i_narrow(sew32),
-      .i_rm    (i_req.frm),
-      .i_y_one (c_y_one),
-      .i_y_c   (c_y_c),
-      .i_z_c   (c_z_c),
-      .i_z_none(c_z_none),
-      .i_neg_p (c_neg_p),
-      .i_neg_z (c_neg_z),
-      .i_a     (i_req.a),
-      .i_b     (i_req.b),
-      .i_c     (i_req.c),
-      .i_a_f32 (sew32 || (i_req.a_ext == EXT_HALF)),
-      .i_b_f32 (sew32 || i_req.b_ext),
-      .i_c_f32 (sew32),
-      .o_valid (e0_out_valid),
-      .o_res   (e0_res),
-      .o_flags (e0_flags)
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_scan_en(i_scan_en),
+      .i_valid  (e0_valid),
+      .i_narrow (sew32),
+      .i_rm     (i_req.frm),
+      .i_y_one  (c_y_one),
+      .i_y_c    (c_y_c),
+      .i_z_c    (c_z_c),
+      .i_z_none (c_z_none),
+      .i_neg_p  (c_neg_p),
+      .i_neg_z  (c_neg_z),
+      .i_a      (i_req.a),
+      .i_b      (i_req.b),
+      .i_c      (i_req.c),
+      .i_a_f32  (sew32 || (i_req.a_ext == EXT_HALF)),
+      .i_b_f32  (sew32 || i_req.b_ext),
+      .i_c_f32  (sew32),
+      .o_valid  (e0_out_valid),
+      .o_res    (e0_res),
+      .o_flags  (e0_flags)
   );
 
   pip_fma_core #(
@@ -149,26 +151,27 @@ module pip_fma
       .EXP_W (8),
       .NARROW(1'b0)
   ) u_core32 (
-      .i_clk   (i_clk),
-      .i_rst_n (i_rst_n),
-      .i_valid (e1_valid),
-      .i_narrow(1'b0),
-      .i_rm    (i_req.frm),
-      .i_y_one (c_y_one),
-      .i_y_c   (c_y_c),
-      .i_z_c   (c_z_c),
-      .i_z_none(c_z_none),
-      .i_neg_p (c_neg_p),
-      .i_neg_z (c_neg_z),
-      .i_a     (i_req.a[63:32]),
-      .i_b     (i_req.b[63:32]),
-      .i_c     (i_req.c[63:32]),
-      .i_a_f32 (1'b0),
-      .i_b_f32 (1'b0),
-      .i_c_f32 (1'b0),
-      .o_valid (e1_out_valid),
-      .o_res   (e1_res),
-      .o_flags (e1_flags)
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_scan_en(i_scan_en),
+      .i_valid  (e1_valid),
+      .i_narrow (1'b0),
+      .i_rm     (i_req.frm),
+      .i_y_one  (c_y_one),
+      .i_y_c    (c_y_c),
+      .i_z_c    (c_z_c),
+      .i_z_none (c_z_none),
+      .i_neg_p  (c_neg_p),
+      .i_neg_z  (c_neg_z),
+      .i_a      (i_req.a[63:32]),
+      .i_b      (i_req.b[63:32]),
+      .i_c      (i_req.c[63:32]),
+      .i_a_f32  (1'b0),
+      .i_b_f32  (1'b0),
+      .i_c_f32  (1'b0),
+      .o_valid  (e1_out_valid),
+      .o_res    (e1_res),
+      .o_flags  (e1_flags)
   );
 
   // ---------------------------------------------------------------------------------------

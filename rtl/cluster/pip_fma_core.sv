@@ -15,37 +15,39 @@
 //   Stage 3: compound carry-propagate add, magnitude and sign select.
 //   Stage 4: leading-zero count with the subnormal limit, normalization shift, exponents.
 //   Stage 5: rounding, packing, flags, special results.
-// Reset clears the valid flags only; datapath registers load when their stage is valid.
+// Reset clears the valid flags only; datapath registers load when their stage is valid, on a
+//   clock gate per stage (pip_icg) that i_scan_en opens.
 module pip_fma_core #(
     parameter  int unsigned P      = 53,        // significand bits with the hidden bit
     parameter  int unsigned EXP_W  = 11,        // exponent bits
     parameter  bit          NARROW = 1'b1,      // binary32 operands and results on request
     localparam int unsigned IN_W   = EXP_W + P
 ) (
-    // Clock and reset
+    // Clock and reset; scan shift opens the stage clock gates
     input  logic            i_clk,
     input  logic            i_rst_n,
+    input  logic            i_scan_en,
     // Operation (stage 1)
     input  logic            i_valid,
-    input  logic            i_narrow,  // binary32 result in [31:0] (NARROW only)
-    input  logic [     2:0] i_rm,      // frm: RNE, RTZ, RDN, RUP, RMM
-    input  logic            i_y_one,   // multiplicand 1.0
-    input  logic            i_y_c,     // multiplicand c (else a, unless i_y_one)
-    input  logic            i_z_c,     // addend c (else a, unless i_z_none)
-    input  logic            i_z_none,  // no addend
-    input  logic            i_neg_p,   // negate the product
-    input  logic            i_neg_z,   // negate the addend
+    input  logic            i_narrow,   // binary32 result in [31:0] (NARROW only)
+    input  logic [     2:0] i_rm,       // frm: RNE, RTZ, RDN, RUP, RMM
+    input  logic            i_y_one,    // multiplicand 1.0
+    input  logic            i_y_c,      // multiplicand c (else a, unless i_y_one)
+    input  logic            i_z_c,      // addend c (else a, unless i_z_none)
+    input  logic            i_z_none,   // no addend
+    input  logic            i_neg_p,    // negate the product
+    input  logic            i_neg_z,    // negate the addend
     // Operands
     input  logic [IN_W-1:0] i_a,
     input  logic [IN_W-1:0] i_b,
     input  logic [IN_W-1:0] i_c,
-    input  logic            i_a_f32,   // operand is binary32 in [31:0] (NARROW only)
+    input  logic            i_a_f32,    // operand is binary32 in [31:0] (NARROW only)
     input  logic            i_b_f32,
     input  logic            i_c_f32,
     // Result (stage 5)
     output logic            o_valid,
     output logic [IN_W-1:0] o_res,
-    output logic [     4:0] o_flags    // {NV, DZ, OF, UF, NX}
+    output logic [     4:0] o_flags     // {NV, DZ, OF, UF, NX}
 );
 
   localparam int unsigned BIAS = (1 << (EXP_W - 1)) - 1;
@@ -257,9 +259,31 @@ module pip_fma_core #(
   assign e_top1 = use_z ? ze + exp_t'(1) : e_prod;
 
   // ---------------------------------------------------------------------------------------
+  // Stage clocks: the datapath registers of stage k load on a gated copy of i_clk whose enable
+  // is the valid flag before them (a clock gate per register bank instead of a multiplexer per
+  // register bit); the valid flags stay on i_clk.
+  // ---------------------------------------------------------------------------------------
+  logic       v1_r;
+  logic       v2_r;
+  logic       v3_r;
+  logic       v4_r;
+  logic [4:0] stage_en;
+  logic [4:0] stage_clk;
+
+  assign stage_en = {v4_r, v3_r, v2_r, v1_r, i_valid};
+
+  for (genvar k = 0; k < 5; k++) begin : gen_stage_cg
+    pip_icg u_icg (
+        .i_clk    (i_clk),
+        .i_en     (stage_en[k]),
+        .i_test_en(i_scan_en),
+        .o_clk    (stage_clk[k])
+    );
+  end
+
+  // ---------------------------------------------------------------------------------------
   // Stage 1 registers
   // ---------------------------------------------------------------------------------------
-  logic                       v1_r;
   logic [S1_ROWS-1:0][NP-1:0] rows1_r;
   logic [      P-1:0]         zm1_r;
   logic [   SH_W-1:0]         sh1_r;
@@ -274,14 +298,12 @@ module pip_fma_core #(
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (i_valid) begin
-      rows1_r  <= rows1 & S1_LIVE;  // columns that are always zero have no register
-      zm1_r    <= z_mant;
-      sh1_r    <= sh1;
-      e_top1_r <= e_top1;
-      ctl1_r   <= ctl1;
-    end
+  always_ff @(posedge stage_clk[0]) begin
+    rows1_r  <= rows1 & S1_LIVE;  // columns that are always zero have no register
+    zm1_r    <= z_mant;
+    sh1_r    <= sh1;
+    e_top1_r <= e_top1;
+    ctl1_r   <= ctl1;
   end
 
   // ---------------------------------------------------------------------------------------
@@ -346,7 +368,6 @@ module pip_fma_core #(
   // ---------------------------------------------------------------------------------------
   // Stage 2 registers
   // ---------------------------------------------------------------------------------------
-  logic             v2_r;
   logic [N_LOW-1:0] s2_r;
   logic [N_LOW-1:0] c2_r;
   logic             xmsb2_r;
@@ -365,18 +386,16 @@ module pip_fma_core #(
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (v1_r) begin
-      s2_r      <= s2;
-      c2_r      <= c2;
-      xmsb2_r   <= x_low[N_LOW-1];
-      u2_r      <= u2;
-      sticky2_r <= sticky2;
-      eb2_r     <= eb2;
-      lim2_r    <= lim2_c;
-      tiny2_r   <= tiny2;
-      ctl2_r    <= ctl1_r;
-    end
+  always_ff @(posedge stage_clk[1]) begin
+    s2_r      <= s2;
+    c2_r      <= c2;
+    xmsb2_r   <= x_low[N_LOW-1];
+    u2_r      <= u2;
+    sticky2_r <= sticky2;
+    eb2_r     <= eb2;
+    lim2_r    <= lim2_c;
+    tiny2_r   <= tiny2;
+    ctl2_r    <= ctl1_r;
   end
 
   // ---------------------------------------------------------------------------------------
@@ -405,7 +424,6 @@ module pip_fma_core #(
   // ---------------------------------------------------------------------------------------
   // Stage 3 registers
   // ---------------------------------------------------------------------------------------
-  logic            v3_r;
   logic [  MW-1:0] mag3_r;
   logic            sign3_r;
   logic            sticky3_r;
@@ -422,16 +440,14 @@ module pip_fma_core #(
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (v2_r) begin
-      mag3_r    <= mag3;
-      sign3_r   <= sign3;
-      sticky3_r <= sticky2_r;
-      eb3_r     <= eb2_r;
-      lim3_r    <= lim2_r;
-      tiny3_r   <= tiny2_r;
-      ctl3_r    <= ctl2_r;
-    end
+  always_ff @(posedge stage_clk[2]) begin
+    mag3_r    <= mag3;
+    sign3_r   <= sign3;
+    sticky3_r <= sticky2_r;
+    eb3_r     <= eb2_r;
+    lim3_r    <= lim2_r;
+    tiny3_r   <= tiny2_r;
+    ctl3_r    <= ctl2_r;
   end
 
   // ---------------------------------------------------------------------------------------
@@ -466,7 +482,6 @@ module pip_fma_core #(
   // ---------------------------------------------------------------------------------------
   // Stage 4 registers
   // ---------------------------------------------------------------------------------------
-  logic                     v4_r;
   logic [MW-1:0]            norm4_r;
   logic [   2:0][EXP_W-1:0] exp4_r;
   logic [   2:0]            ovf4_r;
@@ -484,17 +499,15 @@ module pip_fma_core #(
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (v3_r) begin
-      norm4_r   <= norm4;
-      exp4_r    <= exp4;
-      ovf4_r    <= ovf4;
-      zero4_r   <= zero4 && !sticky3_r;
-      sign4_r   <= sign3_r;
-      sticky4_r <= sticky3_r;
-      tiny4_r   <= tiny3_r;
-      ctl4_r    <= ctl3_r;
-    end
+  always_ff @(posedge stage_clk[3]) begin
+    norm4_r   <= norm4;
+    exp4_r    <= exp4;
+    ovf4_r    <= ovf4;
+    zero4_r   <= zero4 && !sticky3_r;
+    sign4_r   <= sign3_r;
+    sticky4_r <= sticky3_r;
+    tiny4_r   <= tiny3_r;
+    ctl4_r    <= ctl3_r;
   end
 
   // ---------------------------------------------------------------------------------------
@@ -541,11 +554,9 @@ module pip_fma_core #(
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (v4_r) begin
-      res5_r   <= res5;
-      flags5_r <= flags5;
-    end
+  always_ff @(posedge stage_clk[4]) begin
+    res5_r   <= res5;
+    flags5_r <= flags5;
   end
 
   assign o_valid = v5_r;

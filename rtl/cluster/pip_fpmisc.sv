@@ -10,16 +10,19 @@
 //   cycle t+3. Stage 1: operation decode, compare / min-max / sign injection / classify /
 //   merge results, conversion unpack. Stage 2: conversion shift and normalization. Stage 3:
 //   rounding, saturation, estimate tables, packing, flags, into the output register.
-// Reset clears the three valid flags only.
+// Reset clears the three valid flags only. The result word, the non-conversion results and the
+//   conversion slices' stage registers load on clock gates (pip_icg) enabled by their stage's
+//   load condition; i_scan_en opens them.
 module pip_fpmisc
   import pip_cfg_pkg::*;
   import pip_pkg::*;
   import pip_valu_pkg::*;
   import pip_fpmisc_pkg::*;
 (
-    // Clock and reset
+    // Clock and reset; scan shift opens the stage clock gates (low when not connected)
     input  logic        i_clk,
     input  logic        i_rst_n,
+    input  logic        i_scan_en = 1'b0,
     // Micro-op (ARITH2 lane request or lane 0 scalar request)
     input  pip_fu_req_t i_req,
     // Result, three cycles later
@@ -116,13 +119,21 @@ module pip_fpmisc
     end
   end
 
-  // The non-conversion result is only loaded for non-conversion operations.
-  always_ff @(posedge i_clk) begin
-    if (i_req.valid && !is_cvt) begin
-      s1_data_r <= cmp_data;
-      s1_cmp_r  <= cmp_bits[1:0];
-      s1_nv_r   <= nv_act;
-    end
+  // The non-conversion result is only loaded for non-conversion operations, on a clock gate
+  // (one gate instead of a multiplexer per register bit).
+  logic s1_misc_clk;
+
+  pip_icg u_icg_s1_misc (
+      .i_clk    (i_clk),
+      .i_en     (i_req.valid && !is_cvt),
+      .i_test_en(i_scan_en),
+      .o_clk    (s1_misc_clk)
+  );
+
+  always_ff @(posedge s1_misc_clk) begin
+    s1_data_r <= cmp_data;
+    s1_cmp_r  <= cmp_bits[1:0];
+    s1_nv_r   <= nv_act;
   end
 
   // ---------------------------------------------------------------------------------------
@@ -141,31 +152,33 @@ module pip_fpmisc
   pip_fpmisc_cvt #(
       .ELEM64(1'b1)
   ) u_cvt0 (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_en0  (en_cvt0),
-      .i_en1  (en1_cvt0),
-      .i_op   (op),
-      .i_sew  (i_req.sew),
-      .i_frm  (i_req.frm),
-      .i_x    (x0),
-      .o_res  (r0),
-      .o_flags(fl0)
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_en0    (en_cvt0),
+      .i_en1    (en1_cvt0),
+      .i_scan_en(i_scan_en),
+      .i_op     (op),
+      .i_sew    (i_req.sew),
+      .i_frm    (i_req.frm),
+      .i_x      (x0),
+      .o_res    (r0),
+      .o_flags  (fl0)
   );
 
   pip_fpmisc_cvt #(
       .ELEM64(1'b0)
   ) u_cvt1 (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_en0  (en_cvt1),
-      .i_en1  (en1_cvt1),
-      .i_op   (op),
-      .i_sew  (2'd2),
-      .i_frm  (i_req.frm),
-      .i_x    (x1),
-      .o_res  (r1),
-      .o_flags(fl1)
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_en0    (en_cvt1),
+      .i_en1    (en1_cvt1),
+      .i_scan_en(i_scan_en),
+      .i_op     (op),
+      .i_sew    (2'd2),
+      .i_frm    (i_req.frm),
+      .i_x      (x1),
+      .o_res    (r1),
+      .o_flags  (fl1)
   );
 
   // ---------------------------------------------------------------------------------------
@@ -197,12 +210,19 @@ module pip_fpmisc
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (s1_valid_r && !s1_cvt_r) begin
-      s2_data_r <= s1_data_r;
-      s2_cmp_r  <= s1_cmp_r;
-      s2_nv_r   <= s1_nv_r;
-    end
+  logic s2_misc_clk;
+
+  pip_icg u_icg_s2_misc (
+      .i_clk    (i_clk),
+      .i_en     (s1_valid_r && !s1_cvt_r),
+      .i_test_en(i_scan_en),
+      .o_clk    (s2_misc_clk)
+  );
+
+  always_ff @(posedge s2_misc_clk) begin
+    s2_data_r <= s1_data_r;
+    s2_cmp_r  <= s1_cmp_r;
+    s2_nv_r   <= s1_nv_r;
   end
 
   // ---------------------------------------------------------------------------------------
@@ -248,14 +268,21 @@ module pip_fpmisc
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (s2_valid_r) begin
-      rsp_r.valid  <= 1'b1;
-      rsp_r.data   <= data3;
-      rsp_r.ebit   <= ebit3;
-      rsp_r.vxsat  <= '0;
-      rsp_r.fflags <= flags3;
-    end
+  logic rsp_clk;
+
+  pip_icg u_icg_rsp (
+      .i_clk    (i_clk),
+      .i_en     (s2_valid_r),
+      .i_test_en(i_scan_en),
+      .o_clk    (rsp_clk)
+  );
+
+  always_ff @(posedge rsp_clk) begin
+    rsp_r.valid  <= 1'b1;
+    rsp_r.data   <= data3;
+    rsp_r.ebit   <= ebit3;
+    rsp_r.vxsat  <= '0;
+    rsp_r.fflags <= flags3;
   end
 
   always_comb begin

@@ -9,7 +9,8 @@
 //   stage 1 register. Stage 2 (i_en1 cycle, the next one): leading-zero count and normalizing
 //   left shift, or right shift with guard and sticky, into the stage 2 register. Stage 3
 //   (combinational, pip_fpmisc_rnd): o_res and o_flags, registered by the parent. No stall;
-//   the registers have enables and no reset (the parent holds the valid flags).
+//   the registers load on clock gates (pip_icg) enabled by i_en0 / i_en1 (i_scan_en opens
+//   them) and have no reset (the parent holds the valid flags).
 module pip_fpmisc_cvt
   import pip_pkg::*;
   import pip_fpmisc_pkg::*;
@@ -19,9 +20,11 @@ module pip_fpmisc_cvt
     // Clock and reset (reset only qualifies the assertions: the slice has no control state)
     input  logic              i_clk,
     input  logic              i_rst_n,
-    // Stage enables: request of this element in stage 1, its successor in stage 2
+    // Stage enables: request of this element in stage 1, its successor in stage 2; scan shift
+    // opens the stage clock gates
     input  logic              i_en0,
     input  logic              i_en1,
+    input  logic              i_scan_en,
     // Element request (stage 1)
     input  pip_fp_op_e        i_op,
     input  logic       [ 1:0] i_sew,
@@ -246,12 +249,27 @@ module pip_fpmisc_cvt
     s1_nxt.est_c = (kind == CV_RSQRT7) ? est_rsq : est_rec;
   end
 
+  // Stage clocks: a clock gate per register instead of a multiplexer per register bit.
+  logic        s1_clk;
+  logic        s2_clk;
   pip_fpm_s1_t s1_r;
 
-  always_ff @(posedge i_clk) begin
-    if (i_en0) begin
-      s1_r <= s1_nxt;
-    end
+  pip_icg u_icg_s1 (
+      .i_clk    (i_clk),
+      .i_en     (i_en0),
+      .i_test_en(i_scan_en),
+      .o_clk    (s1_clk)
+  );
+
+  pip_icg u_icg_s2 (
+      .i_clk    (i_clk),
+      .i_en     (i_en1),
+      .i_test_en(i_scan_en),
+      .o_clk    (s2_clk)
+  );
+
+  always_ff @(posedge s1_clk) begin
+    s1_r <= s1_nxt;
   end
 
   // ---------------------------------------------------------------------------------------
@@ -316,10 +334,8 @@ module pip_fpmisc_cvt
 
   pip_fpm_s2_t s2_r;
 
-  always_ff @(posedge i_clk) begin
-    if (i_en1) begin
-      s2_r <= s2_nxt;
-    end
+  always_ff @(posedge s2_clk) begin
+    s2_r <= s2_nxt;
   end
 
   // ---------------------------------------------------------------------------------------

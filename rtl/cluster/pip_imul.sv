@@ -13,15 +13,17 @@
 //   Stage 2: 4 tree levels, 16-bit segment sums for carry-in 0 and 1.
 //   Stage 3: segment carries, element select, vsmul rounding and saturation.
 // o_rsp.vxsat per active element (vsmul only); o_rsp.ebit and o_rsp.fflags are 0.
-// Reset clears the three valid flags only.
+// Reset clears the three valid flags only. Each stage's datapath registers run on a clock gate
+//   (pip_icg) enabled by the valid flag before them; i_scan_en opens the gates.
 module pip_imul
   import pip_cfg_pkg::*;
   import pip_pkg::*;
   import pip_valu_pkg::*;
 (
-    // Clock and reset
+    // Clock and reset; scan shift opens the stage clock gates (low when not connected)
     input  logic        i_clk,
     input  logic        i_rst_n,
+    input  logic        i_scan_en = 1'b0,
     // Micro-op from the sequencer or the scalar port
     input  pip_fu_req_t i_req,
     // Result, three cycles later
@@ -297,9 +299,40 @@ module pip_imul
   );
 
   // ---------------------------------------------------------------------------------------
+  // Stage clocks: the datapath registers of a stage load on a gated copy of i_clk whose enable
+  // is the valid flag of the stage before (a clock gate per register bank instead of a
+  // multiplexer per register bit); the valid flags stay on i_clk.
+  // ---------------------------------------------------------------------------------------
+  logic s1_valid_r;
+  logic s2_valid_r;
+  logic s1_clk;
+  logic s2_clk;
+  logic rsp_clk;
+
+  pip_icg u_icg_s1 (
+      .i_clk    (i_clk),
+      .i_en     (i_req.valid),
+      .i_test_en(i_scan_en),
+      .o_clk    (s1_clk)
+  );
+
+  pip_icg u_icg_s2 (
+      .i_clk    (i_clk),
+      .i_en     (s1_valid_r),
+      .i_test_en(i_scan_en),
+      .o_clk    (s2_clk)
+  );
+
+  pip_icg u_icg_rsp (
+      .i_clk    (i_clk),
+      .i_en     (s2_valid_r),
+      .i_test_en(i_scan_en),
+      .o_clk    (rsp_clk)
+  );
+
+  // ---------------------------------------------------------------------------------------
   // Stage 1 registers
   // ---------------------------------------------------------------------------------------
-  logic                           s1_valid_r;
   logic [        1:0]             s1_sew_r;
   logic                           s1_hi_r;
   logic                           s1_frac_r;
@@ -316,16 +349,14 @@ module pip_imul
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (i_req.valid) begin
-      s1_sew_r  <= i_req.sew;
-      s1_hi_r   <= c_hi;
-      s1_frac_r <= c_frac;
-      s1_vxrm_r <= i_req.vxrm;
-      s1_sat_r  <= sat;
-      s1_eact_r <= i_req.eact;
-      s1_rows_r <= t1_rows & S1_LIVE;  // columns that are always zero have no register
-    end
+  always_ff @(posedge s1_clk) begin
+    s1_sew_r  <= i_req.sew;
+    s1_hi_r   <= c_hi;
+    s1_frac_r <= c_frac;
+    s1_vxrm_r <= i_req.vxrm;
+    s1_sat_r  <= sat;
+    s1_eact_r <= i_req.eact;
+    s1_rows_r <= t1_rows & S1_LIVE;  // columns that are always zero have no register
   end
 
   // ---------------------------------------------------------------------------------------
@@ -361,7 +392,6 @@ module pip_imul
   // ---------------------------------------------------------------------------------------
   // Stage 2 registers
   // ---------------------------------------------------------------------------------------
-  logic                  s2_valid_r;
   logic [     1:0]       s2_sew_r;
   logic                  s2_hi_r;
   logic                  s2_frac_r;
@@ -381,19 +411,17 @@ module pip_imul
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (s1_valid_r) begin
-      s2_sew_r   <= s1_sew_r;
-      s2_hi_r    <= s1_hi_r;
-      s2_frac_r  <= s1_frac_r;
-      s2_vxrm_r  <= s1_vxrm_r;
-      s2_sat_r   <= s1_sat_r;
-      s2_eact_r  <= s1_eact_r;
-      s2_sum0_r  <= seg_sum0;
-      s2_sum1_r  <= seg_sum1;
-      s2_cout0_r <= seg_cout0;
-      s2_cout1_r <= seg_cout1;
-    end
+  always_ff @(posedge s2_clk) begin
+    s2_sew_r   <= s1_sew_r;
+    s2_hi_r    <= s1_hi_r;
+    s2_frac_r  <= s1_frac_r;
+    s2_vxrm_r  <= s1_vxrm_r;
+    s2_sat_r   <= s1_sat_r;
+    s2_eact_r  <= s1_eact_r;
+    s2_sum0_r  <= seg_sum0;
+    s2_sum1_r  <= seg_sum1;
+    s2_cout0_r <= seg_cout0;
+    s2_cout1_r <= seg_cout1;
   end
 
   // ---------------------------------------------------------------------------------------
@@ -432,11 +460,9 @@ module pip_imul
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (s2_valid_r) begin
-      rsp_data_r  <= res_data;
-      rsp_vxsat_r <= res_vxsat;
-    end
+  always_ff @(posedge rsp_clk) begin
+    rsp_data_r  <= res_data;
+    rsp_vxsat_r <= res_vxsat;
   end
 
   always_comb begin
