@@ -135,11 +135,12 @@ gated unit keeps its other flops. No latency changes. Scan enable and MBIST open
 Assertions: while a unit's gate is closed, no request reaches it and it shows no result or
 pending state.
 
-Register bank clock gates: inside ``pip_imul``, ``pip_fma_core``, ``pip_fpmisc`` and
-``pip_fpmisc_cvt``, and for the lane's two pad stages, each pipeline stage's datapath registers
+Register bank clock gates: inside ``pip_imul``, ``pip_fma_core``, ``pip_fpmisc``,
+``pip_fpmisc_cvt`` and the four modules of ``pip_div``, and for the lane's two pad stages, each pipeline stage's datapath registers
 load on their own gated copy of the unit clock (``pip_icg``) whose enable is the load condition
 the register had as enable (the valid flag of the stage before, qualified where the unit
-qualifies it); the valid flags, the tags and the divider stay on the unit or lane clock. A
+qualifies it); the valid flags, the tags and the divider's control state stay on the unit or
+lane clock. A
 register bit with an enable costs a flop and a multiplexer of two cells in the kit (it has no
 enable flop); a gate costs one cell per bank. The gate's latch samples the enable while the
 clock is low, so an enable that is valid before the rising edge loads the bank on that edge,

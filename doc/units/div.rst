@@ -82,6 +82,8 @@ Ports
 port             dir   type                       meaning
 ================ ===== ========================== =============================================
 i_clk, i_rst_n   in    logic                      clock, synchronous active-low reset
+i_scan_en        in    logic                      scan shift: the register clock gates open
+                                                  (default 0)
 *vector port*
 i_req            in    valu::pip_fu_req_t         ARITH1 micro-op of this lane; taken whenever
                                                   ``i_req.valid`` (none while ``o_busy``)
@@ -254,7 +256,9 @@ digit counter      digits left in REC; REC is done when it is 0
 The micro-op is done when the pending mask is empty and the in-flight count reaches 0: the
 last element's write and ``o_rsp_valid`` take the same clock edge. Reset clears all of the
 above; request registers, stage records and result words have enables and no reset (the
-vector result word and flags are cleared by the request).
+vector result word and flags are cleared by the request). Each enable is a clock gate per
+register bank (``pip_icg``; the recurrence registers' gate is open when they load or step),
+opened by ``i_scan_en`` (:doc:`cluster`, "Register bank clock gates").
 
 Scalar interleaving
 -------------------

@@ -133,6 +133,7 @@ module pip_cluster_lane
   pip_div u_div (
       .i_clk       (unit_clk[CL_CG_DIV]),
       .i_rst_n     (i_rst_n),
+      .i_scan_en   (i_scan_en),
       .i_req       (div_req),
       .o_busy      (o_a1_div_busy),
       .o_rsp_valid (div_rsp_valid),

@@ -15,15 +15,16 @@
 // Scalar port (lane 0; other lanes tie i_sreq_valid to 0): valid/ready request with one
 //   active element, valid/ready response. A scalar request waits only for the vector element
 //   in progress and runs between two elements of a vector micro-op. Flags are kept apart.
-// Reset clears control state; datapath registers have enables and no reset.
+// Reset clears control state; datapath registers load on clock gates (pip_icg) and have no reset.
 module pip_div
   import pip_pkg::*;
   import pip_valu_pkg::*;
   import pip_div_pkg::*;
 (
-    // Clock and reset
+    // Clock and reset; scan shift opens the register clock gates (low when not connected)
     input  logic        i_clk,
     input  logic        i_rst_n,
+    input  logic        i_scan_en = 1'b0,
     // Vector port (ARITH1 micro-op of this lane)
     input  pip_fu_req_t i_req,
     output logic        o_busy,
@@ -66,6 +67,7 @@ module pip_div
   pip_div_seq u_seq (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
+      .i_scan_en   (i_scan_en),
       .i_req       (i_req),
       .o_busy      (o_busy),
       .o_rsp_valid (o_rsp_valid),
@@ -87,6 +89,7 @@ module pip_div
   pip_div_unpack u_unpack (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
+      .i_scan_en   (i_scan_en),
       .i_elem_valid(elem_valid),
       .i_elem      (elem),
       .o_busy      (prep_busy),
@@ -98,6 +101,7 @@ module pip_div
   pip_div_rec u_rec (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
+      .i_scan_en  (i_scan_en),
       .i_opd_valid(opd_valid),
       .i_opd      (opd),
       .o_opd_ready(opd_ready),
@@ -111,6 +115,7 @@ module pip_div
   pip_div_round u_round (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
+      .i_scan_en  (i_scan_en),
       .i_fin_valid(fin_valid),
       .i_fin      (fin),
       .i_quo      (quo),

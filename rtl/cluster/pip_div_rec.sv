@@ -14,7 +14,8 @@
 //   leaves). o_fin_valid: the element's last digit is done; it leaves at the end of this
 //   cycle (the rounding stages never stall). o_admit_ok: at most ADMIT_DIGITS digits left.
 // Latency: d digits take d + 1 cycles from the load to o_fin_valid.
-// Reset clears the valid flag and the digit counter; the datapath has enables only.
+// Reset clears the valid flag and the digit counter; the datapath registers load on clock
+//   gates (pip_icg, opened by i_scan_en) enabled by their load or step condition.
 module pip_div_rec
   import pip_pkg::*;
   import pip_div_pkg::*;
@@ -22,6 +23,7 @@ module pip_div_rec
     // Clock and reset
     input  logic                    i_clk,
     input  logic                    i_rst_n,
+    input  logic                    i_scan_en,
     // Prepared operands
     input  logic                    i_opd_valid,
     input  pip_div_opd_t            i_opd,
@@ -240,21 +242,38 @@ module pip_div_rec
   // ---------------------------------------------------------------------------------------
   // Datapath registers
   // ---------------------------------------------------------------------------------------
-  always_ff @(posedge i_clk) begin
-    if (load) begin
-      sqrt_r <= ld_sqrt;
-      fin_r  <= ld_fin;
-      dv_r   <= ld_dv;
-      dv3_r  <= ld_dv3;
-    end
+  logic ld_clk;
+
+  pip_icg u_icg_ld (
+      .i_clk    (i_clk),
+      .i_en     (load),
+      .i_test_en(i_scan_en),
+      .o_clk    (ld_clk)
+  );
+
+  always_ff @(posedge ld_clk) begin
+    sqrt_r <= ld_sqrt;
+    fin_r  <= ld_fin;
+    dv_r   <= ld_dv;
+    dv3_r  <= ld_dv3;
   end
 
-  always_ff @(posedge i_clk) begin
+  // The recurrence registers load or step on a clock gate open in either case.
+  logic rec_clk;
+
+  pip_icg u_icg_rec (
+      .i_clk    (i_clk),
+      .i_en     (load || step),
+      .i_test_en(i_scan_en),
+      .o_clk    (rec_clk)
+  );
+
+  always_ff @(posedge rec_clk) begin
     if (load) begin
       rem_r <= ld_rem;
       low_r <= ld_low;
       quo_r <= '0;
-    end else if (step) begin
+    end else begin
       rem_r <= st_rem;
       low_r <= sqrt_r ? {low_r[DV_W-5:0], 4'b0} : {low_r[DV_W-3:0], 2'b0};
       quo_r <= {quo_r[DV_W-3:0], st_q};

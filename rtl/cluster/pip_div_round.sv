@@ -16,7 +16,8 @@
 //   alone. A square root is never tiny and never overflows.
 // Handshakes: none; the stages never stall. An element on i_fin_valid is on o_res_valid two
 //   cycles later.
-// Reset clears the two valid flags; the stage records have enables and no reset.
+// Reset clears the two valid flags; the stage records load on clock gates (pip_icg, opened by
+//   i_scan_en) enabled by their load condition, and have no reset.
 module pip_div_round
   import pip_pkg::*;
   import pip_div_pkg::*;
@@ -24,6 +25,7 @@ module pip_div_round
     // Clock and reset
     input  logic                    i_clk,
     input  logic                    i_rst_n,
+    input  logic                    i_scan_en,
     // Finished element from the recurrence
     input  logic                    i_fin_valid,
     input  pip_div_fin_t            i_fin,
@@ -224,16 +226,30 @@ module pip_div_round
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (i_fin_valid) begin
-      r1_r <= r1_nxt;
-    end
+  logic r1_clk;
+
+  pip_icg u_icg_r1 (
+      .i_clk    (i_clk),
+      .i_en     (i_fin_valid),
+      .i_test_en(i_scan_en),
+      .o_clk    (r1_clk)
+  );
+
+  always_ff @(posedge r1_clk) begin
+    r1_r <= r1_nxt;
   end
 
-  always_ff @(posedge i_clk) begin
-    if (r1_valid_r) begin
-      r2_r <= r2_nxt;
-    end
+  logic r2_clk;
+
+  pip_icg u_icg_r2 (
+      .i_clk    (i_clk),
+      .i_en     (r1_valid_r),
+      .i_test_en(i_scan_en),
+      .o_clk    (r2_clk)
+  );
+
+  always_ff @(posedge r2_clk) begin
+    r2_r <= r2_nxt;
   end
 
   // ---------------------------------------------------------------------------------------

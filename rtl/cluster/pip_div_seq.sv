@@ -11,7 +11,8 @@
 //   runs between two elements of a vector micro-op, which resumes with its next element.
 // Results: i_res_valid writes the element into the vector or scalar result word; vector
 //   flags are ORed per micro-op, scalar flags belong to the scalar response only.
-// Reset clears the control flags and counters; request and result words have enables only.
+// Reset clears the control flags and counters; request and result words load on clock gates
+//   (pip_icg, opened by i_scan_en) enabled by their load condition.
 module pip_div_seq
   import pip_pkg::*;
   import pip_valu_pkg::*;
@@ -20,6 +21,7 @@ module pip_div_seq
     // Clock and reset
     input  logic          i_clk,
     input  logic          i_rst_n,
+    input  logic          i_scan_en,
     // Vector port (ARITH1 micro-op of this lane)
     input  pip_fu_req_t   i_req,
     output logic          o_busy,
@@ -272,39 +274,67 @@ module pip_div_seq
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (i_req.valid) begin
-      v_op_r  <= i_req.op;
-      v_sew_r <= i_req.sew;
-      v_frm_r <= i_req.frm;
-      v_a_r   <= i_req.a;
-      v_b_r   <= i_req.b;
-    end
+  logic v_req_clk;
+
+  pip_icg u_icg_v_req (
+      .i_clk    (i_clk),
+      .i_en     (i_req.valid),
+      .i_test_en(i_scan_en),
+      .o_clk    (v_req_clk)
+  );
+
+  always_ff @(posedge v_req_clk) begin
+    v_op_r  <= i_req.op;
+    v_sew_r <= i_req.sew;
+    v_frm_r <= i_req.frm;
+    v_a_r   <= i_req.a;
+    v_b_r   <= i_req.b;
   end
 
-  always_ff @(posedge i_clk) begin
-    if (v_res_en) begin
-      v_res_r   <= v_res_nxt;
-      v_flags_r <= v_flags_nxt;
-    end
+  logic v_res_clk;
+
+  pip_icg u_icg_v_res (
+      .i_clk    (i_clk),
+      .i_en     (v_res_en),
+      .i_test_en(i_scan_en),
+      .o_clk    (v_res_clk)
+  );
+
+  always_ff @(posedge v_res_clk) begin
+    v_res_r   <= v_res_nxt;
+    v_flags_r <= v_flags_nxt;
   end
 
-  always_ff @(posedge i_clk) begin
-    if (s_fire) begin
-      s_op_r  <= i_sreq.op;
-      s_sew_r <= i_sreq.sew;
-      s_frm_r <= i_sreq.frm;
-      s_a_r   <= i_sreq.a;
-      s_b_r   <= i_sreq.b;
-      s_idx_r <= f_first(i_sreq.eact & f_slots(i_sreq.sew));
-    end
+  logic s_req_clk;
+
+  pip_icg u_icg_s_req (
+      .i_clk    (i_clk),
+      .i_en     (s_fire),
+      .i_test_en(i_scan_en),
+      .o_clk    (s_req_clk)
+  );
+
+  always_ff @(posedge s_req_clk) begin
+    s_op_r  <= i_sreq.op;
+    s_sew_r <= i_sreq.sew;
+    s_frm_r <= i_sreq.frm;
+    s_a_r   <= i_sreq.a;
+    s_b_r   <= i_sreq.b;
+    s_idx_r <= f_first(i_sreq.eact & f_slots(i_sreq.sew));
   end
 
-  always_ff @(posedge i_clk) begin
-    if (res_s) begin
-      s_res_r   <= f_elem_put('0, i_res.value, i_res.ctx.sew, i_res.ctx.idx);
-      s_flags_r <= i_res.fflags;
-    end
+  logic s_res_clk;
+
+  pip_icg u_icg_s_res (
+      .i_clk    (i_clk),
+      .i_en     (res_s),
+      .i_test_en(i_scan_en),
+      .o_clk    (s_res_clk)
+  );
+
+  always_ff @(posedge s_res_clk) begin
+    s_res_r   <= f_elem_put('0, i_res.value, i_res.ctx.sew, i_res.ctx.idx);
+    s_flags_r <= i_res.fflags;
   end
 
   // ---------------------------------------------------------------------------------------

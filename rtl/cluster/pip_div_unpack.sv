@@ -11,7 +11,8 @@
 // Handshakes: i_elem_valid loads stage 1 (the sequencer admits only while o_busy is low);
 //   stage 1 moves to stage 2 when stage 2 is free; stage 2 is held until i_opd_ready.
 // Latency: an element admitted at the end of cycle t is on o_opd in cycle t+2.
-// Reset clears the two valid flags; the stage records have enables and no reset.
+// Reset clears the two valid flags; the stage records load on clock gates (pip_icg, opened by
+//   i_scan_en) enabled by their load condition, and have no reset.
 module pip_div_unpack
   import pip_pkg::*;
   import pip_div_pkg::*;
@@ -19,6 +20,7 @@ module pip_div_unpack
     // Clock and reset
     input  logic          i_clk,
     input  logic          i_rst_n,
+    input  logic          i_scan_en,
     // Admitted element
     input  logic          i_elem_valid,
     input  pip_div_elem_t i_elem,
@@ -276,16 +278,30 @@ module pip_div_unpack
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (i_elem_valid) begin
-      s1_r <= s1_nxt;
-    end
+  logic s1_clk;
+
+  pip_icg u_icg_s1 (
+      .i_clk    (i_clk),
+      .i_en     (i_elem_valid),
+      .i_test_en(i_scan_en),
+      .o_clk    (s1_clk)
+  );
+
+  always_ff @(posedge s1_clk) begin
+    s1_r <= s1_nxt;
   end
 
-  always_ff @(posedge i_clk) begin
-    if (s1_move) begin
-      s2_r <= s2_nxt;
-    end
+  logic s2_clk;
+
+  pip_icg u_icg_s2 (
+      .i_clk    (i_clk),
+      .i_en     (s1_move),
+      .i_test_en(i_scan_en),
+      .o_clk    (s2_clk)
+  );
+
+  always_ff @(posedge s2_clk) begin
+    s2_r <= s2_nxt;
   end
 
   assign o_busy      = s1_valid_r || s2_valid_r;
