@@ -136,16 +136,15 @@ Assertions: while a unit's gate is closed, no request reaches it and it shows no
 pending state.
 
 Register bank clock gates: inside ``pip_imul``, ``pip_fma_core``, ``pip_fpmisc``,
-``pip_fpmisc_cvt`` and the four modules of ``pip_div``, and for the lane's two pad stages, each pipeline stage's datapath registers
-load on their own gated copy of the unit clock (``pip_icg``) whose enable is the load condition
-the register had as enable (the valid flag of the stage before, qualified where the unit
-qualifies it); the valid flags, the tags and the divider's control state stay on the unit or
-lane clock. A
-register bit with an enable costs a flop and a multiplexer of two cells in the kit (it has no
-enable flop); a gate costs one cell per bank. The gate's latch samples the enable while the
-clock is low, so an enable that is valid before the rising edge loads the bank on that edge,
-as the enable did; behaviour and latency are unchanged. ``i_scan_en`` opens every bank gate
-(the port defaults to 0 where a unit is instantiated alone).
+``pip_fpmisc_cvt`` and the four modules of ``pip_div``, and for the lane's four pad stages, each
+pipeline stage's datapath registers load on their own gated copy of the unit clock (``pip_icg``)
+whose enable is the load condition the register had as enable (the valid flag of the stage
+before, qualified where the unit qualifies it); the valid flags, the tags and the divider's
+control state stay on the unit or lane clock. A register bit with an enable costs a flop and a
+multiplexer of two cells in the kit (it has no enable flop); a gate costs one cell per bank. The
+gate's latch samples the enable while the clock is low, so an enable that is valid before the
+rising edge loads the bank on that edge, as the enable did; behaviour and latency are unchanged.
+``i_scan_en`` opens every bank gate (the port defaults to 0 where a unit is instantiated alone).
 
 The divider's vector port (``pip_div``): a request is taken when ``i_req.valid``; the unit is
 busy from the next cycle until its held result is acknowledged. Its result is held until
@@ -258,6 +257,52 @@ Run at both configurations:
   (target at least 7); scalar ``fmadd.d`` under full vector FMA load: 8 cycles from the request
   handshake to the response at the largest (target at most 9); three-operand streams from the
   same bank: 0.008 conflict cycles per micro-op, 1.0 EG micro-op per cycle.
+
+Area of the lane
+----------------
+
+``make synth CONFIG=sensor_hub SYN_TOP=pip_cluster_lane`` (hierarchical, :doc:`syn`) before and
+after the constant-column change of the multiplier arrays (:doc:`imul`, "Constant columns";
+:doc:`fma`, "Pipeline") and the register bank clock gates above; the second run is of the RTL
+before the Booth output change of ``pip_imul_booth`` (below):
+
+=========================== ================== ==================
+figure                      before             after
+=========================== ================== ==================
+cells (flops)               112,026 (5,838)    86,558 (5,400)
+area                        13,863 um^2        10,792 um^2
+``u_imul``                  37,390             25,315
+``u_fma.u_core64``          32,792             25,182
+``u_fma.u_core32``          9,988              8,106
+``u_div`` (four modules)    17,623             15,496
+``u_fpmisc`` (cvt0, cvt1)   9,100              8,481
+lane top level              4,188              3,033
+slow corner, worst setup    -248 ps (in to      -91 ps (in to
+                            register)          register)
+register to register        +505 ps            +455 ps
+fast corner setup / hold    +478 / -2 ps       +559 / -12 ps
+=========================== ================== ==================
+
+The worst paths of both runs go from the scalar slot select ``i_s_sel`` through a unit's
+request multiplexer into its stage-1 rows (``u_fma.u_core64`` before, ``u_imul`` after), under
+the unit-level SDC's 800 ps input delay. 38 clock gates sit in the lane after the change (four
+unit gates, four pad gates, 30 bank gates). In the second run's netlist 1,836 buffers sat
+between ``pip_imul_booth``'s field wires and its output port (the flow buffers every output
+bit that another named wire also carries); ``pip_imul_booth`` now writes the field straight
+into its output, proved equivalent to the measured version with eqy; the cells this saves were
+not measured.
+
+Checks of these changes: eqy (``abc pdr``, internal names hidden, ports matched) proves the
+partial products and both product trees of ``pip_imul`` and of ``pip_fma_core`` at P = 24 and
+53, connected as the units connect them, equal to their versions before the change, and
+``pip_imul_booth`` equal to its measured version. The clock gates change the clocking, which
+eqy does not compare here; they and the masked stage-1 registers are checked by the unit
+benches (fma, imul, div, fpmisc), ``seq_cluster`` and the top level's random and trace tests.
+Planted faults in a scratch copy, each caught by its unit bench: a stage gate one stage early
+(imul: 357 mismatches), two FMA stage gates swapped (2,926 mismatches), the recurrence gate
+without its step condition (div: assertion in ``pip_div_round``), the FP miscellaneous output
+gate one stage early (501 mismatches), a stage-1 column mask without the carry shift (imul:
+``a_rows_live``).
 
 Not run: synthesis and timing of the cluster's control and of ``pip_top`` with the cluster
 (``make synth``; the units alone were synthesized, see their documents); the scalar port's slot planning

@@ -162,6 +162,9 @@ columns across the boundary: without the mask every counter of the whole 128-col
 built. ``pip_imul`` computes the mask of the stage-1 rows from the same rule (a sum row can set
 the columns of its three rows, a carry row the columns where two of them meet, one up): 750 of
 the 1,024 columns, the only ones with a register; the rest feed the stage-2 tree as zero.
+``pip_imul_booth`` computes each digit row's field straight into ``o_dig`` (no named copy of
+it, which the flow buffers at the output port). The unit-level figures below predate these
+changes; the lane's figures after them are in :doc:`cluster` ("Area of the lane").
 
 **Result.** Element e of the result is bits ``[2We, 2We+W)`` of the frame (low products,
 multiply-adds, widening forms), ``[2We+W, 2We+2W)`` (MULH, MULHU, MULHSU), or

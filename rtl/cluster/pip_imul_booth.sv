@@ -28,7 +28,7 @@ module pip_imul_booth #(
     input  logic                       i_x_sgn,    // multiplicand elements are signed
     input  logic                       i_y_unsgn,  // multiplier elements are unsigned
     input  logic                       i_neg,      // negate the product
-    // Digit rows (columns [f_dig_off(i), f_dig_off(i) + DIG_W) of the product frame)
+    // Digit rows: row i is columns [2i - 2, 2i - 2 + DIG_W) of the product frame (row 0: from 0)
     output logic [ROWS-3:0][DIG_W-1:0] o_dig,
     // Addend and correction row, constant row (whole product frame)
     output logic [     1:0][    127:0] o_rows
@@ -44,11 +44,6 @@ module pip_imul_booth #(
   if (DIG_W != FIELD_W + 2) begin : gen_dig_check
     $error("pip_imul_booth: DIG_W must be %0d", FIELD_W + 2);
   end
-
-  // Lowest column of digit row i: the negation bit of digit i - 1 (column 2i - 2 at SEW 64).
-  function automatic int unsigned f_dig_off(input int unsigned i);
-    return (i == 0) ? 0 : 2 * i - 2;
-  endfunction
 
   // First multiplicand bit of the element that digit i belongs to at element width 8 << s.
   function automatic int unsigned f_elem_lo(input int unsigned i, input int unsigned s);
@@ -128,13 +123,11 @@ module pip_imul_booth #(
     logic [        3:0][FIELD_W-1:0] val_s;  // value bit positions per element width
     logic [        3:0][FIELD_W-1:0] sgn_s;  // sign bit position per element width
     logic [        3:0]              ext_s;  // extension bit of the digit's element
-    logic [        3:0][ PROD_W-1:0] negv_s;  // negation bit at the row's lowest column
+    logic [        3:0][  DIG_W-1:0] negc_s;  // negation bit in the next row's columns
     logic [FIELD_W-1:0]              xm;
     logic [FIELD_W-1:0]              sel;
     logic                            sgn;
-    logic [FIELD_W-1:0]              field;
-    logic [ PROD_W-1:0]              negv;
-    logic [ PROD_W-1:0]              row;
+    logic [  DIG_W-1:0]              negc;
 
     for (genvar s = 0; s < 4; s++) begin : gen_s
       localparam int unsigned W = 8 << s;
@@ -144,23 +137,24 @@ module pip_imul_booth #(
       assign xm_s[s]   = FIELD_W'({ext_s[s], i_x[HI-1:LO]}) << LO;
       assign val_s[s]  = f_span(LO, HI);
       assign sgn_s[s]  = f_span(HI + 1, HI + 1);
-      assign negv_s[s] = PROD_W'(1) << (2 * i + LO);
+      assign negc_s[s] = DIG_W'(1) << LO;  // column 2i + LO: row i + 1 starts at 2i
     end
 
-    assign xm = xm_s[i_sew];
-    assign sel = ({FIELD_W{dig_one[i]}} & xm) | ({FIELD_W{dig_two[i]}} & {xm[FIELD_W-2:0], 1'b0});
-    assign sgn = ((dig_one[i] | dig_two[i]) & ext_s[i_sew]) ^ dig_neg[i];
-    assign field = ((sel ^ {FIELD_W{dig_neg[i]}}) & val_s[i_sew]) |
-                   ({FIELD_W{!sgn}} & sgn_s[i_sew]);
-    assign negv = dig_neg[i] ? negv_s[i_sew] : '0;
+    assign xm   = xm_s[i_sew];
+    assign sel  = ({FIELD_W{dig_one[i]}} & xm) | ({FIELD_W{dig_two[i]}} & {xm[FIELD_W-2:0], 1'b0});
+    assign sgn  = ((dig_one[i] | dig_two[i]) & ext_s[i_sew]) ^ dig_neg[i];
+    assign negc = dig_neg[i] ? negc_s[i_sew] : '0;
 
-    // The negation bit of digit i - 1 sits below this row's lowest column.
+    // The field is written straight into the output (no named copy of it, which synthesis
+    // would buffer at the port); the negation bit of digit i - 1 sits below the field.
     if (i == 0) begin : gen_first
-      assign row = PROD_W'(field);
+      assign o_dig[i] = {
+        2'b00, ((sel ^ {FIELD_W{dig_neg[i]}}) & val_s[i_sew]) | ({FIELD_W{!sgn}} & sgn_s[i_sew])
+      };
     end else begin : gen_next
-      assign row = (PROD_W'(field) << (2 * i)) | gen_dig[i-1].negv;
+      assign o_dig[i] = {((sel ^ {FIELD_W{dig_neg[i]}}) & val_s[i_sew]) |
+                         ({FIELD_W{!sgn}} & sgn_s[i_sew]), 2'b00} | gen_dig[i-1].negc;
     end
-    assign o_dig[i] = row[f_dig_off(i)+:DIG_W];
   end
 
   // ---------------------------------------------------------------------------------------
@@ -177,7 +171,7 @@ module pip_imul_booth #(
   end
 
   assign o_rows[0] = zc_s[i_sew];
-  assign o_rows[1] = SIGN_CONST[i_sew] | gen_dig[NDIG-1].negv;
+  assign o_rows[1] = SIGN_CONST[i_sew] | (PROD_W'(gen_dig[NDIG-1].negc) << (2 * (NDIG - 1)));
 
 `ifndef SYNTHESIS
   // Booth select: a digit is 0, +-1 or +-2, never both magnitudes.
@@ -189,14 +183,6 @@ module pip_imul_booth #(
     end
   end
 
-  // A digit row sets no column outside the ones it passes on.
-  for (genvar i = 0; i < NDIG; i++) begin : gen_dig_chk
-    always_comb begin
-      a_dig_cols :
-      assert ((gen_dig[i].row & ~(((PROD_W'(1) << DIG_W) - 1) << f_dig_off(i))) == '0)
-      else $error("pip_imul_booth: digit row %0d sets a column outside its window", i);
-    end
-  end
 `endif
 
 endmodule

@@ -80,8 +80,8 @@ module pip_imul_tree #(
 
 `ifndef SYNTHESIS
   // The tree keeps the partitioned sum: the rows in (their LIVE columns) and out add up to the
-  // same value in every region (carries into kill columns dropped). Partitioned add: the top bit of every region
-  // is added without carry-in from below it being passed on.
+  // same value in every region (carries into kill columns dropped). Partitioned add: the top
+  // bit of every region is added without carry-in from below it being passed on.
   logic [WIDTH-1:0] chk_top;  // top column of every region
   logic [WIDTH-1:0] chk_sum_in;
   logic [WIDTH-1:0] chk_sum_out;
