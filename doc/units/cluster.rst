@@ -297,7 +297,13 @@ partial products and both product trees of ``pip_imul`` and of ``pip_fma_core`` 
 53, connected as the units connect them, equal to their versions before the change, and
 ``pip_imul_booth`` equal to its measured version. The clock gates change the clocking, which
 eqy does not compare here; they and the masked stage-1 registers are checked by the unit
-benches (fma, imul, div, fpmisc), ``seq_cluster`` and the top level's random and trace tests.
+benches (fma, imul, div, fpmisc) and ``seq_cluster`` at both configurations (28 of 28 tests
+pass at each), the top level's ``rand*`` and ``trace_*`` tests at Sensor-Hub (41 pass; the
+two expected failures of :doc:`../known-issues`, ``trace_ldst_seg`` and
+``trace_seg_transpose``, stay) and Edge-DSP's ``bench_vfmacc`` (8.000 FMAs per cycle) and
+``bench_sfma`` (largest ``fmadd.d`` latency 8 cycles under 7.396 vector FMAs per cycle). Lint
+(Verilator ``-Wall``, slang) of ``pip_top`` at both configurations, ``make elab`` at
+Sensor-Hub and ``make eqy`` (``pip_fma_csa`` at its default parameters) are clean.
 Planted faults in a scratch copy, each caught by its unit bench: a stage gate one stage early
 (imul: 357 mismatches), two FMA stage gates swapped (2,926 mismatches), the recurrence gate
 without its step condition (div: assertion in ``pip_div_round``), the FP miscellaneous output
