@@ -28,6 +28,7 @@ port        dir   type                           meaning
 =========== ===== ============================== ===============================================
 i_clk       in    logic                          clock
 i_rst_n     in    logic                          synchronous reset, active low (valid bits only)
+i_scan_en   in    logic                          scan shift: the stage clock gates open (default 0)
 i_req       in    pip_valu_pkg::pip_fu_req_t     micro-op of this lane (FP_ADD .. FP_WNMSAC)
 o_rsp       out   pip_valu_pkg::pip_fu_rsp_t     result, registered, 5 cycles after the request
 =========== ===== ============================== ===============================================
@@ -41,7 +42,8 @@ to 0 (DZ is never set). Inactive elements raise no flag; their result bits are d
 Timing: ``i_req.valid`` in cycle t gives ``o_rsp.valid`` in cycle t+5 with that micro-op's
 result, one micro-op per cycle, also when no element is active. Reset clears the valid
 flags only; every datapath register loads when its stage holds a valid element and has no
-reset.
+reset. In each core the load enable is a clock gate per stage (``pip_icg``, opened by
+``i_scan_en``; :doc:`cluster`, "Register bank clock gates").
 
 Operations
 ----------
@@ -187,6 +189,18 @@ stage        logic (cycle t + k - 1 for stage k; registers at its end)
 5            sticky ORs, rounding decisions at the result precision and one bit lower (tininess),
              significand increment, packing, overflow and special results, flags
 ============ ===================================================================================
+
+A Booth row can set only P + 4 columns (from column ``2i - 2``: the +1 of row i-1, a free
+column, the value and the inverted sign bit), and the sign-extension constant is known when the
+design is elaborated. ``pip_fma_booth`` passes each row on as these columns only (``o_dig``);
+``pip_fma_core`` places them in the product frame and gives ``pip_fma_csa`` the mask of the
+columns each row can set (parameter ``LIVE``) and the constant as the parameter ``K`` (a row
+added after the input rows). Synthesis keeps the tree and the partial products as separate
+modules (``SYNTH_MINIMUM_KEEP_SIZE``, :doc:`syn`) and cannot see constant columns across the
+boundary; with the mask and the constant inside the tree it builds no counter that a constant
+column leaves constant. The stage-1 rows have a register only in the columns they can set (a
+sum row: the columns of its three rows; a carry row: where two of them meet, one up): 331 of
+432 for binary64, 135 of 200 for binary32.
 
 Effective subtraction and magnitude
 -----------------------------------

@@ -15,37 +15,39 @@
 //   Stage 3: compound carry-propagate add, magnitude and sign select.
 //   Stage 4: leading-zero count with the subnormal limit, normalization shift, exponents.
 //   Stage 5: rounding, packing, flags, special results.
-// Reset clears the valid flags only; datapath registers load when their stage is valid.
+// Reset clears the valid flags only; datapath registers load when their stage is valid, on a
+//   clock gate per stage (pip_icg) that i_scan_en opens.
 module pip_fma_core #(
     parameter  int unsigned P      = 53,        // significand bits with the hidden bit
     parameter  int unsigned EXP_W  = 11,        // exponent bits
     parameter  bit          NARROW = 1'b1,      // binary32 operands and results on request
     localparam int unsigned IN_W   = EXP_W + P
 ) (
-    // Clock and reset
+    // Clock and reset; scan shift opens the stage clock gates
     input  logic            i_clk,
     input  logic            i_rst_n,
+    input  logic            i_scan_en,
     // Operation (stage 1)
     input  logic            i_valid,
-    input  logic            i_narrow,  // binary32 result in [31:0] (NARROW only)
-    input  logic [     2:0] i_rm,      // frm: RNE, RTZ, RDN, RUP, RMM
-    input  logic            i_y_one,   // multiplicand 1.0
-    input  logic            i_y_c,     // multiplicand c (else a, unless i_y_one)
-    input  logic            i_z_c,     // addend c (else a, unless i_z_none)
-    input  logic            i_z_none,  // no addend
-    input  logic            i_neg_p,   // negate the product
-    input  logic            i_neg_z,   // negate the addend
+    input  logic            i_narrow,   // binary32 result in [31:0] (NARROW only)
+    input  logic [     2:0] i_rm,       // frm: RNE, RTZ, RDN, RUP, RMM
+    input  logic            i_y_one,    // multiplicand 1.0
+    input  logic            i_y_c,      // multiplicand c (else a, unless i_y_one)
+    input  logic            i_z_c,      // addend c (else a, unless i_z_none)
+    input  logic            i_z_none,   // no addend
+    input  logic            i_neg_p,    // negate the product
+    input  logic            i_neg_z,    // negate the addend
     // Operands
     input  logic [IN_W-1:0] i_a,
     input  logic [IN_W-1:0] i_b,
     input  logic [IN_W-1:0] i_c,
-    input  logic            i_a_f32,   // operand is binary32 in [31:0] (NARROW only)
+    input  logic            i_a_f32,    // operand is binary32 in [31:0] (NARROW only)
     input  logic            i_b_f32,
     input  logic            i_c_f32,
     // Result (stage 5)
     output logic            o_valid,
     output logic [IN_W-1:0] o_res,
-    output logic [     4:0] o_flags    // {NV, DZ, OF, UF, NX}
+    output logic [     4:0] o_flags     // {NV, DZ, OF, UF, NX}
 );
 
   localparam int unsigned BIAS = (1 << (EXP_W - 1)) - 1;
@@ -138,21 +140,85 @@ module pip_fma_core #(
   // ---------------------------------------------------------------------------------------
   // Stage 1: partial products and the first tree levels
   // ---------------------------------------------------------------------------------------
-  logic [      NPP:0][NP-1:0] pp;
-  logic [S1_ROWS-1:0][NP-1:0] rows1;
+  // Columns a row can set: Booth row i covers DIG_W columns from column 2i - 2 (0 for row 0,
+  // pip_fma_booth), the sign-extension constant is a parameter of the tree. Through the tree,
+  // a sum row can set the columns of its three rows, a carry row the columns where two of them
+  // meet, one up (the constant row counts with its one bits).
+  localparam int unsigned DIG_W = P + 4;
+
+  function automatic int unsigned f_dig_off(input int unsigned i);
+    return (i == 0) ? 0 : 2 * i - 2;
+  endfunction
+
+  // Minus the sum of 2^(2i + P + 1): turns the rows' inverted sign bits into sign extension.
+  function automatic logic [NP-1:0] f_sign_const();
+    logic [NP-1:0] k;
+    k = '0;
+    for (int unsigned i = 0; i < NPP; i++) begin
+      k = k - (NP'(1) << (2 * i + P + 1));
+    end
+    return k;
+  endfunction
+
+  function automatic logic [NPP-1:0][NP-1:0] f_pp_live();
+    logic [NPP-1:0][NP-1:0] m;
+    for (int unsigned i = 0; i < NPP; i++) begin
+      m[i] = NP'({DIG_W{1'b1}}) << f_dig_off(i);
+    end
+    return m;
+  endfunction
+
+  function automatic logic [S1_ROWS-1:0][NP-1:0] f_s1_live();
+    logic [NPP:0][NP-1:0] m;
+    logic [NPP:0][NP-1:0] n;
+    logic [S1_ROWS-1:0][NP-1:0] r;
+    int unsigned rows;
+    int unsigned grp;
+    m[NPP-1:0] = f_pp_live();
+    m[NPP] = f_sign_const();
+    rows = NPP + 1;
+    while (rows > S1_ROWS) begin
+      n   = '0;
+      grp = rows / 3;
+      for (int unsigned g = 0; g < grp; g++) begin
+        n[2*g]   = m[3*g] | m[3*g+1] | m[3*g+2];
+        n[2*g+1] = ((m[3*g] & m[3*g+1]) | (m[3*g] & m[3*g+2]) | (m[3*g+1] & m[3*g+2])) << 1;
+      end
+      for (int unsigned q = 3 * grp; q < rows; q++) n[q-grp] = m[q];
+      m    = n;
+      rows = 2 * grp + (rows % 3);
+    end
+    r = '0;
+    for (int unsigned k = 0; k < rows; k++) r[k] = m[k];
+    return r;
+  endfunction
+
+  localparam logic [NPP-1:0][NP-1:0] PP_LIVE = f_pp_live();
+  localparam logic [NP-1:0] SIGN_CONST = f_sign_const();
+  localparam logic [S1_ROWS-1:0][NP-1:0] S1_LIVE = f_s1_live();
+
+  logic [    NPP-1:0][DIG_W-1:0] pp_dig;
+  logic [    NPP-1:0][   NP-1:0] pp;
+  logic [S1_ROWS-1:0][   NP-1:0] rows1;
 
   pip_fma_booth #(
       .P(P)
   ) u_booth (
-      .i_md(y_mant),
-      .i_mr(x_mant),
-      .o_pp(pp)
+      .i_md (y_mant),
+      .i_mr (x_mant),
+      .o_dig(pp_dig)
   );
+
+  for (genvar i = 0; i < NPP; i++) begin : gen_pp
+    assign pp[i] = NP'(pp_dig[i]) << f_dig_off(i);
+  end
 
   pip_fma_csa #(
       .WIDTH(NP),
-      .NIN  (NPP + 1),
-      .NOUT (S1_ROWS)
+      .NIN  (NPP),
+      .NOUT (S1_ROWS),
+      .LIVE (PP_LIVE),
+      .K    (SIGN_CONST)
   ) u_tree1 (
       .i_rows(pp),
       .o_rows(rows1)
@@ -193,9 +259,31 @@ module pip_fma_core #(
   assign e_top1 = use_z ? ze + exp_t'(1) : e_prod;
 
   // ---------------------------------------------------------------------------------------
+  // Stage clocks: the datapath registers of stage k load on a gated copy of i_clk whose enable
+  // is the valid flag before them (a clock gate per register bank instead of a multiplexer per
+  // register bit); the valid flags stay on i_clk.
+  // ---------------------------------------------------------------------------------------
+  logic       v1_r;
+  logic       v2_r;
+  logic       v3_r;
+  logic       v4_r;
+  logic [4:0] stage_en;
+  logic [4:0] stage_clk;
+
+  assign stage_en = {v4_r, v3_r, v2_r, v1_r, i_valid};
+
+  for (genvar k = 0; k < 5; k++) begin : gen_stage_cg
+    pip_icg u_icg (
+        .i_clk    (i_clk),
+        .i_en     (stage_en[k]),
+        .i_test_en(i_scan_en),
+        .o_clk    (stage_clk[k])
+    );
+  end
+
+  // ---------------------------------------------------------------------------------------
   // Stage 1 registers
   // ---------------------------------------------------------------------------------------
-  logic                       v1_r;
   logic [S1_ROWS-1:0][NP-1:0] rows1_r;
   logic [      P-1:0]         zm1_r;
   logic [   SH_W-1:0]         sh1_r;
@@ -210,14 +298,12 @@ module pip_fma_core #(
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (i_valid) begin
-      rows1_r  <= rows1;
-      zm1_r    <= z_mant;
-      sh1_r    <= sh1;
-      e_top1_r <= e_top1;
-      ctl1_r   <= ctl1;
-    end
+  always_ff @(posedge stage_clk[0]) begin
+    rows1_r  <= rows1 & S1_LIVE;  // columns that are always zero have no register
+    zm1_r    <= z_mant;
+    sh1_r    <= sh1;
+    e_top1_r <= e_top1;
+    ctl1_r   <= ctl1;
   end
 
   // ---------------------------------------------------------------------------------------
@@ -236,7 +322,8 @@ module pip_fma_core #(
   pip_fma_csa #(
       .WIDTH(NP),
       .NIN  (S1_ROWS),
-      .NOUT (2)
+      .NOUT (2),
+      .LIVE (S1_LIVE)
   ) u_tree2 (
       .i_rows(rows1_r),
       .o_rows(rows2)
@@ -281,7 +368,6 @@ module pip_fma_core #(
   // ---------------------------------------------------------------------------------------
   // Stage 2 registers
   // ---------------------------------------------------------------------------------------
-  logic             v2_r;
   logic [N_LOW-1:0] s2_r;
   logic [N_LOW-1:0] c2_r;
   logic             xmsb2_r;
@@ -300,18 +386,16 @@ module pip_fma_core #(
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (v1_r) begin
-      s2_r      <= s2;
-      c2_r      <= c2;
-      xmsb2_r   <= x_low[N_LOW-1];
-      u2_r      <= u2;
-      sticky2_r <= sticky2;
-      eb2_r     <= eb2;
-      lim2_r    <= lim2_c;
-      tiny2_r   <= tiny2;
-      ctl2_r    <= ctl1_r;
-    end
+  always_ff @(posedge stage_clk[1]) begin
+    s2_r      <= s2;
+    c2_r      <= c2;
+    xmsb2_r   <= x_low[N_LOW-1];
+    u2_r      <= u2;
+    sticky2_r <= sticky2;
+    eb2_r     <= eb2;
+    lim2_r    <= lim2_c;
+    tiny2_r   <= tiny2;
+    ctl2_r    <= ctl1_r;
   end
 
   // ---------------------------------------------------------------------------------------
@@ -340,7 +424,6 @@ module pip_fma_core #(
   // ---------------------------------------------------------------------------------------
   // Stage 3 registers
   // ---------------------------------------------------------------------------------------
-  logic            v3_r;
   logic [  MW-1:0] mag3_r;
   logic            sign3_r;
   logic            sticky3_r;
@@ -357,16 +440,14 @@ module pip_fma_core #(
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (v2_r) begin
-      mag3_r    <= mag3;
-      sign3_r   <= sign3;
-      sticky3_r <= sticky2_r;
-      eb3_r     <= eb2_r;
-      lim3_r    <= lim2_r;
-      tiny3_r   <= tiny2_r;
-      ctl3_r    <= ctl2_r;
-    end
+  always_ff @(posedge stage_clk[2]) begin
+    mag3_r    <= mag3;
+    sign3_r   <= sign3;
+    sticky3_r <= sticky2_r;
+    eb3_r     <= eb2_r;
+    lim3_r    <= lim2_r;
+    tiny3_r   <= tiny2_r;
+    ctl3_r    <= ctl2_r;
   end
 
   // ---------------------------------------------------------------------------------------
@@ -401,7 +482,6 @@ module pip_fma_core #(
   // ---------------------------------------------------------------------------------------
   // Stage 4 registers
   // ---------------------------------------------------------------------------------------
-  logic                     v4_r;
   logic [MW-1:0]            norm4_r;
   logic [   2:0][EXP_W-1:0] exp4_r;
   logic [   2:0]            ovf4_r;
@@ -419,17 +499,15 @@ module pip_fma_core #(
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (v3_r) begin
-      norm4_r   <= norm4;
-      exp4_r    <= exp4;
-      ovf4_r    <= ovf4;
-      zero4_r   <= zero4 && !sticky3_r;
-      sign4_r   <= sign3_r;
-      sticky4_r <= sticky3_r;
-      tiny4_r   <= tiny3_r;
-      ctl4_r    <= ctl3_r;
-    end
+  always_ff @(posedge stage_clk[3]) begin
+    norm4_r   <= norm4;
+    exp4_r    <= exp4;
+    ovf4_r    <= ovf4;
+    zero4_r   <= zero4 && !sticky3_r;
+    sign4_r   <= sign3_r;
+    sticky4_r <= sticky3_r;
+    tiny4_r   <= tiny3_r;
+    ctl4_r    <= ctl3_r;
   end
 
   // ---------------------------------------------------------------------------------------
@@ -476,11 +554,9 @@ module pip_fma_core #(
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (v4_r) begin
-      res5_r   <= res5;
-      flags5_r <= flags5;
-    end
+  always_ff @(posedge stage_clk[4]) begin
+    res5_r   <= res5;
+    flags5_r <= flags5;
   end
 
   assign o_valid = v5_r;
@@ -509,6 +585,9 @@ module pip_fma_core #(
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_valid |-> NARROW || !(i_narrow || i_a_f32 || i_b_f32 || i_c_f32))
   else $error("pip_fma_core: binary32 operands or result requested from a binary32 core");
+  a_rows_live :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> ((rows1 & ~S1_LIVE) == '0))
+  else $error("pip_fma_core: a stage-1 row sets a column that has no register");
   a_shift_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) v1_r |-> (sh1_r <= SH_W'(SH_MAX)))
   else $error("pip_fma_core: alignment shift past the window");

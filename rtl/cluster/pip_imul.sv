@@ -13,15 +13,17 @@
 //   Stage 2: 4 tree levels, 16-bit segment sums for carry-in 0 and 1.
 //   Stage 3: segment carries, element select, vsmul rounding and saturation.
 // o_rsp.vxsat per active element (vsmul only); o_rsp.ebit and o_rsp.fflags are 0.
-// Reset clears the three valid flags only.
+// Reset clears the three valid flags only. Each stage's datapath registers run on a clock gate
+//   (pip_icg) enabled by the valid flag before them; i_scan_en opens the gates.
 module pip_imul
   import pip_cfg_pkg::*;
   import pip_pkg::*;
   import pip_valu_pkg::*;
 (
-    // Clock and reset
+    // Clock and reset; scan shift opens the stage clock gates (low when not connected)
     input  logic        i_clk,
     input  logic        i_rst_n,
+    input  logic        i_scan_en = 1'b0,
     // Micro-op from the sequencer or the scalar port
     input  pip_fu_req_t i_req,
     // Result, three cycles later
@@ -39,6 +41,8 @@ module pip_imul
   localparam int unsigned S1_ROWS = 8;
   localparam int unsigned S2_LEVELS = 4;  // tree levels in stage 2: 8 -> 6 -> 4 -> 3 -> 2
   localparam int unsigned SEGS = 8;  // 16-bit segments of the carry-propagate add
+  localparam int unsigned NDIG = 32;  // Booth digit rows
+  localparam int unsigned DIG_W = 68;  // columns a digit row can set (pip_imul_booth)
 
   // Source of the addend row.
   typedef enum logic [1:0] {
@@ -213,11 +217,57 @@ module pip_imul
   // ---------------------------------------------------------------------------------------
   // Stage 1: partial products and the first tree levels
   // ---------------------------------------------------------------------------------------
+  // Columns a row can set. Digit row i covers DIG_W columns from column 2i - 2 (pip_imul_booth);
+  // the addend and constant rows cover the frame. Through the tree, a sum row can set the
+  // columns of its three rows, a carry row the columns where two of them meet, one up.
+  function automatic int unsigned f_dig_off(input int unsigned i);
+    return (i == 0) ? 0 : 2 * i - 2;
+  endfunction
+
+  function automatic logic [PP_ROWS-1:0][PROD_W-1:0] f_pp_live();
+    logic [PP_ROWS-1:0][PROD_W-1:0] m;
+    for (int unsigned i = 0; i < NDIG; i++) begin
+      m[i] = ((PROD_W'(1) << DIG_W) - 1) << f_dig_off(i);
+    end
+    m[NDIG]   = '1;
+    m[NDIG+1] = '1;
+    return m;
+  endfunction
+
+  function automatic logic [S1_ROWS-1:0][PROD_W-1:0] f_s1_live();
+    logic        [PP_ROWS-1:0][PROD_W-1:0] m;
+    logic        [PP_ROWS-1:0][PROD_W-1:0] n;
+    logic        [S1_ROWS-1:0][PROD_W-1:0] r;
+    int unsigned                           rows;
+    int unsigned                           grp;
+    m    = f_pp_live();
+    rows = PP_ROWS;
+    for (int unsigned l = 0; l < S1_LEVELS; l++) begin
+      n   = '0;
+      grp = rows / 3;
+      for (int unsigned g = 0; g < grp; g++) begin
+        n[2*g]   = m[3*g] | m[3*g+1] | m[3*g+2];
+        n[2*g+1] = ((m[3*g] & m[3*g+1]) | (m[3*g] & m[3*g+2]) | (m[3*g+1] & m[3*g+2])) << 1;
+      end
+      for (int unsigned p = 3 * grp; p < rows; p++) n[p-grp] = m[p];
+      m    = n;
+      rows = 2 * grp + (rows % 3);
+    end
+    for (int unsigned k = 0; k < S1_ROWS; k++) r[k] = m[k];
+    return r;
+  endfunction
+
+  localparam logic [PP_ROWS-1:0][PROD_W-1:0] PP_LIVE = f_pp_live();
+  localparam logic [S1_ROWS-1:0][PROD_W-1:0] S1_LIVE = f_s1_live();
+
+  logic [   NDIG-1:0][ DIG_W-1:0] pp_dig;
+  logic [        1:0][PROD_W-1:0] pp_zk;  // addend row, constant row
   logic [PP_ROWS-1:0][PROD_W-1:0] pp_rows;
   logic [S1_ROWS-1:0][PROD_W-1:0] t1_rows;
 
   pip_imul_booth #(
-      .ROWS(PP_ROWS)
+      .ROWS (PP_ROWS),
+      .DIG_W(DIG_W)
   ) u_booth (
       .i_x      (x),
       .i_y      (opb),
@@ -226,14 +276,22 @@ module pip_imul
       .i_x_sgn  (c_x_sgn),
       .i_y_unsgn(c_y_unsgn),
       .i_neg    (c_neg),
-      .o_rows   (pp_rows)
+      .o_dig    (pp_dig),
+      .o_rows   (pp_zk)
   );
+
+  for (genvar i = 0; i < NDIG; i++) begin : gen_pp
+    assign pp_rows[i] = PROD_W'(pp_dig[i]) << f_dig_off(i);
+  end
+  assign pp_rows[NDIG]   = pp_zk[0];
+  assign pp_rows[NDIG+1] = pp_zk[1];
 
   pip_imul_tree #(
       .ROWS_IN (PP_ROWS),
       .LEVELS  (S1_LEVELS),
       .ROWS_OUT(S1_ROWS),
-      .WIDTH   (PROD_W)
+      .WIDTH   (PROD_W),
+      .LIVE    (PP_LIVE)
   ) u_tree1 (
       .i_rows(pp_rows),
       .i_kill(f_kill(i_req.sew)),
@@ -241,9 +299,40 @@ module pip_imul
   );
 
   // ---------------------------------------------------------------------------------------
+  // Stage clocks: the datapath registers of a stage load on a gated copy of i_clk whose enable
+  // is the valid flag of the stage before (a clock gate per register bank instead of a
+  // multiplexer per register bit); the valid flags stay on i_clk.
+  // ---------------------------------------------------------------------------------------
+  logic s1_valid_r;
+  logic s2_valid_r;
+  logic s1_clk;
+  logic s2_clk;
+  logic rsp_clk;
+
+  pip_icg u_icg_s1 (
+      .i_clk    (i_clk),
+      .i_en     (i_req.valid),
+      .i_test_en(i_scan_en),
+      .o_clk    (s1_clk)
+  );
+
+  pip_icg u_icg_s2 (
+      .i_clk    (i_clk),
+      .i_en     (s1_valid_r),
+      .i_test_en(i_scan_en),
+      .o_clk    (s2_clk)
+  );
+
+  pip_icg u_icg_rsp (
+      .i_clk    (i_clk),
+      .i_en     (s2_valid_r),
+      .i_test_en(i_scan_en),
+      .o_clk    (rsp_clk)
+  );
+
+  // ---------------------------------------------------------------------------------------
   // Stage 1 registers
   // ---------------------------------------------------------------------------------------
-  logic                           s1_valid_r;
   logic [        1:0]             s1_sew_r;
   logic                           s1_hi_r;
   logic                           s1_frac_r;
@@ -260,16 +349,14 @@ module pip_imul
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (i_req.valid) begin
-      s1_sew_r  <= i_req.sew;
-      s1_hi_r   <= c_hi;
-      s1_frac_r <= c_frac;
-      s1_vxrm_r <= i_req.vxrm;
-      s1_sat_r  <= sat;
-      s1_eact_r <= i_req.eact;
-      s1_rows_r <= t1_rows;
-    end
+  always_ff @(posedge s1_clk) begin
+    s1_sew_r  <= i_req.sew;
+    s1_hi_r   <= c_hi;
+    s1_frac_r <= c_frac;
+    s1_vxrm_r <= i_req.vxrm;
+    s1_sat_r  <= sat;
+    s1_eact_r <= i_req.eact;
+    s1_rows_r <= t1_rows & S1_LIVE;  // columns that are always zero have no register
   end
 
   // ---------------------------------------------------------------------------------------
@@ -285,7 +372,8 @@ module pip_imul
       .ROWS_IN (S1_ROWS),
       .LEVELS  (S2_LEVELS),
       .ROWS_OUT(2),
-      .WIDTH   (PROD_W)
+      .WIDTH   (PROD_W),
+      .LIVE    (S1_LIVE)
   ) u_tree2 (
       .i_rows(s1_rows_r),
       .i_kill(f_kill(s1_sew_r)),
@@ -304,7 +392,6 @@ module pip_imul
   // ---------------------------------------------------------------------------------------
   // Stage 2 registers
   // ---------------------------------------------------------------------------------------
-  logic                  s2_valid_r;
   logic [     1:0]       s2_sew_r;
   logic                  s2_hi_r;
   logic                  s2_frac_r;
@@ -324,19 +411,17 @@ module pip_imul
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (s1_valid_r) begin
-      s2_sew_r   <= s1_sew_r;
-      s2_hi_r    <= s1_hi_r;
-      s2_frac_r  <= s1_frac_r;
-      s2_vxrm_r  <= s1_vxrm_r;
-      s2_sat_r   <= s1_sat_r;
-      s2_eact_r  <= s1_eact_r;
-      s2_sum0_r  <= seg_sum0;
-      s2_sum1_r  <= seg_sum1;
-      s2_cout0_r <= seg_cout0;
-      s2_cout1_r <= seg_cout1;
-    end
+  always_ff @(posedge s2_clk) begin
+    s2_sew_r   <= s1_sew_r;
+    s2_hi_r    <= s1_hi_r;
+    s2_frac_r  <= s1_frac_r;
+    s2_vxrm_r  <= s1_vxrm_r;
+    s2_sat_r   <= s1_sat_r;
+    s2_eact_r  <= s1_eact_r;
+    s2_sum0_r  <= seg_sum0;
+    s2_sum1_r  <= seg_sum1;
+    s2_cout0_r <= seg_cout0;
+    s2_cout1_r <= seg_cout1;
   end
 
   // ---------------------------------------------------------------------------------------
@@ -375,11 +460,9 @@ module pip_imul
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (s2_valid_r) begin
-      rsp_data_r  <= res_data;
-      rsp_vxsat_r <= res_vxsat;
-    end
+  always_ff @(posedge rsp_clk) begin
+    rsp_data_r  <= res_data;
+    rsp_vxsat_r <= res_vxsat;
   end
 
   always_comb begin
@@ -427,6 +510,10 @@ module pip_imul
   a_no_spurious :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rsp.valid |-> $past(i_req.valid, 3))
   else $error("pip_imul: response without a request three cycles earlier");
+  a_rows_live :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_req.valid |-> ((t1_rows & ~S1_LIVE) == '0))
+  else $error("pip_imul: a stage-1 row sets a column that has no register");
   a_vxsat_frac :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     s2_valid_r |-> (s2_frac_r || (s2_sat_r == '0)) && !(s2_frac_r && s2_hi_r))

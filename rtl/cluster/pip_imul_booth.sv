@@ -7,25 +7,31 @@
 //   [2We, 2We + 2W) (a region). The tree drops carries into region boundaries, so every row
 //   only needs to be right modulo 2^(2W) of its region. Sign extension: each row's sign bit
 //   is inverted and the constant that this leaves is summed per region into one constant row.
-//   Row 32: the addend i_z (low half of each region) and, when i_y_unsgn, the unsigned
-//   multiplier correction y[W-1] * x * 2^W (high half). Row 33: the constant and the
-//   negation bit of digit 31 (every other digit's negation bit sits in the next row).
-//   i_neg negates every digit: the rows then sum to z - x * y in the low half of each region.
+//   o_rows[0] (row 32): the addend i_z (low half of each region) and, when i_y_unsgn, the
+//   unsigned multiplier correction y[W-1] * x * 2^W (high half). o_rows[1] (row 33): the
+//   constant and the negation bit of digit 31 (every other digit's negation bit sits in the
+//   next row). i_neg negates every digit: the rows then sum to z - x * y in the low half of
+//   each region. Digit row i leaves as o_dig[i], its DIG_W columns from column 2i - 2 (0 for
+//   row 0), the only ones it can set: no constant column crosses the module boundary, so the
+//   tree that takes the rows sees the zero columns (pip_imul_tree, parameter LIVE).
 // Latency: combinational.
 module pip_imul_booth #(
-    parameter int unsigned ROWS = 34  // 32 digit rows, addend row, constant row
+    parameter int unsigned ROWS  = 34,  // 32 digit rows, addend row, constant row
+    parameter int unsigned DIG_W = 68   // columns of a digit row: negation bit, field
 ) (
     // Operands
-    input  logic [    63:0]        i_x,        // multiplicand
-    input  logic [    63:0]        i_y,        // multiplier (Booth recoded)
-    input  logic [    63:0]        i_z,        // addend, one W-bit value per element
+    input  logic [    63:0]            i_x,        // multiplicand
+    input  logic [    63:0]            i_y,        // multiplier (Booth recoded)
+    input  logic [    63:0]            i_z,        // addend, one W-bit value per element
     // Controls
-    input  logic [     1:0]        i_sew,      // log2 bytes of the element
-    input  logic                   i_x_sgn,    // multiplicand elements are signed
-    input  logic                   i_y_unsgn,  // multiplier elements are unsigned
-    input  logic                   i_neg,      // negate the product
-    // Rows of the 128-bit product frame
-    output logic [ROWS-1:0][127:0] o_rows
+    input  logic [     1:0]            i_sew,      // log2 bytes of the element
+    input  logic                       i_x_sgn,    // multiplicand elements are signed
+    input  logic                       i_y_unsgn,  // multiplier elements are unsigned
+    input  logic                       i_neg,      // negate the product
+    // Digit rows: row i is columns [2i - 2, 2i - 2 + DIG_W) of the product frame (row 0: from 0)
+    output logic [ROWS-3:0][DIG_W-1:0] o_dig,
+    // Addend and correction row, constant row (whole product frame)
+    output logic [     1:0][    127:0] o_rows
 );
 
   localparam int unsigned NDIG = 32;  // radix-4 digits of a 64-bit multiplier
@@ -34,6 +40,9 @@ module pip_imul_booth #(
 
   if (ROWS != NDIG + 2) begin : gen_rows_check
     $error("pip_imul_booth: ROWS must be %0d", NDIG + 2);
+  end
+  if (DIG_W != FIELD_W + 2) begin : gen_dig_check
+    $error("pip_imul_booth: DIG_W must be %0d", FIELD_W + 2);
   end
 
   // First multiplicand bit of the element that digit i belongs to at element width 8 << s.
@@ -114,12 +123,11 @@ module pip_imul_booth #(
     logic [        3:0][FIELD_W-1:0] val_s;  // value bit positions per element width
     logic [        3:0][FIELD_W-1:0] sgn_s;  // sign bit position per element width
     logic [        3:0]              ext_s;  // extension bit of the digit's element
-    logic [        3:0][ PROD_W-1:0] negv_s;  // negation bit at the row's lowest column
+    logic [        3:0][  DIG_W-1:0] negc_s;  // negation bit in the next row's columns
     logic [FIELD_W-1:0]              xm;
     logic [FIELD_W-1:0]              sel;
     logic                            sgn;
-    logic [FIELD_W-1:0]              field;
-    logic [ PROD_W-1:0]              negv;
+    logic [  DIG_W-1:0]              negc;
 
     for (genvar s = 0; s < 4; s++) begin : gen_s
       localparam int unsigned W = 8 << s;
@@ -129,21 +137,23 @@ module pip_imul_booth #(
       assign xm_s[s]   = FIELD_W'({ext_s[s], i_x[HI-1:LO]}) << LO;
       assign val_s[s]  = f_span(LO, HI);
       assign sgn_s[s]  = f_span(HI + 1, HI + 1);
-      assign negv_s[s] = PROD_W'(1) << (2 * i + LO);
+      assign negc_s[s] = DIG_W'(1) << LO;  // column 2i + LO: row i + 1 starts at 2i
     end
 
-    assign xm = xm_s[i_sew];
-    assign sel = ({FIELD_W{dig_one[i]}} & xm) | ({FIELD_W{dig_two[i]}} & {xm[FIELD_W-2:0], 1'b0});
-    assign sgn = ((dig_one[i] | dig_two[i]) & ext_s[i_sew]) ^ dig_neg[i];
-    assign field = ((sel ^ {FIELD_W{dig_neg[i]}}) & val_s[i_sew]) |
-                   ({FIELD_W{!sgn}} & sgn_s[i_sew]);
-    assign negv = dig_neg[i] ? negv_s[i_sew] : '0;
+    assign xm   = xm_s[i_sew];
+    assign sel  = ({FIELD_W{dig_one[i]}} & xm) | ({FIELD_W{dig_two[i]}} & {xm[FIELD_W-2:0], 1'b0});
+    assign sgn  = ((dig_one[i] | dig_two[i]) & ext_s[i_sew]) ^ dig_neg[i];
+    assign negc = dig_neg[i] ? negc_s[i_sew] : '0;
 
-    // The negation bit of digit i - 1 sits below this row's lowest column.
+    // The field is written straight into the output (no named copy of it, which synthesis
+    // would buffer at the port); the negation bit of digit i - 1 sits below the field.
     if (i == 0) begin : gen_first
-      assign o_rows[i] = PROD_W'(field);
+      assign o_dig[i] = {
+        2'b00, ((sel ^ {FIELD_W{dig_neg[i]}}) & val_s[i_sew]) | ({FIELD_W{!sgn}} & sgn_s[i_sew])
+      };
     end else begin : gen_next
-      assign o_rows[i] = (PROD_W'(field) << (2 * i)) | gen_dig[i-1].negv;
+      assign o_dig[i] = {((sel ^ {FIELD_W{dig_neg[i]}}) & val_s[i_sew]) |
+                         ({FIELD_W{!sgn}} & sgn_s[i_sew]), 2'b00} | gen_dig[i-1].negc;
     end
   end
 
@@ -160,8 +170,8 @@ module pip_imul_booth #(
     end
   end
 
-  assign o_rows[NDIG]   = zc_s[i_sew];
-  assign o_rows[NDIG+1] = SIGN_CONST[i_sew] | gen_dig[NDIG-1].negv;
+  assign o_rows[0] = zc_s[i_sew];
+  assign o_rows[1] = SIGN_CONST[i_sew] | (PROD_W'(gen_dig[NDIG-1].negc) << (2 * (NDIG - 1)));
 
 `ifndef SYNTHESIS
   // Booth select: a digit is 0, +-1 or +-2, never both magnitudes.
@@ -172,6 +182,7 @@ module pip_imul_booth #(
       else $error("pip_imul_booth: digit %0d selects both 1x and 2x", i);
     end
   end
+
 `endif
 
 endmodule
