@@ -32,6 +32,12 @@
 // address keep element order (AW order is checked) and share the page's AWID, so a later
 // duplicate index wins whatever order the slave returns B responses of different IDs in
 // (n_b_reorder counts responses that overtook an older outstanding write's).
+// Strided and indexed segment accesses move pieces (lsu_ent: the bytes of a segment in one
+// aligned 16-beat block) in place of elements, and the LSU specification fixes their transfer
+// shape ("Segment accesses", "Transfers"): every read and every write of such an access is one
+// piece's INCR burst, AxADDR its first beat, AxLEN its beats - 1, AxSIZE log2(DLEN/8) (so a
+// segment inside one aligned beat is one single-beat transfer), on device pages too; each W beat
+// strobes exactly the piece's bytes in that beat, with their data (lsu_seg_axi).
 class lsu_axi;
   localparam longint unsigned DB = longint'(pip_pkg::DLEN_BYTES);
   localparam int unsigned LG_DB = $clog2(pip_pkg::DLEN_BYTES);
@@ -303,7 +309,7 @@ class lsu_axi;
     longint unsigned hi = xfer_end(a, len, size);
     longint unsigned bpb = longint'(1) << size;
     bit dev = 0;
-    for (int unsigned i = x.vs; i < x.evl; i++) begin
+    for (int unsigned i = x.pc(x.vs); i < x.pc(x.evl); i++) begin
       longint unsigned lo_i;
       longint unsigned hi_i;
       if (!x.el_ok[i] || x.el_idem[i]) continue;
@@ -332,7 +338,9 @@ class lsu_axi;
                       x.name(),
                       "before it is issued and the oldest executing instruction (v0 not final)"
                       ));
-      end else if (k0 < 0 || len != 0 || size != x.e || a != x.el_pa[x.bursts[k0].idx]) begin
+      end else if (k0 < 0 || (x.seg_elem() ? !lsu_seg_axi::piece_xfer(
+              x, x.bursts[k0].idx, a, len, size
+          ) : (len != 0 || size != x.e || a != x.el_pa[x.bursts[k0].idx]))) begin
         tb_log::error($sformatf(
                       "lsu: read %h len %0d size %0d of %s to a device page; %s%s",
                       a,
@@ -346,10 +354,12 @@ class lsu_axi;
                       ));
       end else begin
         x.el_cov[x.bursts[k0].idx] = 1;
+        if (x.seg_elem()) lsu_seg_axi::count(x, x.bursts[k0].idx, 0);
       end
       return;
     end
-    for (longint unsigned b = a & ~(bpb - 1); b <= hi; b += bpb) begin
+    if (x.seg_elem() && !lsu_seg_axi::any_piece_xfer(x, a, len, size)) return;
+    for (longint unsigned b = a & ~(bpb - 1); b <= hi && !x.seg_elem(); b += bpb) begin
       longint unsigned blo = (b < a) ? a : b;
       if (!x.el_in(blo, b + bpb - 1, 0)) begin
         tb_log::error($sformatf(
@@ -364,7 +374,7 @@ class lsu_axi;
         break;
       end
     end
-    for (int unsigned i = x.vs; i < x.evl; i++) begin
+    for (int unsigned i = x.pc(x.vs); i < x.pc(x.evl); i++) begin
       longint unsigned lo_i;
       longint unsigned hi_i;
       if (!x.el_ok[i]) continue;
@@ -508,8 +518,27 @@ class lsu_axi;
         for (int unsigned i = g0; i <= gl; i++) x.el_pass[i] = 1;
         idle = k0 < 0 || int'(i0) > int'(gl);
       end
-      if (!idle && (lo0 < a || hi0 > hi ||
-                    (x.bursts[k0].dev && (len != 0 || size != x.e || a != lo0)))) begin
+      if (!idle && x.seg_elem() && !lsu_seg_axi::piece_xfer(x, i0, a, len, size)) begin
+        tb_log::error($sformatf(
+                      "lsu: AW %h len %0d size %0d of %s; its next piece %0d (segment %0d) is %s",
+                      a,
+                      len,
+                      size,
+                      x.name(),
+                      i0,
+                      x.seg_of(
+                          i0
+                      ),
+                      lsu_seg_axi::piece_str(
+                          x, i0
+                      )
+                      ));
+        return;
+      end
+      if (!idle && x.seg_elem()) lsu_seg_axi::count(x, i0, 1);
+      if (!idle && !x.seg_elem() && (lo0 < a || hi0 > hi ||
+                                     (x.bursts[k0].dev && (len != 0 || size != x.e || a != lo0)))
+          ) begin
         tb_log::error($sformatf(
                       "lsu: AW %h len %0d size %0d of %s; its next element %0d is at %h%s",
                       a,
@@ -531,7 +560,9 @@ class lsu_axi;
         d.k_lo = k0;
         d.k_hi = k0;
         x.el_rsv[i0] = 1;
-        for (int unsigned k = k0 + 1; k < x.bursts.size() && !x.bursts[k0].dev; k++) begin
+        for (
+            int unsigned k = k0 + 1; k < x.bursts.size() && !x.bursts[k0].dev && !x.seg_elem(); k++
+        ) begin
           int unsigned i = x.bursts[k].idx;
           longint unsigned lo_i;
           longint unsigned hi_i;
@@ -608,7 +639,13 @@ class lsu_axi;
       return;
     end
     d = w_due[0];
-    if (d.elem) elem_beat(d, data, strb, last);
+    if (d.elem && d.owner.seg_elem()) begin
+      lsu_seg_axi::piece_beat(ctx, d.owner,
+                              (d.k_lo <= d.k_hi) ? int'(d.owner.bursts[d.k_lo].idx) : -1, d.addr,
+                              d.n_beats, d.n_beats - d.beats, data, strb, last);
+    end else if (d.elem) begin
+      elem_beat(d, data, strb, last);
+    end
     if (--w_due[0].beats == 0) void'(w_due.pop_front());
   endfunction
 

@@ -52,6 +52,7 @@ class lsu_coal_chk;
     longint unsigned seen[longint unsigned];
     int unsigned n = x.store ? x.vl_iss : x.evl;
     el.delete();
+    if (x.seg_elem()) return 0;  // segments: one transfer per piece, checked by lsu_seg_axi
     for (int unsigned i = x.vs; i < n && i < x.evl; i++) if (x.el_ok[i]) el.push_back(i);
     foreach (el[k]) begin
       longint unsigned a = x.el_pa[el[k]] & ~((longint'(1) << x.e) - 1);

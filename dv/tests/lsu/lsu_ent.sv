@@ -25,7 +25,17 @@
 // accesses") is a span access over NF * EEW bytes per segment whose EG micro-ops step (j, f):
 // EG j of every field group f = 0 .. NF - 1 in turn, word (vd + f * max(1, EMUL)) * EGS_PER_REG
 // + j, with the byte enables of the one-field case for EG j; vstart, vl and the trap element
-// count segments. Strided and indexed segment accesses are not modelled by this bench.
+// count segments.
+// A strided or indexed segment access (nf != 0; LSU specification, "Segment accesses",
+// "Strided and indexed segments") is an element access whose element is a whole segment of
+// NF * EEW bytes at base + i * stride or base + zext(index[i]). Its element lists hold pieces:
+// PPS = 2 entries per segment, piece 2i + h (h = 0, 1) being the bytes of segment i in the h-th
+// aligned 16-beat block it touches (a second piece of no bytes when it touches one), each on
+// its own page; a misaligned segment is one piece that is not ok. Pieces take the place of
+// elements in the transfer rules (a piece is read or written by one INCR burst at its first
+// beat, AxSIZE = log2(DLEN/8), of its beats; its bytes only are strobed), and the EG micro-ops,
+// byte enables, vstart and the trap element are those of unit-stride segments. One-field
+// element accesses have one piece per element (PPS = 1): piece i is element i.
 class lsu_ent;
   typedef struct {
     longint unsigned addr;    // physical address of the first beat (beat aligned); narrow:
@@ -112,11 +122,14 @@ class lsu_ent;
   bit                        pg_ok                                                             [2];
   bit                        pg_idem                                                           [2];
   longint unsigned           pg_ppn                                                            [2];
-  // Element access, per element of [0, evl): physical address, aligned and on an ok page,
-  // idempotent page
+  // Element access, per piece of [0, evl) (see the header; one-field: per element): physical
+  // address, aligned and on an ok page, idempotent page, bytes (segments: 0 for an absent
+  // second piece), byte offset of the piece in its segment
   longint unsigned           el_pa                                                             [$];
   bit                        el_ok                                                             [$];
   bit                        el_idem                                                           [$];
+  int unsigned               el_nb                                                             [$];
+  int unsigned               el_so                                                             [$];
   // Indexed access: index register and EEW, the index values of [0, evl) and the register-file
   // words they came from (word * NLANES + lane), element write addresses so far
   bit                        indexed;  // elem is set too
@@ -226,13 +239,38 @@ class lsu_ent;
     vm = it.disp.insn[25];
     vma = it.disp.vtype.vma;
     vd = int'(it.disp.insn[11:7]);
-    nf = (mop == pip_isa_pkg::MOP_UNIT && umop != pip_isa_pkg::UMOP_WHOLE && !mask_acc) ?
+    nf = (mop != pip_isa_pkg::MOP_UNIT || (umop != pip_isa_pkg::UMOP_WHOLE && !mask_acc)) ?
         int'(it.disp.insn[31:29]) + 1 : 1;
   endfunction
 
   // Bytes of n segments (elements of a one-field access).
   function longint unsigned seg_bytes(int unsigned n);
     return (longint'(n) * longint'(nf)) << e;
+  endfunction
+
+  // A strided or indexed segment access.
+  function bit seg_elem();
+    return elem && nf > 1;
+  endfunction
+
+  // Pieces per element (segment) in the element lists, and the first piece of element i.
+  function int unsigned pps();
+    return seg_elem() ? 2 : 1;
+  endfunction
+
+  function int unsigned pc(int unsigned i);
+    return i * pps();
+  endfunction
+
+  // Element (segment) of piece p.
+  function int unsigned seg_of(int unsigned p);
+    return p / pps();
+  endfunction
+
+  // Beats of piece p minus one (its burst's AxLEN).
+  function int unsigned pc_blen(int unsigned p);
+    longint unsigned dbm = longint'(DB) - 1;
+    return int'(((el_pa[p] & dbm) + longint'(el_nb[p]) - 1) >> LG_DB);
   endfunction
 
   // Word of the k-th EG micro-op of the body in (j, f) order.
@@ -308,7 +346,10 @@ class lsu_ent;
   // of [vstart, evl), the mask not yet known).
   function void set_elements(xlate_table tbl);
     longint unsigned amask = (64'd1 << e) - 1;
-    while (el_cov.size() < evl) begin
+    int unsigned sb = nf << e;  // bytes of a segment (one-field: of an element)
+    while (el_cov.size() < pc(
+        evl
+    )) begin
       el_cov.push_back(0);
       el_rsv.push_back(0);
       el_pass.push_back(0);
@@ -320,13 +361,27 @@ class lsu_ent;
     el_pa.delete();
     el_ok.delete();
     el_idem.delete();
+    el_nb.delete();
+    el_so.delete();
     for (int unsigned i = 0; i < evl; i++) begin
       longint unsigned va = elem_va(i);
-      pip_pkg::pip_xrsp_t r = tbl.lookup(va >> 12, store);
       bit known = !indexed || (i < el_known.size() && el_known[i]);
-      el_ok.push_back(known && (va & amask) == 0 && !r.page_fault && !r.access_fault);
-      el_idem.push_back(r.idempotent);
-      el_pa.push_back((longint'(r.ppn) << 12) | (va & 64'hFFF));
+      bit mis = (va & amask) != 0;
+      int unsigned done_b = 0;
+      for (int unsigned h = 0; h < pps(); h++) begin
+        longint unsigned pa_v = va + longint'(done_b);
+        pip_pkg::pip_xrsp_t r = tbl.lookup(pa_v >> 12, store);
+        // bytes up to the end of the segment or of the aligned 16-beat block (16 * DB bytes)
+        longint unsigned blk_left = (longint'(DB) * 16) - (pa_v & (longint'(DB) * 16 - 1));
+        int unsigned nb = sb - done_b;
+        if (!mis && longint'(nb) > blk_left) nb = int'(blk_left);
+        el_ok.push_back(known && !mis && nb != 0 && !r.page_fault && !r.access_fault);
+        el_idem.push_back(r.idempotent);
+        el_pa.push_back((longint'(r.ppn) << 12) | (pa_v & 64'hFFF));
+        el_nb.push_back(nb);
+        el_so.push_back(done_b);
+        done_b += nb;
+      end
     end
     vl_eff = evl;
     make_elem(evl, 0);
@@ -426,7 +481,7 @@ class lsu_ent;
   // bytes, base a multiple of EEW).
   function bit dense_class();
     int ls = -1;
-    if (!elem || indexed || (base & ((longint'(1) << e) - 1)) != 0) return 0;
+    if (!elem || indexed || nf > 1 || (base & ((longint'(1) << e) - 1)) != 0) return 0;
     for (int k = 0; k < 64; k++) if (stride == (longint'(1) << k)) ls = k;
     return ls >= int'(e) && ls <= $clog2(pip_pkg::DLEN_BYTES);
   endfunction
@@ -434,22 +489,28 @@ class lsu_ent;
   // Physical byte range [lo, hi] of element i.
   function void el_range(int unsigned i, output longint unsigned lo, output longint unsigned hi);
     lo = el_pa[i];
-    hi = el_pa[i] + (longint'(1) << e) - 1;
+    hi = el_pa[i] + longint'(el_nb[i]) - 1;
   endfunction
 
   function bit active(int unsigned i);
     return vm || (have_snap && i < pip_pkg::VLEN && v0c[i]);
   endfunction
 
-  // Element transfers of [vstart, vl_lim); masked: only active elements (mask known).
+  // Piece p belongs to an active element (segment).
+  function bit pc_active(int unsigned p);
+    return active(seg_of(p));
+  endfunction
+
+  // Element transfers of [vstart, vl_lim); masked: only active elements (mask known). Indices
+  // i are pieces (one-field accesses: elements).
   function void make_elem(int unsigned vl_lim, bit masked);
     bursts.delete();
-    for (int unsigned i = vs; i < vl_lim && i < evl; i++) begin
+    for (int unsigned i = pc(vs); i < pc(vl_lim) && i < pc(evl); i++) begin
       burst_t b;
       if (!el_ok[i]) continue;
-      if (masked && !active(i)) continue;
+      if (masked && !pc_active(i)) continue;
       b.addr = el_pa[i];
-      b.len = 0;
+      b.len = seg_elem() ? pc_blen(i) : 0;
       b.page = 0;
       b.narrow = 1;
       b.idx = i;
@@ -473,7 +534,7 @@ class lsu_ent;
   // Aligned elements of [vstart, evl) on ok pages whose bytes lie in the physical range
   // [lo, hi] (transfers of an element load may carry any of them).
   function bit el_in(longint unsigned lo, longint unsigned hi, bit any_dev);
-    for (int unsigned i = vs; i < evl; i++) begin
+    for (int unsigned i = pc(vs); i < pc(evl); i++) begin
       longint unsigned a;
       longint unsigned b;
       if (!el_ok[i] || (!any_dev && !el_idem[i])) continue;
@@ -489,7 +550,9 @@ class lsu_ent;
   function bit masked_device_wait();
     int unsigned vr = vl_res();
     if (store || !elem || vm) return 0;
-    for (int unsigned i = vs; i < vr && i < evl; i++) if (el_ok[i] && !el_idem[i]) return 1;
+    for (int unsigned i = pc(vs); i < pc(vr) && i < pc(evl); i++) begin
+      if (el_ok[i] && !el_idem[i]) return 1;
+    end
     return 0;
   endfunction
 
@@ -525,6 +588,18 @@ class lsu_ent;
     d = d >> (8 * (gb % 8));
     if (e < 3) d = d & ((64'd1 << (8 << e)) - 1);
     return d;
+  endfunction
+
+  // Byte o of the bytes of segment i (field o >> e of field group o >> e, byte o mod EEW of
+  // its element i) from the source snapshot of a store.
+  function logic [7:0] seg_byte(int unsigned i, int unsigned o);
+    int unsigned f = o >> e;
+    int unsigned gb = (i << e) + (o & ((1 << e) - 1));
+    int unsigned w = vd * EGS + f * fgw + gb / DB;
+    int unsigned l = (gb % DB) / 8;
+    int unsigned k = w * pip_pkg::NLANES + l;
+    logic [63:0] d = src.exists(k) ? src[k] : 'x;
+    return d[8*(gb%8)+:8];
   endfunction
 
   // Bursts over the window bytes [lo, hi]: from the current beat to the end of the span or

@@ -168,7 +168,11 @@ class lsu_err;
       longint unsigned lo = m.bursts[i].addr;
       longint unsigned hi = lo + (longint'(m.bursts[i].len) + 1) * DB;
       if (m.bursts[i].narrow) begin
-        if (a == lo && m.el_cov[m.bursts[i].idx]) return 1;
+        // a segment piece reports the first field of its errored beat, inside the piece
+        if ((m.seg_elem() ? (a >= lo && a < lo + longint'(m.el_nb[m.bursts[i].idx])) : a == lo) &&
+            m.el_cov[m.bursts[i].idx]) begin
+          return 1;
+        end
         continue;
       end
       if (beat >= lo && beat < hi) return 1;

@@ -43,6 +43,7 @@ dv/tests/lsu/lsu_hz.sv
 dv/tests/lsu/lsu_vrf.sv
 dv/tests/lsu/lsu_err.sv
 dv/tests/lsu/lsu_wb.sv
+dv/tests/lsu/lsu_seg_axi.sv
 dv/tests/lsu/lsu_axi.sv
 dv/tests/lsu/lsu_rand_seq.sv
 dv/tests/lsu/lsu_env.sv
@@ -58,6 +59,9 @@ dv/tests/lsu/lsu_index_test.sv
 dv/tests/lsu/lsu_coal_chk.sv
 dv/tests/lsu/lsu_idx_test.sv
 dv/tests/lsu/lsu_seg_test.sv
+dv/tests/lsu/lsu_eseg_seq.sv
+dv/tests/lsu/lsu_eseg_test.sv
+dv/tests/lsu/lsu_esegdir_test.sv
 dv/tests/lsu/tb_lsu.sv
 dv/model/pip_model.cpp
 dv/model/pip_model_decode.cpp

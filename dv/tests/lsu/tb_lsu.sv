@@ -103,6 +103,8 @@ module tb_lsu;
     lsu_index_test ix;
     lsu_idx_test id;
     lsu_seg_test sg;
+    lsu_eseg_test es;
+    lsu_esegdir_test ed;
     if (!$value$plusargs("test=%s", test)) test = "unit";
     u_clk_if.rst_n = 1'b0;
     if (lsu_elem_test::handles(test)) begin
@@ -123,6 +125,12 @@ module tb_lsu;
     end else if (lsu_seg_test::handles(test)) begin
       sg = new(u_lsu_if, u_clk_if, u_axi_if, u_xlate_if);
       t  = sg;
+    end else if (lsu_eseg_test::handles(test)) begin
+      es = new(u_lsu_if, u_clk_if, u_axi_if, u_xlate_if);
+      t  = es;
+    end else if (lsu_esegdir_test::handles(test)) begin
+      ed = new(u_lsu_if, u_clk_if, u_axi_if, u_xlate_if);
+      t  = ed;
     end else if (test == "fofdirect") begin
       fd = new(u_lsu_if, u_clk_if, u_axi_if, u_xlate_if);
       t  = fd;
