@@ -89,6 +89,7 @@ dv/tests/top_vpu/test_bench_red.sv
 dv/tests/top_vpu/test_bench_stride.sv
 dv/tests/top_vpu/test_bench_index.sv
 dv/tests/top_vpu/test_bench_seg.sv
+dv/tests/top_vpu/test_seg_chain.sv
 dv/tests/top_vpu/test_factory.sv
 dv/tests/top_vpu/tb_top_vpu.sv
 dv/model/pip_model.cpp

@@ -27,6 +27,7 @@ class test_factory;
     test_cover        t_cover;
     test_rand_seg     t_rseg;
     test_bench_seg    t_bseg;
+    test_seg_chain    t_segch;
     case (name)
       "directed": begin
         t_dir = new();
@@ -111,6 +112,10 @@ class test_factory;
       "bench_seg": begin
         t_bseg = new();
         return t_bseg;
+      end
+      "seg_chain": begin
+        t_segch = new();
+        return t_segch;
       end
       default: return null;
     endcase
