@@ -5,7 +5,10 @@
 // direction (unit-stride, strided, indexed unordered, indexed ordered loads and stores,
 // fault-only-first loads), EMUL of a field group, masked, vstart != 0; crosses NF x EEW x kind,
 // NF x EMUL (NF x EMUL above 8 is illegal), kind x masked, kind x vstart. Plain crosses only
-// (Verilator --coverage-user); results are read from the coverage database.
+// (Verilator --coverage-user); results are read from the coverage database. Only instructions
+// the decoder accepts are sampled (coverage::sample returns for every other one). EMUL is
+// sampled as emul + 3, so that bin m[i] is EMUL 2^(i - 3) (the test plan's bin names) with
+// non-negative bin values only.
 // The linter's usage analysis does not follow class members that are read or written through
 // object handles: its unused/undriven warnings are waived for this class.
 /* verilator lint_off UNUSEDSIGNAL */
@@ -20,6 +23,7 @@ class seg_coverage;
   int unsigned eew;  // log2 bytes
   int unsigned kind;
   int emul;  // log2 EMUL of one field group, -3 .. 3
+  int unsigned emul_bin;  // emul + 3: 0 .. 6 for EMUL 1/8 .. 8 (bins of non-negative values)
   bit masked;
   bit vstart_nz;
 
@@ -27,7 +31,7 @@ class seg_coverage;
     cp_nf: coverpoint nf {bins n[] = {[2 : 8]};}
     cp_eew: coverpoint eew {bins e[] = {[0 : 3]};}
     cp_kind: coverpoint kind {bins k[] = {[0 : K_FOF]};}
-    cp_emul: coverpoint emul {bins m[] = {[-3 : 3]};}
+    cp_emul: coverpoint emul_bin {bins m[] = {[0 : 6]};}
     cp_masked: coverpoint masked;
     cp_vstart: coverpoint vstart_nz;
     x_nf_eew_kind: cross cp_nf, cp_eew, cp_kind;
@@ -51,9 +55,10 @@ class seg_coverage;
                                         um == pip_isa_pkg::UMOP_MASK)) begin
       return;
     end
-    nf   = n + 1;
-    eew  = int'(pip_model_dpi_pkg::pip_model_dec(mh, pip_model_dpi_pkg::DEC_EEW_VD));
+    nf = n + 1;
+    eew = int'(pip_model_dpi_pkg::pip_model_dec(mh, pip_model_dpi_pkg::DEC_EEW_VD));
     emul = int'(pip_model_dpi_pkg::pip_model_dec(mh, pip_model_dpi_pkg::DEC_EMUL_VD));
+    emul_bin = int'(emul + 3);
     case (mop)
       pip_isa_pkg::MOP_STRIDED:   kind = st ? 3 : 2;
       pip_isa_pkg::MOP_IDX_UNORD: kind = st ? 5 : 4;

@@ -9,7 +9,12 @@
 // many legal draws it left out; otherwise every configured kind must have been generated (a
 // kind whose class is not built is reported instead), and with faulting pages and page-edge
 // placement a segment access must have trapped at k > vstart and a generated fault-only-first
-// segment load must have been trimmed.
+// segment load must have been trimmed. The resolutions are also counted per kind (unit-stride,
+// strided, indexed, fault-only-first; from the encoding): a kind in the built set whose legal
+// draws were emitted must have executed (an OK or TRIM resolution, or a trap at k > vstart),
+// and none of its resolutions may be an illegal-instruction trap unless illegal draws were
+// emitted; with faulting pages and page-edge placement a strided segment access must have
+// trapped at k > vstart when strided segments were emitted.
 // The linter's usage analysis does not follow class members that are read or written through
 // object handles, nor arguments of pure virtual methods: its unused/undriven warnings are
 // waived for this class.
@@ -17,6 +22,12 @@
 /* verilator lint_off UNDRIVEN */
 class test_rand_seg extends test_rand;
   int unsigned tag_vstart[int];  // segment accesses dispatched, not yet resolved: vstart
+  int unsigned tag_kind[int];  // and their kind (kind_of)
+  // Per kind (0 unit-stride, 1 strided, 2 indexed, 3 fault-only-first): executed (OK, TRIM or
+  // a trap at k > vstart), illegal-instruction traps, traps at k > vstart
+  int unsigned k_exec[4];
+  int unsigned k_illegal[4];
+  int unsigned k_trapk[4];
   int unsigned n_ok;
   int unsigned n_trim;
   int unsigned n_illegal;
@@ -47,32 +58,58 @@ class test_rand_seg extends test_rand;
     return 1;
   endfunction
 
+  // Kind of a segment encoding: 0 unit-stride, 1 strided, 2 indexed, 3 fault-only-first.
+  static function int unsigned kind_of(logic [31:0] insn);
+    logic [1:0] mop = insn[27:26];
+    if (mop == pip_isa_pkg::MOP_STRIDED) return 1;
+    if (mop == pip_isa_pkg::MOP_IDX_UNORD || mop == pip_isa_pkg::MOP_IDX_ORD) return 2;
+    return (insn[24:20] == pip_isa_pkg::UMOP_FOF) ? 3 : 0;
+  endfunction
+
   task automatic watch();
     forever begin
       @(posedge e.cvif.clk);
       if (!e.cvif.rst_n) begin
         tag_vstart.delete();
+        tag_kind.delete();
         continue;
       end
       if (e.hvif.resol_valid && tag_vstart.exists(int'(e.hvif.resol.tag))) begin
         pip_pkg::pip_resol_t r = e.hvif.resol;
         int unsigned vs = tag_vstart[int'(r.tag)];
+        int unsigned kd = tag_kind[int'(r.tag)];
         case (r.kind)
-          pip_pkg::RESOL_OK:   n_ok++;
-          pip_pkg::RESOL_TRIM: n_trim++;
+          pip_pkg::RESOL_OK: begin
+            n_ok++;
+            k_exec[kd]++;
+          end
+          pip_pkg::RESOL_TRIM: begin
+            n_trim++;
+            k_exec[kd]++;
+          end
           default: begin
-            if (r.cause == pip_isa_pkg::CAUSE_ILLEGAL_INSN) n_illegal++;
-            else if (int'(r.elem) > vs) n_trapk++;
-            else n_trap0++;
+            if (r.cause == pip_isa_pkg::CAUSE_ILLEGAL_INSN) begin
+              n_illegal++;
+              k_illegal[kd]++;
+            end else if (int'(r.elem) > vs) begin
+              n_trapk++;
+              k_trapk[kd]++;
+              k_exec[kd]++;
+            end else begin
+              n_trap0++;
+            end
           end
         endcase
         tag_vstart.delete(int'(r.tag));
+        tag_kind.delete(int'(r.tag));
       end
       if (e.hvif.disp_valid && e.hvif.disp_ready && !e.hvif.flush_valid) begin
         if (is_seg(e.hvif.disp.insn)) begin
           tag_vstart[int'(e.hvif.disp_tag)] = int'(e.hvif.disp.vstart);
+          tag_kind[int'(e.hvif.disp_tag)]   = kind_of(e.hvif.disp.insn);
         end else begin
           tag_vstart.delete(int'(e.hvif.disp_tag));
+          tag_kind.delete(int'(e.hvif.disp_tag));
         end
       end
     end
@@ -144,6 +181,7 @@ class test_rand_seg extends test_rand;
       int unsigned sw[4] = '{cfg.sw_unit, cfg.sw_stride, cfg.sw_index, cfg.sw_fof};
       int unsigned got[4];
       int unsigned left[4];
+      bit cls[4];
       got[0] = g.n_kind[host_seg_gen::SG_UNIT][0] + g.n_kind[host_seg_gen::SG_UNIT][1];
       got[1] = g.n_kind[host_seg_gen::SG_STRIDE][0] + g.n_kind[host_seg_gen::SG_STRIDE][1];
       got[2] = g.n_kind[host_seg_gen::SG_IDX_UNORD][0] + g.n_kind[host_seg_gen::SG_IDX_UNORD][1] +
@@ -154,6 +192,33 @@ class test_rand_seg extends test_rand;
       left[2] = g.n_unbuilt_kind[host_seg_gen::SG_IDX_UNORD] +
           g.n_unbuilt_kind[host_seg_gen::SG_IDX_ORD];
       left[3] = g.n_unbuilt_kind[host_seg_gen::SG_FOF];
+      cls[0] = pip_pkg::CLS_BUILT[pip_pkg::CLS_SEGMENT];
+      cls[1] = pip_pkg::CLS_BUILT[pip_pkg::CLS_SEG_STRIDED];
+      cls[2] = pip_pkg::CLS_BUILT[pip_pkg::CLS_SEG_INDEXED];
+      cls[3] = pip_pkg::CLS_BUILT[pip_pkg::CLS_SEGMENT];
+      for (int i = 0; i < 4; i++) begin
+        tb_log::info($sformatf(
+                     "rand_seg: %s: %0d generated, class %0s, %0d executed, %0d %s, %0d %s",
+                     kn[i],
+                     got[i],
+                     cls[i] ? "built" : "not built",
+                     k_exec[i],
+                     k_illegal[i],
+                     "illegal-instruction traps",
+                     k_trapk[i],
+                     "traps at k > vstart"
+                     ));
+        if (got[i] != 0 && k_exec[i] == 0) begin
+          return $sformatf("no %s segment access executed (%0d generated)", kn[i], got[i]);
+        end
+        if (got[i] != 0 && g.n_illegal == 0 && k_illegal[i] != 0) begin
+          return $sformatf("%0d %s segment accesses resolved as illegal instructions", k_illegal[i],
+                           kn[i]);
+        end
+      end
+      if (cfg.fault_pages != 0 && cfg.p_seg_edge != 0 && got[1] != 0 && k_trapk[1] == 0) begin
+        return "no strided segment access trapped at a segment k > vstart";
+      end
       for (int i = 0; i < 4; i++) begin
         if (sw[i] == 0 || got[i] != 0) continue;
         if (left[i] == 0) return $sformatf("no %s segment access was generated", kn[i]);
