@@ -446,6 +446,15 @@ rand_seg_errors   10 SLVERR/DECERR ranges, AR/AW/W ready 40..50 %, beat interlea
 rand_seg_flush    random flushes with re-dispatch (commit delays up to 30 cycles), device pages
 rand_seg_reset    three resets under traffic
 rand_seg_illegal  half the segment draws break the segment rule
+seg_chain         chaining per field group (``test_seg_chain``), fixed 40-cycle memory: per shape
+                  (NF, EMUL) of (4, 2), (2, 4), (8, 1) at SEW 32 and per field group f, a
+                  ``vlseg<nf>e32.v`` and a ``vadd.vx`` of field group f (two register sets in
+                  turn); the consumer's first read request of EG 0 of field group f at most 3
+                  cycles after the load's write of that word, and before the load's last write
+                  whenever that word is written more than 3 cycles before it (a counter)
+seg_chain_strided the same with ``vlsseg<nf>e32.v`` (stride NF x 4 + DLEN/8 bytes)
+seg_chain_indexed the same with ``vluxseg<nf>ei32.v`` (index register v28 from ``vid.v``,
+                  ``vsll.vi``)
 bench_seg         Edge-DSP only, fixed 40-cycle memory: 48 back-to-back vlseg4e32.v at LMUL 1 on
                   consecutive memory (R busy over the read beats from the first to the last
                   eighth, target >= 0.85), then 16 vsseg2e32.v at LMUL 2 of resident registers
@@ -457,7 +466,18 @@ bench_seg         Edge-DSP only, fixed 40-cycle memory: 48 back-to-back vlseg4e3
 illegal trap, trap at vstart, trap at k > vstart) and fails when a configured scenario did not
 happen: with the class built, a kind with a non-zero sub-weight that was never generated, no OK
 resolution, and with faulting pages and page-edge placement no trap at k > vstart or no trim;
-with ``p_seg_illegal``, no illegal-instruction resolution of an illegal draw.
+with ``p_seg_illegal``, no illegal-instruction resolution of an illegal draw. The resolutions are
+also counted per kind (unit-stride, strided, indexed, fault-only-first, from the encoding): a
+kind whose legal draws were emitted (its class is in the built set) must have executed (OK,
+TRIM or a trap at k > vstart), none of its resolutions may be an illegal-instruction trap when
+no illegal draw was emitted, and with faulting pages and page-edge placement a strided segment
+access must have trapped at k > vstart when strided segments were emitted. So, once the decoder
+builds ``SEG_STRIDED`` and ``SEG_INDEXED``, the generator emits strided and indexed segments and
+the test expects the model's execution of them, not a trap.
+
+``test_seg_chain`` measures as ``bench_chain`` does (the scoreboard's VRF write and read-request
+probes). A consumer that waited for the whole segment load fails the counter; a planted fault
+(order keys not rotated) is in "Planted faults (top level)".
 
 Coverage. ``seg_coverage`` (``cg_seg``) samples every committed legal segment access: NF (2 .. 8),
 EEW of the fields (the data EEW, SEW, for indexed accesses), kind and direction (nine: unit-stride,
@@ -465,16 +485,22 @@ strided, indexed-unordered and indexed-ordered loads and stores, fault-only-firs
 of one field group, masked, vstart != 0; crosses NF x EEW x kind (252 bins), NF x EMUL, kind x
 masked, kind x vstart. Bin names: ``n[0..6]`` NF 2 .. 8, ``e[0..3]`` EEW 8 .. 64, ``k[0..8]``
 the kinds in the order above (unit load, unit store, strided load, strided store, ...,
-fault-only-first load), ``m[0..6]`` EMUL 1/8 .. 8.
+fault-only-first load), ``m[0..6]`` EMUL 1/8 .. 8 (sampled as log2 EMUL + 3, so that only
+non-negative bin values are used). Only instructions that the decoder accepts are sampled
+(``coverage::sample`` returns for every instruction the model's decoder, with the RTL's built
+set, calls illegal).
 
-Status: the segment RTL is not merged; segment encodings resolve as illegal. On this tree the
-random tests emit the illegal draws only; run: ``rand_seg_illegal`` at Sensor-Hub (passed, 115
-illegal segment encodings, all trapped; 77 legal draws left out); the other six and Edge-DSP were
-not run. ``bench_seg`` fails by construction (not run); the LSU bench's segment tests fail (run
-at Sensor-Hub); no ``cg_seg`` bin can be hit. Against the seg branch (merged in a scratch branch)
-nothing was run: its builds did not finish before the deadline. The segment
-stimulus with the legal draws was run only against a copy of the tree whose ``CLS_BUILT`` holds
-the segment class while the LSU has no segment datapath.
+Status. Unit-stride and fault-only-first segments are built; strided and indexed segments are
+not in the decoder's built set on this tree. Run on this tree (Sensor-Hub ``top_vpu``,
+``python3 dv/run_tests.py --build-dir build --config sensor_hub --bench top_vpu --test
+'*/top_vpu/seg_chain*' --test '*/top_vpu/rand_seg*'``): the seven ``rand_seg`` tests pass
+(``rand_seg``: 95 unit-stride and 41 fault-only-first segment accesses generated, 144 segment
+resolutions OK, 27 illegal-instruction traps of illegal draws, 39 strided and 33 indexed legal
+draws left out as not built); ``seg_chain`` passes (10 of 10 early starts, dependent start 2
+cycles at every field group); ``seg_chain_strided`` and ``seg_chain_indexed`` fail (classes
+not built). ``cg_seg`` over the seven ``rand_seg`` runs: ``cp_emul.m[0..5]`` hit, ``m[6]`` and
+the ``x_nf_emul`` bins of NF x EMUL > 8 not hit (the bins listed below). Not run: Edge-DSP top
+level, ``bench_seg``.
 
 Planted fault (a copy of the tree, never committed): ``CLS_BUILT`` with the segment class, so
 the decoder accepts segment encodings that the LSU executes as one-field accesses. Sensor-Hub,
@@ -754,6 +780,26 @@ fail on their faults; the histogram check catches a wrong bound only where a bur
 happens to equal it, and ``axi_errors`` does not exercise store bus errors at Sensor-Hub (both
 are known issues). Not run: Edge-DSP, and the other tests of ``tests.list``.
 
+Chaining per segment field group (``seg_chain``). Two faults, each in its own copy of the tree
+under ``build/`` (``python3 dv/run_tests.py --build-dir <dir> --src-root <copy> --config
+sensor_hub --bench top_vpu --test '*/top_vpu/seg_chain'``), Sensor-Hub; the unchanged tree
+passes (10 of 10 early starts, dependent start 2 cycles):
+
+=============================== ==================================================================
+fault                           result
+=============================== ==================================================================
+order keys not rotated          fails: with assertions on, ``pip_sched_sb`` ``a_wprog_in_ra``;
+(``pip_sched_issue``: every     with ``+verilator+noassert`` the scoreboard's VRF write checks
+entry's key shift 0)            (``vadd.vx`` of field 0 reads its EG 1 before the load wrote it: 6
+                                errors), the counter passes (10 of 10 early, 2 cycles): the fault
+                                lets consumers start too early, not late
+RAW hit on a segment            fails: with assertions on, ``pip_sched_hz`` ``a_ahead``; with
+producer's whole write range    ``+verilator+noassert`` the test's own checks: "4 of 10 consumers
+while it is live                started before their segment load's last write", dependent start
+(``pip_sched_hz``, entries with 9 cycles against 3 (NF 4 / EMUL 2 and NF 2 / EMUL 4; at
+a key shift above 0)            Sensor-Hub NF 8 / EMUL 1 has key shift 0 and is unaffected)
+=============================== ==================================================================
+
 Coverage
 --------
 
@@ -909,6 +955,10 @@ Cover-point bins not hit
 - ``sensor_hub/cg_seg.x_nf_eew_kind.n[6]_x_e[2]_x_k[8]`` -- stimulus gap: no fault-only-first
   segment load with NF 8 and EEW 32 commits at Sensor-Hub in the tests' seeds (EMUL x NF <= 8
   leaves few vtype choices there).
+- ``*/cg_seg.cp_emul.m[6]`` -- EMUL 8 with NF >= 2 needs more than 8 registers: illegal.
+- ``*/cg_seg.x_nf_emul.n[{3..6}]_x_m[4]`` -- NF 5 .. 8 at EMUL 2: illegal (NF x EMUL > 8).
+- ``*/cg_seg.x_nf_emul.n[{1..6}]_x_m[5]`` -- NF 3 .. 8 at EMUL 4: illegal.
+- ``*/cg_seg.x_nf_emul.n[*]_x_m[6]`` -- EMUL 8: illegal.
 - ``*/cg_insn.x_hz.d[*]_x_k[0]`` -- a dependency at some distance always has a kind.
 - ``*/cg_insn.x_hz.none_x_k[{1..3}]`` -- no dependency within 8 instructions has no kind.
 - ``*/cg_insn.x_sew_lmul.s[{1..3}]_x_l[4]`` -- SEW above LMUL x ELEN (LMUL 1/8) is a reserved
@@ -2071,12 +2121,48 @@ partial execution with segments [vstart, k) written in all fields, repair, resta
 same with vstart = k; a misaligned base. ``segfof``: vlseg..ff trimmed to k whole segments
 (segment k starting or straddling a persistent faulting page, vstart = k, a masked-off segment
 k), and trapping at segment 0. Each fails when its planned traps and trims did not happen.
-Strided and indexed segments are not modelled by this bench (the top-level tests cover them).
+Strided and indexed segments are modelled as element accesses of whole segments (next
+paragraphs).
 Planted fault (a copy of the tree with the segment class built and no segment datapath),
 Sensor-Hub: all three fail (``segilv``: an AW of the first ``vsseg2e8.v`` that is not its next
 expected burst; ``segtrap`` and ``segfof``: resolutions against the model). Every base of
 ``segilv`` is a multiple of its EEW (a misaligned base traps, RISC-V "V" Vector Extension 1.0,
 section 7.8).
+
+Strided and indexed segment accesses (``lsu_eseg_test``, ``lsu_esegdir_test``, ``lsu_eseg_seq``,
+``lsu_seg_axi``; the ``eseg*`` lines of ``tests.list``): written from :doc:`units/lsu`
+("Segment accesses", "Strided and indexed segments") and rule 8 of :doc:`units/dec`, with the
+reference model's results. ``lsu_ent`` keeps, for such an access, two *pieces* per segment in
+its element lists (the bytes of segment i in each aligned 16-beat block it touches, each with
+its page's translation; a misaligned segment is one piece that is not ok), so the element
+rules of ``lsu_axi`` (attribution of every transfer, device pieces only after commit, below the
+resolved vl and active, ordering against everything) apply to pieces; the EG micro-ops, byte
+enables, hazard requests and store data reads are those of unit-stride segments, in (j, f)
+order. ``lsu_seg_axi`` checks the transfer shape that the specification fixes: every read and
+write is the INCR burst of one piece (AxADDR its first beat, AxLEN its beats - 1, AxSIZE
+log2(DLEN/8)), so a segment inside one aligned beat is one single-beat transfer with all its
+fields; every W beat strobes exactly the piece's bytes in that beat with their data from the
+model's source registers; a segment store's AW is its next active piece in element order.
+``lsu_err`` takes a segment load's bus-error address anywhere inside an errored piece it read,
+and compares it with the model's first active errored field. ``lsu_eseg_seq`` (random programs)
+steps the (NF, EEW) pair round robin over NF 2 .. 8 and EEW 8 .. 64 with a random LMUL that fits
+(NF x LMUL <= 8) and draws strides of eight kinds (zero, dense NF x EEW, negative, not a power of
+two, DLEN/8 plus a field, above a page, overlapping, not a multiple of EEW) and index patterns
+from ``lsu_rand_seq`` (duplicates, page boundaries, permutations, top bit set, a misaligned
+segment) in a window that keeps whole segments in the data region; with ``p_cross`` a field of
+a random segment starts a page. ``lsu_eseg_test`` runs eleven scenarios of ``lsu_test``
+(``esegs`` .. ``esegmix``: latency and reordering, policies, backpressure, SLVERR/DECERR,
+translation faults at random segments, misalignment, flushes with reads in flight, ordering on
+two pages, device pages, resets, all at once); ``esegs`` fails unless all 28 (NF, EEW) pairs
+were generated. ``lsu_esegdir_test``: ``esegdir`` (per EEW and NF a store crossing beats and the
+load of it back, dense and negative strides, stride 0 for loads and stores, segments crossing a
+16-beat block and a page, masked with vma and vstart, device pieces, errored beats, indexed
+segments with duplicate indices for loads and ordered and unordered stores) and ``esegtrapd``
+(field f = 0, 1 or NF - 1 of segment k at a faulting page: partial execution of [vstart, k) in
+all fields, tval of the first faulting field, repair and restart at k; vstart = k; indexed
+traps; an inactive faulting segment; a misaligned base). Each test fails when its stimulus did
+not occur, so all of them fail while the decoder's built set lacks ``CLS_SEG_STRIDED`` and
+``CLS_SEG_INDEXED``.
 
 Element transfers by shape (``lsu_axi``, ``lsu_coal_chk``; written from :doc:`units/lsu`,
 "Element address generator" to "Element writes"): strided and indexed transfers are checked by
