@@ -2163,6 +2163,12 @@ all fields, tval of the first faulting field, repair and restart at k; vstart = 
 traps; an inactive faulting segment; a misaligned base). Each test fails when its stimulus did
 not occur, so all of them fail while the decoder's built set lacks ``CLS_SEG_STRIDED`` and
 ``CLS_SEG_INDEXED``.
+Runs on this tree (``python3 dv/run_tests.py --build-dir build --config <config> --bench lsu``):
+Sensor-Hub 57 passed, Edge-DSP 55 passed, the listed failures unchanged (``ssparse``, ``icoal``,
+``ichain``; at Edge-DSP also ``sbackpres`` and ``smisal``), and the 13 ``eseg*`` tests fail at
+both configurations because the classes are not built (random: "no strided or indexed segment
+access generated", every candidate refused by the decoder; directed: "pip_dec calls ...
+illegal"), so the piece model changed nothing for the other element accesses.
 
 Element transfers by shape (``lsu_axi``, ``lsu_coal_chk``; written from :doc:`units/lsu`,
 "Element address generator" to "Element writes"): strided and indexed transfers are checked by
