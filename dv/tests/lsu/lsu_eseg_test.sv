@@ -22,7 +22,8 @@
 //   esegflush  random flushes, and segment loads flushed while their reads return
 //   esegorder  two data pages: segment accesses order against everything
 //   esegdev    device (not idempotent) and non-cacheable pages: pieces read after commit
-//   esegreset  reset under traffic
+//   esegreset  reset under traffic (the first program has the segment accesses; the programs
+//              after each reset are lsu_env's, without them)
 //   esegmix    everything at once
 class lsu_eseg_test extends lsu_test;
   lsu_eseg_seq q;
@@ -82,7 +83,12 @@ class lsu_eseg_test extends lsu_test;
         cfg.p_cross = 50;
       end
       "esegorder": cfg.p_cross = 50;
-      "esegreset": cfg.n_insns = 250;
+      "esegreset": begin
+        // The programs after a reset come from lsu_env::rand_program (no segment accesses), so
+        // the resets come late enough for the first program's segment stores to be written.
+        cfg.reset_at_min = 3000;
+        cfg.reset_at_max = 6000;
+      end
       default: ;
     endcase
   endfunction
