@@ -116,7 +116,7 @@ class lsu_seg_axi;
                     strb,
                     last,
                     data,
-                    "expected the bytes of its piece of segment ",
+                    "expected the bytes of its piece of segment",
                     seg,
                     $sformatf(
                         " in the beat: WSTRB %h", exp_strb
