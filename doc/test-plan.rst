@@ -502,6 +502,15 @@ not built). ``cg_seg`` over the seven ``rand_seg`` runs: ``cp_emul.m[0..5]`` hit
 the ``x_nf_emul`` bins of NF x EMUL > 8 not hit (the bins listed below). Not run: Edge-DSP top
 level, ``bench_seg``.
 
+Against branch ``lsuseg`` (merged into a scratch worktree, not committed), Sensor-Hub:
+``seg_chain``, ``seg_chain_strided`` and ``seg_chain_indexed`` pass (10 of 10 early starts,
+dependent start 2 cycles each), and so do ``rand_seg`` (29 strided and 29 indexed segment
+accesses generated and executed), ``rand_seg_unit``, ``rand_seg_errors``, ``rand_seg_flush``,
+``rand_seg_reset``, ``rand_seg_illegal``, ``trace_seg_cfir``, ``trace_seg_luma``,
+``trace_ldst_seg`` and ``trace_seg_transpose``; ``rand_seg_faults`` fails: no fault-only-first
+segment load was trimmed (seeds 82, 182, 282 and 382: none, where the tree before the merge
+trims 1 or 2 per seed; every resolution equals the model's), not analysed.
+
 Planted fault (a copy of the tree, never committed): ``CLS_BUILT`` with the segment class, so
 the decoder accepts segment encodings that the LSU executes as one-field accesses. Sensor-Hub,
 ``python3 dv/run_tests.py --src-root <copy> --quick-compile --bench top_vpu --test
@@ -2169,6 +2178,27 @@ Sensor-Hub 57 passed, Edge-DSP 55 passed, the listed failures unchanged (``sspar
 both configurations because the classes are not built (random: "no strided or indexed segment
 access generated", every candidate refused by the decoder; directed: "pip_dec calls ...
 illegal"), so the piece model changed nothing for the other element accesses.
+
+Against branch ``lsuseg`` (the LSU designer's strided and indexed segments, merged into a
+scratch worktree, not committed; ``esegreset`` before its late-reset change), ``--test
+'*/lsu/eseg*' --test '*/lsu/seg*'``. Sensor-Hub: ``segilv``, ``segtrap``, ``segfof``, ``esegs``
+(502 piece reads, 253 piece writes, 344 W beats checked, 249 pieces of more than one beat, all
+28 (NF, EEW) pairs), ``esegpol``, ``esegfault``, ``esegflush``, ``esegdev``, ``esegmix`` and
+``esegtrapd`` pass; ``esegbp`` (a ``vlsseg5e16`` VRF word differs from the model in two bytes),
+``esegerr`` (bytes of an errored beat of a ``vlsseg3e32`` written non-zero), ``esegmis`` (the
+upper four bytes of ``vloxseg3ei64`` words differ from the model), ``esegorder`` (a re-dispatched
+``vsuxseg2ei16`` completes before any write, then its fields go out as one-field narrow writes),
+``esegdir`` (a masked ``vlsseg5e8`` reads before two older segment loads and while an older
+``vssseg5e8`` has not written) and ``esegreset`` (the stimulus: no segment store before the
+first reset) fail. Edge-DSP: the same pass except ``esegfault`` (an AR taken for a younger
+``vle16``'s next read), ``esegorder`` and ``esegflush`` (reads after the kill of a segment load
+"belong to no load"), ``esegdir`` (the same ordering failure) and ``esegreset``; ``esegbp``,
+``esegerr`` and ``esegmis`` pass there. Not analysed further; they are for the LSU's designer.
+Planted faults in a copy of the merged RTL (one build, each behind a plusarg), ``esegs`` at
+Sensor-Hub, with and without the RTL's assertions: a piece burst one beat too long when it ends
+at a beat boundary (``pip_lsu_eag``): fails ("AW ... len 1 ...; its next piece 6 (segment 3) is
+2 bytes at ...: burst ... len 0"); a segment piece's beat strobing one field more
+(``pip_lsu_ste``): fails ("WSTRB 0700 ...: WSTRB 0300"). The same test passes without them.
 
 Element transfers by shape (``lsu_axi``, ``lsu_coal_chk``; written from :doc:`units/lsu`,
 "Element address generator" to "Element writes"): strided and indexed transfers are checked by
