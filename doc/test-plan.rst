@@ -2193,7 +2193,13 @@ upper four bytes of ``vloxseg3ei64`` words differ from the model), ``esegorder``
 first reset) fail. Edge-DSP: the same pass except ``esegfault`` (an AR taken for a younger
 ``vle16``'s next read), ``esegorder`` and ``esegflush`` (reads after the kill of a segment load
 "belong to no load"), ``esegdir`` (the same ordering failure) and ``esegreset``; ``esegbp``,
-``esegerr`` and ``esegmis`` pass there. Not analysed further; they are for the LSU's designer.
+``esegerr`` and ``esegmis`` pass there. With ``esegreset``'s late resets, the whole bench on the
+merge: Sensor-Hub 65 passed, 5 failed (``esegbp``, ``esegerr``, ``esegmis``, ``esegorder``,
+``esegdir``), Edge-DSP 64 passed, 4 failed (``esegfault``, ``esegorder``, ``esegflush``,
+``esegdir``), the listed failures of the other tests unchanged. The ``esegdir`` failure is an
+ordering one: in the verbose log the masked ``vlsseg5e8`` issues its first AR in cycle 3784
+while the older ``vssseg5e8`` issues its first AW only in cycle 3886. The others are not
+analysed further; they are for the LSU's designer.
 Planted faults in a copy of the merged RTL (one build, each behind a plusarg), ``esegs`` at
 Sensor-Hub, with and without the RTL's assertions: a piece burst one beat too long when it ends
 at a beat boundary (``pip_lsu_eag``): fails ("AW ... len 1 ...; its next piece 6 (segment 3) is
