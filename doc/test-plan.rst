@@ -2197,8 +2197,8 @@ first reset) fail. Edge-DSP: the same pass except ``esegfault`` (an AR taken for
 merge: Sensor-Hub 65 passed, 5 failed (``esegbp``, ``esegerr``, ``esegmis``, ``esegorder``,
 ``esegdir``), Edge-DSP 64 passed, 4 failed (``esegfault``, ``esegorder``, ``esegflush``,
 ``esegdir``), the listed failures of the other tests unchanged. The ``esegdir`` failure is an
-ordering one: in the verbose log (``+verbose``) the masked ``vlsseg5e8`` issues its first AR at time 7569
-while the older ``vssseg5e8`` issues its first AW only at 7773. The others are not
+ordering one: in the verbose log (``+verbose``) the masked ``vlsseg5e8`` issues its first AR at
+time 7569 while the older ``vssseg5e8`` issues its first AW only at 7773. The others are not
 analysed further; they are for the LSU's designer.
 Planted faults in a copy of the merged RTL (one build, each behind a plusarg), ``esegs`` at
 Sensor-Hub, with and without the RTL's assertions: a piece burst one beat too long when it ends
