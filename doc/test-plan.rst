@@ -509,7 +509,11 @@ accesses generated and executed), ``rand_seg_unit``, ``rand_seg_errors``, ``rand
 ``rand_seg_reset``, ``rand_seg_illegal``, ``trace_seg_cfir``, ``trace_seg_luma``,
 ``trace_ldst_seg`` and ``trace_seg_transpose``; ``rand_seg_faults`` fails: no fault-only-first
 segment load was trimmed (seeds 82, 182, 282 and 382: none, where the tree before the merge
-trims 1 or 2 per seed; every resolution equals the model's), not analysed.
+trims 1 or 2 per seed; every resolution equals the model's). It is the stimulus: with
+``+sw_stride=0 +sw_index=0`` both trees give the same program and the same resolutions (seeds
+82 and 182: no trim on either), and with ``+sw_fof=40`` the merge trims 0 and 1 times; a trim
+needs a fault-only-first segment load placed at a faulting page's edge, which these knobs make
+rare.
 
 Planted fault (a copy of the tree, never committed): ``CLS_BUILT`` with the segment class, so
 the decoder accepts segment encodings that the LSU executes as one-field accesses. Sensor-Hub,
