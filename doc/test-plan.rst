@@ -1405,6 +1405,58 @@ Units
 Each unit's engineer adds a section here: the unit's bench in ``dv/tests/<bench>``, what its
 tests drive and check, and the cover points.
 
+RAM wrappers (pip_ram_1r1w, pip_ram_1rw: ``dv/tests/common_ram``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Bench ``dv/tests/common_ram`` (``tb_common_ram``), written from :doc:`units/common` ("RAM
+wrappers", "Flop or macro"). ``common_ram_test`` checks ten wrappers with a full-width MBIST word
+(1R1W 2x5, 16x72, 64x64, 128x64, 24x200; 1RW 2x5, 16x72, 128x64, 300x40, 1000x39) cycle by cycle
+against a word-array model. ``common_ram_slice_test`` checks eight 1R1W wrappers with an MBIST word
+narrower than the RAM word, on both sides of the rule's threshold: flops 8x34 (``MBIST_W`` 10, four
+slices, the last of 4 bits), 64x8 (3: three slices, the last of 2 bits), 6x140 (128: two); macros
+8x35 (7: five slices), 64x9 (3: three), 9x144 (128: two, four fakeregfile_32x46), 16x72 (32: three,
+the last of 8 bits), 24x200 (64: four, the last of 8 bits). 8x34 (272 bits) and 8x35 (280 bits)
+sit on either side of fakeregfile_32x46's 272.3 bits that pay, 64x8 and 64x9 on either side of
+fakeregfile_64x64's 513.6. The model: an MBIST write stores the MBIST word repeated over the RAM
+word whatever its slice index and does not change ``o_rdata``; an MBIST read sets the slice index
+(0 after reset); ``o_mbist_rdata`` is in every cycle slice k of ``o_rdata`` (zero above the word);
+the functional port as in ``common_ram_test``; scan enable blocks both ports. A directed pass
+writes every row through MBIST and reads every slice of every row; then random runs of 1 to 12
+cycles of functional, MBIST, scan (random enables on both ports) and idle cycles, so functional
+and MBIST accesses follow each other in both orders, with a reset in the middle. Every slice must
+be read at least twice per row on average, and the traffic must contain both switches.
+``common_ram_rule`` computes the flop/macro rule from the specification's figures (0.77 um^2 per
+flop bit; footprints 209.7, 395.5 and 464.7 um^2 of the table; the cheapest macro set at least
+WORDS deep, first on a tie; macros always above 4,096 bits) and compares it with
+``pip_ram_pkg::ram_macro_select`` and ``ram_use_macro`` for every WORDS 2..300 x WIDTH 1..300
+(89,700 geometries: 83,542 macros, 6,158 flops, no mismatch), against every RAM of the table
+"Where the rule puts the RAMs" (implementation, macro and copy count at both configurations), and
+for the slice instances' intended sides.
+
+============= ==========================================================================
+test          result (Sensor-Hub; Edge-DSP the same RAMs)
+============= ==========================================================================
+random_s1/s2  6,000 random cycles per wrapper after the fill; slice wrappers: about 6,000
+              cycles compared each, 1,200 to 1,350 MBIST writes, 450 to 600 scan cycles
+random_long   40,000 random cycles per wrapper
+============= ==========================================================================
+
+Planted faults (a scratch copy of ``rtl/``, faults behind a run-time guard, Sensor-Hub,
+``random_s1``): all caught.
+
+=================================================================== ========================
+fault                                                               first report
+=================================================================== ========================
+slice index from the address bits one below the slice bits          o_mbist_rdata (26,224)
+MBIST write data not repeated (zero-extended)                       o_mbist_rdata (40,291)
+slice index reset to 1                                              o_mbist_rdata after the
+                                                                    reset (40)
+scan enable does not block an MBIST write                           o_mbist_rdata, o_rdata
+scan enable does not block a functional read                        o_mbist_rdata, o_rdata
+fakeregfile_32x46 footprint 200.0 um^2 in ``pip_ram_pkg``           rule: 6 x 44 and 21 more
+flop limit ``>=`` 4,096 bits instead of ``>``                       rule: 256 x 16
+=================================================================== ========================
+
 VRF (pip_vrf_ctrl, pip_vrf_slice)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1467,9 +1519,26 @@ enables, every enabled lane's codeword = the independent SECDED code of the per-
 fflags and vxsat, xres_valid, xres); completions in allocation order and none missing at the
 end. A reset in the middle of traffic restarts everything.
 
+``wb_mbist_test`` (``+mbist=1``) runs first, on the idle unit after a reset, through the test
+ports of :doc:`units/wb` ("Ports"): the body of source s has ``resq_depth(s) - 1`` rows of the
+record width of the common-cells specification's placement table (140, 145, 144, 144, 139 bits at
+Sensor-Hub; 271, 276, 275, 275, 270 at Edge-DSP), the row in the low address bits and the slice
+index in the bit above (bits 3, 3, 4, 4, 2: :doc:`integration`, "Ports"). Every row of every body
+is written (random slice index, which a write ignores), then every slice of every row is read; a
+march C- (up w P; up r P, w ~P; down r ~P, w P; down r P) per body over the backgrounds all-zero
+and 0x55..55 reads every slice; 3,000 random cycles (body, row, slice, read or write, idle, scan
+cycles with random MBIST enables). Checked every cycle: ``o_mbist_rdata`` = slice k of the body
+read data of the queue of the last MBIST access (zero above the word), from that queue's first
+read on; no VRF write, write progress, credit, retirement or completion. After a reset the
+traffic test runs on the unit. Not seen here: the slice index's reset value (every read sets
+it; ``common_ram`` checks it).
+
 ============= ==========================================================================
 test          result (Edge-DSP)
 ============= ==========================================================================
+mbist         3,721 cycles of MBIST checked, 331 to 467 reads and 198 to 266 writes per
+              body (two slices each at both configurations), 309 scan cycles; then 10,000
+              cycles of traffic
 random_s1     20,000 cycles: 2,340 instructions, 17,307 tokens, 15,353 VRF writes,
               1,493 instructions done before an older one, 2,755 heads that waited for an
               older head of their bank
@@ -1574,7 +1643,8 @@ Fault planting (VRF, writeback, VALU, sequencer)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Each checker above was shown to fail on a planted one-line fault, applied to a copy of the design
-file (never to ``rtl/``) and run on Edge-DSP. All 20 were caught by the bench's own checks.
+file (never to ``rtl/``) and run on Edge-DSP (the four ``WB mbist`` rows: Sensor-Hub, behind a
+run-time guard in one copy). All 24 were caught by the bench's own checks.
 
 =================== ========================================================== ============
 unit / test         fault                                                      first report
@@ -1592,6 +1662,10 @@ WB random_s1        channel allocation youngest first                          o
 WB random_s1        encoder input bit 15 inverted                              codeword
 WB random_s1        fflags overwritten instead of ORed                         o_cpl
 WB random_s1        partial flag dropped at allocation                         o_cpl
+WB mbist            ARITH2 body's MBIST enable never set (pip_wb)              mbist_rdata
+WB mbist            slice index one address bit low (pip_ram_1r1w)             mbist_rdata
+WB mbist            MBIST write data not repeated (pip_ram_1r1w)               mbist_rdata
+WB mbist            scan enable does not block an MBIST write (pip_ram_1r1w)   mbist_rdata
 VALU all_ops_s1     rne rounding without the LSB term                          data
 VALU all_ops_s1     vxsat not restricted to eact                               vxsat
 VALU all_ops_s1     signed clip with the wrong sign fill                       data
