@@ -335,6 +335,18 @@ clkgate          lane and cluster-unit clock gates (:doc:`units/ctrl`, "Lane clo
                  increase since a first read equals the bench's count of gated lane and unit
                  cycles over the same cycles (each read's access cycle minus 2); INSN_RETIRED,
                  EG_WRITES and RD_LAT_HIST at the end
+mbist            the MBIST port (:doc:`integration`, "Ports"), driven through ``tb_mbist_if``
+                 (the harness holds it idle for every other test), after reset and the VRF's
+                 init, over every RAM select: VRF banks (lane * 4 + bank, bits [71:0]), the read
+                 data buffer, the five result queue bodies (row and slice bit as the
+                 integration specification gives, writes repeated over the body word); every
+                 row of every RAM written with unique data, one write to every unmapped select,
+                 every row and slice read back (no access reached another RAM); a march C- per
+                 RAM over two backgrounds, every slice read; 400 back-to-back reads of random
+                 RAMs, rows and slices; every read checked in the cycle after it against the
+                 bench's model; a reset at the end (Sensor-Hub: 14 RAM selects, 1,170 writes,
+                 1,464 reads checked). What an unmapped select reads is not specified: not
+                 checked
 cover            stimulus for the cover points: every VALU and cluster table row of the random
                  generator in each form at every legal SEW and LMUL, masking and vstart != 0
                  alternating (host_cover_seq); every scalar-port operation in both formats and
@@ -672,7 +684,7 @@ Not covered at the top level yet
   host's and is not modelled. The benchmarks are measured at Edge-DSP only.
 - Control block: the stall counters, CNT_CTRL, counter wrap, the bus-error log registers
   (BUS_LOG, BUS_ADDR, BUS_PC: the scoreboard compares the LSU's events that feed them, not the
-  registers), APB write strobes; MBIST and the scan enable (tied off by the harness). The
+  registers), APB write strobes; the scan enable (tied off by the harness). The
   read-latency histogram is checked by ``ctrl`` against the bench's own count of AXI
   handshakes, LANE_CG and the gated-cycle counters by ``clkgate`` against the clock probes' count
   of gated cycles, ECC injection under traffic by ``perm_ecc``. The
@@ -753,6 +765,33 @@ So the gated-cycle counter check and the store bus-error address check (in ``ran
 fail on their faults; the histogram check catches a wrong bound only where a burst's latency
 happens to equal it, and ``axi_errors`` does not exercise store bus errors at Sensor-Hub (both
 are known issues). Not run: Edge-DSP, and the other tests of ``tests.list``.
+
+MBIST port (``mbist``). One copy of ``rtl/`` under ``/tmp`` (never committed) held the faults
+below behind a run-time selector (``+pip_mutant=M<N>``); Sensor-Hub ``top_vpu`` was built once
+from it (``python3 dv/run_tests.py --src-root <copy> --build-dir build/mut --config sensor_hub
+--bench top_vpu``: ``mbist`` passed with no fault selected) and ``mbist`` was run by hand with
+its ``tests.list`` plusargs and each selector. Every fault fails the test (select numbers at
+Sensor-Hub: VRF 0..7, read data buffer 8, result queues 9..13):
+
+=============================================== ===============================================
+fault                                           result
+=============================================== ===============================================
+PERM's result queue MBIST enable never set      select 12: 147 wrong reads (read data zero)
+(``pip_top``)
+ARITH2's body MBIST enable never set            select 11: 157 wrong reads
+(``pip_wb``)
+read data buffer selected at RAM select         select 8: 142 wrong reads
+NLANES * 4 + 1 (off by one, ``pip_top``)
+VRF read data always from lane 0                selects 4..7: 64 to 73 wrong reads each
+(``pip_vrf_ctrl``)
+slice index one address bit low                 selects 9..13: 34 to 72 wrong reads each
+(``pip_ram_1r1w``)
+MBIST write data not repeated over the word     selects 9..13: 33 to 73 wrong reads each
+(``pip_ram_1r1w``)
+=============================================== ===============================================
+
+The scan-enable faults of the RAM wrapper (see "RAM wrappers" below) are not seen here: the
+harness holds scan enable low.
 
 Coverage
 --------

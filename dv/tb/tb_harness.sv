@@ -1,8 +1,8 @@
 // tb_harness: the shared harness of the top-level benches. It generates the clock, holds the
 // bench interfaces and one pip_top, connected by name to the ports of doc/integration.rst.
-// Reset is driven by the test through u_clk_if; the DFT inputs are held inactive (scan and
-// MBIST have their own tests). Internal probes are attached by bind (tb_wb_probe,
-// tb_vrf_probe), and so is the boundary checker pip_top_checker.
+// Reset is driven by the test through u_clk_if; scan enable is held inactive, the MBIST port
+// (u_mbist_if) is idle unless a test drives it (test_mbist). Internal probes are attached by
+// bind (tb_wb_probe, tb_vrf_probe), and so is the boundary checker pip_top_checker.
 `include "tb_mem_ports.svh"
 
 module tb_harness;
@@ -14,10 +14,8 @@ module tb_harness;
   tb_xlate_if u_xlate_if (.clk(u_clk_if.clk));
   tb_apb_if u_apb_if (.clk(u_clk_if.clk));
 
-  // MBIST read data: the MBIST port has its own tests; the harness holds it idle.
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [MBIST_W-1:0] mbist_rdata;
-  /* verilator lint_on UNUSEDSIGNAL */
+  // MBIST port: idle (all zero) unless a test drives it (test_mbist).
+  tb_mbist_if u_mbist_if (.clk(u_clk_if.clk));
 
   initial u_clk_if.clk = 1'b0;
   always #1 u_clk_if.clk = ~u_clk_if.clk;
@@ -103,12 +101,12 @@ module tb_harness;
       .o_quiesce_ack   (u_host_if.quiesce_ack),
       // DFT
       .i_scan_en       (1'b0),
-      .i_mbist_en      (1'b0),
-      .i_mbist_sel     (8'd0),
-      .i_mbist_we      (1'b0),
-      .i_mbist_addr    (8'd0),
-      .i_mbist_wdata   ('0),
-      .o_mbist_rdata   (mbist_rdata)
+      .i_mbist_en      (u_mbist_if.en),
+      .i_mbist_sel     (u_mbist_if.sel),
+      .i_mbist_we      (u_mbist_if.we),
+      .i_mbist_addr    (u_mbist_if.addr),
+      .i_mbist_wdata   (u_mbist_if.wdata),
+      .o_mbist_rdata   (u_mbist_if.rdata)
   );
   // The effective quiesce request (pin OR control-block bit) for the monitor's checks.
   assign u_host_if.quiesce_req_eff = u_dut.quiesce_req;

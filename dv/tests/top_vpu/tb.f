@@ -12,6 +12,7 @@ dv/tb/tb_wb_probe_if.sv
 dv/tb/tb_vrf_probe_if.sv
 dv/tb/tb_bus_probe_if.sv
 dv/tb/tb_probe_pkg.sv
+dv/tests/top_vpu/tb_mbist_if.sv
 dv/tb/tb_wb_probe.sv
 dv/tb/tb_vrf_probe.sv
 dv/tb/tb_bus_probe.sv
@@ -89,6 +90,7 @@ dv/tests/top_vpu/test_bench_red.sv
 dv/tests/top_vpu/test_bench_stride.sv
 dv/tests/top_vpu/test_bench_index.sv
 dv/tests/top_vpu/test_bench_seg.sv
+dv/tests/top_vpu/test_mbist.sv
 dv/tests/top_vpu/test_factory.sv
 dv/tests/top_vpu/tb_top_vpu.sv
 dv/model/pip_model.cpp

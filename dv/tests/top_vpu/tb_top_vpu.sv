@@ -7,6 +7,7 @@ module tb_top_vpu;
   initial begin
     string    name;
     test_base t;
+    test_mbist::vif = u_h.u_mbist_if;
     if (!$value$plusargs("test=%s", name)) name = "directed";
     t = test_factory::create(name);
     if (t == null) begin

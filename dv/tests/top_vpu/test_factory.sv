@@ -27,6 +27,7 @@ class test_factory;
     test_cover        t_cover;
     test_rand_seg     t_rseg;
     test_bench_seg    t_bseg;
+    test_mbist        t_mbist;
     case (name)
       "directed": begin
         t_dir = new();
@@ -35,6 +36,10 @@ class test_factory;
       "rand": begin
         t_rand = new();
         return t_rand;
+      end
+      "mbist": begin
+        t_mbist = new();
+        return t_mbist;
       end
       "ctrl": begin
         t_ctrl = new();
