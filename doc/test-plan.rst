@@ -788,6 +788,9 @@ slice index one address bit low                 selects 9..13: 34 to 72 wrong re
 (``pip_ram_1r1w``)
 MBIST write data not repeated over the word     selects 9..13: 33 to 73 wrong reads each
 (``pip_ram_1r1w``)
+``i_mbist_en`` does not open the lane clock     stopped by ``pip_lane``'s assertion
+gates (``pip_ctrl_cg``; own copy and build)     ``a_gated_no_vrf_access``; with
+                                                ``+verilator+noassert``: selects 0..7 wrong
 =============================================== ===============================================
 
 The scan-enable faults of the RAM wrapper (see "RAM wrappers" below) are not seen here: the
