@@ -99,8 +99,8 @@ DFT
   Sensor-Hub, 270 to 276 at Edge-DSP) is tested in MBIST_W-bit slices: the address is the body
   row in the low bits and the slice index in the bit above it (bit 3 for ARITH0 and ARITH1,
   bit 4 for ARITH2 and PERM, bit 2 for the LSU), and a write stores the write data repeated over
-  the word (the writeback specification, "Ports"). ``i_mbist_en`` opens every lane clock gate
-  in the cycle it is high.
+  the word (the writeback specification, "Ports"). A select that names no RAM reads zero.
+  ``i_mbist_en`` opens every lane clock gate in the cycle it is high.
 
 AXI4 attributes
 ---------------

@@ -120,8 +120,10 @@ Features not yet built
 - Indexed accesses read their index register only once every older instruction has retired,
   not once every older writer of the index register has written it (index chaining); the wait
   is in the front end's resolution step and keeps indexed accesses from overlapping.
-- Scan and MBIST opening the lane and unit clock gates are checked by the ICG bench and by
-  construction only (the top-level harness ties them off).
+- Scan opening the lane and unit clock gates, and MBIST opening the unit clock gates, are checked
+  by the ICG bench and by construction only (the top-level harness ties scan off; its ``mbist``
+  test needs only the lane gates open). What an unmapped MBIST select reads (zero) is not
+  checked.
 - Strided and indexed segment loads and stores (decoder classes ``CLS_SEG_STRIDED`` and
   ``CLS_SEG_INDEXED``) resolve as illegal instructions; unit-stride and fault-only-first
   segments are built.
@@ -186,8 +188,6 @@ Weaknesses found by review, not yet fixed
 - Tags in flight are unique only while ``SB_DEPTH <= IB_DEPTH``; Sensor-Hub sits at that limit.
 - The sequencers' metadata queue bodies are flop arrays with MBIST tied off; elaboration stops
   if the RAM wrapper's flop/macro rule would give one macros.
-- The MBIST word slices of ``pip_ram_1r1w`` (``MBIST_W`` below the word) and the result queues'
-  MBIST route are checked by construction and by scratch runs only: no bench drives them.
 - A netlist simulation must use the project's ``pip_fakeregfile_model`` for the macros: the
   kit's behavioural model drives read data unknown while ``ren_in`` is low, which breaks the
   held queue heads (common-cells specification, "Flop or macro").

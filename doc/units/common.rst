@@ -403,7 +403,7 @@ know how a body is built call them. The figures behind it:
   macro              LEF size (um)   Liberty    footprint with bits that pay     minimum
                                      area       halo (um^2)    for one copy      fill
   ================== =============== ========== ============== ================= ==========
-  fakeregfile_32x46  6.08 x 16.80    82.4       209.7          272 of 1,472      18.5 %
+  fakeregfile_32x46  6.08 x 16.80    82.4       209.7          273 of 1,472      18.5 %
   fakeregfile_64x64  8.36 x 28.00    229.3      395.5          514 of 4,096      12.5 %
   fakeregfile_128x64 8.36 x 33.60    275.2      464.7          604 of 8,192      7.4 %
   ================== =============== ========== ============== ================= ==========
@@ -462,13 +462,13 @@ logic the macro's 218 ps would lengthen), so the body is ``DEPTH - 1`` words:
 queue (entries x bits)              Sensor-Hub body       Edge-DSP body          result
                                     (bits that pay)       (bits that pay)
 =================================== ===================== ====================== ==========
-sequencer operand data, 6 x DLEN    5 x 128 = 640 (816)   5 x 256 = 1,280        flops
-                                                          (1,632)
-sequencer micro-op queue, 7 entries 6 x 153 = 918 (1,088) 6 x 175 = 1,050        flops
-                                                          (1,088)
-permute FP reduction buffer, 6      5 x 133 = 665 (816)   5 x 265 = 1,325        flops
-                                                          (1,632)
-permute old-destination queue, 4    3 x 128 = 384 (816)   3 x 256 = 768 (1,632)  flops
+sequencer operand data, 6 x DLEN    5 x 128 = 640 (819)   5 x 256 = 1,280        flops
+                                                          (1,638)
+sequencer micro-op queue, 7 entries 6 x 153 = 918 (1,092) 6 x 175 = 1,050        flops
+                                                          (1,092)
+permute FP reduction buffer, 6      5 x 133 = 665 (819)   5 x 265 = 1,325        flops
+                                                          (1,638)
+permute old-destination queue, 4    3 x 128 = 384 (819)   3 x 256 = 768 (1,638)  flops
 permute read queue, 2               1 word                1 word                 flops
 =================================== ===================== ====================== ==========
 

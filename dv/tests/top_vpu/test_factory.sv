@@ -28,6 +28,7 @@ class test_factory;
     test_rand_seg     t_rseg;
     test_bench_seg    t_bseg;
     test_seg_chain    t_segch;
+    test_mbist        t_mbist;
     case (name)
       "directed": begin
         t_dir = new();
@@ -36,6 +37,10 @@ class test_factory;
       "rand": begin
         t_rand = new();
         return t_rand;
+      end
+      "mbist": begin
+        t_mbist = new();
+        return t_mbist;
       end
       "ctrl": begin
         t_ctrl = new();
