@@ -805,14 +805,33 @@ How it is measured
   the ``common_count`` and ``fma`` benches check their function. Where the same effect appears
   without changing results (the VRF arbiter's priority matrix), the warning (UNOPTFLAT) is
   waived in coverage builds and the file stays measured.
+- Return arms (the ``report-arm: return`` line of ``dv/coverage/coverage.vlt``, applied to the
+  data by the report): an ``if``, ``else`` or ``case`` arm whose statement is a ``return``, a
+  function's early exit, is left out of the figures, because Verilator never counts it. Its
+  ``--coverage-line`` counter stands after the arm's statements, so the ``return`` leaves the
+  function first: a two-function example (``if (!a) return ...; else if (b) return ...; else
+  return ...;`` against the same function assigning a result that it returns once; Verilator
+  5.052, 11 calls) reads 0 on every arm of the first and the true counts on the second, and in
+  the merged Sensor-Hub data of the CI run of "Figures" every one of the 75 return-arm points of
+  ``rtl/`` outside the assertion regions (34 arms in ``pip_cluster_sport``, ``pip_fma_round``,
+  ``pip_imul``, ``pip_lsu_fe``, ``pip_perm_red``, ``pip_lsu_pkg`` and ``pip_sched_range``; one
+  of them in the segment tables since moved out) reads 0, nf_div's shift cases too although
+  every span access runs them. The report lists them in ``build/coverage/<config>/return_arms.txt`` and
+  fails when one has a count (the reason would no longer hold). What they compute is checked
+  functionally: ``axcache`` by the AXI monitor on every burst (AxCACHE against the page
+  attributes; the ``device`` tests have device and non-cacheable pages), nf_div by the
+  page-boundary element of every two-page span access and of the segment tests at NF 2, 4 and
+  8 (``segilv``, ``segtrap``: traps at segment k), the other arms by their units' tests. Where
+  such a function is rewritten to assign its result and return once, its arms are counted
+  again and drop out of the list.
 
 Figures
 ~~~~~~~
 
 ``make coverage`` in the ``.ci/run`` of the merged tree ("CI run time"), every test of both
-configurations (E: Edge-DSP, S: Sensor-Hub); ``rtl/pkg`` is below its bar and listed in
+configurations (E: Edge-DSP, S: Sensor-Hub); ``rtl/pkg`` was below its bar and listed in
 :doc:`known-issues` (its segment block layout tables are constant functions that only
-elaboration evaluates).
+elaboration evaluates); its figure since then follows the table.
 
 ========== ============ ============ ============ ============ ================
 unit       lines E      branches E   lines S      branches S   check
@@ -833,6 +852,18 @@ vrf        100.0 %      100.0 %      100.0 %      100.0 %      pass
 wb         100.0 %      100.0 %      100.0 %      100.0 %      pass
 total      98.5 %       98.3 %       98.4 %       98.3 %       pass
 ========== ============ ============ ============ ============ ================
+
+``rtl/pkg`` since that run: the segment block layout's table functions moved to
+``pip_lsu_seg_pkg`` (excluded, elaboration only) and the return arms left out (above). Measured
+with ``python3 dv/coverage/cov_report.py --build-dir build --config <c> --no-run`` on the data
+of the 60 LSU bench tests at each configuration (``python3 dv/run_tests.py --bench lsu``; 57
+data files, the three listed failing tests among them; no other bench's data was there, so
+that report's other figures are partial and its other checks fail for missing data):
+``pkg`` 100.0 % of lines (66 of 66) and 100.0 % of branches (24 of 24) at Edge-DSP and at
+Sensor-Hub, against 90.4 % (66 of 73) and 77.4 % (24 of 31) with the ten return-arm points of
+``nf_div`` and ``axcache`` counted. In the merged data of the CI run above only
+``pip_lsu_pkg`` has points in ``rtl/pkg``, and only ``rtl/lsu`` imports it, so the data of the
+other benches (the top level's included) adds no point there that the LSU bench could miss.
 
 Cover points in that run: 2,969 of 3,577 bins hit at Edge-DSP and 2,968 at Sensor-Hub, every
 other bin listed below (0 neither hit nor listed). An earlier, partial report follows.

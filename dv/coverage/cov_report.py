@@ -13,9 +13,11 @@ test writes <build>/<config>/<bench>/<test>.cov.dat. For each configuration this
   the RTL: a branch is one arm of an if, else-if, case or conditional operator (every point
   of --coverage-line other than a plain block; Verilator files some arms under "line"); a line
   is a source line that a block or an arm spans. A line or branch is covered when any
-  instance in any test reached it. Files named by the coverage_off lines and regions named by
-  the report-region lines of dv/coverage/coverage.vlt (the target's one exclusion list, each
-  with its reason) are left out and printed;
+  instance in any test reached it. Files named by the coverage_off lines, regions named by
+  the report-region lines and, with a `report-arm: return` line, the if/else/case arms whose
+  statement is a return (Verilator never counts them) of dv/coverage/coverage.vlt (the
+  target's one exclusion list, each with its reason) are left out and printed; a return arm
+  that has a count fails the target (the reason no longer holds);
 - checks each figure against its bar (90 %): check id <config>/coverage/<unit>, and
   <config>/coverage/total; a figure below its bar fails unless that id is listed under
   "Failing tests" in doc/known-issues.rst (then it is an expected failure);
@@ -50,16 +52,21 @@ BINS_SECTION = "Cover-point bins not hit"
 BIN_ID_RE = re.compile(r"^(?P<cfg>edge_dsp|sensor_hub|\*)/[A-Za-z0-9_]+\.[A-Za-z0-9_]+\.\S+$")
 BIN_ID_FORM = "<config|*>/<covergroup>.<coverpoint>.<bin>"
 COVER_POINTS = "cover_points"
+RETURN_ARM = "return"
 TOTAL = "total"
 
 
 def exclusions():
-    """([(file glob, reason)], [(region start marker, reason)]) of the exclusion file."""
-    files, regions, comment = [], [], []
+    """([(file glob, reason)], [(region start marker, reason)], [(arm kind, reason)]) of the
+    exclusion file."""
+    files, regions, arms, comment = [], [], [], []
     for line in VLT.read_text().splitlines():
         region = re.match(r"// report-region: (\S.*)$", line)
-        if region:
-            regions.append((region[1].strip(), " ".join(comment)))
+        arm = re.match(r"// report-arm: (\S+)\s*$", line)
+        if region or arm:
+            if arm and arm[1] != RETURN_ARM:
+                sys.exit(f"coverage: unknown arm kind in {rt.rel(VLT)}: {line}")
+            (regions if region else arms).append(((region or arm)[1].strip(), " ".join(comment)))
             comment = []
             continue
         if line.startswith("//"):
@@ -71,7 +78,7 @@ def exclusions():
         elif line.strip() and not line.startswith("`") and not line.startswith("lint_off"):
             sys.exit(f"coverage: cannot parse {rt.rel(VLT)}: {line}")
         comment = []
-    return files, regions
+    return files, regions, arms
 
 
 def region_lines(path, markers, cache={}):
@@ -96,6 +103,41 @@ def region_lines(path, markers, cache={}):
                 lines.add(num)
         cache[path] = lines
     return cache[path]
+
+
+ARM_KINDS = ("if", "elsif", "else", "case")
+
+
+def return_arm(path, span_lines):
+    """True when the arm (an if, else or case item of an --coverage-line point, its source
+    lines span_lines) has a return as its statement: after the case label or the if/else
+    header and an optional begin, the first word is return."""
+    text = " ".join(region_text(path, n) for n in span_lines)
+    text = re.sub(r"//.*?$|/\*.*?\*/", " ", text).strip()
+    if text.startswith("else"):
+        text = text[4:].lstrip()
+    if text.startswith("if") and text[2:].lstrip().startswith("("):
+        depth, i = 0, text.index("(")
+        for i in range(i, len(text)):
+            depth += {"(": 1, ")": -1}.get(text[i], 0)
+            if depth == 0:
+                break
+        text = text[i + 1:].lstrip()
+    elif not re.match(r"(begin|return)\b", text):
+        label = re.match(r"(?:[^:;(]|::|\([^;]*?\))*?(?<!:):(?!:)", text)  # case item label
+        text = text[label.end():].lstrip() if label else text
+    text = re.sub(r"^begin\b(\s*:\s*\w+)?", "", text).lstrip()
+    return re.match(r"return\b", text) is not None
+
+
+def region_text(path, num, cache={}):
+    if path not in cache:
+        try:
+            cache[path] = (ROOT / path).read_text(errors="replace").splitlines()
+        except OSError:
+            cache[path] = []
+    lines = cache[path]
+    return lines[num - 1] if 0 < num <= len(lines) else ""
 
 
 def excluded(path, globs):
@@ -140,13 +182,16 @@ def span(text, first):
     return lines or [first]
 
 
-def read_merged(path, globs, markers):
-    """Line and branch points of rtl/ per file, and covergroup bins, from merged data."""
+def read_merged(path, globs, markers, ret_arms):
+    """Line and branch points of rtl/ per file, and covergroup bins, from merged data. With
+    ret_arms, arms whose statement is a return are left out and returned (file, line, kind,
+    count)."""
     lines = defaultdict(dict)  # file -> {line: hit}
     branches = defaultdict(dict)  # file -> {(line, column, kind): hit}
     bins = {}  # "<covergroup>.<coverpoint>.<bin>" -> hit
     skipped = set()
     regions = defaultdict(int)  # file -> points left out as in an excluded region
+    arms = []  # (file, line, kind, count) of the return arms left out
     with open(path, errors="replace") as fh:
         for raw in fh:
             if not raw.startswith("C '"):
@@ -167,12 +212,16 @@ def read_merged(path, globs, markers):
             if first in region_lines(f, markers):
                 regions[f] += 1
                 continue
+            if (ret_arms and p.get("o") in ARM_KINDS and
+                    return_arm(f, span(p.get("S"), first))):
+                arms.append((f, first, p["o"], count))
+                continue
             for ln in span(p.get("S"), first):
                 lines[f][ln] = lines[f].get(ln, False) or count > 0
             if p.get("o", "block") != "block":  # an arm, whatever Verilator's type for it
                 key = (first, int(p.get("n", 0)), p.get("o", ""))
                 branches[f][key] = branches[f].get(key, False) or count > 0
-    return lines, branches, bins, skipped, regions
+    return lines, branches, bins, skipped, regions, arms
 
 
 def pct(hit, total):
@@ -219,7 +268,7 @@ def main():
     benches = rt.read_benches(errors)
     known = rt.read_known_issues(errors)
     listed = rt.read_known_issues(errors, TEST_PLAN, BINS_SECTION, BIN_ID_RE, BIN_ID_FORM)
-    file_excl, region_excl = exclusions()
+    file_excl, region_excl, arm_excl = exclusions()
     globs = [g for g, _ in file_excl]
     markers = [m for m, _ in region_excl]
     for err in errors:
@@ -284,7 +333,8 @@ def main():
             print(f"ERROR coverage {cfg}: verilator_coverage failed: {res.stderr.strip()[:200]}")
             failed += 1
             continue
-        lines, branches, bins, skipped, regions = read_merged(merged, globs, markers)
+        lines, branches, bins, skipped, regions, arms = read_merged(merged, globs, markers,
+                                                                    bool(arm_excl))
         print(f"coverage {cfg}: {len(files)} data files merged in {time.monotonic() - t0:.0f} s"
               f" ({rt.rel(merged)})")
         for glob, reason in file_excl:
@@ -293,6 +343,20 @@ def main():
         for marker, reason in region_excl:
             print(f"coverage {cfg}: excluded {sum(regions.values())} points in {len(regions)} "
                   f"files in regions from {marker}: {reason}")
+        for _, reason in arm_excl:
+            print(f"coverage {cfg}: excluded {len(arms)} points of "
+                  f"{len({(a[0], a[1], a[2]) for a in arms})} return arms in "
+                  f"{len({a[0] for a in arms})} files ({rt.rel(out / 'return_arms.txt')}): "
+                  f"{reason}")
+            with open(out / "return_arms.txt", "w") as fa:
+                for f, ln, kind, count in sorted(arms):
+                    fa.write(f"{f}:{ln}: {kind} arm, count {count}\n")
+            # The reason holds only while the simulator never counts such an arm.
+            counted = sorted({f"{a[0]}:{a[1]}" for a in arms if a[3] > 0})
+            if counted:
+                print(f"ERROR coverage {cfg}: return arms counted ({', '.join(counted[:5])}): "
+                      f"the exclusion's reason no longer holds; remove it")
+                failed += 1
 
         # Per unit and total
         units = defaultdict(lambda: [0, 0, 0, 0])

@@ -11,6 +11,17 @@
 // module's concurrent assertions and the functions and signals that only they use.
 // report-region: `ifndef SYNTHESIS
 
+// Not measurable: an if, else or case arm whose statement is a return (a function's early exit,
+// e.g. nf_div's shift cases and axcache of pip_lsu_pkg). Verilator's --coverage-line places the
+// arm's counter after the arm's statements, so the return leaves the function before it and the
+// count stays 0 however often the arm runs (a two-function example, one with early returns and
+// one assigning a result returned once, gives 0 against the true counts; every such arm of
+// rtl/ reads 0 in every test). Their function is checked by the benches of their units (the
+// AXI monitor compares AxCACHE with the page attributes on every burst; nf_div's cases set the
+// page-boundary element of every span access and of segments of 2, 4 and 8 fields). The report
+// lists them in return_arms.txt and fails if one is ever counted.
+// report-arm: return
+
 // The coverage target measures the RTL (rtl/). The testbench, the reference model's packages
 // and Verilator's library are not instrumented, so the slow-down is the RTL's share only.
 coverage_off -file "*dv/*"
