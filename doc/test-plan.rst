@@ -2285,6 +2285,21 @@ Survivors of the earlier runs and what was done (each row's resolution column):
   (``smask``, ``+ 1`` for ``- 1``), M24 ``pip_lsu_lda`` (the beat count of an empty load,
   ``'1`` for ``'0``; a first redraw, a condition of ``pip_lsu_fe``, has no run-time guard), M30 ``pip_lsu_ld`` (``'1`` for ``'0``). Their outcomes are in the table.
 - M07, M16, M17 and M23 (top-level tests) had no recorded outcome: killed in this run (table).
+- M24 (``pip_lsu_lda``, the real-beat count ``h_nreal`` of an empty span load ``'1`` instead of
+  ``'0``) survived its 57 LSU tests and is proved equivalent: ``dv/mutants/proofs/M24.sby.in``
+  with the miter ``pip_lsu_lda_m24_miter.sv`` runs ``pip_lsu_lda`` and the mutated copy side by
+  side at Sensor-Hub (every input free, resets included, every flop zero at the start) and
+  asserts in every cycle, as one expression: equal outputs, and equal registers and memory
+  words of the two, the submodules' included (both queues, the bus-error check, the segment
+  deinterleaver), except ``nreal_r`` while the beat stream is idle (``act_r`` clear). The
+  register is read only through ``b0_real``, which matters only while ``act_r`` is set, and an
+  empty load leaves ``act_r`` clear (its total count is 0) while a load that sets it writes the
+  same count in both, so the assertion is 1-inductive: smtbmc k-induction (bitwuzla, depth 2)
+  ends with PASS, 59 s wall for the whole sby run (``run.py``'s proof step, run alone on this
+  tree; ``run.py --dir build/mutants check`` passes). The same proof fails in the base case
+  at step 1 (``a_equiv``) when the copy carries a non-equivalent fault on the same line instead
+  (one real beat fewer, ``h_nbeat - 1``; planted by hand, not kept). The table's outcome is the
+  recorded run's; its resolution is now ``equivalent: pip_lsu_lda``.
 
 Cost. The same run, measured with ``/usr/bin/time -v make -j3 mutants``: 2,147 CPU seconds
 (1,975 user, 172 system), 40 minutes wall on 3 job slots of the loaded machine. Of these, the 10
