@@ -1974,7 +1974,13 @@ and from the rules of the specification (bursts, byte enables, ordering), never 
   no AR while an older live store with an overlapping byte range lacks write responses, no AW
   while an older live load with an overlapping range lacks read data; writes to one page share
   an AWID; at most ``RT_ENTRIES`` reads, ``WR_BURSTS`` writes and ``RDB_BEATS`` read beats of
-  live loads outstanding; the translation agent checks ``XLATE_OUTSTANDING``;
+  live loads outstanding; the translation agent checks ``XLATE_OUTSTANDING``; a transfer of an
+  element (strided or indexed) load is attributed to the oldest such load it carries a new
+  element for, and only to a load whose element size or whole beat its AxSIZE is: an element
+  load reads every element of ``[vstart, evl)`` on an ok idempotent page ahead, also past a
+  trap element after its commit (the LSU specification, "Run-ahead reads"), and such a read may
+  cover a byte of a younger element load of another EEW (``edge_dsp/lsu/sbackpres`` and
+  ``smisal`` failed on that attribution; the RTL's reads were in program order);
 - bus errors: one event per instruction at most, for a committed instruction (PC), with the
   address and response of one of its errored beats or write bursts; a model-reported bus error
   must be reported within the LSU specification's bound ("Errors"): a store's within 4 cycles

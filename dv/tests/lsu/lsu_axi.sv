@@ -13,7 +13,9 @@
 // access of the other kind orders against them). Their transfers are not one per element
 // (architecture "Vector LSU": the elements of one aligned beat in one transfer, consecutive
 // beats of a page in one burst), so each transfer is checked for its shape and attributed by
-// the elements it carries: no transfer crosses 4 KiB (end from AxADDR, AxLEN, AxSIZE); a read
+// the elements it carries (a transfer of AxSIZE other than the load's element size or a whole
+// beat is not that load's: an older load's run-ahead read past its trap element may fall on a
+// younger load's bytes): no transfer crosses 4 KiB (end from AxADDR, AxLEN, AxSIZE); a read
 // of an idempotent page carries in every beat an aligned element of [vstart, evl) on an ok
 // page of its load, and marks the elements whose bytes it covers as read; a read of a device
 // page is one element (AxLEN = 0, AxSIZE = EEW, AxADDR = the element's address), the next
@@ -173,12 +175,14 @@ class lsu_axi;
       if (m.elem) begin
         // the oldest element load that this read carries a new element for
         // (reads come in program order: a younger load's read cannot pass an unfinished
-        // older load, so a repeated read of cand's elements stays cand's)
-        if (carries_new(m, a, hi)) begin
+        // older load, so a repeated read of cand's elements stays cand's); a read whose
+        // AxSIZE is neither m's element size nor a whole beat is not m's
+        bit shape = size == m.e || size == LG_DB;
+        if (shape && carries_new(m, a, hi)) begin
           x = (cand != null && gap) ? cand : m;
           break;
         end
-        if (m.el_in(a, hi, 1)) begin
+        if (shape && m.el_in(a, hi, 1)) begin
           // a read of elements read before (stride 0, equal indices, inactive elements):
           // m's while its walk is not over, else perhaps a younger load's
           if (m.xfer_left()) begin
