@@ -22,47 +22,55 @@ class host_gen_arith extends host_gen;
     ctx.crows.push_back(o);
   endfunction
 
-  // One instruction of group g. A probe with non-overlapping, aligned operand groups
-  // (vd v24, vs2 v8, vs1 v16) asks the decoder whether the row is legal at the current
-  // snapshot (SEW, LMUL, frm) and for the EMUL of every operand; registers are then drawn at
-  // those alignments and the candidate is checked again (overlap and v0 rules).
+  // The probe of row o: with non-overlapping, aligned operand groups (vd v24, vs2 v8, vs1
+  // v16) the decoder tells whether the row is legal at the current snapshot (SEW, LMUL, frm)
+  // and the registers of every operand group (1 for a mask operand), at which the caller then
+  // draws registers and checks the candidate again (overlap and v0 rules). The decoder's
+  // answers for the probe stay readable through ctx.dec() until the next legality check.
+  function bit probe(host_rand_ctx::crow_t o, logic [2:0] f3, bit vm, output int unsigned gd,
+                     output int unsigned g2, output int unsigned g1);
+    host_item it = ctx.snap_item(
+        o.name,
+        host_isa::opv(
+            o.f6, f3, vm, o.vs2_zero ? 0 : 8, (o.vs1_fix >= 0) ? o.vs1_fix : 16, 24
+        ),
+        0,
+        0
+    );
+    if (!ctx.legal(it)) return 0;
+    gd = ctx.dec_regs(pip_model_dpi_pkg::DEC_EMUL_VD, ctx.dec(pip_model_dpi_pkg::DEC_VD_MASK) != 0);
+    g2 = ctx.dec_regs(pip_model_dpi_pkg::DEC_EMUL_VS2,
+                      ctx.dec(pip_model_dpi_pkg::DEC_VS2_MASK) != 0);
+    g1 = ctx.dec_regs(pip_model_dpi_pkg::DEC_EMUL_VS1,
+                      ctx.dec(pip_model_dpi_pkg::DEC_VS1_MASK) != 0);
+    return 1;
+  endfunction
+
+  // Attempt number attempt of a row draw of group g (every eighth at a new vtype): the row,
+  // its form, funct3 and mask bit, and the probe's register counts; 0 when the probe is
+  // illegal.
+  function bit draw(host_rand_ctx::grp_e g, int attempt, output host_rand_ctx::crow_t o,
+                    output int unsigned form, output logic [2:0] f3, output bit vm,
+                    output int unsigned gd, output int unsigned g2, output int unsigned g1);
+    o = ctx.pick_row(g);
+    if (attempt % 8 == 7) ctx.new_vtype();
+    form = host_rand_ctx::pick_form(o.forms);
+    f3   = ctx.form_f3(form);
+    vm   = ctx.pick_vm(o.vm_fix);
+    return probe(o, f3, vm, gd, g2, g1);
+  endfunction
+
+  // One instruction of group g: a row draw, then registers at the probe's alignments until
+  // the candidate is legal.
   function host_item gen(host_rand_ctx::grp_e g);
-    host_rand_ctx::crow_t rows[$] = ctx.crows.find with (item.grp == g);
     for (int attempt = 0; attempt < 32; attempt++) begin
-      host_rand_ctx::crow_t o = rows[$urandom%rows.size()];
-      int unsigned forms[$];
+      host_rand_ctx::crow_t o;
       int unsigned form;
       logic [2:0] f3;
       bit vm;
       int unsigned gd, g2, g1;
       host_item it;
-      if (attempt % 8 == 7) ctx.new_vtype();
-      for (int b = 0; b < 7; b++) if (o.forms[b]) forms.push_back(1 << b);
-      form = forms[$urandom%forms.size()];
-      case (form)
-        host_rand_ctx::F_VV: f3 = pip_isa_pkg::F3_OPIVV;
-        host_rand_ctx::F_VX: f3 = pip_isa_pkg::F3_OPIVX;
-        host_rand_ctx::F_MVV: f3 = pip_isa_pkg::F3_OPMVV;
-        host_rand_ctx::F_MVX: f3 = pip_isa_pkg::F3_OPMVX;
-        host_rand_ctx::F_FVV: f3 = pip_isa_pkg::F3_OPFVV;
-        default: f3 = pip_isa_pkg::F3_OPFVF;
-      endcase
-      vm = (o.vm_fix >= 0) ? 1'(o.vm_fix) : !host_rand_ctx::chance(cfg.p_masked);
-      it = ctx.snap_item(
-          o.name,
-          host_isa::opv(
-              o.f6, f3, vm, o.vs2_zero ? 0 : 8, (o.vs1_fix >= 0) ? o.vs1_fix : 16, 24
-          ),
-          0,
-          0
-      );
-      if (!ctx.legal(it)) continue;
-      gd = ctx.dec_regs(pip_model_dpi_pkg::DEC_EMUL_VD,
-                        ctx.dec(pip_model_dpi_pkg::DEC_VD_MASK) != 0);
-      g2 = ctx.dec_regs(pip_model_dpi_pkg::DEC_EMUL_VS2,
-                        ctx.dec(pip_model_dpi_pkg::DEC_VS2_MASK) != 0);
-      g1 = ctx.dec_regs(pip_model_dpi_pkg::DEC_EMUL_VS1,
-                        ctx.dec(pip_model_dpi_pkg::DEC_VS1_MASK) != 0);
+      if (!draw(g, attempt, o, form, f3, vm, gd, g2, g1)) continue;
       for (int r = 0; r < 16; r++) begin
         int unsigned vd = ctx.pick_reg(gd, o.acc);
         int unsigned vs2 = o.vs2_zero ? 0 : ctx.pick_reg(g2);

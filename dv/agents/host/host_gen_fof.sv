@@ -13,13 +13,13 @@ class host_gen_fof extends host_gen;
   function host_item gen();
     for (int attempt = 0; attempt < 32; attempt++) begin
       int unsigned eew = 1 << host_rand_ctx::urange(0, 3);
-      int emul = host_isa::lmul_l2(ctx.lmul) + $clog2(eew) - int'(ctx.sew);
+      int emul = ctx.emul_of(eew);
       int unsigned vd;
       int edge_k = -1;
       bit vm;
       logic [63:0] base;
       host_item it;
-      if (emul < -3 || emul > 3) continue;
+      if (!host_isa::emul_legal(emul)) continue;
       ctx.mem_regs(host_isa::group_regs(emul), 0, vm, vd);
       base = ctx.pick_addr(ctx.vl * eew, eew);
       if (cfg.data_pages > 1 && ctx.vl != 0 && host_rand_ctx::chance(cfg.p_fof_edge)) begin

@@ -177,10 +177,8 @@ class host_gen_perm extends host_gen_arith;
   // shapes; registers are then drawn at those alignments and the candidate is checked again
   // (overlap, v0 and vstart rules: a vstart the instruction does not allow is dropped).
   function host_item gen_perm(host_rand_ctx::grp_e g);
-    host_rand_ctx::crow_t rows[$] = ctx.crows.find with (item.grp == g);
     for (int attempt = 0; attempt < 32; attempt++) begin
-      host_rand_ctx::crow_t o = rows[$urandom%rows.size()];
-      int unsigned forms[$];
+      host_rand_ctx::crow_t o;
       int unsigned form;
       logic [2:0] f3;
       bit vm;
@@ -189,22 +187,8 @@ class host_gen_perm extends host_gen_arith;
       bit vd_wr, vs2_mask;
       int emul1, eew1;
       host_item it;
-      forms.delete();
-      if (attempt % 8 == 7) ctx.new_vtype();
-      for (int b = 0; b < 7; b++) if (o.forms[b]) forms.push_back(1 << b);
-      form = forms[$urandom%forms.size()];
-      f3 = ctx.form_f3(form);
+      if (!draw(g, attempt, o, form, f3, vm, gd, g2, g1)) continue;
       vv = host_rand_ctx::form_vv(form);
-      vm = (o.vm_fix >= 0) ? 1'(o.vm_fix) : !host_rand_ctx::chance(cfg.p_masked);
-      it = ctx.snap_item(
-          o.name, host_isa::opv(o.f6, f3, vm, 8, (o.vs1_fix >= 0) ? o.vs1_fix : 16, 24), 0, 0);
-      if (!ctx.legal(it)) continue;
-      gd = ctx.dec_regs(pip_model_dpi_pkg::DEC_EMUL_VD,
-                        ctx.dec(pip_model_dpi_pkg::DEC_VD_MASK) != 0);
-      g2 = ctx.dec_regs(pip_model_dpi_pkg::DEC_EMUL_VS2,
-                        ctx.dec(pip_model_dpi_pkg::DEC_VS2_MASK) != 0);
-      g1 = ctx.dec_regs(pip_model_dpi_pkg::DEC_EMUL_VS1,
-                        ctx.dec(pip_model_dpi_pkg::DEC_VS1_MASK) != 0);
       vd_wr = ctx.dec(pip_model_dpi_pkg::DEC_VD_WR) != 0;
       vs2_mask = ctx.dec(pip_model_dpi_pkg::DEC_VS2_MASK) != 0;
       emul1 = ctx.dec(pip_model_dpi_pkg::DEC_EMUL_VS1);

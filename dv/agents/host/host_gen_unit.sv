@@ -10,12 +10,12 @@ class host_gen_unit extends host_gen;
   function host_item gen(bit store);
     for (int attempt = 0; attempt < 32; attempt++) begin
       int unsigned eew = 1 << host_rand_ctx::urange(0, 3);
-      int emul = host_isa::lmul_l2(ctx.lmul) + $clog2(eew) - int'(ctx.sew);
+      int emul = ctx.emul_of(eew);
       int unsigned g;
       int unsigned vd;
       bit vm;
       host_item it;
-      if (emul < -3 || emul > 3) continue;
+      if (!host_isa::emul_legal(emul)) continue;
       g = host_isa::group_regs(emul);
       ctx.mem_regs(g, store, vm, vd);
       it = ctx.snap_item(

@@ -121,24 +121,16 @@ class host_gen_valu extends host_gen;
   function host_item gen();
     for (int attempt = 0; attempt < 64; attempt++) begin
       host_rand_ctx::op_t o = ops[$urandom%ops.size()];
-      int unsigned forms[$];
       int unsigned form;
       logic [2:0] f3;
       bit vm;
       int unsigned vd, vs2, vs1, nr;
       logic [63:0] opa = '0;
       host_item it;
-      for (int b = 0; b < 5; b++) if (o.forms[b]) forms.push_back(1 << b);
-      form = forms[$urandom%forms.size()];
-      case (form)
-        host_rand_ctx::F_VV: f3 = pip_isa_pkg::F3_OPIVV;
-        host_rand_ctx::F_VX: f3 = pip_isa_pkg::F3_OPIVX;
-        host_rand_ctx::F_VI: f3 = pip_isa_pkg::F3_OPIVI;
-        host_rand_ctx::F_MVV: f3 = pip_isa_pkg::F3_OPMVV;
-        default: f3 = pip_isa_pkg::F3_OPMVX;
-      endcase
-      vm = (o.vm_fix >= 0) ? 1'(o.vm_fix) : !host_rand_ctx::chance(cfg.p_masked);
-      nr = 1 << host_rand_ctx::urange(0, 3);
+      form = host_rand_ctx::pick_form(o.forms);
+      f3   = ctx.form_f3(form);
+      vm   = ctx.pick_vm(o.vm_fix);
+      nr   = 1 << host_rand_ctx::urange(0, 3);
       for (int r = 0; r < 16; r++) begin
         int unsigned gd = (o.vd == host_rand_ctx::SH_NR) ? nr : ctx.shape_regs(o.vd);
         int unsigned g2 = (o.vs2 == host_rand_ctx::SH_NR) ? nr : ctx.shape_regs(o.vs2);

@@ -83,6 +83,11 @@ class host_isa;
     return (3 + int'(vsew)) <= lmul_l2(vlmul) + 6;
   endfunction
 
+  // An EMUL of 2^l2 that a register group can have (1/8 .. 8).
+  static function bit emul_legal(int l2);
+    return l2 >= -3 && l2 <= 3;
+  endfunction
+
   // Registers of a group of EMUL = 2^l2 (at least one).
   static function int unsigned group_regs(int l2);
     return (l2 <= 0) ? 1 : (1 << l2);

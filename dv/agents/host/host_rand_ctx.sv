@@ -342,6 +342,30 @@ class host_rand_ctx extends host_seq;
     return form == F_VV || form == F_MVV || form == F_FVV;
   endfunction
 
+  // log2 EMUL of an operand of eew bytes per element at the current snapshot
+  // (EMUL = EEW / SEW * LMUL); host_isa::emul_legal tells whether a group can have it.
+  function int emul_of(int unsigned eew);
+    return host_isa::lmul_l2(lmul) + $clog2(eew) - int'(sew);
+  endfunction
+
+  // One row of group g of the common table, uniformly.
+  function crow_t pick_row(grp_e g);
+    crow_t rows[$] = crows.find with (item.grp == g);
+    return rows[$urandom%rows.size()];
+  endfunction
+
+  // One form of the form bits forms, uniformly.
+  static function int unsigned pick_form(int unsigned forms);
+    int unsigned fl[$];
+    for (int b = 0; b < 7; b++) if (forms[b]) fl.push_back(1 << b);
+    return fl[$urandom%fl.size()];
+  endfunction
+
+  // The mask bit of a row: fixed (vm_fix 0 or 1), else masked with p_masked percent.
+  function bit pick_vm(int vm_fix);
+    return (vm_fix >= 0) ? 1'(vm_fix) : !chance(cfg.p_masked);
+  endfunction
+
   function logic [2:0] form_f3(int unsigned form);
     case (form)
       F_VV: return pip_isa_pkg::F3_OPIVV;
