@@ -275,10 +275,13 @@ ctrl             the control block through the APB4 agent (:doc:`units/ctrl`, :d
                  QUIESCE reads REQ and ACK, after the clear the held 6 instructions run and ACK
                  reads 0; RD_LAT_HIST against the bench's own histogram of the AXI handshakes
                  after the random program, after three phases of loads at slave latencies
-                 1..40, 100..300 and 1030..1100 (saturation), and after one phase per bucket
-                 with the latency fixed inside that bucket (6, 24, 48, 80, 112, 160, 224, 400
-                 cycles; three one-burst loads each, all of whose bursts must land in that
-                 bucket), so every bucket is reached by construction
+                 1..40, 100..300 and 1030..1100 (saturation), and after two phases per bucket
+                 bound B (16, 32, 64, 96, 128, 192, 256): one one-burst load measured at
+                 exactly B - 1 cycles, then one at exactly B (the slave's latency setting for
+                 a measured latency calibrated by a first burst), so a bound one cycle off in
+                 either direction moves one burst into the neighbouring bucket; a phase whose
+                 burst is not measured at its latency fails, and every bucket is reached by
+                 construction
 directed_fp      every ARITH1 and ARITH2 instruction once (93 in all: FP add/sub/rsub/mul, min/max,
                  sign injection, the eight fused forms, widening forms with .wv/.wf, compares,
                  vfclass, vfmerge, vfmv.v.f, vfmv.s.f, every conversion, vfrec7, vfrsqrt7, vfdiv,
@@ -750,9 +753,42 @@ burst (``pip_lsu_wr``)                          passes: at Sensor-Hub it makes o
 =============================== =============== ==============================================
 
 So the gated-cycle counter check and the store bus-error address check (in ``rand_elem_mix``)
-fail on their faults; the histogram check catches a wrong bound only where a burst's latency
-happens to equal it, and ``axi_errors`` does not exercise store bus errors at Sensor-Hub (both
-are known issues). Not run: Edge-DSP, and the other tests of ``tests.list``.
+failed on their faults; the histogram check caught a wrong bound only where a burst's latency
+happened to equal it, and ``axi_errors`` did not exercise the store bus-error address check at
+Sensor-Hub. Not run: Edge-DSP, and the other tests of ``tests.list``.
+
+Histogram bounds and the store bus-error address, again, after ``ctrl`` got its bound phases
+and ``axi_errors`` its store corner (this tree). A second scratch copy of the tree under
+``/tmp`` (never committed) held 16 faults behind ``+pip_fault=N``: N = 1 .. 7 the bucket bound
+16, 32, 64, 96, 128, 192 or 256 one cycle higher, N = 8 .. 14 the same bound one cycle lower
+(``pip_ctrl_perf``: both compares of a bound use the changed value, so one bucket still counts
+each sample), 15 a store's bus-error address taken as its burst's AWADDR (``pip_lsu_wr``), and
+16 the ARSIZE of an element read one above EEW (``pip_lsu_ar``, for the LSU bench below).
+Sensor-Hub ``top_vpu`` was built once from it (``python3 dv/run_tests.py --src-root <copy>
+--config sensor_hub --bench top_vpu`` with every test of ``tests.list`` that runs at both
+configurations and reads no trace, 43 tests: all passed with no fault selected, and each of
+their logs equals, line for line but the simulator's time statistics and the corner-case
+summary line, the log of the same test in the CI run of the merged tree of "Coverage", except
+``ctrl``, whose stimulus changed); each fault then ran by hand with the test's ``tests.list``
+plusargs, judged as the runner judges it:
+
+=============================== =============== ==============================================
+fault                           test            result
+=============================== =============== ==============================================
+no fault                        ctrl            passes; the calibration burst at slave latency
+                                                48 is measured at 48; each bound phase's burst
+                                                at exactly B - 1 and B, in the bench's bucket
+bound 16, 32, 64, 96, 128, 192, ctrl            each of the 7 fails, the first report at the
+256 one higher (N = 1 .. 7)                     phase at latency B (e.g. "after the bound 16
+                                                phase (latency 16): RD_LAT_HIST[0] 7, bench
+                                                AXI observation 6"); bound 64 already after
+                                                the random program (a burst at 64 there)
+the same bounds one lower       ctrl            each of the 7 fails at the phase at latency
+(N = 8 .. 14)                                   B - 1 (e.g. "after the bound 256 phase
+                                                (latency 255): RD_LAT_HIST[6] 6, bench AXI
+                                                observation 7")
+=============================== =============== ==============================================
+
 
 Coverage
 --------

@@ -22,6 +22,9 @@ class rd_lat_monitor;
   longint unsigned n_samples;
   longint unsigned lat_min;
   longint unsigned lat_max;
+  longint unsigned ph_min;  // smallest and largest latency since phase_start()
+  longint unsigned ph_max;
+  longint unsigned ph_samples;
 
   function new(virtual tb_axi_if v, virtual tb_clk_if c);
     vif  = v;
@@ -34,6 +37,14 @@ class rd_lat_monitor;
     n_samples = 0;
     lat_min   = '1;
     lat_max   = 0;
+    phase_start();
+  endfunction
+
+  // Starts a phase: ph_min, ph_max and ph_samples cover the bursts from now on.
+  function void phase_start();
+    ph_min     = '1;
+    ph_max     = 0;
+    ph_samples = 0;
   endfunction
 
   // Bucket of a latency: 0-15, 16-31, 32-63, 64-95, 96-127, 128-191, 192-255, 256 and more.
@@ -71,6 +82,9 @@ class rd_lat_monitor;
         n_samples++;
         if (lat < lat_min) lat_min = lat;
         if (lat > lat_max) lat_max = lat;
+        if (lat < ph_min) ph_min = lat;
+        if (lat > ph_max) ph_max = lat;
+        ph_samples++;
         ar_cyc.delete(id);
       end
     end

@@ -17,10 +17,12 @@
 //   slave agent sees) after the random program and after three phases of unit-stride loads
 //   whose slave latency is drawn from 1..40, 100..300 and 1030..1100 cycles (the last one
 //   checks the saturation at 1023: a wrapping latency would land in a low bucket), and after
-//   one phase per bucket that fixes the slave's latency in the middle of that bucket's range
-//   for three single-burst loads: every read burst of such a phase must land in its bucket
-//   (in the bench's histogram), so no bucket depends on the random latencies. Every bucket
-//   must have been reached, or the check could not run.
+//   each of two phases per bucket bound B (16, 32, 64, 96, 128, 192, 256): one single-burst
+//   load whose measured latency is exactly B - 1, then one of exactly B (the slave's latency
+//   calibrated first), so a bound one cycle off in either direction puts one of them into the
+//   wrong bucket, and no bucket depends on the random latencies. A phase whose burst is not
+//   measured at its latency fails, and every bucket must have been reached, or the check
+//   could not run.
 // The linter's usage analysis does not follow class members that are read or written through
 // object handles, nor arguments of pure virtual methods: its unused/undriven warnings are
 // waived for this class.
@@ -260,44 +262,84 @@ class test_ctrl extends test_base;
     check_hist($sformatf("after %0d loads at latency %0d..%0d", n, lmin, lmax));
   endtask
 
-  // One phase per read-latency bucket: the slave's latency fixed inside the bucket, away from
-  // its bounds by more than the cycles that the phase's three one-burst loads can queue behind
-  // each other on R, so every burst lands in that bucket.
-  task automatic bucket_phases();
-    int unsigned lat[rd_lat_monitor::NBUCKETS] = '{6, 24, 48, 80, 112, 160, 224, 400};
+  // One single-burst vle32 at LMUL 1 from a random 512-byte block of the data region, with the
+  // slave's latency fixed at lat; returns the latencies the bench measured (AR handshake to
+  // first R beat) and their count.
+  task automatic one_burst(int unsigned lat, output longint unsigned lo, output longint unsigned hi,
+                           output longint unsigned n);
+    host_seq s = new();
     int unsigned blocks = cfg.data_pages * 4096 / 512;
-    int unsigned vl = host_isa::vlmax(pip_isa_pkg::SEW_32, pip_isa_pkg::LMUL_1);
-    for (int unsigned b = 0; b < rd_lat_monitor::NBUCKETS; b++) begin
-      host_seq s = new();
-      longint unsigned c0 = lat_mon.counts[b];
-      longint unsigned n0 = lat_mon.n_samples;
-      for (int unsigned i = 0; i < 3; i++) begin
-        int unsigned blk = $urandom % blocks;
-        longint unsigned a = cfg.data_base + 512 * longint'(blk);
-        void'(s.add_vec(
-            "vle32",
-            host_isa::mem(
-                0, 0, 1, pip_isa_pkg::UMOP_UNIT, 10, host_isa::mem_width(4), 8 + int'(i)
-            ),
-            a,
-            pip_isa_pkg::SEW_32,
-            pip_isa_pkg::LMUL_1,
-            vl
-        ));
+    int unsigned blk = $urandom % blocks;
+    longint unsigned a = cfg.data_base + 512 * longint'(blk);
+    void'(s.add_vec(
+        "vle32",
+        host_isa::mem(
+            0, 0, 1, pip_isa_pkg::UMOP_UNIT, 10, host_isa::mem_width(4), 8
+        ),
+        a,
+        pip_isa_pkg::SEW_32,
+        pip_isa_pkg::LMUL_1,
+        host_isa::vlmax(
+            pip_isa_pkg::SEW_32, pip_isa_pkg::LMUL_1)
+    ));
+    e.cfg.lat_min = lat;
+    e.cfg.lat_max = lat;
+    lat_mon.phase_start();
+    run_prog(s);
+    lo = lat_mon.ph_min;
+    hi = lat_mon.ph_max;
+    n  = lat_mon.ph_samples;
+  endtask
+
+  // Two phases per bucket bound B of the control block's specification (16, 32, 64, 96, 128,
+  // 192, 256): one burst of latency B - 1 (the bucket below) and one of latency B (the bucket
+  // from B), one load per program so that no burst waits behind another on R. A bound one
+  // cycle off in either direction moves one of the two into the neighbouring bucket, which
+  // check_hist reports. The slave's latency setting that gives a measured latency T is found
+  // first (calibration burst); a phase whose burst is not measured at exactly T fails, as
+  // the bound would then not be checked.
+  task automatic bound_phases();
+    int unsigned bound[rd_lat_monitor::NBUCKETS-1] = '{16, 32, 64, 96, 128, 192, 256};
+    int unsigned cal = 48;
+    int offset;
+    longint unsigned lo;
+    longint unsigned hi;
+    longint unsigned n;
+    one_burst(cal, lo, hi, n);
+    if (n != 1 || lo != hi) begin
+      tb_log::error(
+          $sformatf(
+          "latency calibration at slave latency %0d: %0d bursts, latency %0d..%0d", cal, n, lo, hi
+          ));
+      return;
+    end
+    offset = int'(lo) - int'(cal);
+    tb_log::info($sformatf("slave latency %0d measured as %0d", cal, lo));
+    foreach (bound[k]) begin
+      for (int unsigned t = bound[k] - 1; t <= bound[k]; t++) begin
+        longint unsigned c0 = lat_mon.counts[rd_lat_monitor::bucket(longint'(t))];
+        one_burst(int'(t) - offset, lo, hi, n);
+        if (n == 0 || lo != longint'(t) || hi != longint'(t)) begin
+          tb_log::error($sformatf(
+                        "bound %0d phase: %0d bursts at latency %0d..%0d, expected latency %0d",
+                        bound[k],
+                        n,
+                        lo,
+                        hi,
+                        t
+                        ));
+        end else if (lat_mon.counts[rd_lat_monitor::bucket(longint'(t))] - c0 != n) begin
+          tb_log::error($sformatf(
+                        "bound %0d phase: bursts of latency %0d outside bucket %0d",
+                        bound[k],
+                        t,
+                        rd_lat_monitor::bucket(
+                            longint'(t)
+                        )
+                        ));
+        end
+        check_hist($sformatf("after the bound %0d phase (latency %0d)", bound[k], t));
       end
-      e.cfg.lat_min = lat[b];
-      e.cfg.lat_max = lat[b];
-      run_prog(s);
-      if (lat_mon.n_samples == n0 || lat_mon.counts[b] - c0 != lat_mon.n_samples - n0) begin
-        tb_log::error($sformatf(
-                      "bucket %0d phase (latency %0d): %0d of %0d bursts in the bucket",
-                      b,
-                      lat[b],
-                      lat_mon.counts[b] - c0,
-                      lat_mon.n_samples - n0
-                      ));
-      end
-      check_hist($sformatf("after the bucket %0d phase (latency %0d)", b, lat[b]));
     end
   endtask
 
@@ -464,7 +506,7 @@ class test_ctrl extends test_base;
     lat_phase(1, 40, 12);
     lat_phase(100, 300, 10);
     lat_phase(1030, 1100, 4);
-    bucket_phases();
+    bound_phases();
     if (lat_mon.buckets_hit() != rd_lat_monitor::NBUCKETS) begin
       tb_log::error($sformatf(
                     "read latencies reached %0d of %0d buckets: the histogram check is incomplete",
