@@ -2016,7 +2016,10 @@ and from the rules of the specification (bursts, byte enables, ordering), never 
   load reads every element of ``[vstart, evl)`` on an ok idempotent page ahead, also past a
   trap element after its commit (the LSU specification, "Run-ahead reads"), and such a read may
   cover a byte of a younger element load of another EEW (``edge_dsp/lsu/sbackpres`` and
-  ``smisal`` failed on that attribution; the RTL's reads were in program order);
+  ``smisal`` failed on that attribution; the RTL's reads were in program order; with the
+  ARSIZE of element reads one above EEW, planted in a scratch copy (fault 16 of "Planted faults
+  (top level)"), both fail at Edge-DSP: "AR ... len 0 size 4 belongs to no load" and "AR ... len
+  0 size 1; the next read of [13 tag 6 vle64 ...] is ...");
 - bus errors: one event per instruction at most, for a committed instruction (PC), with the
   address and response of one of its errored beats or write bursts; a model-reported bus error
   must be reported within the LSU specification's bound ("Errors"): a store's within 4 cycles
