@@ -30,6 +30,11 @@ class sb_ent;
   // wrote (element order) and the element bytes, kept for its bus-error address check
   longint unsigned st_elem[$];
   int unsigned st_eb;
+  // The model's bus error of the instruction (address, response, write), kept at commit: the
+  // LSU may report a load's event after its completion, when the model's result is released
+  longint unsigned berr_addr;
+  longint unsigned berr_resp;
+  longint unsigned berr_write;
 
   function string sprint();
     return $sformatf(

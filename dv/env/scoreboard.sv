@@ -211,6 +211,10 @@ class scoreboard extends host_listener;
     end
     if (pip_model_dpi_pkg::pip_model_res(h, seq, pip_model_dpi_pkg::RES_BUS_ERROR) != 0) begin
       n_buserr++;
+      e.berr_addr = pip_model_dpi_pkg::pip_model_res(h, seq, pip_model_dpi_pkg::RES_BUS_ERROR_ADDR);
+      e.berr_resp = pip_model_dpi_pkg::pip_model_res(h, seq, pip_model_dpi_pkg::RES_BUS_ERROR_RESP);
+      e.berr_write =
+          pip_model_dpi_pkg::pip_model_res(h, seq, pip_model_dpi_pkg::RES_BUS_ERROR_WRITE);
       bus_exp.push_back(e);
       if (e.is_store) begin
         int unsigned n = int'(pip_model_dpi_pkg::pip_model_res(
@@ -617,7 +621,6 @@ class scoreboard extends host_listener;
   function void on_buserr(pip_pkg::pip_buserr_t b);
     int i = -1;
     sb_ent e;
-    longint unsigned s;
     n_bus_evt++;
     foreach (bus_exp[j]) begin
       if (bus_exp[j].disp.pc == b.pc) begin
@@ -640,34 +643,22 @@ class scoreboard extends host_listener;
     end
     e = bus_exp[i];
     bus_exp.delete(i);
-    s = e.seq;
     if (e.is_store) begin
       check_store_buserr(e, b);
       prune_werr();
       return;
     end
-    if (longint'(b.addr) != pip_model_dpi_pkg::pip_model_res(
-            h, s, pip_model_dpi_pkg::RES_BUS_ERROR_ADDR
-        ) || longint'(b.resp) != pip_model_dpi_pkg::pip_model_res(
-            h, s, pip_model_dpi_pkg::RES_BUS_ERROR_RESP
-        ) || longint'(b.write) != pip_model_dpi_pkg::pip_model_res(
-            h, s, pip_model_dpi_pkg::RES_BUS_ERROR_WRITE
-        )) begin
+    if (longint'(b.addr) != e.berr_addr || longint'(b.resp) != e.berr_resp ||
+        longint'(b.write) != e.berr_write) begin
       tb_log::error($sformatf(
                     "bus-error event of %s: address %h response %0d write %0d, model %h %0d %0d",
                     e.sprint(),
                     b.addr,
                     b.resp,
                     b.write,
-                    pip_model_dpi_pkg::pip_model_res(
-                        h, s, pip_model_dpi_pkg::RES_BUS_ERROR_ADDR
-                    ),
-                    pip_model_dpi_pkg::pip_model_res(
-                        h, s, pip_model_dpi_pkg::RES_BUS_ERROR_RESP
-                    ),
-                    pip_model_dpi_pkg::pip_model_res(
-                        h, s, pip_model_dpi_pkg::RES_BUS_ERROR_WRITE
-                    )
+                    e.berr_addr,
+                    e.berr_resp,
+                    e.berr_write
                     ));
     end else begin
       n_bus_ok++;
