@@ -2343,8 +2343,10 @@ Survivors of the earlier runs and what was done (each row's resolution column):
   ends with PASS, 59 s wall for the whole sby run (``run.py``'s proof step, run alone on this
   tree; ``run.py --dir build/mutants check`` passes). The same proof fails in the base case
   at step 1 (``a_equiv``) when the copy carries a non-equivalent fault on the same line instead
-  (one real beat fewer, ``h_nbeat - 1``; planted by hand, not kept). The table's outcome is the
-  recorded run's; its resolution is now ``equivalent: pip_lsu_lda``.
+  (one real beat fewer, ``h_nbeat - 1``; planted by hand, not kept). Its resolution is now
+  ``equivalent: pip_lsu_lda``. ``run.py``'s build and ``one`` steps run for M24 alone on this
+  tree (the schemata copy with all 30 guards, only the LSU bench built, at Sensor-Hub): the 57
+  tests passed unmutated, and with M24 the outcome is "survived, 57 tests passed", the table's.
 
 Cost. The same run, measured with ``/usr/bin/time -v make -j3 mutants``: 2,147 CPU seconds
 (1,975 user, 172 system), 40 minutes wall on 3 job slots of the loaded machine. Of these, the 10
