@@ -171,7 +171,8 @@ re-synchronized from the AXI memory). Checked:
   bus-error address of :doc:`registers`, ``BUS_ADDR``: the physical address of the first byte of
   the instruction's first errored active body element, in element order) and its PC; an event
   for no such instruction is an error (events are matched to the oldest waiting instruction
-  with their PC). A store's errored element is one of an errored burst (a B response covers
+  with their PC; the model's response, direction and address are kept at commit, as the event
+  may come after the completion, when the model's result is released). A store's errored element is one of an errored burst (a B response covers
   the whole burst, :doc:`units/lsu`, "Errors"), which the model does not know: the AXI monitor
   keeps every errored B response of a burst with a strobed byte (W beats to AWs in order, B to
   the oldest write of its ID), and the expected response and address are those of the first
