@@ -116,16 +116,8 @@ class host_cover_seq extends host_rand_seq;
 
   // The function-3 field and whether vs1 is a vector register, of form bit b.
   local function logic [2:0] form_code(int unsigned b, output bit vv);
-    vv = (b == 0) || (b == 3) || (b == 5);  // F_VV, F_MVV, F_FVV
-    case (1 << b)
-      F_VV: return pip_isa_pkg::F3_OPIVV;
-      F_VX: return pip_isa_pkg::F3_OPIVX;
-      F_VI: return pip_isa_pkg::F3_OPIVI;
-      F_MVV: return pip_isa_pkg::F3_OPMVV;
-      F_MVX: return pip_isa_pkg::F3_OPMVX;
-      F_FVV: return pip_isa_pkg::F3_OPFVV;
-      default: return pip_isa_pkg::F3_OPFVF;
-    endcase
+    vv = form_vv(1 << b);
+    return form_f3(1 << b);
   endfunction
 
   // Every form of one row over every legal (SEW, LMUL) pair.
