@@ -245,7 +245,11 @@ rand_valu        mostly VALU, vstart != 0 in a quarter of the instructions
 rand_mem         mostly loads and stores, 40 % across page boundaries
 axi_latency_bp   latency 40..200, ready backpressure on AR/AW/W, reordering and interleaving
 axi_fixed_bp     fixed 40-cycle latency, heavy backpressure, in-order returns
-axi_errors       12 random SLVERR/DECERR ranges under a load/store-heavy program
+axi_errors       16 random SLVERR/DECERR ranges of 1 to 16 beats (``err_beats``) under a
+                 load/store-heavy program; fails unless the scoreboard checked a store's
+                 bus-error event whose address, the first active element of the errored
+                 burst, is not the burst's AWADDR (``need=store_buserr``), so that the
+                 address check tells the two apart
 xlate_faults     faults on 8 random pages (precise traps, partial execution, restart), remapped
                  pages, a slow back-pressured MMU, mostly loads, 40 % of the accesses across a
                  page boundary (so that loads trap at k > vstart after writing earlier elements)
@@ -788,7 +792,33 @@ the same bounds one lower       ctrl            each of the 7 fails at the phase
 (N = 8 .. 14)                                   B - 1 (e.g. "after the bound 256 phase
                                                 (latency 255): RD_LAT_HIST[6] 6, bench AXI
                                                 observation 7")
+no fault                        axi_errors      passes with 16 ranges of 1 to 16 beats: 6
+                                                bus-error instructions (6 events equal to the
+                                                model), one a store whose event address is
+                                                past its errored burst's AWADDR
+                                                (``store_buserr 1``)
+a store's bus-error address is  axi_errors,     both fail: axi_errors "bus-error event of ...
+its burst's AWADDR (N = 15)     rand_elem_mix   address 8000e8c0 ..., errored burst
+                                                8000e8c0..8000e8cf: 8000e8ca"; rand_elem_mix
+                                                as in the run above
 =============================== =============== ==============================================
+
+Before the change ``axi_errors`` (12 ranges of 1 to 4 beats) passed with fault 15: its one
+bus-error instruction was a store whose first active element lay at the burst's AWADDR, which
+the fault does not change; with 12 ranges of up to 16 beats it passed too. The store corner
+(``need``) now makes such a run fail instead of passing without the check having a case.
+
+Edge-DSP, the same copy (``--config edge_dsp``, tests ``axi_errors``, ``ctrl``,
+``rand_elem_mix``, ``cover``, ``rand_mem``, ``rand_seg_errors``: all passed with no fault;
+``rand_mem``, ``rand_elem_mix``, ``cover`` and ``rand_seg_errors`` also have logs equal to the
+CI run's, as at Sensor-Hub): ``ctrl`` fails on each of the 14 planted bounds, at the same
+phases as at Sensor-Hub (bound 64 one lower already after the random program);
+``axi_errors`` has 21 bus-error instructions, 21 events equal to the model, 10 of them stores
+with their address past the burst's AWADDR, and fails on fault 15 ("address 800094a0 ...,
+errored burst 800094a0..8000953f: 800094b0"). The first Edge-DSP run of the new
+``axi_errors`` failed on the scoreboard, not the RTL: the event of a ``vl2re8.v`` came after the
+load's completion, when the scoreboard had released the model's result, and was compared with
+zeros; the scoreboard now keeps the expected fields from the commit ("Scoreboard").
 
 
 Coverage

@@ -177,7 +177,7 @@ class env;
       // Whole beats, physical, inside the data region as the VPU sees it.
       longint unsigned bytes = longint'(pip_pkg::AXI_STRB_W);
       int unsigned k_pg = $urandom % np;
-      int unsigned k_beats = $urandom % 4;
+      int unsigned k_beats = $urandom % cfg.err_beats;
       longint unsigned pa = tbl.ppn_of(base_vpn + longint'(k_pg)) << 12;
       longint unsigned lo = pa + bytes * (longint'($urandom) % (4096 / bytes));
       longint unsigned hi = lo + bytes * (1 + longint'(k_beats)) - 1;

@@ -20,7 +20,8 @@ class env_cfg;
   int unsigned     quiesce_pm    = 0;  // quiesce request start, per mille per cycle
   int unsigned     quiesce_disp  = 0;  // quiesce requests raised with a dispatch (host_driver)
   // Respin corner cases the test must make (comma-separated: flush_load, partial_write,
-  // dup_store, sreq_mid; test_base::corner_check)
+  // dup_store, sreq_mid; store_buserr, a store bus-error event checked whose address, the first
+  // active element of the errored burst, is not the burst's start; test_base::corner_check)
   string           need          = "";
   int unsigned     max_inflight  = 64;  // dispatched, not completed
 
@@ -33,6 +34,7 @@ class env_cfg;
   bit              reorder       = 1;  // return bursts of different IDs in random order
   bit              interleave    = 0;  // interleave read beats of different IDs
   int unsigned     err_ranges    = 0;  // random SLVERR/DECERR ranges (whole beats)
+  int unsigned     err_beats     = 4;  // beats of a range: 1 .. err_beats
 
   // Translation agent
   int unsigned     x_ready_pct   = 100;
@@ -156,6 +158,8 @@ class env_cfg;
     void'($value$plusargs("reorder=%d", reorder));
     void'($value$plusargs("interleave=%d", interleave));
     void'($value$plusargs("err_ranges=%d", err_ranges));
+    void'($value$plusargs("err_beats=%d", err_beats));
+    if (err_beats == 0) err_beats = 1;
     void'($value$plusargs("x_ready_pct=%d", x_ready_pct));
     void'($value$plusargs("x_dly_min=%d", x_dly_min));
     void'($value$plusargs("x_dly_max=%d", x_dly_max));

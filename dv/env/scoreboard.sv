@@ -64,6 +64,9 @@ class scoreboard extends host_listener;
   int unsigned n_sreq_mid;  // scalar FP responses while a vector FP instruction with flags runs
   int unsigned n_bus_evt;  // bus-error events seen
   int unsigned n_bus_ok;  // bus-error events equal to the model's
+  // of them, stores whose event address (the first active element of the errored burst) is
+  // not the burst's start address, so the check tells the two apart
+  int unsigned n_bus_st_ofs;
   sb_ent bus_exp[$];  // committed, the model reports a bus error, no event yet
   localparam int unsigned BUS_GRACE = 8;
   int unsigned n_ord;
@@ -614,6 +617,7 @@ class scoreboard extends host_listener;
                     ));
     end else begin
       n_bus_ok++;
+      if (a != axi_mon.werr[k].lo) n_bus_st_ofs++;
     end
     axi_mon.werr.delete(k);
   endfunction

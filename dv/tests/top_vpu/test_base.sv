@@ -34,22 +34,28 @@ class test_base;
   endfunction
 
   // The requirements' respin corner cases that the scoreboard counts (doc/test-plan.rst,
-  // "Corner cases"); each name in cfg.need must have a count above zero in this run.
+  // "Corner cases"), and store_buserr (axi_errors: a store bus-error event whose address the
+  // check tells from its burst's AWADDR); each name in cfg.need must have a count above zero
+  // in this run.
   function string corner_check();
-    string names[4] = '{"flush_load", "partial_write", "dup_store", "sreq_mid"};
-    int unsigned cnt[4];
+    string names[5] = '{"flush_load", "partial_write", "dup_store", "sreq_mid", "store_buserr"};
+    int unsigned cnt[5];
     string why = "";
     string rest = cfg.need;
     cnt[0] = e.sb.n_flush_ld_rd;
     cnt[1] = e.sb.n_partial_wr;
     cnt[2] = e.sb.n_dup_st_reord;
     cnt[3] = e.sb.n_sreq_mid;
+    cnt[4] = e.sb.n_bus_st_ofs;
     tb_log::info($sformatf(
-                 "corner cases: flush_load %0d, partial_write %0d, dup_store %0d, sreq_mid %0d",
+                 "corner cases: flush_load %0d, partial_write %0d, dup_store %0d, %s %0d, %s %0d",
                  cnt[0],
                  cnt[1],
                  cnt[2],
-                 cnt[3]
+                 "sreq_mid",
+                 cnt[3],
+                 "store_buserr",
+                 cnt[4]
                  ));
     while (rest.len() != 0) begin
       int k = 0;
