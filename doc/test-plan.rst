@@ -172,8 +172,9 @@ re-synchronized from the AXI memory). Checked:
   the instruction's first errored active body element, in element order) and its PC; an event
   for no such instruction is an error (events are matched to the oldest waiting instruction
   with their PC; the model's response, direction and address are kept at commit, as the event
-  may come after the completion, when the model's result is released). A store's errored element is one of an errored burst (a B response covers
-  the whole burst, :doc:`units/lsu`, "Errors"), which the model does not know: the AXI monitor
+  may come after the completion, when the model's result is released). A store's errored
+  element is one of an errored burst (a B response covers the whole burst,
+  :doc:`units/lsu`, "Errors"), which the model does not know: the AXI monitor
   keeps every errored B response of a burst with a strobed byte (W beats to AWs in order, B to
   the oldest write of its ID), and the expected response and address are those of the first
   such response after the store's commit whose burst byte range holds an active body element
@@ -879,12 +880,13 @@ How it is measured
   function first: a two-function example (``if (!a) return ...; else if (b) return ...; else
   return ...;`` against the same function assigning a result that it returns once; Verilator
   5.052, 11 calls) reads 0 on every arm of the first and the true counts on the second, and in
-  the merged Sensor-Hub data of the CI run of "Figures" every one of the 75 return-arm points of
-  ``rtl/`` outside the assertion regions (34 arms in ``pip_cluster_sport``, ``pip_fma_round``,
-  ``pip_imul``, ``pip_lsu_fe``, ``pip_perm_red``, ``pip_lsu_pkg`` and ``pip_sched_range``; one
-  of them in the segment tables since moved out) reads 0, nf_div's shift cases too although
-  every span access runs them. The report lists them in ``build/coverage/<config>/return_arms.txt`` and
-  fails when one has a count (the reason would no longer hold). What they compute is checked
+  the merged data of the CI run of "Figures", at both configurations, every one of the 75
+  return-arm points of ``rtl/`` outside the assertion regions (34 arms in
+  ``pip_cluster_sport``, ``pip_fma_round``, ``pip_imul``, ``pip_lsu_fe``, ``pip_perm_red``,
+  ``pip_lsu_pkg`` and ``pip_sched_range``; one of them in the segment tables since moved out)
+  reads 0, nf_div's shift cases too although every span access runs them. The report lists
+  them in ``build/coverage/<config>/return_arms.txt`` and fails when one has a count (the
+  reason would no longer hold). What they compute is checked
   functionally: ``axcache`` by the AXI monitor on every burst (AxCACHE against the page
   attributes; the ``device`` tests have device and non-cacheable pages), nf_div by the
   page-boundary element of every two-page span access and of the segment tests at NF 2, 4 and
