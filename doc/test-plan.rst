@@ -171,8 +171,10 @@ re-synchronized from the AXI memory). Checked:
   bus-error address of :doc:`registers`, ``BUS_ADDR``: the physical address of the first byte of
   the instruction's first errored active body element, in element order) and its PC; an event
   for no such instruction is an error (events are matched to the oldest waiting instruction
-  with their PC). A store's errored element is one of an errored burst (a B response covers
-  the whole burst, :doc:`units/lsu`, "Errors"), which the model does not know: the AXI monitor
+  with their PC; the model's response, direction and address are kept at commit, as the event
+  may come after the completion, when the model's result is released). A store's errored
+  element is one of an errored burst (a B response covers the whole burst,
+  :doc:`units/lsu`, "Errors"), which the model does not know: the AXI monitor
   keeps every errored B response of a burst with a strobed byte (W beats to AWs in order, B to
   the oldest write of its ID), and the expected response and address are those of the first
   such response after the store's commit whose burst byte range holds an active body element
@@ -244,7 +246,11 @@ rand_valu        mostly VALU, vstart != 0 in a quarter of the instructions
 rand_mem         mostly loads and stores, 40 % across page boundaries
 axi_latency_bp   latency 40..200, ready backpressure on AR/AW/W, reordering and interleaving
 axi_fixed_bp     fixed 40-cycle latency, heavy backpressure, in-order returns
-axi_errors       12 random SLVERR/DECERR ranges under a load/store-heavy program
+axi_errors       16 random SLVERR/DECERR ranges of 1 to 16 beats (``err_beats``) under a
+                 load/store-heavy program; fails unless the scoreboard checked a store's
+                 bus-error event whose address, the first active element of the errored
+                 burst, is not the burst's AWADDR (``need=store_buserr``), so that the
+                 address check tells the two apart
 xlate_faults     faults on 8 random pages (precise traps, partial execution, restart), remapped
                  pages, a slow back-pressured MMU, mostly loads, 40 % of the accesses across a
                  page boundary (so that loads trap at k > vstart after writing earlier elements)
@@ -275,10 +281,13 @@ ctrl             the control block through the APB4 agent (:doc:`units/ctrl`, :d
                  QUIESCE reads REQ and ACK, after the clear the held 6 instructions run and ACK
                  reads 0; RD_LAT_HIST against the bench's own histogram of the AXI handshakes
                  after the random program, after three phases of loads at slave latencies
-                 1..40, 100..300 and 1030..1100 (saturation), and after one phase per bucket
-                 with the latency fixed inside that bucket (6, 24, 48, 80, 112, 160, 224, 400
-                 cycles; three one-burst loads each, all of whose bursts must land in that
-                 bucket), so every bucket is reached by construction
+                 1..40, 100..300 and 1030..1100 (saturation), and after two phases per bucket
+                 bound B (16, 32, 64, 96, 128, 192, 256): one one-burst load measured at
+                 exactly B - 1 cycles, then one at exactly B (the slave's latency setting for
+                 a measured latency calibrated by a first burst), so a bound one cycle off in
+                 either direction moves one burst into the neighbouring bucket; a phase whose
+                 burst is not measured at its latency fails, and every bucket is reached by
+                 construction
 directed_fp      every ARITH1 and ARITH2 instruction once (93 in all: FP add/sub/rsub/mul, min/max,
                  sign injection, the eight fused forms, widening forms with .wv/.wf, compares,
                  vfclass, vfmerge, vfmv.v.f, vfmv.s.f, every conversion, vfrec7, vfrsqrt7, vfdiv,
@@ -801,9 +810,68 @@ burst (``pip_lsu_wr``)                          passes: at Sensor-Hub it makes o
 =============================== =============== ==============================================
 
 So the gated-cycle counter check and the store bus-error address check (in ``rand_elem_mix``)
-fail on their faults; the histogram check catches a wrong bound only where a burst's latency
-happens to equal it, and ``axi_errors`` does not exercise store bus errors at Sensor-Hub (both
-are known issues). Not run: Edge-DSP, and the other tests of ``tests.list``.
+failed on their faults; the histogram check caught a wrong bound only where a burst's latency
+happened to equal it, and ``axi_errors`` did not exercise the store bus-error address check at
+Sensor-Hub. Not run: Edge-DSP, and the other tests of ``tests.list``.
+
+Histogram bounds and the store bus-error address, again, after ``ctrl`` got its bound phases
+and ``axi_errors`` its store corner (this tree). A second scratch copy of the tree under
+``/tmp`` (never committed) held 16 faults behind ``+pip_fault=N``: N = 1 .. 7 the bucket bound
+16, 32, 64, 96, 128, 192 or 256 one cycle higher, N = 8 .. 14 the same bound one cycle lower
+(``pip_ctrl_perf``: both compares of a bound use the changed value, so one bucket still counts
+each sample), 15 a store's bus-error address taken as its burst's AWADDR (``pip_lsu_wr``), and
+16 the ARSIZE of an element read one above EEW (``pip_lsu_ar``, for the LSU bench below).
+Sensor-Hub ``top_vpu`` was built once from it (``python3 dv/run_tests.py --src-root <copy>
+--config sensor_hub --bench top_vpu`` with every test of ``tests.list`` that runs at both
+configurations and reads no trace, 43 tests: all passed with no fault selected, and each of
+their logs equals, line for line but the simulator's time statistics and the corner-case
+summary line, the log of the same test in the CI run of the merged tree of "Coverage", except
+``ctrl``, whose stimulus changed); each fault then ran by hand with the test's ``tests.list``
+plusargs, judged as the runner judges it:
+
+=============================== =============== ==============================================
+fault                           test            result
+=============================== =============== ==============================================
+no fault                        ctrl            passes; the calibration burst at slave latency
+                                                48 is measured at 48; each bound phase's burst
+                                                at exactly B - 1 and B, in the bench's bucket
+bound 16, 32, 64, 96, 128, 192, ctrl            each of the 7 fails, the first report at the
+256 one higher (N = 1 .. 7)                     phase at latency B (e.g. "after the bound 16
+                                                phase (latency 16): RD_LAT_HIST[0] 7, bench
+                                                AXI observation 6"); bound 64 already after
+                                                the random program (a burst at 64 there)
+the same bounds one lower       ctrl            each of the 7 fails at the phase at latency
+(N = 8 .. 14)                                   B - 1 (e.g. "after the bound 256 phase
+                                                (latency 255): RD_LAT_HIST[6] 6, bench AXI
+                                                observation 7")
+no fault                        axi_errors      passes with 16 ranges of 1 to 16 beats: 6
+                                                bus-error instructions (6 events equal to the
+                                                model), one a store whose event address is
+                                                past its errored burst's AWADDR
+                                                (``store_buserr 1``)
+a store's bus-error address is  axi_errors,     both fail: axi_errors "bus-error event of ...
+its burst's AWADDR (N = 15)     rand_elem_mix   address 8000e8c0 ..., errored burst
+                                                8000e8c0..8000e8cf: 8000e8ca"; rand_elem_mix
+                                                as in the run above
+=============================== =============== ==============================================
+
+Before the change ``axi_errors`` (12 ranges of 1 to 4 beats) passed with fault 15: its one
+bus-error instruction was a store whose first active element lay at the burst's AWADDR, which
+the fault does not change; with 12 ranges of up to 16 beats it passed too. The store corner
+(``need``) now makes such a run fail instead of passing without the check having a case.
+
+Edge-DSP, the same copy (``--config edge_dsp``, tests ``axi_errors``, ``ctrl``,
+``rand_elem_mix``, ``cover``, ``rand_mem``, ``rand_seg_errors``: all passed with no fault;
+``rand_mem``, ``rand_elem_mix``, ``cover`` and ``rand_seg_errors`` also have logs equal to the
+CI run's, as at Sensor-Hub): ``ctrl`` fails on each of the 14 planted bounds, at the same
+phases as at Sensor-Hub (bound 64 one lower already after the random program);
+``axi_errors`` has 21 bus-error instructions, 21 events equal to the model, 10 of them stores
+with their address past the burst's AWADDR, and fails on fault 15 ("address 800094a0 ...,
+errored burst 800094a0..8000953f: 800094b0"). The first Edge-DSP run of the new
+``axi_errors`` failed on the scoreboard, not the RTL: the event of a ``vl2re8.v`` came after the
+load's completion, when the scoreboard had released the model's result, and was compared with
+zeros; the scoreboard now keeps the expected fields from the commit ("Scoreboard").
+
 
 Chaining per segment field group (``seg_chain``). Two faults, each in its own copy of the tree
 under ``build/`` (``python3 dv/run_tests.py --build-dir <dir> --src-root <copy> --config
@@ -906,14 +974,34 @@ How it is measured
   the ``common_count`` and ``fma`` benches check their function. Where the same effect appears
   without changing results (the VRF arbiter's priority matrix), the warning (UNOPTFLAT) is
   waived in coverage builds and the file stays measured.
+- Return arms (the ``report-arm: return`` line of ``dv/coverage/coverage.vlt``, applied to the
+  data by the report): an ``if``, ``else`` or ``case`` arm whose statement is a ``return``, a
+  function's early exit, is left out of the figures, because Verilator never counts it. Its
+  ``--coverage-line`` counter stands after the arm's statements, so the ``return`` leaves the
+  function first: a two-function example (``if (!a) return ...; else if (b) return ...; else
+  return ...;`` against the same function assigning a result that it returns once; Verilator
+  5.052, 11 calls) reads 0 on every arm of the first and the true counts on the second, and in
+  the merged data of the CI run of "Figures", at both configurations, every one of the 75
+  return-arm points of ``rtl/`` outside the assertion regions (34 arms in
+  ``pip_cluster_sport``, ``pip_fma_round``, ``pip_imul``, ``pip_lsu_fe``, ``pip_perm_red``,
+  ``pip_lsu_pkg`` and ``pip_sched_range``; one of them in the segment tables since moved out)
+  reads 0, nf_div's shift cases too although every span access runs them. The report lists
+  them in ``build/coverage/<config>/return_arms.txt`` and fails when one has a count (the
+  reason would no longer hold). What they compute is checked
+  functionally: ``axcache`` by the AXI monitor on every burst (AxCACHE against the page
+  attributes; the ``device`` tests have device and non-cacheable pages), nf_div by the
+  page-boundary element of every two-page span access and of the segment tests at NF 2, 4 and
+  8 (``segilv``, ``segtrap``: traps at segment k), the other arms by their units' tests. Where
+  such a function is rewritten to assign its result and return once, its arms are counted
+  again and drop out of the list.
 
 Figures
 ~~~~~~~
 
 ``make coverage`` in the ``.ci/run`` of the merged tree ("CI run time"), every test of both
-configurations (E: Edge-DSP, S: Sensor-Hub); ``rtl/pkg`` is below its bar and listed in
+configurations (E: Edge-DSP, S: Sensor-Hub); ``rtl/pkg`` was below its bar and listed in
 :doc:`known-issues` (its segment block layout tables are constant functions that only
-elaboration evaluates).
+elaboration evaluates); its figure since then follows the table.
 
 ========== ============ ============ ============ ============ ================
 unit       lines E      branches E   lines S      branches S   check
@@ -934,6 +1022,18 @@ vrf        100.0 %      100.0 %      100.0 %      100.0 %      pass
 wb         100.0 %      100.0 %      100.0 %      100.0 %      pass
 total      98.5 %       98.3 %       98.4 %       98.3 %       pass
 ========== ============ ============ ============ ============ ================
+
+``rtl/pkg`` since that run: the segment block layout's table functions moved to
+``pip_lsu_seg_pkg`` (excluded, elaboration only) and the return arms left out (above). Measured
+with ``python3 dv/coverage/cov_report.py --build-dir build --config <c> --no-run`` on the data
+of the 60 LSU bench tests at each configuration (``python3 dv/run_tests.py --bench lsu``; 57
+data files, the three listed failing tests among them; no other bench's data was there, so
+that report's other figures are partial and its other checks fail for missing data):
+``pkg`` 100.0 % of lines (66 of 66) and 100.0 % of branches (24 of 24) at Edge-DSP and at
+Sensor-Hub, against 90.4 % (66 of 73) and 77.4 % (24 of 31) with the ten return-arm points of
+``nf_div`` and ``axcache`` counted. In the merged data of the CI run above only
+``pip_lsu_pkg`` has points in ``rtl/pkg``, and only ``rtl/lsu`` imports it, so the data of the
+other benches (the top level's included) adds no point there that the LSU bench could miss.
 
 Cover points in that run: 2,969 of 3,577 bins hit at Edge-DSP and 2,968 at Sensor-Hub, every
 other bin listed below (0 neither hit nor listed). An earlier, partial report follows.
@@ -2122,7 +2222,16 @@ and from the rules of the specification (bursts, byte enables, ordering), never 
   no AR while an older live store with an overlapping byte range lacks write responses, no AW
   while an older live load with an overlapping range lacks read data; writes to one page share
   an AWID; at most ``RT_ENTRIES`` reads, ``WR_BURSTS`` writes and ``RDB_BEATS`` read beats of
-  live loads outstanding; the translation agent checks ``XLATE_OUTSTANDING``;
+  live loads outstanding; the translation agent checks ``XLATE_OUTSTANDING``; a transfer of an
+  element (strided or indexed) load is attributed to the oldest such load it carries a new
+  element for, and only to a load whose element size or whole beat its AxSIZE is: an element
+  load reads every element of ``[vstart, evl)`` on an ok idempotent page ahead, also past a
+  trap element after its commit (the LSU specification, "Run-ahead reads"), and such a read may
+  cover a byte of a younger element load of another EEW (``edge_dsp/lsu/sbackpres`` and
+  ``smisal`` failed on that attribution; the RTL's reads were in program order; with the
+  ARSIZE of element reads one above EEW, planted in a scratch copy (fault 16 of "Planted faults
+  (top level)"), both fail at Edge-DSP: "AR ... len 0 size 4 belongs to no load" and "AR ... len
+  0 size 1; the next read of [13 tag 6 vle64 ...] is ...");
 - bus errors: one event per instruction at most, for a committed instruction (PC), with the
   address and response of one of its errored beats or write bursts; a model-reported bus error
   must be reported within the LSU specification's bound ("Errors"): a store's within 4 cycles
@@ -2502,6 +2611,23 @@ Survivors of the earlier runs and what was done (each row's resolution column):
   (``smask``, ``+ 1`` for ``- 1``), M24 ``pip_lsu_lda`` (the beat count of an empty load,
   ``'1`` for ``'0``; a first redraw, a condition of ``pip_lsu_fe``, has no run-time guard), M30 ``pip_lsu_ld`` (``'1`` for ``'0``). Their outcomes are in the table.
 - M07, M16, M17 and M23 (top-level tests) had no recorded outcome: killed in this run (table).
+- M24 (``pip_lsu_lda``, the real-beat count ``h_nreal`` of an empty span load ``'1`` instead of
+  ``'0``) survived its 57 LSU tests and is proved equivalent: ``dv/mutants/proofs/M24.sby.in``
+  with the miter ``pip_lsu_lda_m24_miter.sv`` runs ``pip_lsu_lda`` and the mutated copy side by
+  side at Sensor-Hub (every input free, resets included, every flop zero at the start) and
+  asserts in every cycle, as one expression: equal outputs, and equal registers and memory
+  words of the two, the submodules' included (both queues, the bus-error check, the segment
+  deinterleaver), except ``nreal_r`` while the beat stream is idle (``act_r`` clear). The
+  register is read only through ``b0_real``, which matters only while ``act_r`` is set, and an
+  empty load leaves ``act_r`` clear (its total count is 0) while a load that sets it writes the
+  same count in both, so the assertion is 1-inductive: smtbmc k-induction (bitwuzla, depth 2)
+  ends with PASS, 59 s wall for the whole sby run (``run.py``'s proof step, run alone on this
+  tree; ``run.py --dir build/mutants check`` passes). The same proof fails in the base case
+  at step 1 (``a_equiv``) when the copy carries a non-equivalent fault on the same line instead
+  (one real beat fewer, ``h_nbeat - 1``; planted by hand, not kept). Its resolution is now
+  ``equivalent: pip_lsu_lda``. ``run.py``'s build and ``one`` steps run for M24 alone on this
+  tree (the schemata copy with all 30 guards, only the LSU bench built, at Sensor-Hub): the 57
+  tests passed unmutated, and with M24 the outcome is "survived, 57 tests passed", the table's.
 
 Cost. The same run, measured with ``/usr/bin/time -v make -j3 mutants``: 2,147 CPU seconds
 (1,975 user, 172 system), 40 minutes wall on 3 job slots of the loaded machine. Of these, the 10
