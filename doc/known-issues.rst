@@ -23,16 +23,6 @@ Failing tests
   only once every older instruction has retired, so indexed accesses do not overlap: vluxei32
   0.262, vsuxei32 0.140 elements per cycle against 0.5; 151 cycles from the index writer's first
   EG write to the first index read against 3.
-- ``*/coverage/pkg`` -- lines 54.1% and branches 68.6% of ``rtl/pkg`` (bar 90%): the segment
-  block layout's table functions of ``pip_lsu_pkg`` (``seg_gcd`` to ``seg_xm_table``) run at
-  elaboration only, so no simulation reaches their lines; they are not yet in a file of their
-  own that the coverage target can exclude with that reason. Besides them, ``nf_div``'s
-  power-of-two cases and ``axcache`` are not reached at run time at either configuration (not
-  analysed).
-- ``sensor_hub/mutants/M24`` -- survives (57 LSU tests pass): the redrawn fault gives an empty
-  span load a beat count of all ones in the load aligner, but an empty load's total beat count is
-  0, so the aligner's stream takes no beat of it either way; likely equivalent, neither a proof
-  nor a killing test is built.
 - ``*/lsu/ssparse`` -- strided accesses outside the dense stride class (a stride that is zero,
   negative, not a power of two or above DLEN/8 bytes) move one element per narrow transfer also
   where elements share a beat (LSU specification, "Not built yet").
@@ -40,13 +30,6 @@ Failing tests
   beat).
 - ``*/lsu/ichain`` -- index reads wait until every older instruction has retired: 16 of 16
   accesses above the 3-cycle bound, up to 27 cycles (Sensor-Hub).
-- ``edge_dsp/lsu/sbackpres`` -- the bench's transfer-shape check takes a narrow element read
-  (AR 0x80002532 len 0 size 1) for the next read of an older ``vle8ff`` that it still expects;
-  whether the bench's attribution or the RTL's read order is wrong is not yet analysed (passes at
-  Sensor-Hub).
-- ``edge_dsp/lsu/smisal`` -- the same check with AR 0x80004d74 len 0 size 2 against an older
-  ``vlm``'s expected read; not yet analysed (passes at Sensor-Hub). Both tests also fail, with a
-  store-side first error, when the current bench runs on the RTL before the dense strided path.
 - ``*/top_vpu/trace_ldst_seg`` -- the program's strided and indexed segment accesses are not
   built (they resolve as illegal instructions and the trace agent drops them), so the final memory
   differs from Spike's; every VRF write of the executed instructions matches the model.
@@ -168,6 +151,10 @@ Waived or skipped checks
   grant stage is not proved. ``pip_arb_age`` is proved at N = 5 and N = 8 only. ``make eqy``
   (restructured counting cells against their earlier version) needs the repository's history
   and is not part of CI.
+- Line and branch coverage leave out the if/else/case arms whose statement is a ``return`` (the
+  ``report-arm`` line of ``dv/coverage/coverage.vlt``; 33 arms in ``rtl/``): Verilator's counter
+  for such an arm sits after the ``return`` and never counts; the report fails if one is ever
+  counted. Functions written to assign a result and return once would be measured.
 - Mutants M13 and M27 are waived (equivalent in the design, not provable at unit level; reasons
   in ``dv/mutants/mutants.tsv``).
 
@@ -193,34 +180,18 @@ Weaknesses found by review, not yet fixed
   held queue heads (common-cells specification, "Flop or macro").
 - ``pip_top_checker``'s X rules (``R_AXI_X``, ``R_HOST_X``, ``R_APB_X``) cannot fire in the
   two-state simulator and have not been exercised.
-- The ``duplicates`` tool finds repeated blocks beyond port lists: the EG stepping of
-  ``pip_lsu_ld`` and ``pip_lsu_st``, the RAM-body queue with a registered head of
-  ``pip_seq_mdq`` and ``pip_wb_resq``, the register draws shared by the host agent's
-  instruction-group classes and ``host_cover_seq``, the row-draw and operand-pick loops that the
-  split of the random program left in several group classes (``host_gen_fp``, ``host_gen_mul``,
-  ``host_gen_arith``, ``host_gen_perm``, ``host_gen_valu``, ``host_gen_unit``), the EEW/EMUL draw
-  of ``host_gen_unit`` and ``lsu_rand_seq``, and scenario knob blocks of the LSU bench's directed
-  tests; they are to be factored into shared modules and classes.
+- The ``duplicates`` tool finds, in the RTL, the EG stepping of ``pip_lsu_ld`` and ``pip_lsu_st``
+  and the registered-head queue of ``pip_seq_mdq`` and ``pip_wb_resq``; in dv/, instruction
+  tables of one row shape (``host_gen_fp``, ``host_gen_mul``, ``host_gen_valu``), the
+  generators' common ending (legality check, destination note, return), the per-scenario knob
+  assignments of the LSU bench's directed tests (data, not repeated logic) and the new strided
+  and indexed segment classes of the LSU bench against the element classes they follow.
 - The verification sources (benches, agents, reference model, runner) are larger than the RTL.
 - The FP units check an invalid ``frm`` (5 .. 7) and the FP16 operation shapes only by
   assertions; the decoder keeps both from reaching them.
-- The LSU bench models unit-stride and fault-only-first segments only; strided and indexed
-  segments (not built) are generated by the top-level segment sequence, where they must trap.
 - The top-level scoreboard assigns an errored write response to a store by address, so a younger
   store's errored burst overlapping an older store's elements could be taken for the older one's;
   the LSU bench accepts any address in a store's errored burst's 16-beat block.
-- The read-latency histogram check of ``ctrl`` catches a bucket bound off by one only where a
-  burst's latency equals that bound: at Sensor-Hub six of seven planted bounds survived (all but
-  64); its fixed-latency phases sit in the middle of each bucket (doc/test-plan.rst, "Planted
-  faults (top level)").
-- ``axi_errors`` makes no store bus error at Sensor-Hub (one bus-error instruction, not a
-  store): the store bus-error address check is shown to fail on its planted fault only in
-  ``rand_elem_mix``.
-- The segment covergroup ``cg_seg`` hits bins of shapes the decoder rejects (EMUL 8 with NF >= 2,
-  NF x EMUL > 8: ``cp_emul.m[6]`` and three ``x_nf_emul`` groups), so it samples some illegal
-  segment instructions as segment accesses; not analysed.
-- No top-level test checks chaining per segment field group; the scheduler bench does
-  (``seg_s8``, ``seg_full_s9``).
 - ``pip_lsu_st`` (about 670 lines) and ``pip_perm_fred`` (about 640 lines) exceed the coding
   standard's guide of about 600 lines per module.
 - The segment deinterleaver and interleaver (``pip_lsu_sdi``, ``pip_lsu_sil``) still hold two
