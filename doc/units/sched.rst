@@ -19,6 +19,7 @@ pip_sched_range      word range of one operand (combinational)
 pip_sched_issue      IB handshake, issue buffer (pip_skid), ranges, issue stalls
 pip_sched_sb         scoreboard state: allocation, age matrix, progress, retirement
 pip_sched_hz         one hazard-check port (combinational)
+pip_sched_ixq        index query: RAW of a read without a scoreboard entry (registered)
 pip_sched            top: the above, NHZ hazard ports, stall event register
 ==================== =============================================================
 
@@ -60,6 +61,11 @@ i_hz_req[NHZ]         in    pip_hz_req_t   one micro-op check per port and cycle
 i_hz_nxt[NHZ]         in    pip_hz_req_t   look-ahead ports: the request of the next cycle
 o_hz_ok[NHZ]          out   logic          the micro-op may proceed (same cycle; a flop
                                            output on a look-ahead port)
+*Index query*
+i_ixq_valid           in    logic          the LSU asks for an index word (a register)
+i_ixq_word            in    pip_word_t     the word
+o_ixq_wait            out   logic          in the next cycle (flop): a live entry still
+                                           has to write the word
 *Progress*
 i_rprog[NRQ]          in    pip_rprog_t    granted VRF reads, one per requester
 i_rprog_nosb[NRQ]     in    logic          the read progress of requester q names no
@@ -321,10 +327,11 @@ cycle t+1.
 - ``i_rprog_nosb[q]`` set: the grant reported on ``i_rprog[q]`` in the same cycle names no
   scoreboard entry; it changes nothing and is exempt from the progress assertions and from the
   read-rule assertion (both apply to every read progress with the flag clear). ``pip_top`` sets
-  it for ``RQ_LSU_IX``: the LSU reads an indexed access's index register after every older
-  instruction has retired and before or after the instruction's issue, with ``sb_id`` =
-  ``o_sb_head`` as its arbitration age only; the index role is out of order, so its progress
-  would change nothing after issue either.
+  it for ``RQ_LSU_IX``: the LSU reads an indexed access's index register before or after the
+  instruction's issue (its check walk before, once the index query reports the word written;
+  its access walks later), with ``sb_id`` = ``o_sb_head`` at the request as its arbitration age
+  only; the index role is out of order, so its progress would change nothing after issue
+  either.
 - Write progress ``i_wprog[c]`` (one per write channel): with ``we`` and
   ``wr_lo <= word <= wr_hi``: ``wr_ptr = key(word) + 1``. With ``last``: the entry is done (also
   without ``we``: a completion token).
@@ -437,6 +444,36 @@ Requirements on a look-ahead requester (checked by assertions): the request in t
 stage in c+1 equals the look-ahead request of c (also when it is not valid); a valid
 look-ahead request names an allocated entry. The answer register is reset to "no request"
 (ok high, no wait flag).
+
+Index query
+~~~~~~~~~~~
+
+``pip_sched_ixq`` answers the LSU's question for the index reads of an indexed access's check
+walk (LSU specification, "Index reader"): is index word w still to be written by an instruction
+in the scoreboard? The asking instruction I has no entry: it is not issued, so every allocated
+entry is older than I and there is no age row. The LSU asks only once every instruction older
+than I has left the IB (two consecutive cycles), so every older writer is allocated and loaded
+by then, and nothing younger is issued before I; a word found not pending therefore stays so
+while I asks.
+
+Rule: ``i_ixq_valid`` and ``i_ixq_word`` = w in cycle c; ``o_ixq_wait`` in c+1 (a flop) is high when
+some entry E is live with a valid write range (``wr_live`` as registered at the end of c: a
+``last`` write progress or a retirement of c clears it) and w is pending in E's write range at the
+end of c: ``lo <= w <= hi`` and ``key_E(w) >= wr_ptr``, or, when E's write pointer advances in c,
+``key_E(w) > key_E(word)`` of that progress (the look-ahead form of "Same-cycle and look-ahead
+ports", the same next-state inputs as a look-ahead port). It is also high when an entry with a
+valid write range is loaded in c (its bounds are not yet registered); with the LSU's IB condition
+that is never an older writer, so it only costs a cycle. Low after reset and while no query was
+made. Only RAW applies: an index read writes nothing and the index group of I is I's own read
+range; the v0 rules do not apply (a writer of v0 holds it in its write range like any other
+destination).
+
+So a query of w in the cycle of the writer's write progress of w sees it written, and the LSU
+loads the read request in c+1 and shows it in c+2: an index read request two cycles after the
+write, as a consumer on a look-ahead port. The path runs from the LSU's query registers and the
+progress inputs through the entry compares into the answer flop (input to register), and from
+the flop to the LSU's request-load logic (register to output); no port-to-port path is added.
+Cost: per entry one W-bit key select and three W-bit compares, an OR over the entries and a flop.
 
 Status and stall events
 -----------------------

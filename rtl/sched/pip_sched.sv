@@ -15,6 +15,8 @@
 // takes in i_hz_nxt the request of the next cycle and answers from a register: the check runs
 // one cycle ahead against the next state; the other ports answer combinationally from i_hz_req
 // and the registered state. Both give the same answer in the same cycle.
+// Index query (pip_sched_ixq): i_ixq_valid/i_ixq_word of cycle c, o_ixq_wait in c+1 (a flop):
+// the word is still to be written by a live entry (a read for an instruction not yet issued).
 // o_sb_head and o_sb_empty are flop outputs; o_stall reports the events of the previous cycle.
 // Specification: the scheduler specification, "Scheduler (pip_sched)".
 module pip_sched
@@ -44,6 +46,10 @@ module pip_sched
     input  pip_hz_req_t i_hz_req      [   NHZ],
     input  pip_hz_req_t i_hz_nxt      [   NHZ],
     output logic        o_hz_ok       [   NHZ],
+    // Index query of the LSU: a read word of an instruction without an entry (registered answer)
+    input  logic        i_ixq_valid,
+    input  pip_word_t   i_ixq_word,
+    output logic        o_ixq_wait,
     // Progress: granted VRF reads, VRF writes and completion tokens
     input  pip_rprog_t  i_rprog       [   NRQ],
     input  logic        i_rprog_nosb  [   NRQ],
@@ -239,6 +245,23 @@ module pip_sched
         .i_v0_wr_live_nxt(sb_v0_wr_live_nxt)
     );
   end
+
+  // Index query: RAW against every live entry, against the state of the end of the cycle
+  pip_sched_ixq u_ixq (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_valid      (i_ixq_valid),
+      .i_word       (i_ixq_word),
+      .o_wait       (o_ixq_wait),
+      .i_wr_live_nxt(sb_wr_live_nxt),
+      .i_wr_ptr     (sb_wr_ptr),
+      .i_w_adv      (sb_w_adv),
+      .i_w_key      (sb_w_key),
+      .i_wr_lo      (sb_wr_lo),
+      .i_wr_hi      (sb_wr_hi),
+      .i_fg_k       (sb_fg_k),
+      .i_load_wr    (alloc.valid && wr_vld)
+  );
 
   // -----------------------------------------------------------------------------------------
   // Stall events, registered (reported one cycle late)
