@@ -43,8 +43,8 @@ pip_lsu_liq        LSU instruction queue (LIQ): per-instruction state, commit, k
                    matching, ordering matrix, outstanding-burst counters, retirement
 pip_lsu_eag        element address generator: element addresses by accumulation, one-page
                    translation cache, translation requests (three instances)
-pip_lsu_ixr        index reader: index register reads (RQ_LSU_IX), index queue, index
-                   extraction for the address generator of one walker at a time
+pip_lsu_ixr        index reader: index register reads (RQ_LSU_IX), one index stream per
+                   element walker (queue, extraction), readiness query of the check walk
 pip_lsu_chk        check walk of element accesses before commit (resolution)
 pip_lsu_pgb        first element (segment) on page 1 of a two-page span access, in three
                    registered steps (resolution)
@@ -138,12 +138,18 @@ i_iss                 in    pip_iss_t              payload (sb_id, vl, vstart, v
 o_hz_req[2]           out   pip_hz_req_t           [0] load EG write (HZ_LSU_LD), [1] store data
                                                    read (HZ_LSU_ST); registered
 i_hz_ok[2]            in    logic                  the request may proceed (same cycle)
+o_ixq_valid           out   logic                  *added*: index query of the check walk's next
+                                                   index word (registered; "Index reader")
+o_ixq_word            out   pip_word_t             *added*: that word
+i_ixq_wait            in    logic                  *added*: the word of the last cycle's query
+                                                   is still to be written (pip_sched, flop)
 *VRF reads*
 ------------------------------------------------------------------------------------------------
 o_rreq[3]             out   pip_vrf_rreq_t         [0] store data (RQ_LSU_ST), [1] old
                                                    destination (RQ_LSU_LD), [2] index
                                                    (RQ_LSU_IX: role ROLE_VS2, sb_id =
-                                                   ``i_sb_head``; see "Index reader")
+                                                   ``i_sb_head`` at the request's load; see
+                                                   "Index reader")
 i_rgnt[3]             in    logic                  grant (same cycle)
 i_rrsp[3]             in    pip_vrf_rrsp_t         data, VRF_RD_LAT cycles after the grant
 i_v0                  in    logic [VLEN-1:0]       flop copy of v0
@@ -429,72 +435,137 @@ either one element or, in dense mode, a *group* of consecutive elements.
 Index reader
 ------------
 
-``pip_lsu_ixr`` reads the index operand of one indexed access at a time on ``o_rreq[2]``
-(``RQ_LSU_IX``) and gives its element indices, in element order, to the address generator of the
-walker that started it, its *owner*: the check walk, the load access walk or the store access
-walk. Only the owner sees the reader's output.
+``pip_lsu_ixr`` reads the index operands of indexed accesses on ``o_rreq[2]`` (``RQ_LSU_IX``) in
+three *index streams*, one per element walker (its *owner*): the check walk, the load access walk
+and the store access walk. Each stream reads the index EGs of one walk at a time and gives its
+element indices, in element order, to its owner's address generator; only the owner sees its
+stream's output. The streams share the read port, so the walks of different indexed accesses
+overlap: a younger access's check walk reads its indices while an older one's access walk runs.
 
-**When indices are read.** Every index read of an indexed instruction I happens after every
-instruction older than I has retired: I's check walk starts only under the retirement condition
-of the masked scan ("Resolution": ``Cn`` equals I's tag, ``i_ib_wait`` and ``i_sb_empty`` high in
-two consecutive cycles), and its access walk follows its check walk. From then until I retires
-the index register cannot change: no older instruction is left, no younger one is issued before
-I (in-order issue), and once I is issued the scoreboard's read range of its index (role
-``ROLE_VS2``, out of order: the whole index group) makes every younger writer of the group wait
-(WAR) until I is done. So index reads need no hazard check and are never presented on
-``o_hz_req``. This is a stronger condition than "every older writer of the index register has
-written it"; see "Not built yet". It also means that at most one instruction reads indices at any
-time (a younger indexed access waits for I's retirement, and I's walks end before I retires), so
-one reader serves the three walkers.
+**When indices are read (index readiness).** Index word w of an indexed instruction I is read
+by I's check walk only when (a) every instruction older than I has left the IB, and (b) the
+scheduler reports that no live scoreboard entry still has to write w (the *index query*, below).
+(a) is the resolution step's *IB condition*: ``Cn`` equals I's tag (every older instruction is
+committed) and ``i_ib_wait`` is high (the oldest IB entry waits, so it is I), in two consecutive
+cycles; the second cycle covers the cycle in which the last older instruction has left the IB
+but its scoreboard entry is not yet loaded (the scheduler loads it in the cycle after the IB
+handshake). From then on every older writer of the index group is in the scoreboard or retired,
+and every live entry is older than I (I is not issued before its resolution, and issue is in
+order). So (a) and (b) together are the architecture's rule, "every older writer of the index
+register, issued or still in the IB, has written it", with (a) stronger than its IB part: it
+waits for the issue of every older instruction, not only of the writers of the group. A scan of
+the older IB entries for writers of the group would need the write range of each of the
+``IB_DEPTH`` entries of ``pip_hif`` compared against the group and is not built; (a) costs the
+access the commit and issue of the older instructions, not their execution.
 
-**Start** (``start``, only while the reader is idle): owner, LIQ index, index register ``r``
-(``ix_reg``), index EEW ``ei`` (``ix_eew``) and the owner's walk ``[f, n)``. The reader reads the
-index EGs ``g = g0 .. g1`` with ``g0 = (f << ei) >> log2 DB`` and ``g1 = ((n - 1) << ei) >> log2
-DB`` (EGs of the index group holding the indices of ``[f, n)``), words ``r * EGS_PER_REG + g``, in
-increasing order.
+Once w is written by every older writer it does not change until I is done: an older writer
+writes each word once (its write pointer has passed w), no younger instruction is issued before
+I, and from I's issue its ``ROLE_VS2`` range (out of order: the whole index group) makes every
+younger writer of the group wait (WAR) until I is done. So the access walks, which follow I's
+resolution, read the same values with no query. The check stream queries every word of the
+walk ``[vs, evl)`` before I resolves: after a stop at the trap element it goes on querying the
+words it has not read, without reading them (*verification*), and the resolution step waits
+until the check stream is idle. The load access walk, which walks ``[vs, evl)``, thus reads only
+words that the query reported written; the store access walk walks ``[vs, vl)`` of the issued vl,
+inside the check walk's elements.
 
-**Requests and credits.** A request register drives ``o_rreq[2]``: valid, ``role = ROLE_VS2``,
-``sb_id = i_sb_head``, ``word``; it is held, unchanged, until ``i_rgnt[2]`` (also after a stop or a
-kill). The next EG's request is loaded when the register is empty or granted in that cycle and
-a queue slot is free: a credit counter of ``IXQ_DEPTH = VRF_RD_LAT + 2`` slots counts the request
-register, the reads granted and not yet returned and the EGs in the queue; a slot is taken when a
-request is loaded and returned when its EG is popped. One request per cycle, so the reader can
-read one EG per cycle; a walk consumes at most one EG per ``DB >> ei`` elements.
+**Waits.** Every wait of an index read points at an older instruction (architecture, "Flow
+control and deadlock rules"): the query at older writers in the scoreboard; the IB condition at
+the commit and issue of older instructions. None of those waits for I: an older instruction is
+resolved before I (memory instructions in LIQ order, the others by the decoder), the host
+commits it without I, and its issue needs a scoreboard entry (freed by retirements of older
+instructions), and its unit's issue handshake (the LSU's ``o_iss_ready`` depends on its back-end
+queues, which the back end drains, not on the front end). So the cycle "the access waits for
+the writer's issue, the writer waits for the access's resolution" cannot form. The check stream
+holds nothing an older instruction needs: the access walks of older indexed accesses have their
+own streams, and the port request register is loaded only with a request that may be granted
+(a check stream's request only once its word is reported written), so a held request never
+waits for a writer. One shared stream would deadlock: an indexed load J, a writer W of v12 that
+reads J's destination, and an indexed access I with index v12, in this order: I's check walk
+would hold the reader while it waits for W, W waits for J's data, and J's access walk waits for
+the reader. The load and store streams are separate for the same reason (an element load waits
+for the B responses of every older store, which may be an indexed store whose access walk needs
+its indices). A masked check walk that pauses for the final v0 holds only the check stream.
 
-The ``sb_id`` of an index read is only its age for the VRF arbiter: ``i_sb_head`` makes it the
-oldest read (I is older than every executing instruction: before its issue the scoreboard is
-empty, after it I is the head entry). Before I's issue it names no scoreboard entry, so its read
-progress must not reach the scoreboard: ``pip_top`` marks every grant of ``RQ_LSU_IX`` as naming
-no entry (``i_rprog_nosb`` of ``pip_sched``, see the scheduler specification, "Progress"); since
-the index role is out of order, such a progress would change nothing after issue either.
-``i_sb_head`` does not change while I reads indices (nothing retires while the scoreboard is
-empty, and I, once issued, is the head until it retires), so the request is stable.
+**Rate.** With M = 40 and one element per read, a sparse indexed load moves at most ``RT_ENTRIES /
+M`` = 0.6 elements per cycle at Edge-DSP (24 read-table entries), its load access walk about
+``evl / 0.6`` cycles; the check walk takes about one cycle per element plus its start. With one
+stream serving the three walkers one walk at a time, a ``vluxei32.v`` at LMUL 4 (64 elements)
+would cost about 64 + 107 cycles of index streaming per instruction, at most 0.37 elements per
+cycle against the 0.5 of the architecture's targets. With a stream per walker the check walk of
+the next access runs while the load access walk of the previous one waits for memory, and the
+load rate is bound by the read table alone. The shared port carries at most one EG per cycle; a
+walk consumes one EG per ``DB >> ei`` elements (8 at ``ei`` = 2 at Edge-DSP), so the three
+streams rarely meet at the port.
 
-**Queue.** Index EGs arrive on ``i_rrsp[2]`` ``VRF_RD_LAT`` cycles after their grants, in grant
-order, and are written into a FIFO of ``IXQ_DEPTH`` EGs.
+**Start** (``start``, only while the owner's stream is idle): LIQ index, index register ``r``
+(``ix_reg``), index EEW ``ei`` (``ix_eew``) and the owner's walk ``[f, n)``. The stream reads the
+index words ``r * EGS_PER_REG + g``, ``g = g0 .. g1`` with ``g0 = (f << ei) >> log2 DB`` and ``g1
+= ((n - 1) << ei) >> log2 DB`` (the EGs of the index group holding the indices of ``[f, n)``), in
+increasing order; the first and last word are formed at the start and a word register counts up.
 
-**Extraction** (one element per cycle). Element c (from ``f`` up) takes bytes ``[(c << ei) mod
-DB, ((c << ei) mod DB) + 2^ei)`` of the head EG (a DB-byte right shift of the EG and a mask by
-``ei``), zero-extended to 64 bits, into the output register (valid, index) when the output
-register is empty or taken in that cycle. The head EG is popped with its last element (``((c + 1)
+**Requests and credits.** Each stream has a credit counter of ``IXQ_DEPTH = VRF_RD_LAT + 2``
+slots (its requests loaded and not yet popped: the request register, reads in flight and EGs
+in its queue); a slot is taken when a request of the stream is loaded and returned when its EG
+is popped. One request register drives ``o_rreq[2]``: valid, ``role = ROLE_VS2``, ``sb_id``,
+``word``, and the owning stream; it is held, unchanged, until ``i_rgnt[2]`` (also after a stop or
+a kill). It is loaded when it is empty or granted in that cycle, from the first stream, in the
+order store, load, check (the access walks belong to older instructions than the check walk),
+that has a word left, a free credit and, for the check stream, a positive query answer. One
+request per cycle: a stream alone reads one EG per cycle, the check stream one per two cycles.
+
+**Index query** (check stream only). ``o_ixq_valid`` and ``o_ixq_word`` are registers: the check
+stream's next word while it has one. ``pip_sched`` checks it in that cycle against the
+scoreboard state of the end of the cycle and answers in the next cycle from a flop
+(``i_ixq_wait``, scheduler specification, "Index query"). The stream may request word w in a
+cycle when the last cycle's query was for w (its word did not move in the last cycle) and
+``i_ixq_wait`` is low; since a written word stays written while I is not issued, the one-cycle-old
+answer is still true. So a word is requested at the earliest in the cycle after the writer's
+write progress of it is reported (its query checks the state of the end of that cycle) and shown
+on ``o_rreq[2]`` one cycle later: an index read request two cycles after the write. An EG holds
+at least two indices (``DB >= 16``, ``ei <= 3``), so one EG per two cycles keeps the check walk at
+one element per cycle.
+
+The ``sb_id`` of an index read is only its age for the VRF arbiter: ``i_sb_head`` as it was when
+the request was loaded, kept in the request register so that the request stays unchanged while
+it waits (entries retire while indices are read). A read never names a scoreboard entry:
+``pip_top`` marks every grant of ``RQ_LSU_IX`` as naming none (``i_rprog_nosb`` of ``pip_sched``,
+see the scheduler specification, "Progress"); the index role is out of order, so a progress would
+change nothing after issue either.
+
+**Queues.** Index EGs arrive on ``i_rrsp[2]`` ``VRF_RD_LAT`` cycles after their grants, in grant
+order; a shift register of the reads in flight records each read's stream and whether its data is
+kept, and the EG is written into the FIFO of ``IXQ_DEPTH`` EGs of its stream. Three queues instead
+of one: at Edge-DSP 3 x 5 x 256 bits (3,840 flops; 1,280 before), at Sensor-Hub 3 x 5 x 128.
+
+**Extraction** (per stream, one element per cycle). Element c (from ``f`` up) takes bytes ``[(c <<
+ei) mod DB, ((c << ei) mod DB) + 2^ei)`` of the stream's head EG (a DB-byte right shift of the EG
+and a mask by ``ei``), zero-extended to 64 bits, into the stream's output register (valid, index)
+when it is empty or taken in that cycle. The head EG is popped with its last element (``((c + 1)
 << ei) mod DB = 0``, or ``c = n - 1``). The owner's generator takes the output (take) and forms
-``base + index`` in its E0 in the next cycle. After element ``n - 1`` is taken the reader is idle.
+``base + index`` in its E0 in the next cycle. After element ``n - 1`` is taken the stream is
+idle.
 
-**Timing.** Start in cycle t (the walk registers are loaded at the end of t): the first request
-is loaded in t+1 and shown from t+2, granted in t+2 at the earliest, its data arrives in t+2+L
-(``L = VRF_RD_LAT``) and is queued, the first index is in the output register in t+4+L, E0 holds
-its address in t+5+L and, on a cache hit, the generator's output E1 shows the element in t+6+L.
-Then one element per cycle while indices are queued and the cache hits.
+**Timing.** Start in cycle t (the walk registers are loaded at the end of t). Access streams: the
+first request is loaded in t+1 and shown from t+2, granted in t+2 at the earliest, its data
+arrives in t+2+L (``L = VRF_RD_LAT``) and is queued, the first index is in the output register in
+t+4+L, E0 holds its address in t+5+L and, on a cache hit, the generator's output E1 shows the
+element in t+6+L. The check stream queries its first word in t+1 and loads the request in t+2 at
+the earliest, one cycle later throughout. Then one element per cycle while indices are queued
+and the cache hits.
 
-**Stop and kill.** A stop by the owner (the check walk stopping at its trap element) or a kill of
-the owner's LIQ entry (``i_kill_vec``) ends the walk at once: the queue and the output register
-are cleared at the end of that cycle and no further request is loaded. A request held in the
-request register stays until it is granted (VRF requests are never withdrawn), and the data of
-every read granted but not yet returned is dropped when it arrives (a counter of reads in flight,
-at most ``VRF_RD_LAT``). The reader is busy until the request register is empty and no read is in
-flight, and a new walk waits for that (at most ``VRF_RD_LAT + 1`` cycles after the held request's
-grant). Dropped reads have no effect beyond their VRF port cycles: no progress, no hazard, no data
-kept.
+**Stop and kill.** A stop by the owner (the check walk stopping at its trap element, or at a kill
+of its entry in its start cycle) or a kill of the owner's LIQ entry (``i_kill_vec``; a walk started
+in its entry's kill cycle is ended in the next cycle) ends the stream's reading at once: its queue
+and output register are cleared at the end of that cycle, its credits return and no further
+request of it is loaded. A stopped check stream whose entry is not killed goes on with
+verification while words are left: it queries one word per two cycles and ends after the last
+(it is busy until then). A request of the stream held in the request register stays until it is
+granted (VRF requests are never withdrawn), and the data of every read of the stream granted but
+not yet returned is dropped when it arrives. A stream is busy until its walk has ended, the
+request register holds no request of it and no read of it is in flight; a new walk of its owner
+waits for that. Dropped reads have no effect beyond their VRF port cycles: no progress, no
+hazard, no data kept.
 
 Check walk
 ----------
@@ -518,15 +589,18 @@ request (assertion).
   trap element; none: OK. Inactive elements never fault.
 - The walk stops at the trap element (its generator is stopped); the resolution is shown as
   described above. A kill of the entry aborts the walk.
-- An indexed access starts its check walk only when the retirement condition holds (the
-  resolution step waits for it at the entry, then for an idle index reader) and reads its indices
-  through the index reader (owner: check walk; stopped with the generator). A masked indexed
-  access that meets a faulting element goes on with pass 2 at once, since v0 is already final.
-  Its resolution is therefore shown at the earliest ``VRF_RD_LAT + 11`` cycles after the
-  retirement condition first holds, for an access of one element (two cycles of the condition,
-  the registered start, the index reader's timing above, three cycles from the deciding
-  element), and one cycle later
-  per further element while indices are queued and the cache hits.
+- An indexed access starts its check walk when the IB condition holds (every older instruction
+  has left the IB, "Index reader"; the resolution step waits for it at the entry, then for an
+  idle check stream) and reads its indices through the index reader (owner: check walk; stopped
+  with the generator), each index word once the index query reports it written. A masked
+  indexed access that meets a faulting element waits for the final v0 like a strided one (the
+  retirement condition). The entry resolves when the check walk has decided and the check
+  stream is idle (after a trap element, once it has verified the words it did not read). The
+  resolution of an access of one element whose index is written is therefore shown at the
+  earliest ``VRF_RD_LAT + 12`` cycles after the IB condition first holds (two cycles of the
+  condition, the registered start, the check stream's timing above, three cycles from the
+  deciding element), and one cycle later per further element while indices are queued and the
+  cache hits.
 
 So an element access is translated once element by element before commit (this walk), and again
 by its access walk (loads: "Run-ahead reads", stores: "Store back end"); each walker skips
@@ -560,7 +634,7 @@ INCR, ARCACHE = 1111 (cacheable), 0011 (idempotent, not cacheable) or 0000 (devi
 **Element loads (load access walk).** For an element load the AR generator starts its address
 generator over ``[vs, evl)`` when the entry is ordered, and gives every element one read data
 buffer slot, in element order, one element per cycle. An indexed load starts its walk when it is
-ordered, *resolved* (its check walk is over) and the index reader is idle; the walk reads the
+ordered, *resolved* (its check walk is over) and its load stream is idle; the walk reads the
 indices again through the reader (owner: load access walk), also before commit:
 
 - a misaligned element, an element on a page that is not ok, and an element that is not to be
@@ -639,7 +713,11 @@ AR handshake to the first R beat).
   reserved when the request register is loaded (t), the request is granted in t+1 at the
   earliest, its data arrives in t+1+L and is consumed by the aligner or merge in t+2+L at the
   earliest: held L + 3 cycles, so one EG per cycle needs L + 3 slots.
-- **Index queue** (``IXQ_DEPTH`` = ``VRF_RD_LAT + 2``): see "Index reader".
+- **Index queues** (``IXQ_DEPTH`` = ``VRF_RD_LAT + 2`` per stream): a slot is taken when the
+  stream's request is loaded (t), granted in t+1 at the earliest, its data queued at the end of
+  t+1+L, popped in t+2+L at the earliest and free for a load from t+3+L: L + 2 slots give a
+  stream L + 2 EGs per L + 3 cycles, more than the one EG per two cycles that a walk consumes at
+  most (an EG holds at least two indices; "Index reader").
 - **Stage queues of 4 entries** (issue queues of the load and store paths, aligned EGs, op
   queue, W queue, element records, W descriptors): not re-derived here; they decouple stages
   that each move one EG or element per cycle.
@@ -746,9 +824,10 @@ enter the element queue of ``pip_lsu_ste`` (below).
   AR.
 - **Element stores** (``pip_lsu_ste``): the store access walk starts its address generator over
   the body ``[vs, vl)`` of the issued vl when the store reaches the head of the element queue (so
-  it runs ahead of the data); an indexed store also waits for an idle index reader (it is idle,
-  or draining the reads of the same store's check walk) and reads its indices through it (owner:
-  store access walk). The element splitter takes, in element order, the element's address from
+  it runs ahead of the data); an indexed store also waits for an idle store stream of the index
+  reader (it is idle, or draining the reads of the previous store's walk) and reads its indices
+  through it (owner: store access walk). The element splitter takes, in element order, the
+  element's address from
   the generator and its data from the data-queue head EG (popped with the EG's last body
   element); the last popped EG is kept in a register (*previous EG*): active = ``vm`` or the
   element's v0 bit (read after the data's hazard check, so final).
@@ -832,8 +911,12 @@ Indexed accesses: operands and hazards
   ``ROLE_VS2``, out of order: the whole index group, from the instruction's issue until it is
   done. No read progress is reported for it (see "Index reader").
 - The LSU checks load EG writes (``o_hz_req[0]``) and store data reads (``o_hz_req[1]``,
-  ``ROLE_VS3``) of indexed accesses exactly as for every access. Index reads are not checked
-  ("Index reader": they follow the retirement of every older instruction).
+  ``ROLE_VS3``) of indexed accesses exactly as for every access. Index reads are not presented on
+  ``o_hz_req``: the check walk's index reads wait for the IB condition and the index query
+  (``o_ixq_*``, ``i_ixq_wait``; "Index reader", "When indices are read"), which gives the RAW rule
+  against every older writer, and the access walks' reads follow the check walk's, of words that
+  no instruction writes before the access is done. Index operands thus chain on their writer at
+  EG granularity: the first index read request of an EG two cycles after its write.
 - Destination overlapping the index group (a load with ``vd = vs2``, or the other overlaps the
   RISC-V "V" Vector Extension 1.0 allows, section 5.2): a load writes EG j of vd only after the
   memory data of all its elements, hence after their indices were read; every index byte that EG j
@@ -843,7 +926,8 @@ Indexed accesses: operands and hazards
   commit: the check walk, or the load access walk of a load): the walker's generator is idle from
   the next cycle, the index reader ends the walk as described under "Stop and kill" (its held
   request is granted and dropped, data in flight is dropped), the LIQ entry is freed in the kill
-  cycle as for every access, and the next indexed walk starts once the reader is idle. A killed
+  cycle as for every access, and the walker's next indexed walk starts once its stream is idle
+  (a check stream in verification ends at the kill as well). A killed
   load's element reads already issued drain through the read table as for strided loads.
 
 Scalar ordering handshake
@@ -938,7 +1022,7 @@ Idle and reset
 
 ``o_idle`` (registered) is high when the tag table has no pending instruction, the LIQ is empty,
 no read-table or write-table entry is valid, no element walk or element-store record is pending,
-the index reader is idle, and no translation is outstanding. Reset empties
+the three streams of the index reader are idle, and no translation is outstanding. Reset empties
 every queue, table and pointer; nothing relies on initial values.
 
 Corner cases
@@ -981,14 +1065,16 @@ walker has at most one translation request outstanding and takes a response only
 for one; read-table, write-table and buffer occupancy within their sizes; VRF requests held until
 granted; issue payload matches the LIQ entry at the issue pointer; an active element store is on
 an ok page; the beat stream never releases more slots than the load's beats or elements; result
-credits never underflow; every FIFO with overflow/underflow checks. Index reader: started only
-while idle, by one owner; credits within ``IXQ_DEPTH``; reads in flight within ``VRF_RD_LAT``;
-request stable until granted; an index taken only while shown; every index EG arrives with a read
-in flight; a generator takes indices only in indexed mode. Front end: the one-hot copies of the
-resolution index equal the pointer (the ordering row's select equals the checked index); the
-pointer's rewind from the kill vector equals the comparison with the new tail; the span step
-takes only an allocated entry that is not yet spanned; a check walk whose entry was killed in
-its start cycle is stopped before its generator shows an element or raises a translation request.
+credits never underflow; every FIFO with overflow/underflow checks. Index reader: a stream started
+only while idle; at most one stream loads the port request per cycle; the check stream reads a
+word only with a positive query answer; credits within ``IXQ_DEPTH`` per stream; request (word
+and ``sb_id``) stable until granted; an index taken only while shown; every index EG arrives
+with a read in flight; a generator takes indices only in indexed mode. Front end: the one-hot
+copies of the resolution index equal the pointer (the ordering row's select equals the checked
+index); the pointer's rewind from the kill vector equals the comparison with the new tail; the
+span step takes only an allocated entry that is not yet spanned; a check walk whose entry was
+killed in its start cycle is stopped before its generator shows an element or raises a
+translation request.
 
 Segment accesses
 ----------------
@@ -1147,20 +1233,15 @@ steady state; the store rate also needs a store completion queue as deep as the 
 Not built yet
 -------------
 
-- Index readiness: an indexed access waits until every older instruction has retired before its
-  check walk, a stronger condition than "every older writer of the index register, issued or in
-  the IB, has written it". The finer condition needs the write ranges of the older executing
-  instructions (the scheduler's hazard check of a read of the index group with an entry that is not
-  yet allocated) and a scan of the older IB entries for writers of the group; without it, every
-  indexed access costs a drain of the executing instructions before its resolution, and younger
-  memory instructions resolve behind it.
+- Index readiness in the IB: an indexed access's check walk waits until every older instruction
+  has left the IB (the IB condition of "Index reader"), not only the older writers of its index
+  group; a scan of the older IB entries for writers of the group is not built.
 - Unordered indexed accesses run in element order like ordered ones (no reordering of elements
   by page).
 - Coalescing of sparse element accesses: strided accesses outside the dense class (stride 0,
   negative, not a power of two, above DB bytes) and indexed accesses move one element per narrow
   single-beat transfer, also where adjacent elements share a beat (the architecture's rule,
-  section "Vector LSU", is met for the dense class only). Indexed accesses read their indices
-  after every older instruction has retired (first item).
+  section "Vector LSU", is met for the dense class only).
 - Strided and indexed segment accesses (``vlsseg``, ``vssseg``, ``vluxseg``, ``vloxseg``,
   ``vsuxseg``, ``vsoxseg``): specified in "Segment accesses"; their classes (SEG_STRIDED,
   SEG_INDEXED) are not in the decoder's built set, so they resolve as illegal instructions.

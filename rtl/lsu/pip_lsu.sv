@@ -1,6 +1,7 @@
 // pip_lsu: vector load-store unit: unit-stride, fault-only-first, mask and whole-register
 // accesses (span accesses, full-width bursts), strided and indexed accesses (element accesses,
-// one narrow transfer per element; indices read by pip_lsu_ixr on o_rreq[2]).
+// one narrow transfer per element; indices read by pip_lsu_ixr on o_rreq[2], the check walk's
+// once the scoreboard reports no pending writer, o_ixq_*/i_ixq_wait).
 // Front end before commit (pip_lsu_fe with the check walk pip_lsu_chk, pip_lsu_xlate): accept
 //   from the IB, span, translation, in-order resolution (o_mres, registered). Load path
 //   (pip_lsu_ldp): AR bursts and element reads run ahead for idempotent pages before commit,
@@ -48,6 +49,10 @@ module pip_lsu
     // Hazard checks: [0] load EG write, [1] store data read
     output pip_hz_req_t                    o_hz_req           [2],
     input  logic                           i_hz_ok            [2],
+    // Index readiness query of the check walk's index reads (pip_sched, registered answer)
+    output logic                           o_ixq_valid,
+    output pip_word_t                      o_ixq_word,
+    input  logic                           i_ixq_wait,
     // VRF reads: [0] store data, [1] old destination, [2] index
     output pip_vrf_rreq_t                  o_rreq             [3],
     input  logic                           i_rgnt             [3],
@@ -569,18 +574,21 @@ module pip_lsu
       .o_busy       (stp_busy)
   );
 
-  // Index reader: the index operand of one indexed access at a time, for its walkers
+  // Index reader: one index stream per walker, sharing the VRF read port
   pip_lsu_ixr u_ixr (
-      .i_clk     (i_clk),
-      .i_rst_n   (i_rst_n),
-      .i_req     (ix_req),
-      .o_rsp     (ix_rsp),
-      .i_kill_vec(kill_vec),
-      .o_busy    (ix_busy),
-      .i_sb_head (i_sb_head),
-      .o_rreq    (o_rreq[2]),
-      .i_rgnt    (i_rgnt[2]),
-      .i_rrsp    (i_rrsp[2])
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_req      (ix_req),
+      .o_rsp      (ix_rsp),
+      .i_kill_vec (kill_vec),
+      .o_busy     (ix_busy),
+      .o_ixq_valid(o_ixq_valid),
+      .o_ixq_word (o_ixq_word),
+      .i_ixq_wait (i_ixq_wait),
+      .i_sb_head  (i_sb_head),
+      .o_rreq     (o_rreq[2]),
+      .i_rgnt     (i_rgnt[2]),
+      .i_rrsp     (i_rrsp[2])
   );
 
   // ---------------------------------------------------------------------------------------

@@ -10,8 +10,10 @@
 //   retired (next commit tag = its tag, i_ib_wait, i_sb_empty), then scans i_v0 (range mask,
 //   trailing-zero count: two cycles). A fault-only-first load whose trap element k is not 0
 //   resolves RESOL_TRIM (vl trimmed to k). An element (strided, indexed) access is resolved by
-//   its check walk (pip_lsu_chk, start registered); an indexed one starts it only once every
-//   older instruction has retired and the index reader is idle (i_ix.ready).
+//   its check walk (pip_lsu_chk, start registered); an indexed one starts it once every older
+//   instruction has left the IB (next commit tag = its tag, i_ib_wait) and the check walk's
+//   index stream is idle (i_ix.ready), and resolves once that stream has seen every index word
+//   written (the index reader's readiness query).
 // The entry is read through one-hot copies of the pointer's index; a kill clears only valid and
 //   state flops. o_mres is registered: two cycles after the resolution step (R1, tval add).
 // A killed entry's resolution is never shown after its kill cycle.
@@ -187,6 +189,8 @@ module pip_lsu_fe
   logic                      rs_ix;
   logic                      rs_seg;
   logic                      ix_go;
+  logic                      chk_held_r;  // the check walk decided; waiting for the index stream
+  logic                      elem_go;  // the check walk's result may resolve the entry
   logic                      rs_fire;
   logic                      r1_load;  // the entry resolves (R1 register below)
   logic                      chk_busy;
@@ -280,7 +284,7 @@ module pip_lsu_fe
   assign rs_elem = rs_snap.elem && !rs_snap.empty;
   assign rs_ix = rs_snap.ix && !rs_snap.empty;
   assign rs_simple = !rs_elem && (rs_snap.vm || !rs_has);
-  // An indexed access reads its index register only after every older instruction retired.
+  // An indexed access starts its check walk once every older instruction has been issued.
   assign rs_fire = (rs_r == RS_IDLE) && rs_ready && !(rs_elem && chk_busy) && (!rs_ix || ix_go) &&
                    (!pgb_need || (rs_age_r == 2'd3));
   assign o_chk_valid = rs_fire;
@@ -302,15 +306,39 @@ module pip_lsu_fe
   logic            mk_cond;
   logic            mk_cond_r;
 
-  assign mk_cond = ((rs_r == RS_WAIT) || (rs_r == RS_ELEM) ||
-                    ((rs_r == RS_IDLE) && rs_ready && rs_ix)) && (i_cn == rs_snap.tag) &&
+  assign mk_cond = ((rs_r == RS_WAIT) || (rs_r == RS_ELEM)) && (i_cn == rs_snap.tag) &&
                    i_ib_wait && i_sb_empty;
   assign mk_go = mk_cond && mk_cond_r;
-  assign ix_go = mk_go && i_ix.ready;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) mk_cond_r <= 1'b0;
     else mk_cond_r <= mk_cond && !rs_killed;
+  end
+
+  // Every older instruction has left the IB (issued, so every older writer of the index group
+  // is in the scoreboard, where the index reader's readiness query sees it) when all older ones
+  // are committed and the oldest IB entry waits (it is this one); two consecutive cycles, as
+  // above, cover the cycle in which the last older entry moves into the scheduler's issue
+  // buffer before its scoreboard entry is loaded.
+  logic ib_cond;
+  logic ib_cond_r;
+
+  assign ib_cond = (rs_r == RS_IDLE) && rs_ready && rs_ix && (i_cn == rs_snap.tag) && i_ib_wait;
+  assign ix_go   = ib_cond && ib_cond_r && i_ix.ready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) ib_cond_r <= 1'b0;
+    else ib_cond_r <= ib_cond && !rs_killed;
+  end
+
+  // The check walk's result (its registers hold it until the next walk) resolves an indexed
+  // access only once its index stream is idle: after a trap element the stream goes on until
+  // every index word of [vstart, evl) was reported written, which the load access walk reads.
+  assign elem_go = (chk_done || chk_held_r) && (!rs_snap.ix || i_ix.ready);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) chk_held_r <= 1'b0;
+    else chk_held_r <= (rs_r == RS_ELEM) && !rs_killed && !elem_go && (chk_done || chk_held_r);
   end
 
   pip_lzc #(
@@ -386,7 +414,7 @@ module pip_lsu_fe
       r1_trap = !mk_zero;
       r1_k    = IB_W'(mk_cnt);
     end else if (rs_r == RS_ELEM) begin
-      r1_load = chk_done;
+      r1_load = elem_go;
       r1_trap = chk_trap;
       r1_k    = IB_W'(chk_k);
     end
@@ -419,7 +447,7 @@ module pip_lsu_fe
           else if (mk_go) rs_r <= RS_SCAN1;
         end
         RS_SCAN1: rs_r <= rs_killed ? RS_IDLE : RS_SCAN2;
-        RS_ELEM:  if (rs_killed || chk_done) rs_r <= RS_IDLE;
+        RS_ELEM:  if (rs_killed || elem_go) rs_r <= RS_IDLE;
         default:  rs_r <= RS_IDLE;
       endcase
       if (rs_back) begin

@@ -1,20 +1,21 @@
-// pip_lsu_ixr: index reader of indexed accesses. Reads the index EGs of one walk at a time on
-// the VRF read port RQ_LSU_IX (o_rreq: role ROLE_VS2, sb_id = i_sb_head, held until i_rgnt)
-// and gives the walk's element indices, zero-extended, in element order to the address
-// generator of the walker that started it (its owner, XW_*).
-// Start: i_req[w].start with i_req[w].walk while o_rsp[w].ready (reader idle; one walker at a
-//   time). The index EGs of [first, fin) are requested in increasing order, one per cycle,
-//   while one of IXQ_DEPTH = VRF_RD_LAT + 2 credits is free (request register, reads in flight
-//   and queued EGs); data arrive on i_rrsp VRF_RD_LAT cycles after the grant into the queue.
-// Extraction: one element per cycle from the queue head (a DB-byte shift by (c << ei) mod DB
-//   and a mask by ei) into the output register (o_rsp[owner].valid, .index), taken by
-//   i_req[owner].take; the head EG is popped with its last element. The reader is idle once the
-//   last index is taken.
-// Stop (i_req[owner].stop) or a kill of the walked entry: queue and output cleared at the end of
-//   the cycle, no further request; a held request stays until granted and the data of every
-//   read in flight is dropped; o_busy until then.
-// Index reads need no hazard check: they follow the retirement of every older instruction
-//   (LSU specification, "Index reader"), and name no scoreboard entry.
+// pip_lsu_ixr: index reader of indexed accesses. One index stream per element walker (XW_*):
+// the check walk, the load access walk and the store access walk each read the index EGs of
+// their own walk, so walks of different instructions overlap. The streams share the VRF read
+// port RQ_LSU_IX (o_rreq: role ROLE_VS2, sb_id = i_sb_head when loaded, held until i_rgnt),
+// store stream first, then load, then check (the access walks are of older instructions).
+// Start: i_req[w].start with i_req[w].walk while o_rsp[w].ready (stream w idle). The index EGs
+//   of [first, fin) are requested in increasing order while one of IXQ_DEPTH = VRF_RD_LAT + 2
+//   credits of the stream is free; data arrive VRF_RD_LAT cycles after the grant into the
+//   stream's queue. Extraction: one element per cycle from the queue head into the output
+//   register (o_rsp[w].valid, .index), taken by i_req[w].take.
+// Check stream: an index word is requested only once the scheduler reports that no live
+//   writer still has to write it (o_ixq_* the next word, registered; i_ixq_wait one cycle
+//   later): at most one EG per two cycles. After a stop (trap element) it goes on querying the
+//   words left without reading them, so the access walks read only written index words; the
+//   stream is busy until the last word is reported written.
+// Stop or a kill of the walked entry: the stream's queue and output are cleared, no further
+//   request; a held request stays until granted and the data of every read of the stream in
+//   flight is dropped; the stream is not ready until then.
 module pip_lsu_ixr
   import pip_cfg_pkg::*;
   import pip_pkg::*;
@@ -23,11 +24,15 @@ module pip_lsu_ixr
     // Clock and reset
     input  logic                          i_clk,
     input  logic                          i_rst_n,
-    // Walks and indices, one requester per element walker (XW_*)
-    input  lsu_ixreq_t                    i_req     [NXW],
-    output lsu_ixrsp_t                    o_rsp     [NXW],
+    // Walks and indices, one stream per element walker (XW_*)
+    input  lsu_ixreq_t                    i_req      [NXW],
+    output lsu_ixrsp_t                    o_rsp      [NXW],
     input  logic          [LIQ_DEPTH-1:0] i_kill_vec,
     output logic                          o_busy,
+    // Index readiness query of the check stream (pip_sched, answer registered)
+    output logic                          o_ixq_valid,
+    output pip_word_t                     o_ixq_word,
+    input  logic                          i_ixq_wait,
     // VRF read port RQ_LSU_IX
     input  pip_sbid_t                     i_sb_head,
     output pip_vrf_rreq_t                 o_rreq,
@@ -43,243 +48,311 @@ module pip_lsu_ixr
   if (VRF_RD_LAT < 1) begin : gen_lat_chk
     $error("pip_lsu_ixr: VRF_RD_LAT must be at least 1");
   end
-  if (NXW != 3) begin : gen_nxw_chk
-    $error("pip_lsu_ixr: three element walkers expected (XW_CHK, XW_LD, XW_ST)");
+  if ((NXW != 3) || (XW_CHK != 0) || (XW_LD != 1) || (XW_ST != 2)) begin : gen_nxw_chk
+    $error("pip_lsu_ixr: three element walkers expected (XW_CHK 0, XW_LD 1, XW_ST 2)");
   end
 
-  // EG of the index group that holds the index of element e
-  function automatic logic [EG_W-1:0] eg_of(pip_vl_t e, logic [1:0] ei);
+  // Word of the index group (register r) that holds the index of element e
+  function automatic pip_word_t word_of(logic [4:0] r, pip_vl_t e, logic [1:0] ei);
     logic [IMG_W-1:0] b;
     b = IMG_W'(e) << ei;
-    return EG_W'(b >> LG_DB);
+    return (pip_word_t'(r) << EGS_LG) + pip_word_t'(b >> LG_DB);
   endfunction
 
   // ---------------------------------------------------------------------------------------
-  // Walk state
+  // Stream state
   // ---------------------------------------------------------------------------------------
-  logic                                run_r;
-  logic      [              OWN_W-1:0] own_r;
-  liq_idx_t                            idx_r;
-  logic      [                    4:0] reg_r;
-  logic      [                    1:0] eew_r;
-  logic      [               EG_W-1:0] g_r;  // next index EG to request
-  logic      [               EG_W-1:0] g1_r;  // last index EG of the walk
-  logic                                rq_left_r;  // index EGs left to request
-  pip_vl_t                             c_r;  // next element to extract
-  pip_vl_t                             fin_r;
-  logic                                x_left_r;  // elements left to extract
-  logic                                rq_valid_r;
-  pip_word_t                           rq_word_r;
-  logic      [               CR_W-1:0] cred_r;
-  logic      [         VRF_RD_LAT-1:0] vld_sr;  // reads in flight, by age
-  logic      [         VRF_RD_LAT-1:0] keep_sr;  // their data is kept (walk not ended)
-  logic                                out_valid_r;
-  logic                                out_last_r;
-  logic      [               XLEN-1:0] out_r;
+  logic [NXW-1:0] run_r;
+  logic [NXW-1:0] kst_r;  // entry killed in the start cycle
+  liq_idx_t idx_r[NXW];
+  logic [1:0] eew_r[NXW];
+  pip_word_t w_r[NXW];  // next word
+  pip_word_t wl_r[NXW];  // last word
+  logic [NXW-1:0] rq_left_r;  // words left to request
+  pip_vl_t c_r[NXW];  // next element
+  pip_vl_t fin_r[NXW];
+  logic [NXW-1:0] x_left_r;  // elements left to extract
+  logic [CR_W-1:0] cred_r[NXW];
+  logic [NXW-1:0] out_valid_r;
+  logic [NXW-1:0] out_last_r;
+  logic [XLEN-1:0] out_r[NXW];
+  logic vfy_r;  // check stream: query only
+  logic ans_r;  // query of last cycle, same word
 
-  logic                                idle;
-  logic      [                NXW-1:0] st_vec;
-  logic                                start;
-  lsu_ixw_t                            sw;
-  logic      [              OWN_W-1:0] sw_own;
-  logic                                killed;
-  logic                                abort;
-  logic                                take;
-  logic                                gnt;
-  logic                                rq_load;
-  logic                                ext_fire;
-  logic                                pop_eg;
-  logic                                x_last;
-  logic                                eg_end;
-  logic      [               XLEN-1:0] ix_val;
+  logic [NXW-1:0] idle;
+  logic [NXW-1:0] start;
+  logic [NXW-1:0] killed;
+  logic [NXW-1:0] stop;
+  logic [NXW-1:0] ends;  // the walk's reading ends
+  logic [NXW-1:0] take;
+  logic [NXW-1:0] cand;
+  logic [NXW-1:0] rq_load;
+  logic [NXW-1:0] rd_on;  // reading (data kept)
+  logic [NXW-1:0] ext_fire;
+  logic [NXW-1:0] pop_eg;
+  logic [NXW-1:0] x_last;
+  logic [NXW-1:0] eg_end;
+  logic [NXW-1:0] q_valid;
+  logic [NXW-1:0] q_push;
+  logic [XLEN-1:0] ix_val[NXW];
+  pip_eg_t q_head[NXW];
+  logic [NXW-1:0] held;  // the port request is the stream's
+  logic [NXW-1:0] inflight;  // a read of the stream in flight
+  logic hz_ok;
+  logic vadv;  // check stream: word verified
+  logic port_free;
 
-  logic                                q_valid;
-  pip_eg_t                             q_head;
-  logic                                q_push;
-  logic      [$clog2(IXQ_DEPTH+1)-1:0] unused_q_cnt;
-  logic                                unused_q_full;
-  logic                                unused_q_empty;
-  logic                                unused_q_ready;
+  // Port request and reads in flight
+  logic rq_valid_r;
+  logic [OWN_W-1:0] rq_own_r;
+  pip_word_t rq_word_r;
+  pip_sbid_t rq_sb_r;
+  logic [VRF_RD_LAT-1:0] vld_sr;  // reads in flight, by age
+  logic [VRF_RD_LAT-1:0] keep_sr;  // their data is kept
+  logic [VRF_RD_LAT-1:0][OWN_W-1:0] own_sr;  // their stream
+  logic gnt;
 
-  assign idle   = !run_r && !rq_valid_r && (vld_sr == '0);
-  assign killed = run_r && i_kill_vec[idx_r];
-  assign abort  = run_r && (i_req[own_r].stop || killed);
-  assign take   = out_valid_r && i_req[own_r].take;
-  assign gnt    = rq_valid_r && i_rgnt;
+  assign gnt       = rq_valid_r && i_rgnt;
+  assign port_free = !rq_valid_r || i_rgnt;
 
-  // Start: one walk at a time. Only one instruction reads indices at any time (each waits for
-  // the retirement of every older one), so two walkers never start in the same cycle (asserted).
+  // The check stream's word of the last query is ready when it did not move since and the
+  // scheduler reports no pending writer.
+  assign hz_ok     = ans_r && !i_ixq_wait;
+  assign vadv      = run_r[XW_CHK] && vfy_r && rq_left_r[XW_CHK] && hz_ok;
+
   always_comb begin
-    sw     = i_req[XW_CHK].walk;
-    sw_own = OWN_W'(XW_CHK);
-    for (int unsigned w = 0; w < NXW; w++) begin
-      st_vec[w] = i_req[w].start && idle;
-      if (st_vec[w]) begin
-        sw     = i_req[w].walk;
-        sw_own = OWN_W'(w);
+    for (int unsigned s = 0; s < NXW; s++) begin
+      held[s]     = rq_valid_r && (rq_own_r == OWN_W'(s));
+      inflight[s] = 1'b0;
+      for (int unsigned k = 0; k < VRF_RD_LAT; k++) begin
+        if (vld_sr[k] && (own_sr[k] == OWN_W'(s))) inflight[s] = 1'b1;
       end
+      idle[s] = !run_r[s] && !held[s] && !inflight[s];
+      start[s] = i_req[s].start && idle[s];
+      killed[s] = run_r[s] && (i_kill_vec[idx_r[s]] || kst_r[s]);
+      stop[s] = run_r[s] && i_req[s].stop;
+      ends[s] = killed[s] || stop[s];
+      take[s] = out_valid_r[s] && i_req[s].take;
+      rd_on[s] = run_r[s] && !((s == XW_CHK) && vfy_r);
+      // A request may be loaded in the cycle its walk ends: it is granted and its data dropped.
+      cand[s]   = rd_on[s] && rq_left_r[s] && (cred_r[s] < CR_W'(IXQ_DEPTH)) &&
+                  ((s != XW_CHK) || hz_ok);
     end
   end
-  assign start = |st_vec;
+
+  // Fixed priority: store stream, load stream, check stream
+  assign rq_load[XW_ST]  = port_free && cand[XW_ST];
+  assign rq_load[XW_LD]  = port_free && cand[XW_LD] && !cand[XW_ST];
+  assign rq_load[XW_CHK] = port_free && cand[XW_CHK] && !cand[XW_ST] && !cand[XW_LD];
+
+  for (genvar s = 0; s < NXW; s++) begin : gen_stream
+    // The check stream goes on verifying after a stop (trap element) while words are left.
+    logic to_vfy;
+    logic fin;
+    if (s == XW_CHK) begin : gen_chk_end
+      assign to_vfy = stop[s] && !killed[s] && rq_left_r[s] && !vfy_r;
+      assign fin    = killed[s] || (stop[s] && !to_vfy && !vfy_r) ||
+                      (vadv && (w_r[s] == wl_r[s])) || (vfy_r && !rq_left_r[s]);
+    end else begin : gen_acc_end
+      assign to_vfy = 1'b0;
+      assign fin    = ends[s];
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        run_r[s] <= 1'b0;
+        kst_r[s] <= 1'b0;
+      end else begin
+        kst_r[s] <= start[s] && i_kill_vec[i_req[s].walk.idx];
+        if (start[s]) run_r[s] <= 1'b1;
+        else if (fin || (take[s] && out_last_r[s])) run_r[s] <= 1'b0;
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (start[s]) begin
+        idx_r[s] <= i_req[s].walk.idx;
+        eew_r[s] <= i_req[s].walk.ix_eew;
+        w_r[s]   <= word_of(i_req[s].walk.ix_reg, i_req[s].walk.first, i_req[s].walk.ix_eew);
+        wl_r[s]  <= word_of(i_req[s].walk.ix_reg, i_req[s].walk.fin - 1'b1, i_req[s].walk.ix_eew);
+        c_r[s]   <= i_req[s].walk.first;
+        fin_r[s] <= i_req[s].walk.fin;
+      end else begin
+        if (rq_load[s] || ((s == XW_CHK) && vadv)) w_r[s] <= w_r[s] + 1'b1;
+        if (ext_fire[s]) c_r[s] <= c_r[s] + 1'b1;
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        rq_left_r[s] <= 1'b0;
+      end else if (start[s]) begin
+        rq_left_r[s] <= 1'b1;
+      end else if ((ends[s] && !to_vfy) ||
+                   ((rq_load[s] || ((s == XW_CHK) && vadv)) && (w_r[s] == wl_r[s]))) begin
+        rq_left_r[s] <= 1'b0;
+      end
+    end
+
+    // A slot is taken by a request and returned by the pop of its EG; an ended walk returns
+    // all (its queue is cleared and no further request is kept).
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        cred_r[s] <= '0;
+      end else if (ends[s] || start[s]) begin
+        cred_r[s] <= '0;
+      end else begin
+        cred_r[s] <= cred_r[s] + CR_W'(rq_load[s]) - CR_W'(pop_eg[s]);
+      end
+    end
+
+    // Index queue
+    assign q_push[s] = i_rrsp.valid && keep_sr[VRF_RD_LAT-1] && (own_sr[VRF_RD_LAT-1] == OWN_W'(s));
+
+    logic [$clog2(IXQ_DEPTH+1)-1:0] unused_q_cnt;
+    logic                           unused_q_full;
+    logic                           unused_q_empty;
+    logic                           unused_q_ready;
+
+    pip_fifo #(
+        .DEPTH     (IXQ_DEPTH),
+        .T         (pip_eg_t),
+        .CHECK_PUSH(1'b1),
+        .CHECK_POP (1'b1)
+    ) u_q (
+        .i_clk       (i_clk),
+        .i_rst_n     (i_rst_n),
+        .i_flush     (ends[s]),
+        .i_push_valid(q_push[s]),
+        .o_push_ready(unused_q_ready),
+        .i_push_data (i_rrsp.data),
+        .o_pop_valid (q_valid[s]),
+        .i_pop_ready (pop_eg[s]),
+        .o_pop_data  (q_head[s]),
+        .o_count     (unused_q_cnt),
+        .o_full      (unused_q_full),
+        .o_empty     (unused_q_empty)
+    );
+
+    // Extraction of element c from the head EG: byte k of the index is byte (b0 + k) mod DB of
+    // the EG; bytes past the index width are masked, so the wrap-around never matters.
+    always_comb begin
+      logic [     LG_DB-1:0]      b0;
+      logic [     LG_DB-1:0]      b1;
+      logic [DLEN_BYTES-1:0][7:0] hb;
+      logic [           7:0][7:0] sh;
+      b0 = LG_DB'(c_r[s]) << eew_r[s];
+      b1 = LG_DB'(c_r[s] + 1'b1) << eew_r[s];
+      hb = q_head[s];
+      for (int unsigned k = 0; k < 8; k++) sh[k] = hb[LG_DB'(b0+LG_DB'(k))];
+      case (eew_r[s])
+        2'd0:    ix_val[s] = XLEN'(sh[0]);
+        2'd1:    ix_val[s] = XLEN'(sh[1:0]);
+        2'd2:    ix_val[s] = XLEN'(sh[3:0]);
+        default: ix_val[s] = sh;
+      endcase
+      eg_end[s] = b1 == '0;
+    end
+
+    assign x_last[s]   = (c_r[s] + 1'b1) == fin_r[s];
+    assign ext_fire[s] = run_r[s] && x_left_r[s] && q_valid[s] && (!out_valid_r[s] || take[s]);
+    assign pop_eg[s]   = ext_fire[s] && (eg_end[s] || x_last[s]);
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        x_left_r[s]    <= 1'b0;
+        out_valid_r[s] <= 1'b0;
+      end else begin
+        if (start[s]) x_left_r[s] <= 1'b1;
+        else if (ends[s] || (ext_fire[s] && x_last[s])) x_left_r[s] <= 1'b0;
+        if (ends[s]) out_valid_r[s] <= 1'b0;
+        else if (ext_fire[s]) out_valid_r[s] <= 1'b1;
+        else if (take[s]) out_valid_r[s] <= 1'b0;
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (ext_fire[s]) begin
+        out_r[s]      <= ix_val[s];
+        out_last_r[s] <= x_last[s];
+      end
+    end
+
+    assign o_rsp[s].ready = idle[s];
+    assign o_rsp[s].valid = out_valid_r[s];
+    assign o_rsp[s].index = out_r[s];
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Check stream: readiness query and verification after a stop
+  // ---------------------------------------------------------------------------------------
+  assign o_ixq_valid = run_r[XW_CHK] && rq_left_r[XW_CHK];
+  assign o_ixq_word  = w_r[XW_CHK];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      run_r <= 1'b0;
-    end else if (start) begin
-      run_r <= 1'b1;
-    end else if (abort || (take && out_last_r)) begin
-      run_r <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (start) begin
-      own_r <= sw_own;
-      idx_r <= sw.idx;
-      reg_r <= sw.ix_reg;
-      eew_r <= sw.ix_eew;
-      g_r   <= eg_of(sw.first, sw.ix_eew);
-      g1_r  <= eg_of(sw.fin - 1'b1, sw.ix_eew);
-      c_r   <= sw.first;
-      fin_r <= sw.fin;
+      vfy_r <= 1'b0;
+      ans_r <= 1'b0;
     end else begin
-      if (rq_load) g_r <= g_r + 1'b1;
-      if (ext_fire) c_r <= c_r + 1'b1;
+      if (start[XW_CHK] || killed[XW_CHK] || !run_r[XW_CHK]) vfy_r <= 1'b0;
+      else if (stop[XW_CHK] && rq_left_r[XW_CHK]) vfy_r <= 1'b1;
+      // The answer of the next cycle is for the word of this cycle, unless it moves now.
+      ans_r <= o_ixq_valid && !start[XW_CHK] && !rq_load[XW_CHK] && !vadv;
     end
   end
 
   // ---------------------------------------------------------------------------------------
-  // Requests and credits
+  // Port request and reads in flight (data exactly VRF_RD_LAT cycles after the grant)
   // ---------------------------------------------------------------------------------------
-  assign rq_load = run_r && !abort && rq_left_r && (!rq_valid_r || i_rgnt) &&
-                   (cred_r < CR_W'(IXQ_DEPTH));
-
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       rq_valid_r <= 1'b0;
-      rq_left_r  <= 1'b0;
-    end else begin
-      if (rq_load) rq_valid_r <= 1'b1;
-      else if (i_rgnt) rq_valid_r <= 1'b0;
-      if (start) rq_left_r <= 1'b1;
-      else if (abort || (rq_load && (g_r == g1_r))) rq_left_r <= 1'b0;
+    end else if (|rq_load) begin
+      rq_valid_r <= 1'b1;
+    end else if (i_rgnt) begin
+      rq_valid_r <= 1'b0;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (rq_load) rq_word_r <= (pip_word_t'(reg_r) << EGS_LG) + pip_word_t'(g_r);
-  end
-
-  // A slot is taken by a request and returned by the pop of its EG; a stopped walk returns all
-  // (its queue is cleared and no further request is loaded before the reader is idle).
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      cred_r <= '0;
-    end else if (abort) begin
-      cred_r <= '0;
-    end else begin
-      cred_r <= cred_r + CR_W'(rq_load) - CR_W'(pop_eg);
+    for (int unsigned s = 0; s < NXW; s++) begin
+      if (rq_load[s]) begin
+        rq_own_r  <= OWN_W'(s);
+        rq_word_r <= w_r[s];
+        rq_sb_r   <= i_sb_head;
+      end
     end
   end
 
   assign o_rreq.valid = rq_valid_r;
-  assign o_rreq.sb_id = i_sb_head;
+  assign o_rreq.sb_id = rq_sb_r;
   assign o_rreq.role  = ROLE_VS2;
   assign o_rreq.word  = rq_word_r;
 
-  // Reads in flight: data arrive exactly VRF_RD_LAT cycles after the grant
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       vld_sr  <= '0;
       keep_sr <= '0;
     end else begin
       for (int unsigned k = 0; k < VRF_RD_LAT; k++) begin
-        vld_sr[k]  <= (k == 0) ? gnt : vld_sr[k-1];
-        keep_sr[k] <= ((k == 0) ? gnt : keep_sr[k-1]) && run_r && !abort;
+        if (k == 0) begin
+          vld_sr[k]  <= gnt;
+          keep_sr[k] <= gnt && rd_on[rq_own_r] && !ends[rq_own_r];
+        end else begin
+          vld_sr[k]  <= vld_sr[k-1];
+          keep_sr[k] <= keep_sr[k-1] && rd_on[own_sr[k-1]] && !ends[own_sr[k-1]];
+        end
       end
     end
   end
 
-  // ---------------------------------------------------------------------------------------
-  // Index queue
-  // ---------------------------------------------------------------------------------------
-  assign q_push = i_rrsp.valid && keep_sr[VRF_RD_LAT-1];
-
-  pip_fifo #(
-      .DEPTH     (IXQ_DEPTH),
-      .T         (pip_eg_t),
-      .CHECK_PUSH(1'b1),
-      .CHECK_POP (1'b1)
-  ) u_q (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_flush     (abort),
-      .i_push_valid(q_push),
-      .o_push_ready(unused_q_ready),
-      .i_push_data (i_rrsp.data),
-      .o_pop_valid (q_valid),
-      .i_pop_ready (pop_eg),
-      .o_pop_data  (q_head),
-      .o_count     (unused_q_cnt),
-      .o_full      (unused_q_full),
-      .o_empty     (unused_q_empty)
-  );
-
-  // ---------------------------------------------------------------------------------------
-  // Extraction: element c_r from the head EG
-  // ---------------------------------------------------------------------------------------
-  // Byte k of the index is byte (b0 + k) mod DB of the head EG; bytes past the index width are
-  // masked, so the wrap-around never matters.
-  always_comb begin
-    logic [     LG_DB-1:0]      b0;
-    logic [     LG_DB-1:0]      b1;
-    logic [DLEN_BYTES-1:0][7:0] hb;
-    logic [           7:0][7:0] sh;
-    b0 = LG_DB'(c_r) << eew_r;
-    b1 = LG_DB'(c_r + 1'b1) << eew_r;
-    hb = q_head;
-    for (int unsigned k = 0; k < 8; k++) sh[k] = hb[LG_DB'(b0+LG_DB'(k))];
-    case (eew_r)
-      2'd0:    ix_val = XLEN'(sh[0]);
-      2'd1:    ix_val = XLEN'(sh[1:0]);
-      2'd2:    ix_val = XLEN'(sh[3:0]);
-      default: ix_val = sh;
-    endcase
-    eg_end = b1 == '0;
-  end
-
-  assign x_last   = (c_r + 1'b1) == fin_r;
-  assign ext_fire = run_r && !abort && x_left_r && q_valid && (!out_valid_r || take);
-  assign pop_eg   = ext_fire && (eg_end || x_last);
-
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      x_left_r    <= 1'b0;
-      out_valid_r <= 1'b0;
-    end else begin
-      if (start) x_left_r <= 1'b1;
-      else if (abort || (ext_fire && x_last)) x_left_r <= 1'b0;
-      if (abort) out_valid_r <= 1'b0;
-      else if (ext_fire) out_valid_r <= 1'b1;
-      else if (take) out_valid_r <= 1'b0;
+    for (int unsigned k = 0; k < VRF_RD_LAT; k++) begin
+      own_sr[k] <= (k == 0) ? rq_own_r : own_sr[k-1];
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (ext_fire) begin
-      out_r      <= ix_val;
-      out_last_r <= x_last;
-    end
-  end
-
-  always_comb begin
-    for (int unsigned w = 0; w < NXW; w++) begin
-      o_rsp[w].ready = idle;
-      o_rsp[w].valid = out_valid_r && (own_r == OWN_W'(w));
-      o_rsp[w].index = out_r;
-    end
-  end
-  assign o_busy = !idle;
+  assign o_busy = !(&idle);
 
   // ---------------------------------------------------------------------------------------
   // Assertions
@@ -287,8 +360,8 @@ module pip_lsu_ixr
 `ifndef SYNTHESIS
   for (genvar w = 0; w < NXW; w++) begin : gen_walker_chk
     a_start_ready :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_req[w].start |-> idle)
-    else $error("pip_lsu_ixr: walk started while the reader is not ready");
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_req[w].start |-> idle[w])
+    else $error("pip_lsu_ixr: walk started while its stream is not ready");
 
     a_start_nonempty :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -298,19 +371,23 @@ module pip_lsu_ixr
     a_take_valid :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) i_req[w].take |-> o_rsp[w].valid)
     else $error("pip_lsu_ixr: index taken while none is shown");
+
+    a_credits :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) cred_r[w] <= CR_W'(IXQ_DEPTH))
+    else $error("pip_lsu_ixr: index queue credits overflow");
+
+    a_credit_underflow :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) pop_eg[w] |-> (cred_r[w] != '0))
+    else $error("pip_lsu_ixr: index queue credits underflow");
   end
 
-  a_start_one :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(st_vec))
-  else $error("pip_lsu_ixr: two walks started in one cycle");
+  a_one_load :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(rq_load))
+  else $error("pip_lsu_ixr: two streams loaded the port request in one cycle");
 
-  a_credits :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) cred_r <= CR_W'(IXQ_DEPTH))
-  else $error("pip_lsu_ixr: index queue credits overflow");
-
-  a_credit_underflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) pop_eg |-> (cred_r != '0))
-  else $error("pip_lsu_ixr: index queue credits underflow");
+  a_chk_ready_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rq_load[XW_CHK] |-> hz_ok)
+  else $error("pip_lsu_ixr: check stream read an index word not reported written");
 
   a_rsp_in_flight :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rrsp.valid == vld_sr[VRF_RD_LAT-1])
@@ -319,13 +396,13 @@ module pip_lsu_ixr
   a_req_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (rq_valid_r && !i_rgnt) |=> (rq_valid_r && $stable(
-      rq_word_r
+      {rq_word_r, rq_sb_r}
   )))
   else $error("pip_lsu_ixr: index read request withdrawn or changed before its grant");
 
   a_state_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
-      {run_r, rq_valid_r, rq_left_r, x_left_r, out_valid_r, vld_sr, keep_sr, cred_r}
+      {run_r, rq_valid_r, rq_left_r, x_left_r, out_valid_r, vld_sr, keep_sr, vfy_r, ans_r}
   ))
   else $error("pip_lsu_ixr: control state unknown");
 `endif
