@@ -277,6 +277,9 @@ module pip_top
   // LSU
   pip_hz_req_t                                 lsu_hz_req       [     2];
   logic                                        lsu_hz_ok        [     2];
+  logic                                        lsu_ixq_valid;
+  pip_word_t                                   lsu_ixq_word;
+  logic                                        lsu_ixq_wait;
   pip_vrf_rreq_t                               lsu_rreq         [     3];
   logic                                        lsu_rgnt         [     3];
   pip_vrf_rrsp_t                               lsu_rrsp         [     3];
@@ -384,6 +387,9 @@ module pip_top
       .i_hz_req      (hz_req),
       .i_hz_nxt      (hz_nxt),
       .o_hz_ok       (hz_ok),
+      .i_ixq_valid   (lsu_ixq_valid),
+      .i_ixq_word    (lsu_ixq_word),
+      .o_ixq_wait    (lsu_ixq_wait),
       .i_rprog       (rprog),
       .i_rprog_nosb  (rprog_nosb),
       .i_wprog       (wprog),
@@ -557,6 +563,9 @@ module pip_top
       .i_iss              (iss),
       .o_hz_req           (lsu_hz_req),
       .i_hz_ok            (lsu_hz_ok),
+      .o_ixq_valid        (lsu_ixq_valid),
+      .o_ixq_word         (lsu_ixq_word),
+      .i_ixq_wait         (lsu_ixq_wait),
       .o_rreq             (lsu_rreq),
       .i_rgnt             (lsu_rgnt),
       .i_rrsp             (lsu_rrsp),
