@@ -498,6 +498,12 @@ load rate is bound by the read table alone. The shared port carries at most one 
 walk consumes one EG per ``DB >> ei`` elements (8 at ``ei`` = 2 at Edge-DSP), so the three
 streams rarely meet at the port.
 
+Measured (``make test``, bench ``top_vpu`` test ``bench_index`` at Edge-DSP, 40-cycle memory):
+``vluxei32.v`` 0.540 elements per cycle (0.262 when indices were read after the retirement of
+every older instruction), and the first index read request of an EG 2 cycles after the index
+writer's EG write (151 before). ``vsuxei32.v`` moves 0.186 elements per cycle (0.140 before): its
+elements are single writes, at most ``WR_BURSTS / M`` = 0.2 per cycle whatever the index reads do.
+
 **Start** (``start``, only while the owner's stream is idle): LIQ index, index register ``r``
 (``ix_reg``), index EEW ``ei`` (``ix_eew``) and the owner's walk ``[f, n)``. The stream reads the
 index words ``r * EGS_PER_REG + g``, ``g = g0 .. g1`` with ``g0 = (f << ei) >> log2 DB`` and ``g1

@@ -528,7 +528,8 @@ Timing estimate
 ---------------
 
 The figures of this section were measured on the RTL before the order keys of segment
-accesses and before PERM became a look-ahead port (both are in this specification). No
+accesses and before PERM became a look-ahead port (both are in this specification). The index
+query (``pip_sched_ixq``) is in none of them; it has not been synthesized. No
 synthesis of the present RTL has been run: the key select adds about two gate levels ahead of
 the pointer compares of every port (on the look-ahead ports in parallel with the progress
 decode, on the two same-cycle LSU ports on their port-to-port path), and PERM's port-to-port
