@@ -519,7 +519,9 @@ and only over allocated entries; and the rules themselves at the VRF: a granted 
 never has a live older writer with a pending in its write range, a write of word w never has a
 live older
 writer or in-order reader that has not passed w, nor a live older out-of-order reader of w,
-and the v0 rules hold at every progress event; on each look-ahead port, the request equals
+and the v0 rules hold at every progress event; the index query's registered answer equals its
+rule applied to the last cycle's word and the registered state (unless an entry was loaded in
+the last cycle); on each look-ahead port, the request equals
 last cycle's look-ahead request, and the registered answer equals the same-cycle rule applied
 to ``i_hz_req`` and the registered state (so every top-level test compares the two forms in
 every cycle).

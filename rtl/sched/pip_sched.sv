@@ -253,6 +253,7 @@ module pip_sched
       .i_valid      (i_ixq_valid),
       .i_word       (i_ixq_word),
       .o_wait       (o_ixq_wait),
+      .i_wr_live    (sb_wr_live),
       .i_wr_live_nxt(sb_wr_live_nxt),
       .i_wr_ptr     (sb_wr_ptr),
       .i_w_adv      (sb_w_adv),

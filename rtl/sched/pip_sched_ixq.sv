@@ -23,7 +23,9 @@ module pip_sched_ixq
     input  logic                                     i_valid,
     input  pip_word_t                                i_word,
     output logic                                     o_wait,
-    // Scoreboard state (registered bounds and pointers, live flags of the next cycle)
+    // Scoreboard state (registered bounds, pointers and live flags; live flags of the next
+    // cycle)
+    input  logic      [SB_DEPTH-1:0]                 i_wr_live,
     input  logic      [SB_DEPTH-1:0]                 i_wr_live_nxt,
     input  logic      [SB_DEPTH-1:0][  VRF_WORD_W:0] i_wr_ptr,
     input  logic      [SB_DEPTH-1:0]                 i_w_adv,
@@ -65,6 +67,40 @@ module pip_sched_ixq
   assign o_wait = wait_r;
 
 `ifndef SYNTHESIS
+  // The rule as specified: last cycle's word against the registered state of this cycle (the
+  // state of the end of last cycle), unless an entry was loaded last cycle.
+  logic      q_valid_r;
+  logic      q_load_r;
+  pip_word_t q_word_r;
+  logic      ref_blk;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      q_valid_r <= 1'b0;
+      q_load_r  <= 1'b0;
+    end else begin
+      q_valid_r <= i_valid;
+      q_load_r  <= i_load_wr;
+    end
+    q_word_r <= i_word;
+  end
+
+  always_comb begin
+    ref_blk = 1'b0;
+    for (int unsigned e = 0; e < SB_DEPTH; e++) begin
+      if (i_wr_live[e] && ({1'b0, f_key(
+              W'(q_word_r), i_fg_k[e]
+          )} >= i_wr_ptr[e]) && (W'(q_word_r) >= i_wr_lo[e]) && (W'(q_word_r) <= i_wr_hi[e])) begin
+        ref_blk = 1'b1;
+      end
+    end
+  end
+
+  a_answer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (q_valid_r && !q_load_r) |-> (o_wait == ref_blk))
+  else $error("pip_sched_ixq: registered answer differs from the rule on the registered state");
+
   a_req_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(i_valid))
   else $error("pip_sched_ixq: query valid unknown");
