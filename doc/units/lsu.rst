@@ -503,6 +503,10 @@ Measured (``make test``, bench ``top_vpu`` test ``bench_index`` at Edge-DSP, 40-
 every older instruction), and the first index read request of an EG 2 cycles after the index
 writer's EG write (151 before). ``vsuxei32.v`` moves 0.186 elements per cycle (0.140 before): its
 elements are single writes, at most ``WR_BURSTS / M`` = 0.2 per cycle whatever the index reads do.
+The three streams were not synthesized (no ``make synth`` of ``pip_lsu`` after this change). By
+construction a kill no longer reaches the port request's load or the extraction (a request
+loaded in its walk's kill cycle is granted and dropped), and reaches per stream the same flops as
+before (queue clear, credits, output valid); the kill of a walk's start cycle is registered.
 
 **Start** (``start``, only while the owner's stream is idle): LIQ index, index register ``r``
 (``ix_reg``), index EEW ``ei`` (``ix_eew``) and the owner's walk ``[f, n)``. The stream reads the
