@@ -19,17 +19,15 @@ continuations of a reason, is an error.
 Failing tests
 -------------
 
-- ``edge_dsp/top_vpu/bench_index`` -- indexed accesses are not coalesced and read their indices
-  only once every older instruction has retired, so indexed accesses do not overlap: vluxei32
-  0.262, vsuxei32 0.140 elements per cycle against 0.5; 151 cycles from the index writer's first
-  EG write to the first index read against 3.
+- ``edge_dsp/top_vpu/bench_index`` -- vsuxei32 0.186 elements per cycle against 0.5: every
+  indexed store element is its own write burst, and 8 write bursts against the 40-cycle B latency
+  allow at most 0.2; vluxei32 (0.540) and the index chaining latency (2 cycles) meet their
+  targets.
 - ``*/lsu/ssparse`` -- strided accesses outside the dense stride class (a stride that is zero,
   negative, not a power of two or above DLEN/8 bytes) move one element per narrow transfer also
   where elements share a beat (LSU specification, "Not built yet").
 - ``*/lsu/icoal`` -- indexed accesses move one element per narrow transfer (not coalesced per
   beat).
-- ``*/lsu/ichain`` -- index reads wait until every older instruction has retired: 16 of 16
-  accesses above the 3-cycle bound, up to 27 cycles (Sensor-Hub).
 - ``*/top_vpu/trace_ldst_seg`` -- the program's strided and indexed segment accesses are not
   built (they resolve as illegal instructions and the trace agent drops them), so the final memory
   differs from Spike's; every VRF write of the executed instructions matches the model.
@@ -38,7 +36,7 @@ Failing tests
 Missed targets
 --------------
 
-- Indexed accesses at memory rate (``bench_index``): see its item above. Dense strided accesses
+- Indexed stores at memory rate (``bench_index``, vsuxei32): see its item above. Dense strided accesses
   meet their figures (``make test``, ``bench_stride`` at Edge-DSP: vlse32 4.000 and vsse32 3.368
   elements per cycle against 3), and so do segment accesses (``bench_seg``: vlseg4e32 R busy
   1.000, vsseg2e32 0.900 of the write port bound).
@@ -100,9 +98,8 @@ Features not yet built
 - Coalescing of sparse strided accesses (a stride that is zero, negative, not a power of two or
   above DLEN/8 bytes) and of indexed accesses: every element is its own narrow single-beat
   transfer, also where elements share a beat. Only the dense stride class moves beat-wise.
-- Indexed accesses read their index register only once every older instruction has retired,
-  not once every older writer of the index register has written it (index chaining); the wait
-  is in the front end's resolution step and keeps indexed accesses from overlapping.
+- Index readiness waits until every older instruction has left the IB, not only for the older
+  writers of the index group (no scan of the IB entries; LSU specification, "Index reader").
 - Scan opening the lane and unit clock gates, and MBIST opening the unit clock gates, are checked
   by the ICG bench and by construction only (the top-level harness ties scan off; its ``mbist``
   test needs only the lane gates open). What an unmapped MBIST select reads (zero) is not
