@@ -312,9 +312,8 @@ rule follows the RISC-V "V" Vector Extension 1.0 (sections 3.4, 5.2, 5.3, 7, 11 
 8. **Segments** (section 7.8): recognized and checked: the nf + 1 field groups fit in 8
    registers ((nf + 1) x max(1, EMUL) <= 8) and end at or below v31; an indexed segment load's
    field groups do not overlap its index group at all; mask loads and stores have no segment
-   form. Unit-stride segments (and their fault-only-first form) are class SEGMENT, built;
-   strided segments are class SEG_STRIDED and indexed segments class SEG_INDEXED, neither built:
-   they resolve as illegal (rule 9).
+   form. Unit-stride segments (and their fault-only-first form) are class SEGMENT, strided
+   segments class SEG_STRIDED and indexed segments class SEG_INDEXED; all three are built.
 9. **Built classes**: the class of the instruction is in the built set.
 10. **Rounding mode**: an FP instruction that rounds with the dynamic rounding mode (FMA-class
     operations, vfdiv, vfrdiv, vfsqrt, vfrec7, the rounding conversions, the FP sum
@@ -352,8 +351,8 @@ ST_WHOLE         vs<n>r.v                                            yes
 ST_STRIDED       vsse<de>.v                                          yes
 ST_INDEXED       vsuxei, vsoxei                                      yes
 SEGMENT          vlseg<nf>e<de>.v, vlseg<nf>e<de>ff.v, vsseg<nf>e<de>.v yes
-SEG_STRIDED      vlsseg<nf>e<de>.v, vssseg<nf>e<de>.v                no
-SEG_INDEXED      vluxseg, vloxseg, vsuxseg, vsoxseg (nf != 0)        no
+SEG_STRIDED      vlsseg<nf>e<de>.v, vssseg<nf>e<de>.v                yes
+SEG_INDEXED      vluxseg, vloxseg, vsuxseg, vsoxseg (nf != 0)        yes
 ================ =================================================== =======================
 
 Classes SEGMENT, SEG_STRIDED and SEG_INDEXED are the memory instructions with nf != 0 that are

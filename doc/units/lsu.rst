@@ -16,14 +16,16 @@ This release step executes unit-stride (``vle8/16/32/64.v``, ``vse8/16/32/64.v``
 (``vle8/16/32/64ff.v``), mask (``vlm.v``, ``vsm.v``), whole-register (``vl<n>re<eew>.v``,
 ``vs<n>r.v``), strided (``vlse8/16/32/64.v``, ``vsse8/16/32/64.v``) and indexed
 (``vluxei8/16/32/64.v``, ``vloxei8/16/32/64.v``, ``vsuxei8/16/32/64.v``, ``vsoxei8/16/32/64.v``:
-any index EEW with any data EEW) and unit-stride segment (``vlseg<nf>e<eew>.v``,
-``vsseg<nf>e<eew>.v``, ``vlseg<nf>e<eew>ff.v``, NF = 2 to 8) accesses, masked and unmasked, with
+any index EEW with any data EEW) and segment (``vlseg<nf>e<eew>.v``,
+``vsseg<nf>e<eew>.v``, ``vlseg<nf>e<eew>ff.v``, strided ``vlsseg``/``vssseg`` and indexed
+``vluxseg``/``vloxseg``/``vsuxseg``/``vsoxseg``, NF = 2 to 8) accesses, masked and unmasked, with
 any vstart and both policies. The structure is the final one; see "Not built yet".
 
 Unit-stride, fault-only-first, mask, whole-register and unit-stride segment accesses are *span
 accesses*: their bytes
 form one contiguous span of at most two pages, moved in full-width bursts. Strided and indexed
-accesses are *element accesses*, checked and translated element by element (sections "Element
+accesses (strided and indexed segments included, whose element is a segment) are *element
+accesses*, checked and translated element by element (sections "Element
 address generator" to "Store back end"). A strided access of the *dense* stride class (a positive
 power-of-two stride from EEW to DB bytes) moves the elements of one aligned 16-beat block of an
 idempotent page in one INCR burst of the beats they occupy, every element of a beat in that beat;
@@ -997,9 +999,10 @@ Segment loads and stores (RISC-V "V" Vector Extension 1.0, section 7.8). Their d
 legality are the decoder's (see :doc:`dec`, rule 8, classes SEGMENT, SEG_STRIDED and
 SEG_INDEXED), their reference-model behaviour the model's (:doc:`model`). Built: unit-stride
 segment loads and stores and fault-only-first segment loads (``vlseg<nf>e<eew>.v``,
-``vsseg<nf>e<eew>.v``, ``vlseg<nf>e<eew>ff.v``, class SEGMENT). Not built: strided and indexed
-segments (classes SEG_STRIDED and SEG_INDEXED), which are not in the decoder's built set and
-resolve as illegal-instruction traps (see "Not built yet").
+``vsseg<nf>e<eew>.v``, ``vlseg<nf>e<eew>ff.v``, class SEGMENT, span accesses), and strided and
+indexed segments (``vlsseg``, ``vssseg``, ``vluxseg``, ``vloxseg``, ``vsuxseg``, ``vsoxseg``,
+classes SEG_STRIDED and SEG_INDEXED, element accesses; see "Strided and indexed segments"
+below).
 
 Semantics (as the model executes them). An access with NF = nf + 1 fields of EEW bytes moves,
 for each segment (element) i of ``[vstart, vl)`` that is active, field f at the segment's address
@@ -1123,18 +1126,93 @@ NF likewise) treat it unchanged, and the memory port runs at the unit-stride rat
   field group chains in the cycle after the segment access's write of that word, exactly as for
   a one-field access, and a younger writer of the word waits (WAW, WAR) for that word only.
 
-Strided and indexed segments (not built) are to be element accesses whose element is a whole
-segment of ``NF * EEW`` bytes (at most 64). The element address generator steps segments; the
-check walk, the translation cache, device-page rules, the ordering of overlapping stores and the
-precise trap rules count segments. A segment that lies in one aligned beat travels as one
-transfer carrying all its fields (AxSIZE covering the segment where it is a power of two and
-aligned, otherwise a full-width beat with WSTRB on the segment's bytes for writes and the
-segment's bytes taken from the beat for reads); a segment that crosses a beat boundary is split
-into one transfer per beat (at most ``ceil(64 / DB) + 1``). The load aligner places the
-segment's bytes at image offset ``i * NF * EEW`` modulo the block, so the deinterleaver of the
-unit-stride segments serves them unchanged, and the store interleaver's image EGs give the
-splitter its segment's bytes. The same element grouping serves coalesced plain strided accesses
-(elements of one beat in one transfer).
+**Strided and indexed segments** (``vlsseg<nf>e<eew>.v``, ``vssseg<nf>e<eew>.v``,
+``vluxseg<nf>ei<ix>.v``, ``vloxseg<nf>ei<ix>.v``, ``vsuxseg<nf>ei<ix>.v``,
+``vsoxseg<nf>ei<ix>.v``; classes SEG_STRIDED and SEG_INDEXED) are element accesses whose
+element is a whole segment of ``S = NF << e`` bytes (2 to 64). The snapshot holds ``nf``, and
+``ofs_s``/``ofs_e`` are those of a unit-stride segment access (the *segment image*: segment i
+at image bytes ``[i * S, (i + 1) * S)``), which the back end uses; the span step's address fields
+have no meaning, as for every element access.
+
+- **Pieces** (``pip_lsu_eag``, start with ``nf``). The generator steps segments: segment i is at
+  ``a(i) = base + i * stride`` (strided: Horner's scheme for ``f > 0`` as for one-field walks,
+  then one add of ``stride`` per segment) or ``base + zext(x(i))`` (indexed: one index per
+  segment, taken when E0 moves to the next segment). A segment is cut into *pieces* at the
+  aligned 16-beat block boundaries (``BLK`` bytes, a divisor of 4 KiB, so also at page
+  boundaries): since ``S <= 64 < BLK`` a segment has one or two pieces. E0 holds one piece
+  (segment i, address ``va``, bytes ``nb`` up to the end of the segment or of the block); the
+  translation cache is consulted for the piece's page, so a segment that straddles a page is
+  translated on both pages (two cache fills, one per page, in both passes of the walk). Each
+  piece is one output: element index i, ``va``, ``pa``, page fields, ``blen`` = beats of the
+  piece minus one (``((va mod DB) + nb - 1) >> log2 DB``, at most 4 at Sensor-Hub and 2 at
+  Edge-DSP), ``cnt = 1``, ``grp = 0``, ``sfirst`` (first piece of the segment) and ``last`` (last
+  piece of the walk's last segment). A segment whose address is not a multiple of EEW is
+  *misaligned* (all its fields are): it is one output covering the whole segment, not
+  translated. No segment walk is dense. One piece per cycle while the cache hits.
+- **Check walk and traps.** The check walk (``pip_lsu_chk``) takes pieces as elements: its
+  first faulting piece gives the trap segment ``k`` (its element index), the cause (misaligned,
+  else the fault of the piece's page) and ``tval = va`` of that piece. That is the address of
+  the first faulting field of segment k: the segment's address when it is misaligned or its
+  first piece faults, else the page boundary, where the first field on the faulting page starts
+  (a field is EEW-aligned and never crosses a page). Masked pass 2, the resolved vl,
+  fault-only-first rules and vstart all count segments unchanged. So segment k and every later
+  segment are not accessed at all, and ``[vs, k)`` are accessed in all their fields.
+- **Device pages and ordering** apply per piece with the segment's index: a piece on a device
+  page waits for commit and is read only below the resolved vl and, for a masked load, when its
+  segment's v0 bit is set; a segment that straddles an idempotent and a device page reads its
+  idempotent piece at once. The ordering range of a segment access is *everything*, as for
+  every element access, and the scoreboard ranges are those of unit-stride segments.
+- **Transfers.** A piece is one AXI transfer sequence of its ``blen + 1`` beats: one INCR burst
+  at the piece's first beat (the beat-aligned physical address), AxSIZE = log2 DB, never across
+  a block, hence never across 4 KiB. So a segment inside one aligned beat is one single-beat
+  transfer, and a segment crossing beat boundaries one transfer per beat (two bursts when it
+  crosses a block). Reads take only the segment's bytes from the beats; writes strobe only them
+  (WSTRB). Full-width beats read bytes beside the segment: harmless on idempotent pages; on a
+  device page such a read touches bytes the instruction does not name (see "Not built yet").
+- **Load access walk and slots** (``pip_lsu_ar``). A piece to be read loads one AR (the burst
+  above) and reserves ``blen + 1`` slots; a piece not to be read (misaligned, not ok, device
+  piece at or past the resolved vl or inactive) reserves ``blen + 1`` zero slots. Every slot of a
+  piece records the offset ``va mod DB`` (only the first slot of a segment uses it). The read
+  table records the burst like a group burst of a dense load (first beat address), so an
+  errored beat carries its own beat address.
+- **Load beat stream and aligner** (``pip_lsu_lda``). The stream releases the slots of the load
+  one per cycle. The aligner counts fields of the segment image: the fields of segment i are
+  image elements ``[i * NF, (i + 1) * NF)``. At the first slot of a segment it takes the slot's
+  offset ``p``; later slots of the segment start at offset 0. A slot carries ``c = min(rem,
+  (DB - p) >> e)`` fields (``rem``: fields of the segment not yet placed), which the single-element
+  path of the aligner places: rotation of the beat from ``p`` to the image offset ``(t << e) mod
+  DB`` of its first field t, ``c << e`` bytes, bytes past the EG's end starting the next image
+  EG. Since the slot count of a segment depends on its offset, which is read with the slot's data,
+  the aligner (not the stream) decides where a load ends: the stream releases the next slot only
+  when the aligner's slot does not end the load, so one cycle passes between a strided or
+  indexed segment load and the next load. The image EGs (``ofs_s >> log2 DB`` to ``ofs_e >> log2
+  DB``) are tagged with block positions exactly as for unit-stride segments and the
+  deinterleaver (``pip_lsu_sdi``) and the EG stepper (``pip_lsu_ld``, ops in (j, f) order) treat
+  them unchanged.
+- **Bus errors of loads.** An errored slot of a segment in the body offers one candidate to
+  ``pip_lsu_lerr``: the segment index and the physical address of its first field in the beat
+  (the beat address plus ``p``). The check takes it as an element read of that segment (mask bit
+  of the segment, no field scan). Slots are released in segment order and the beats of a
+  segment in field order, so this is the model's first active errored field.
+- **Store data and interleave** (``pip_lsu_st``, ``pip_lsu_sil``). The data reads step (j, f) as
+  for unit-stride segment stores, and the interleaver turns them into the image EGs of the body
+  (strobes are not used: the splitter forms its own). For an element segment store these image
+  EGs take the place of the data-queue head for the element splitter.
+- **Store splitter** (``pip_lsu_ste``). Per piece of an active segment (``vm`` or its v0 bit)
+  the splitter makes one W beat per beat of the piece, one per cycle: the beat's bytes are image
+  bytes ``[x, x + nbb)`` (``x`` the image offset of the next byte of the segment, ``nbb =
+  min(DB - p, bytes left)``, ``p`` = ``va mod DB`` for the piece's first beat, else 0), taken from
+  the pair {head image EG, previous image EG} and rotated to lane offset ``p``; WSTRB = those
+  ``nbb`` bytes. When they end past the head image EG, the head is first popped into the
+  previous-EG register (one cycle without a beat), as for a group of a dense store. The piece
+  makes one element record: a group record (burst of ``blen + 1`` beats at the piece's
+  beat-aligned physical address), so ``pip_lsu_wr`` issues it as a group burst and its
+  bus-error address is the first strobed byte, the first field of the piece. A piece of an
+  inactive segment makes no beat and an inactive record (no transfer); its image bytes are
+  consumed all the same. An active piece is never on a page that is not ok (check walk).
+
+The same element-grouping rule ("elements of one beat in one transfer") is not applied to
+sparse one-field accesses (see "Not built yet").
 
 Benchmarks the design is to meet at Edge-DSP with a fixed 40-cycle memory: ``vlseg4e32.v`` at
 LMUL 1 keeps the R channel busy at least 85% of cycles in steady state, and ``vsseg2e32.v`` at
@@ -1161,9 +1239,9 @@ Not built yet
   single-beat transfer, also where adjacent elements share a beat (the architecture's rule,
   section "Vector LSU", is met for the dense class only). Indexed accesses read their indices
   after every older instruction has retired (first item).
-- Strided and indexed segment accesses (``vlsseg``, ``vssseg``, ``vluxseg``, ``vloxseg``,
-  ``vsuxseg``, ``vsoxseg``): specified in "Segment accesses"; their classes (SEG_STRIDED,
-  SEG_INDEXED) are not in the decoder's built set, so they resolve as illegal instructions.
+- Strided and indexed segment reads are full-width beats, also on device pages, where they read
+  the bytes of the beat beside the segment (as span loads of device pages read whole beats).
+  A narrow transfer covering exactly a power-of-two segment, or a field burst, would avoid it.
 - Masked span loads of device pages read the inactive elements of the beats they fetch (whole
   beats), and a partial span load whose page 0 faults still reads its ok device page 1 after
   commit (elements at or past the trap element): span accesses do not consult v0 or the trap
