@@ -521,7 +521,8 @@ package pip_pkg;
       (NCLS'(1) << CLS_LD_FOF) | (NCLS'(1) << CLS_LD_MASK) | (NCLS'(1) << CLS_LD_WHOLE) |
       (NCLS'(1) << CLS_LD_STRIDED) | (NCLS'(1) << CLS_ST_UNIT) | (NCLS'(1) << CLS_ST_MASK) |
       (NCLS'(1) << CLS_ST_WHOLE) | (NCLS'(1) << CLS_ST_STRIDED) |
-      (NCLS'(1) << CLS_LD_INDEXED) | (NCLS'(1) << CLS_ST_INDEXED) | (NCLS'(1) << CLS_SEGMENT);
+      (NCLS'(1) << CLS_LD_INDEXED) | (NCLS'(1) << CLS_ST_INDEXED) | (NCLS'(1) << CLS_SEGMENT) |
+      (NCLS'(1) << CLS_SEG_STRIDED) | (NCLS'(1) << CLS_SEG_INDEXED);
 
   // ---------------------------------------------------------------------------------------
   // Issue (scheduler to units): one payload, one valid per unit
