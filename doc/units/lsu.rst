@@ -59,6 +59,7 @@ pip_lsu_rt         read table: one entry per ARID, R channel, read data buffer w
 pip_lsu_rdb        read data buffer: slot reservation, valid bits, RAM (pip_ram_1r1w)
 pip_lsu_lerr       bus-error check of loads: first active errored element of an errored beat
 pip_lsu_sdi        segment load deinterleaver: block buffers, field rotation and selection
+pip_lsu_lsf        field stepper of strided and indexed segment loads in the load aligner
 pip_lsu_lda        load beat stream and load aligner (span and element loads), block positions
 pip_lsu_ld         load EG stepper and merge
 pip_lsu_ldp        load path: pip_lsu_ar, pip_lsu_rt, pip_lsu_rdb, pip_lsu_lda, pip_lsu_ld
@@ -1172,12 +1173,13 @@ have no meaning, as for every element access.
 - **Load access walk and slots** (``pip_lsu_ar``). A piece to be read loads one AR (the burst
   above) and reserves ``blen + 1`` slots; a piece not to be read (misaligned, not ok, device
   piece at or past the resolved vl or inactive) reserves ``blen + 1`` zero slots. Every slot of a
-  piece records the offset ``va mod DB`` (only the first slot of a segment uses it). The read
+  piece records the offset ``va mod DB`` (only the first slot of a segment uses it); zero slots
+  are reserved one per cycle (a zero slot is reserved alone), reads in one cycle. The read
   table records the burst like a group burst of a dense load (first beat address), so an
   errored beat carries its own beat address.
-- **Load beat stream and aligner** (``pip_lsu_lda``). The stream releases the slots of the load
-  one per cycle. The aligner counts fields of the segment image: the fields of segment i are
-  image elements ``[i * NF, (i + 1) * NF)``. At the first slot of a segment it takes the slot's
+- **Load beat stream and aligner** (``pip_lsu_lda``, its field stepper ``pip_lsu_lsf``). The
+  stream releases the slots of the load one per cycle. The aligner counts fields of the segment
+  image: the fields of segment i are image elements ``[i * NF, (i + 1) * NF)``. At the first slot of a segment it takes the slot's
   offset ``p``; later slots of the segment start at offset 0. A slot carries ``c = min(rem,
   (DB - p) >> e)`` fields (``rem``: fields of the segment not yet placed), which the single-element
   path of the aligner places: rotation of the beat from ``p`` to the image offset ``(t << e) mod

@@ -13,6 +13,7 @@ rtl/lsu/pip_lsu_rt.sv
 rtl/lsu/pip_lsu_rdb.sv
 rtl/lsu/pip_lsu_lerr.sv
 rtl/lsu/pip_lsu_sdi.sv
+rtl/lsu/pip_lsu_lsf.sv
 rtl/lsu/pip_lsu_lda.sv
 rtl/lsu/pip_lsu_ld.sv
 rtl/lsu/pip_lsu_ldp.sv

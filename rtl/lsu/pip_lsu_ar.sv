@@ -1,18 +1,17 @@
 // pip_lsu_ar: run-ahead read generator. Walks the LIQ in program order and, for each span
 // load, the beats of its fetched span in bursts that end at the span's last beat or at the end
-// of the aligned 16-beat block, so no burst crosses 4 KiB; beats of pages that are not ok are
+// of the aligned 16-beat block (no burst crosses 4 KiB); beats of pages that are not ok are
 // skipped. A burst is loaded into the AR register when the load is ordered and no older
 // overlapping store is outstanding, its page is idempotent or the load is committed, a
 // read-table entry is free and the read data buffer has a slot for every beat.
-// For an element load (the load access walk) its address generator (pip_lsu_eag, requester
-// XW_LD) gives the elements of [vstart, evl), one per cycle, and each gets one buffer slot: a
-// narrow single-beat read (idempotent page; device page once committed, below the resolved vl
-// and active, v0 being final once the load is the oldest executing instruction), or a zero
-// slot without a read (misaligned, not ok, or not to be read). A group of a dense walk (the
-// elements of one 16-beat block of an ok idempotent page) is one INCR burst of the beats it
-// occupies, one group slot per beat. An indexed load starts its walk
-// once it is resolved (its check walk is over) and the index reader is idle, and takes its
-// indices from the reader (owner XW_LD).
+// Element loads (load access walk, pip_lsu_eag, requester XW_LD): the elements of
+// [vstart, evl), one per cycle, one buffer slot each: a narrow single-beat read (idempotent
+// page; device page once committed, below the resolved vl and active, v0 being final once the
+// load is the oldest executing instruction), or a zero slot without a read (misaligned, not ok,
+// or not to be read). A group of a dense walk is one INCR burst of the beats it occupies, one
+// group slot per beat; a piece of a strided or indexed segment one INCR burst of its full beats
+// (or as many zero slots), each slot recording the piece's beat offset. An indexed load starts
+// its walk once resolved and the index reader is idle, and takes its indices from the reader.
 // Loading reserves the read-table entry and the slots (the buffer tail is owned here) and
 // counts the read in the LIQ. o_axi_ar* come from the AR register, held until i_axi_arready;
 // one read per cycle. On a kill that reaches the walk, the buffer tail returns to the tail
@@ -175,22 +174,24 @@ module pip_lsu_ar
   // ---------------------------------------------------------------------------------------
   // Element loads: load access walk
   // ---------------------------------------------------------------------------------------
-  logic      e_mode;
-  logic      e_run_r;
-  logic      e_start;
-  logic      ix_take;
-  logic      eag_busy;
-  logic      ev;
+  logic            e_mode;
+  logic            e_run_r;
+  logic            e_start;
+  logic            ix_take;
+  logic            eag_busy;
+  logic            ev;
   /* verilator lint_off UNUSEDSIGNAL */  // struct view: the virtual address is not used here
-  lsu_elem_t el;
+  lsu_elem_t       el;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic      v0_final;
-  logic      e_read;
-  logic      e_wait;
-  logic      e_read_go;
-  logic      e_zero_go;
-  logic      e_take;
-  logic      e_room;
+  logic            v0_final;
+  logic            e_read;
+  logic            e_wait;
+  logic            e_read_go;
+  logic            e_zero_go;
+  logic            e_take;
+  logic            e_room;
+  logic            z_last;
+  logic      [3:0] z_cnt_r;  // zero slots reserved for the piece shown by the generator
 
   assign e_mode = here && !sn.store && sn.elem && !sn.empty;
   assign e_start = e_mode && !e_run_r && !eag_busy && (!sn.ix || (i_resolved[idx] && i_ix.ready));
@@ -214,6 +215,7 @@ module pip_lsu_ar
       .i_first     (sn.vstart),
       .i_end       (sn.evl),
       .i_eew       (sn.eew),
+      .i_nf        (sn.nf),
       .i_store     (1'b0),
       .i_priv      (sn.priv),
       .i_idx       (idx),
@@ -261,12 +263,16 @@ module pip_lsu_ar
     end
   end
 
-  // A group needs a slot for each of its beats (el.blen is 0 for a single element).
+  // A group or a segment piece needs a slot for each of its beats (el.blen is 0 for a single
+  // element); a piece that is not read takes as many zero slots.
   assign e_room = rdb_free > (RDB_W + 1)'(el.blen);
   assign e_read_go = e_mode && e_run_r && ev && e_read && i_dep_clear[idx] && i_rt_free_any &&
                      e_room && (!ar_valid_r || ar_fire);
+  // A piece that is not read gets its blen + 1 zero slots one per cycle (a zero slot is
+  // reserved alone); the piece is taken with its last one.
   assign e_zero_go = e_mode && e_run_r && ev && !e_read && !e_wait && (rdb_free != '0);
-  assign e_take = e_read_go || e_zero_go;
+  assign z_last = z_cnt_r == el.blen;
+  assign e_take = e_read_go || (e_zero_go && z_last);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -275,6 +281,16 @@ module pip_lsu_ar
       e_run_r <= 1'b0;
     end else if (e_start) begin
       e_run_r <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      z_cnt_r <= '0;
+    end else if (rewind || e_take || e_start) begin
+      z_cnt_r <= '0;
+    end else if (e_zero_go) begin
+      z_cnt_r <= z_cnt_r + 1'b1;
     end
   end
 
@@ -308,7 +324,8 @@ module pip_lsu_ar
     if (rewind)
       tail_nxt = rec_pend_r && (i_new_tail == ar_ptr_r) ? tail_r : start_r[i_new_tail[LIQ_W-1:0]];
     else if (go_burst) tail_nxt = tail_r + rdb_ptr_t'(blen) + 1'b1;
-    else if (e_take) tail_nxt = tail_r + rdb_ptr_t'(el.blen) + 1'b1;
+    else if (e_read_go) tail_nxt = tail_r + rdb_ptr_t'(el.blen) + 1'b1;
+    else if (e_zero_go) tail_nxt = tail_r + 1'b1;
     else tail_nxt = tail_r;
   end
 
@@ -340,24 +357,28 @@ module pip_lsu_ar
     else if (skip_page) cur_r <= PAGE1_BEAT;
   end
 
-  assign o_rdb_tail        = tail_r;
+  assign o_rdb_tail = tail_r;
 
   // ---------------------------------------------------------------------------------------
   // Read table allocation and AR register
   // ---------------------------------------------------------------------------------------
-  assign o_rt_alloc        = go_burst || e_read_go;
-  assign o_rt_alloc_id     = i_rt_free_id;
-  assign o_rt_alloc_idx    = idx;
-  assign o_rt_alloc_first  = tail_r;
-  assign o_rt_alloc_len    = go_burst ? blen : el.blen;
-  assign o_rt_alloc_narrow = e_read_go && !el.grp;
-  assign o_rt_alloc_grp    = e_read_go && el.grp;
-  assign o_rt_alloc_pa     = el.pa;
-  assign o_rsv_valid       = go_burst || e_take;
-  assign o_rsv_len         = go_burst ? blen : (e_read_go ? el.blen : '0);
-  assign o_rsv_zero        = e_zero_go;
-  assign o_rsv_ofs         = (e_read_go && !el.grp) ? el.pa[LG_DB-1:0] : '0;
-  assign o_rsv_grp         = e_read_go && el.grp;
+  assign o_rt_alloc = go_burst || e_read_go;
+  assign o_rt_alloc_id = i_rt_free_id;
+  assign o_rt_alloc_idx = idx;
+  assign o_rt_alloc_first = tail_r;
+  assign o_rt_alloc_len = go_burst ? blen : el.blen;
+  // A segment piece is a burst of full beats, recorded like a group burst (an errored beat
+  // carries its beat address).
+  assign o_rt_alloc_narrow = e_read_go && !el.grp && !el.seg;
+  assign o_rt_alloc_grp = e_read_go && (el.grp || el.seg);
+  assign o_rt_alloc_pa = el.pa;
+  assign o_rsv_valid = go_burst || e_read_go || e_zero_go;
+  assign o_rsv_len = go_burst ? blen : (e_read_go ? el.blen : '0);
+  assign o_rsv_zero = e_zero_go;
+  // Every slot of a segment piece records the piece's beat offset (the load aligner uses it
+  // at the first slot of each segment), whether the piece is read or not.
+  assign o_rsv_ofs = ((e_read_go && !el.grp) || (e_zero_go && el.seg)) ? el.pa[LG_DB-1:0] : '0;
+  assign o_rsv_grp = e_read_go && el.grp;
 
   logic [      RT_W-1:0] ar_id_r;
   logic [AXI_ADDR_W-1:0] ar_addr_r;
@@ -386,9 +407,9 @@ module pip_lsu_ar
       ar_priv_r  <= sn.priv != 2'd0;
     end else if (e_read_go) begin
       ar_id_r    <= i_rt_free_id;
-      ar_addr_r  <= el.grp ? {el.pa[AXI_ADDR_W-1:LG_DB], LG_DB'(0)} : el.pa;
+      ar_addr_r  <= (el.grp || el.seg) ? {el.pa[AXI_ADDR_W-1:LG_DB], LG_DB'(0)} : el.pa;
       ar_len_r   <= el.blen;
-      ar_size_r  <= el.grp ? 3'(LG_DB) : 3'(sn.eew);
+      ar_size_r  <= (el.grp || el.seg) ? 3'(LG_DB) : 3'(sn.eew);
       ar_cache_r <= axcache(el.pg.idem, el.pg.cache);
       ar_priv_r  <= sn.priv != 2'd0;
     end

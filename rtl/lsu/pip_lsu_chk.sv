@@ -15,6 +15,8 @@
 // cycle after the deciding element was taken. A kill of the entry aborts the walk.
 // Indexed access: the generator takes its indices from the index reader (i_ix_*, o_ix_take),
 // which the resolution step starts in the same cycle as the generator; o_ix_stop stops it.
+// Segment access (nf != 0): the elements are the segments' pieces; the trap element is the
+// segment of the first faulting piece and o_tval that piece's address (its first field).
 module pip_lsu_chk
   import pip_cfg_pkg::*;
   import pip_pkg::*;
@@ -76,6 +78,7 @@ module pip_lsu_chk
   pip_vl_t              p_first_r;
   pip_vl_t              p_end_r;
   logic      [     1:0] p_eew_r;
+  logic      [     2:0] p_nf_r;  // fields minus one: a segment walk steps segments
   logic      [     1:0] p_priv_r;
   logic                 killed;
 
@@ -115,6 +118,7 @@ module pip_lsu_chk
       p_first_r  <= i_snap.vstart;
       p_end_r    <= i_snap.evl;
       p_eew_r    <= i_snap.eew;
+      p_nf_r     <= i_snap.nf;
       p_priv_r   <= i_snap.priv;
     end
   end
@@ -129,6 +133,7 @@ module pip_lsu_chk
       .i_first     (p_first_r),
       .i_end       (p_end_r),
       .i_eew       (p_eew_r),
+      .i_nf        (p_nf_r),
       .i_store     (p_store_r),
       .i_priv      (p_priv_r),
       .i_idx       (p_idx_r),

@@ -1,23 +1,22 @@
 // pip_lsu_eag: element address generator of an element (strided or indexed) access. Walks the
 // elements [i_first, i_end) in order. Strided: the first address is i_base, or, with
-// i_first > 0, i_base + i_first * i_stride formed by Horner's scheme over the VL_W bits of
-// i_first (one shift and one 64-bit add per cycle, then one cycle for the base); every next
-// address is the previous one plus i_stride. No multiplier. Indexed (i_ix at start): E0 is
-// loaded with i_base + i_ix_index (one 64-bit add) when the index reader shows the next
-// element's index (i_ix_valid, taken by o_ix_take) and E0 is empty or moves on.
-// E0 (element index and address): a misaligned element needs no translation; otherwise the
-//   one-page translation cache (invalidated at i_start) must hit. A miss raises a registered
-//   translation request (o_xreq_*, held until i_xreq_take); its response (i_xrsp_valid, routed
-//   to this walker only) fills the cache and E0 hits in the next cycle. One element per cycle
-//   while the cache hits.
-// Dense walk (dense_ls: a positive power-of-two stride 2^ls from EEW to DB bytes, aligned
-//   base): on a hit of an ok idempotent page E0 takes, in one cycle, the group of elements up
-//   to the end of the aligned 16-beat block (o_elem.grp, cnt, blen: beats - 1); faulting and
-//   device elements stay single.
-// E1 (o_valid, o_elem): registered output, taken by i_take. i_stop ends the walk early (a request taken by the port is drained: o_busy until its
-//   response). A kill of the walked entry (i_kill_vec) ends it at once; the translation tracker
-//   drops the response of its request. o_busy: a walk, a drain or an untaken output; i_start
-//   only when o_busy is low.
+// i_first > 0, i_base + i_first * i_stride by Horner's scheme over the VL_W bits of i_first (one
+// shift and 64-bit add per cycle, then one cycle for the base); then plus i_stride per element.
+// No multiplier. Indexed (i_ix): E0 is loaded with i_base + i_ix_index (one 64-bit add) when
+// the index reader shows the next element's index (i_ix_valid, taken by o_ix_take).
+// E0: a misaligned element needs no translation; otherwise the one-page translation cache
+//   (invalidated at i_start) must hit. A miss raises a registered request (o_xreq_*, held until
+//   i_xreq_take); its response (i_xrsp_valid) fills the cache and E0 hits in the next cycle.
+// Dense walk (dense_ls): on a hit of an ok idempotent page E0 takes the elements up to the end
+//   of the aligned 16-beat block as one group (o_elem.grp, cnt, blen); faulting and device
+//   elements stay single.
+// Segment walk (i_nf != 0): elements are segments of NF * EEW bytes, each cut into pieces at
+//   the 16-beat block boundaries (so a segment on two pages is translated on both); one piece
+//   per output (seg, sfirst, cnt = fields, blen = beats - 1); a misaligned segment is one piece.
+// E1 (o_valid, o_elem): registered output, taken by i_take; one output per cycle while the
+//   cache hits. i_stop ends the walk (a request taken by the port is drained: o_busy until its
+//   response); a kill of the walked entry (i_kill_vec) ends it at once (the translation tracker
+//   drops the response). o_busy: a walk, a drain or an untaken output; i_start only when idle.
 module pip_lsu_eag
   import pip_cfg_pkg::*;
   import pip_pkg::*;
@@ -34,6 +33,7 @@ module pip_lsu_eag
     input  pip_vl_t                   i_first,
     input  pip_vl_t                   i_end,
     input  logic      [          1:0] i_eew,
+    input  logic      [          2:0] i_nf,
     input  logic                      i_store,
     input  logic      [          1:0] i_priv,
     input  liq_idx_t                  i_idx,
@@ -97,6 +97,10 @@ module pip_lsu_eag
   logic                   dense_r;  // dense walk: groups per block
   logic       [ LS_W-1:0] ls_r;
   lsu_dense_t             dn;
+  logic                   seg_r;  // segment walk
+  logic       [      2:0] nf_r;
+  logic       [ XLEN-1:0] sva_r;  // address of the current segment
+  logic       [      6:0] pofs_r;  // bytes of the current segment before the piece in E0
 
   logic                   killed;
   logic                   misal;
@@ -147,13 +151,42 @@ module pip_lsu_eag
   assign smask = LG_BLK'((1 << ls_r) - 1);
   assign va_blk_nxt = {va_r[XLEN-1:LG_BLK] + 1'b1, a_blk & smask};
 
-  assign last = grp ? (CW'(g_cnt) == rem) : ((cur_r + 1'b1) == end_r);
+  // ---------------------------------------------------------------------------------------
+  // Piece of a segment walk: the segment's bytes from va_r up to the segment's end or the end
+  // of the 16-beat block, whichever is first (the whole segment when it is misaligned).
+  // ---------------------------------------------------------------------------------------
+  logic    [      6:0] s_bytes;  // NF * EEW
+  logic    [      6:0] s_left;  // bytes of the segment from va_r
+  logic    [ LG_BLK:0] b_room;  // bytes to the end of the block
+  logic    [      6:0] p_nb;  // bytes of the piece
+  logic                p_end;  // the piece ends the segment
+  logic    [      3:0] p_blen;
+  pip_vl_t             p_cnt;
+  logic    [LG_DB-1:0] p_lo;  // beat offset of the piece, rounded down to EEW
+
+  assign s_bytes = 7'({4'd0, nf_r} + 7'd1) << eew_r;
+  assign s_left = s_bytes - pofs_r;
+  assign b_room = (LG_BLK + 1)'(BLK) - (LG_BLK + 1)'(a_blk);
+  assign p_nb = (misal || ((LG_BLK + 1)'(s_left) <= b_room)) ? s_left : 7'(b_room);
+  assign p_end = p_nb == s_left;
+  // Beats of the piece; a misaligned segment (never read: zero slots) counts from its address
+  // rounded down to EEW, as the load aligner counts its fields.
+  assign p_lo    = va_r[LG_DB-1:0] & ~LG_DB'((1 << eew_r) - 1);
+  assign p_blen  = 4'((7'(p_lo) + p_nb - 7'd1) >> LG_DB);
+  assign p_cnt = pip_vl_t'(7'(p_nb >> eew_r));
+
+  always_comb begin
+    if (grp) last = CW'(g_cnt) == rem;
+    else if (seg_r) last = p_end && ((cur_r + 1'b1) == end_r);
+    else last = (cur_r + 1'b1) == end_r;
+  end
   assign e0_ok = !ix_r || va_ok_r;
   assign adv = (st_r == S_RUN) && e0_ok && (misal || hit) && (!out_valid_r || i_take);
   assign miss = (st_r == S_RUN) && e0_ok && !misal && !hit && !rq_pend_r && !rsp_wait_r;
   // Indexed: E0 takes the next element's index when it is empty or moves on (not past the end).
+  // A segment walk takes the next index only when E0 moves past the segment's last piece.
   assign ld_va = (st_r == S_RUN) && ix_r && !killed && !i_stop && i_ix_valid &&
-                 (!va_ok_r || (adv && !last));
+                 (!va_ok_r || (adv && !last && (!seg_r || p_end)));
   assign o_ix_take = ld_va;
   // A stop drains a request that the port holds or takes in this cycle.
   assign drain = rsp_wait_r || (rq_pend_r && i_xreq_take);
@@ -202,13 +235,31 @@ module pip_lsu_eag
       bit_r    <= BIT_W'(VL_W - 1);
       cur_r    <= i_first;
       va_r     <= i_base;
-      dense_r  <= dn.dense;
+      dense_r  <= dn.dense && (i_nf == 3'd0);
       ls_r     <= dn.ls;
+      seg_r    <= i_nf != 3'd0;
+      nf_r     <= i_nf;
+      sva_r    <= i_base;
+      pofs_r   <= '0;
     end else if (st_r == S_MUL) begin
       acc_r <= {acc_r[XLEN-2:0], 1'b0} + (first_r[bit_r] ? stride_r : '0);
       bit_r <= bit_r - 1'b1;
     end else if (st_r == S_BASE) begin
-      va_r <= base_r + acc_r;
+      va_r  <= base_r + acc_r;
+      sva_r <= base_r + acc_r;
+    end else if (seg_r) begin
+      // Segment walk: the next piece of the segment, or the next segment.
+      if (adv && p_end) cur_r <= cur_r + 1'b1;
+      if (adv) pofs_r <= p_end ? 7'd0 : pofs_r + p_nb;
+      if (ld_va) begin
+        va_r  <= base_r + i_ix_index;
+        sva_r <= base_r + i_ix_index;
+      end else if (adv && !p_end) begin
+        va_r <= va_r + XLEN'(p_nb);
+      end else if (adv && !ix_r) begin
+        va_r  <= sva_r + stride_r;
+        sva_r <= sva_r + stride_r;
+      end
     end else begin
       if (adv) cur_r <= cur_r + (grp ? g_cnt : pip_vl_t'(1));
       if (ld_va) va_r <= base_r + i_ix_index;
@@ -224,7 +275,8 @@ module pip_lsu_eag
       va_ok_r <= 1'b0;
     end else if (ld_va) begin
       va_ok_r <= 1'b1;
-    end else if (adv) begin
+    end else if (adv && (!seg_r || p_end)) begin
+      // a segment's second piece follows from the address in E0
       va_ok_r <= 1'b0;
     end
   end
@@ -281,15 +333,17 @@ module pip_lsu_eag
 
   always_ff @(posedge i_clk) begin
     if (adv) begin
-      out_r.i     <= cur_r;
-      out_r.va    <= va_r;
-      out_r.pa    <= AXI_ADDR_W'({c_pg_r.ppn, va_r[PAGE_OFS_W-1:0]});
-      out_r.misal <= misal;
-      out_r.pg    <= misal ? '0 : c_pg_r;
-      out_r.last  <= last;
-      out_r.grp   <= grp;
-      out_r.cnt   <= grp ? g_cnt : pip_vl_t'(1);
-      out_r.blen  <= grp ? g_blen : 4'd0;
+      out_r.i      <= cur_r;
+      out_r.va     <= va_r;
+      out_r.pa     <= AXI_ADDR_W'({c_pg_r.ppn, va_r[PAGE_OFS_W-1:0]});
+      out_r.misal  <= misal;
+      out_r.pg     <= misal ? '0 : c_pg_r;
+      out_r.last   <= last;
+      out_r.grp    <= grp;
+      out_r.cnt    <= grp ? g_cnt : (seg_r ? p_cnt : pip_vl_t'(1));
+      out_r.blen   <= grp ? g_blen : (seg_r ? p_blen : 4'd0);
+      out_r.seg    <= seg_r;
+      out_r.sfirst <= pofs_r == '0;
     end
   end
 
@@ -341,6 +395,17 @@ module pip_lsu_eag
   a_grp_aligned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (adv && grp) |-> !misal)
   else $error("pip_lsu_eag: misaligned element in a dense walk");
+
+  a_piece_in_block :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (adv && seg_r && !misal) |-> ((LG_BLK + 1)'(a_blk) + (LG_BLK + 1)'(p_nb) <=
+                                  (LG_BLK + 1)'(BLK)) && (p_nb != '0))
+  else $error("pip_lsu_eag: segment piece crosses a 16-beat block or is empty");
+
+  a_piece_fields :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (adv && seg_r) |-> ((p_nb & 7'((1 << eew_r) - 1)) == '0))
+  else $error("pip_lsu_eag: segment piece of a partial field");
 
   a_state_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(

@@ -2,21 +2,20 @@
 // 4-entry queue) and walks the beats of each load's fetched span, one per cycle: a beat of an
 // ok page releases the read-data-buffer head (waiting until it is written), a beat of a page
 // that is not ok, or the trailing beat a misaligned span may need, is a zero beat. In the next
-// cycle (buffer read data) the aligner forms EGs: with o = base mod DB, EG j is bytes [o, DB)
-// of one beat followed by bytes [0, o) of the next (a byte rotation of two beats); with o = 0
-// each beat is one EG. Errored beats (SLVERR/DECERR) are zero; each errored beat or element
-// read in the body is offered to the bus-error check (pip_lsu_lerr, which reports the first
-// active errored element of the load; the beat stream waits while a check runs). Aligned EGs
-// enter a 4-entry queue (o_eg_*); a beat is released only when that queue has room for its EG.
+// cycle the aligner forms EGs: with o = base mod DB, EG j is bytes [o, DB) of one beat followed
+// by bytes [0, o) of the next; with o = 0 each beat is one EG. Errored beats are zero; each
+// errored beat or element read in the body is offered to the bus-error check (pip_lsu_lerr;
+// the stream waits while a check runs). Aligned EGs enter a 4-entry queue, then the segment
+// deinterleaver (pip_lsu_sdi, o_eg_*); a beat is released only when the queue has room.
 // An element load releases one slot per element of [vstart, evl) (zero slots included); the
-// aligner moves the element's bytes from its offset in the beat to its offset in the EG (a
-// DB-byte rotation), merges them into the EG being assembled and pushes the EG with its last
-// element. A group slot (a beat of a dense group burst, i_head_grp) carries the elements of
-// its beat from the stream's own beat offset: rotated right by it, compacted (byte
-// (m << eew) + b from (m << ls) + b), rotated left to their EG offset; bytes past the EG's end
-// start the next EG (pushed a cycle later when it ends the load). An errored group slot offers
-// its body elements to the bus-error check one per cycle. One beat, group slot or element per
-// cycle, no bubble between loads.
+// aligner rotates the element's bytes from its beat offset to its EG offset, merges them into
+// the EG being assembled and pushes the EG with its last element. A group slot (dense load,
+// i_head_grp) carries the elements of its beat: rotated, compacted (byte (m << eew) + b from
+// (m << ls) + b), rotated to their EG offset; bytes past the EG's end start the next EG. A
+// slot of a strided or indexed segment load carries the fields of its segment in the beat
+// from the piece's offset (known with the data), placed at their segment-image offset; the
+// aligner finds the load's last slot, so the stream waits one cycle after such a load.
+// One beat, group slot or element per cycle.
 module pip_lsu_lda
   import pip_cfg_pkg::*;
   import pip_pkg::*;
@@ -128,6 +127,7 @@ module pip_lsu_lda
   logic      [       1:0] h_ok;
   logic      [       2:0] h_p0;  // block position of a segment load's first aligned EG
   logic      [  EG_W-1:0] h_j0;
+  logic                   h_sel;  // strided or indexed segment load
 
   // Block j0 (EG j0 of every field) starts at aligned EG j0 * NF of the image; the first
   // aligned EG is (vstart * NF * EEW) >> log2 DB.
@@ -135,6 +135,7 @@ module pip_lsu_lda
   assign h_p0 = 3'(EG_W'(h_sn.ofs_s >> LG_DB) - EG_W'(nf_mul(IMG_W'(h_j0), h_sn.nf)));
 
   assign h_sn = i_snap[q_head.idx];
+  assign h_sel = h_sn.elem && (h_sn.nf != 3'd0);
   assign h_sp = i_span[q_head.idx];
   assign h_o = h_sn.base[LG_DB-1:0];
   assign h_r0 = BEAT_W'(h_sp.s_lo >> LG_DB);
@@ -179,6 +180,10 @@ module pip_lsu_lda
   logic                      dense_r;  // dense element load: group slots
   logic       [    LS_W-1:0] ls_r;
   logic       [   LG_DB-1:0] gpos_r;  // beat offset of the next element of a dense load
+  logic                      sel_r;  // strided or indexed segment load: the aligner ends it
+  pip_vl_t                   svs_r;  // its first segment
+  pip_vl_t                   sevl_r;  // its end segment (exclusive)
+  logic                      sel_end;  // the aligner's slot ends the segment load (B1)
 
   lsu_dense_t                h_dn;
   logic                      b0_grp;
@@ -217,17 +222,22 @@ module pip_lsu_lda
   // EG end of the slot's bytes: past DB, the slot also starts the next EG.
   assign b0_end = (LG_DB + 1)'(LG_DB'(ei_r << eew_r)) + (LG_DB + 1)'(b0_cnt << eew_r);
   assign b0_two = b0_grp && b0_last && (b0_end > (LG_DB + 1)'(DB));
+  // A segment load's slot may end it with two EGs (known in B1 only): room is kept for both.
   assign b0_space = ((AF_CNT_W + 1)'(af_cnt) + (AF_CNT_W + 1)'(b1_valid_r) +
-                     (AF_CNT_W + 1)'(ext_r) + (AF_CNT_W + 1)'(b0_two)) < (AF_CNT_W + 1)'(AFD);
-  // The beat stream stops while the bus-error check holds a candidate or takes one now.
+                     (AF_CNT_W + 1)'(ext_r) + (AF_CNT_W + 1)'(b0_two || sel_r)) <
+                    (AF_CNT_W + 1)'(AFD);
+  // The beat stream stops while the bus-error check holds a candidate or takes one now. A
+  // strided or indexed segment load's slot count depends on the beat offsets of its segments,
+  // read with the slots' data: the stream releases its next slot only when the aligner's slot
+  // does not end the load (sel_end), and B0 never ends such a load itself.
   assign b0_fire  = act_r && b0_space && (!b0_rdb || i_head_valid) && !lerr_busy && !cand_push &&
-                    !hold_r && !rp_act;
-  assign b0_last = (k_r + b0_cnt) == ntotal_r;
+                    !hold_r && !rp_act && !sel_end;
+  assign b0_last = !sel_r && ((k_r + b0_cnt) == ntotal_r);
   assign o_pop = b0_fire && b0_rdb;
 
   // A new load is taken when idle or in the cycle of the current load's last beat; a load
   // without beats is taken and finished in one cycle.
-  assign load = q_valid && (!act_r || (b0_fire && b0_last));
+  assign load = q_valid && (!act_r || (b0_fire && b0_last) || sel_end);
   assign q_pop = load;
 
   always_ff @(posedge i_clk) begin
@@ -235,7 +245,7 @@ module pip_lsu_lda
       act_r <= 1'b0;
     end else if (load) begin
       act_r <= h_ntotal != '0;
-    end else if (b0_fire && b0_last) begin
+    end else if ((b0_fire && b0_last) || sel_end) begin
       act_r <= 1'b0;
     end
   end
@@ -252,14 +262,21 @@ module pip_lsu_lda
       idx_r    <= q_head.idx;
       elem_r   <= h_sn.elem;
       vl_r     <= q_head.vl;
-      ei_r     <= h_sn.vstart;
+      // a segment load counts image fields from vstart * NF
+      ei_r     <= h_sel ? pip_vl_t'(nf_mul(IMG_W'(h_sn.vstart), h_sn.nf)) : h_sn.vstart;
       eew_r    <= h_sn.eew;
-      seg_r    <= (h_sn.nf != 3'd0) && !h_sn.elem;
+      seg_r    <= h_sn.nf != 3'd0;
+      sel_r    <= h_sel;
+      svs_r    <= h_sn.vstart;
+      sevl_r   <= h_sn.evl;
       nf_r     <= h_sn.nf;
       p0_r     <= h_p0;
-      dense_r  <= h_sn.elem && h_dn.dense;
+      dense_r  <= h_sn.elem && h_dn.dense && !h_sel;
       ls_r     <= h_dn.ls;
       gpos_r   <= h_sn.base[LG_DB-1:0] + LG_DB'(h_sn.vstart << h_dn.ls);
+    end else if (b0_fire && sel_r) begin
+      // a segment load's count only marks its first slot (B1 steps the fields)
+      k_r <= NK_W'(1);
     end else if (b0_fire) begin
       k_r    <= k_r + b0_cnt;
       r_r    <= r_r + 1'b1;
@@ -311,6 +328,9 @@ module pip_lsu_lda
   logic     [ LG_DB-1:0] b1_gpos_r;
   pip_vl_t               b1_cnt_r;
   logic     [  LS_W-1:0] b1_ls_r;
+  logic                  b1_sel_r;
+  pip_vl_t               b1_svs_r;
+  pip_vl_t               b1_sevl_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -343,18 +363,56 @@ module pip_lsu_lda
       b1_gpos_r    <= gpos_r;
       b1_cnt_r     <= pip_vl_t'(b0_cnt);
       b1_ls_r      <= ls_r;
+      b1_sel_r     <= sel_r;
+      b1_svs_r     <= svs_r;
+      b1_sevl_r    <= sevl_r;
     end
   end
+
+  // ---------------------------------------------------------------------------------------
+  // Strided and indexed segment loads (B1): the slot's fields (pip_lsu_lsf); the slot that
+  // places the last field of the walk's last segment ends the load (sel_end).
+  // ---------------------------------------------------------------------------------------
+  pip_vl_t             sl_seg;
+  pip_vl_t             sl_t;
+  logic    [LG_DB-1:0] sl_p;
+  logic    [      3:0] sl_c;
+  logic                sl_two;  // the load's last slot also starts one more EG
+
+  pip_lsu_lsf u_lsf (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_slot (b1_valid_r && b1_sel_r),
+      .i_first(b1_first_r),
+      .i_svs  (b1_svs_r),
+      .i_sevl (b1_sevl_r),
+      .i_t0   (b1_ei_r),
+      .i_nf   (b1_nf_r),
+      .i_eew  (b1_eew_r),
+      .i_ofs  (i_rofs),
+      .o_seg  (sl_seg),
+      .o_t    (sl_t),
+      .o_p    (sl_p),
+      .o_c    (sl_c),
+      .o_end  (sel_end)
+  );
 
   // Block position of a segment load's aligned EG: p0 for its first, then counting up to
   // NF - 1; a block ends there or with the load's last EG.
   assign pos = (b1_first_r || pfresh_r) ? b1_p0_r : pos_r;
+  // The load's last image EG: ext_r, or the last slot's push unless that slot pushes two.
+  logic af_last;
+  assign af_last = ext_r || (b1_sel_r ? (sel_end && !sl_two) : b1_last_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       pfresh_r <= 1'b0;
-    end else if (b1_valid_r) begin
-      pfresh_r <= b1_first_r && !af_push;
+    end else if (af_push) begin
+      pfresh_r <= 1'b0;
+    end else if (b1_valid_r && b1_first_r) begin
+      // the load's first EG is still being assembled (an element segment load may need
+      // several slots before it)
+      pfresh_r <= 1'b1;
     end
   end
 
@@ -368,7 +426,7 @@ module pip_lsu_lda
     af_in.nf      = b1_nf_r;
     af_in.eew     = b1_eew_r;
     af_in.pos     = pos;
-    af_in.blk_end = (pos == b1_nf_r) || b1_last_r;
+    af_in.blk_end = (pos == b1_nf_r) || af_last;
   end
 
   assign b1_err = !b1_virtual_r && i_rresp[1];
@@ -399,9 +457,10 @@ module pip_lsu_lda
     /* verilator lint_on UNUSEDSIGNAL */
     logic [    DB-1:0] mcur;
     logic              wrap;
-    egofs = LG_DB'(b1_ei_r << b1_eew_r);
-    pofs  = b1_grp_r ? b1_gpos_r : i_rofs;
-    nb    = (LG_DB + 1)'(b1_cnt_r << b1_eew_r);
+    // A segment slot is placed like one element of c << eew bytes.
+    egofs = LG_DB'((b1_sel_r ? sl_t : b1_ei_r) << b1_eew_r);
+    pofs  = b1_sel_r ? sl_p : (b1_grp_r ? b1_gpos_r : i_rofs);
+    nb    = b1_sel_r ? (LG_DB + 1)'(sl_c << b1_eew_r) : (LG_DB + 1)'(b1_cnt_r << b1_eew_r);
     bend  = (LG_DB + 1)'(egofs) + nb;
     wrap  = bend > (LG_DB + 1)'(DB);
     r1    = DLEN'({beat, beat} >> {pofs, 3'b000});
@@ -413,8 +472,9 @@ module pip_lsu_lda
       e_acc[8*x+:8] = mcur[x] ? e_slot[8*x+:8] : acc_r[8*x+:8];
     end
     // the slot completes its EG (or the load); its wrapped bytes start the next EG
-    e_emit    = b1_elast_r || (bend >= (LG_DB + 1)'(DB));
+    e_emit    = (b1_sel_r ? sel_end : b1_elast_r) || (bend >= (LG_DB + 1)'(DB));
     e_acc_nxt = (wrap || (bend == (LG_DB + 1)'(DB))) ? e_slot : e_acc;
+    sl_two    = b1_sel_r && sel_end && wrap;
   end
 
   always_ff @(posedge i_clk) begin
@@ -423,7 +483,7 @@ module pip_lsu_lda
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) ext_r <= 1'b0;
-    else ext_r <= hold_r;
+    else ext_r <= hold_r || sl_two;
   end
 
   always_ff @(posedge i_clk) begin
@@ -447,7 +507,9 @@ module pip_lsu_lda
   pip_vl_t                     g_end;
   logic       [AXI_ADDR_W-1:0] g_pa;
 
-  assign b1_cand   = b1_valid_r && b1_err && b1_inbody_r;
+  // A segment slot's candidate is its segment at the address of its first field in the beat
+  // (the read table gives the beat address).
+  assign b1_cand   = b1_valid_r && b1_err && (b1_sel_r ? (sl_seg < b1_vl_r) : b1_inbody_r);
   assign rp_push   = rp_act_r && !lerr_busy;
   assign cand_push = b1_cand || rp_push;
   assign rp_act    = rp_act_r;
@@ -461,9 +523,11 @@ module pip_lsu_lda
       cand.idx  = b1_idx_r;
       cand.elem = b1_elem_r;
       cand.r    = b1_r_r;
-      cand.i    = b1_ei_r;
+      cand.i    = b1_sel_r ? sl_seg : b1_ei_r;
       cand.vl   = b1_vl_r;
-      cand.pa   = b1_grp_r ? g_pa : i_rdata[AXI_ADDR_W-1:0];
+      if (b1_sel_r) cand.pa = {i_rdata[AXI_ADDR_W-1:LG_DB], sl_p};
+      else if (b1_grp_r) cand.pa = g_pa;
+      else cand.pa = i_rdata[AXI_ADDR_W-1:0];
       cand.resp = i_rresp;
     end
   end
@@ -566,7 +630,7 @@ module pip_lsu_lda
 
   a_release_in_load :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    b0_fire |-> (k_r < ntotal_r) && (!elem_r || (nreal_r == ntotal_r)))
+    (b0_fire && !sel_r) |-> (k_r < ntotal_r) && (!elem_r || (nreal_r == ntotal_r)))
   else $error("pip_lsu_lda: slot released past the beats or elements of the load");
 
   a_push_q :
@@ -581,6 +645,15 @@ module pip_lsu_lda
   a_ext_no_b1 :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ext_r |-> !b1_valid_r)
   else $error("pip_lsu_lda: second EG of a group slot pushed with another slot");
+
+  a_sel_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (b1_valid_r && b1_sel_r) |-> !b1_grp_r)
+  else $error("pip_lsu_lda: group slot in a segment load");
+
+  a_sel_one_load :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (b1_valid_r && b1_sel_r) |-> (b1_idx_r == idx_r) && act_r && sel_r)
+  else $error("pip_lsu_lda: segment slot while the stream is on another load");
 
   a_ctrl_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(

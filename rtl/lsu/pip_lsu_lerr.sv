@@ -169,8 +169,7 @@ module pip_lsu_lerr
     end
   end
 
-  // Segment and field of the scanned element. An element read (c_r.elem) is a one-field
-  // access: t_r = i - vs, so seg_r = i.
+  // Segment and field of the scanned element. An element read (c_r.elem) names its element.
   /* verilator lint_off UNUSEDSIGNAL */  // the quotient is at most t, below VLEN
   logic [PAGE_OFS_W:0] q_div;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -180,8 +179,10 @@ module pip_lsu_lerr
   always_ff @(posedge i_clk) begin
     if (st_r == C_DIV) q_r <= pip_vl_t'(q_div);
     if (st_r == C_SEG) begin
-      seg_r <= sn.vstart + q_r;
-      fld_r <= 3'(t_r - pip_vl_t'(nf_mul(IMG_W'(q_r), sn.nf)));
+      // An element read, or a piece beat of a strided or indexed segment load, names its
+      // element (segment) directly; every field of it shares the segment's mask bit.
+      seg_r <= c_r.elem ? c_r.i : sn.vstart + q_r;
+      fld_r <= c_r.elem ? 3'd0 : 3'(t_r - pip_vl_t'(nf_mul(IMG_W'(q_r), sn.nf)));
     end else if ((st_r == C_SCAN) && !scan_end) begin
       if (fld_r == sn.nf) begin
         seg_r <= seg_r + 1'b1;

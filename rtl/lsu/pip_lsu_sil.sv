@@ -7,7 +7,7 @@
 // the block by reading, per byte, the row of the field that the byte holds, and rotating down
 // by seg_rot(p) bytes, from position pstart to pend (the span's first and last EG in the first
 // and last block), one per cycle, into the output register, with the store's first/last flags
-// and alignment (lead, trail, o).
+// and alignment (lead, trail, o), or for the element splitter (elem: strided, indexed).
 // Latency: a block's first image EG is shown two cycles after its last field arrived;
 // throughput one EG per cycle. Handshakes: valid/take on both sides; o_empty: no block held
 // and the output register empty.
@@ -34,6 +34,7 @@ module pip_lsu_sil
     input  logic                  i_in_lead,
     input  logic                  i_in_trail,
     input  logic [     LG_DB-1:0] i_in_o,
+    input  logic                  i_in_elem,    // a strided or indexed segment store
     output logic                  o_in_take,
     // Image EGs
     output logic                  o_out_valid,
@@ -44,6 +45,7 @@ module pip_lsu_sil
     output logic                  o_out_lead,
     output logic                  o_out_trail,
     output logic [     LG_DB-1:0] o_out_o,
+    output logic                  o_out_elem,   // for the element splitter
     input  logic                  i_out_take,
     output logic                  o_empty
 );
@@ -61,6 +63,7 @@ module pip_lsu_sil
     logic             lead;
     logic             trail;
     logic [LG_DB-1:0] o;
+    logic             elem;
   } binfo_t;
 
   // ---------------------------------------------------------------------------------------
@@ -102,6 +105,7 @@ module pip_lsu_sil
     bi_in.lead   = i_in_lead;
     bi_in.trail  = i_in_trail;
     bi_in.o      = i_in_o;
+    bi_in.elem   = i_in_elem;
   end
 
   always_ff @(posedge i_clk) begin
@@ -201,6 +205,7 @@ module pip_lsu_sil
   logic              out_lead_r;
   logic              out_trail_r;
   logic [ LG_DB-1:0] out_o_r;
+  logic              out_elem_r;
 
   assign e_row = seg_rows(pos, eb.nf, eb.eew);
   assign e_rot = seg_rot(pos, eb.nf, eb.eew);
@@ -222,6 +227,7 @@ module pip_lsu_sil
       out_lead_r  <= eb.lead;
       out_trail_r <= eb.trail;
       out_o_r     <= eb.o;
+      out_elem_r  <= eb.elem;
     end
   end
 
@@ -233,6 +239,7 @@ module pip_lsu_sil
   assign o_out_lead  = out_lead_r;
   assign o_out_trail = out_trail_r;
   assign o_out_o     = out_o_r;
+  assign o_out_elem  = out_elem_r;
 
   // ---------------------------------------------------------------------------------------
   // Assertions

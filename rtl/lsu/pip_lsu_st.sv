@@ -10,8 +10,8 @@
 //   is made from the last EG when the span needs it (one extra cycle). Beats go to a 4-entry W
 //   queue (o_w_*), one per cycle. Stores without body elements produce no beat. The EGs of an
 //   element store are not aligned here: the element splitter (pip_lsu_ste) takes them from the
-//   data-queue head (o_sd_*, i_sd_pop) and pushes its beats into the W queue (i_ew_push, only
-//   while o_ew_ready).
+//   data-queue head, or, for a strided or indexed segment store, the interleaver's image EGs
+//   (o_sd_*, i_sd_pop), and pushes its beats into the W queue (i_ew_push, when o_ew_ready).
 module pip_lsu_st
   import pip_cfg_pkg::*;
   import pip_pkg::*;
@@ -273,7 +273,9 @@ module pip_lsu_st
       lead_r  <= h_sp.lead && (h_o != '0);
       trail_r <= (h_o != '0) && (h_nbeat != (h_negs - (BEAT_W + 1)'(h_sp.lead)));
       o_r     <= h_o;
-      seg_r   <= (h_sn.nf != 3'd0) && !h_sn.elem;
+      // Strided and indexed segment stores read and interleave their fields like unit-stride
+      // ones; their image EGs then go to the element splitter.
+      seg_r   <= h_sn.nf != 3'd0;
       nf_r    <= h_sn.nf;
       f_r     <= '0;
       g_r     <= pip_word_t'(EGS_PER_REG) << q_head.lg_fg;
@@ -463,6 +465,8 @@ module pip_lsu_st
   // Aligner input: image EGs of the interleaver (segment stores), else the data-queue head.
   // A one-field store's EG waits until the interleaver has emitted every block before it.
   logic             sil_valid;
+  logic             sil_elem;
+  logic             sil_es;
   logic [ DLEN-1:0] sil_data;
   logic [   DB-1:0] sil_strb;
   logic             sil_first;
@@ -498,8 +502,10 @@ module pip_lsu_st
       .i_in_lead  (md_head.lead),
       .i_in_trail (md_head.trail),
       .i_in_o     (md_head.o),
+      .i_in_elem  (md_head.elem),
       .o_in_take  (sil_in_take),
       .o_out_valid(sil_valid),
+      .o_out_elem (sil_elem),
       .o_out_data (sil_data),
       .o_out_strb (sil_strb),
       .o_out_first(sil_first),
@@ -511,9 +517,12 @@ module pip_lsu_st
       .o_empty    (sil_empty)
   );
 
+  // An image EG of a strided or indexed segment store goes to the element splitter.
+  assign sil_es = sil_valid && sil_elem;
+
   always_comb begin
     if (sil_valid) begin
-      ag_valid = 1'b1;
+      ag_valid = !sil_elem;
       ag_data  = sil_data;
       ag_strb  = sil_strb;
       ag_first = sil_first;
@@ -562,14 +571,17 @@ module pip_lsu_st
     end
   end
 
-  assign a_fire     = (trail_pend_r || ag_valid) && !wq_full;
-  assign sil_take   = a_fire && !trail_pend_r && sil_valid;
-  assign sd_pop     = (a_fire && !trail_pend_r && !sil_valid) || i_sd_pop || sil_in_take;
+  assign a_fire = (trail_pend_r || ag_valid) && !wq_full;
+  assign sil_take = (a_fire && !trail_pend_r && sil_valid) || (i_sd_pop && sil_es);
+  assign sd_pop = (a_fire && !trail_pend_r && !sil_valid) || (i_sd_pop && !sil_es) || sil_in_take;
 
-  // Element stores: the splitter pushes only when the span aligner cannot.
-  assign o_sd_valid = sd_valid && md_head.elem && !trail_pend_r;
-  assign o_sd_data  = sd_head_data;
-  assign o_sd_j     = md_head.j;
+  // Element stores: the splitter pushes only when the span aligner cannot. A one-field element
+  // store's EG waits until the interleaver is empty, so its W beats follow those of an older
+  // segment store.
+  assign o_sd_valid = !trail_pend_r &&
+      (sil_es || (sd_valid && md_head.elem && !md_head.seg && sil_empty));
+  assign o_sd_data = sil_es ? pip_eg_t'(sil_data) : sd_head_data;
+  assign o_sd_j = md_head.j;
   assign o_ew_ready = !wq_full && !trail_pend_r;
 
   always_ff @(posedge i_clk) begin

@@ -1,23 +1,22 @@
 // pip_lsu_ste: element store path. Issued element stores with a body (i_push) enter a 4-entry
 // queue. Store access walk: for the store at the queue head, the address generator
-// (pip_lsu_eag, translation requester XW_ST) walks the body [vstart, vl) of the issued vl,
-// translating each page again after commit; it runs ahead of the data.
-// Element splitter (one element per cycle, in element order): takes the element's address from
-// the generator and its data from the store data-queue head EG of pip_lsu_st (i_sd_*, popped
-// with the EG's last body element). Active = vm or the element's v0 bit (read after the data's
-// hazard check, so final). An active element makes one W beat (its bytes rotated from offset
-// (i << eew) mod DB to the lane offset pa mod DB, WSTRB = its bytes there; o_w_push, only while
-// i_w_ready); every element makes one element record (o_er_*, a 4-entry queue) for the write
-// path, which issues one narrow AW per active element and none for an inactive one.
-// A group of a dense store (the elements of one 16-beat block of an ok idempotent page) makes
-// one W beat per beat, one per cycle, whatever the mask: the beat's elements are rotated right
-// to byte 0 from the pair {head EG, previous EG} (the last popped EG, kept in a register),
-// expanded (byte (m << ls) + b from byte (m << eew) + b) and rotated left to their beat offset;
-// WSTRB = the bytes of its active elements. A beat whose elements end past the head EG first
-// pops the head into the previous-EG register (one cycle without a beat). The group makes one
-// element record (a burst of blen + 1 beats) with its first beat.
-// An indexed store starts its walk when the index reader is idle and takes its indices from it
-// (owner XW_ST).
+// (pip_lsu_eag, requester XW_ST) walks the body [vstart, vl) of the issued vl, translating each
+// page again after commit; it runs ahead of the data. Indexed stores start when the index
+// reader is idle and take their indices from it (owner XW_ST).
+// Element splitter (one element per cycle, in element order): the element's address from the
+// generator, its data from the store data head EG of pip_lsu_st (i_sd_*, popped with the EG's
+// last body element). Active = vm or the element's v0 bit (read after the data's hazard check).
+// An active element makes one W beat (bytes rotated from (i << eew) mod DB to lane pa mod DB,
+// WSTRB = its bytes; o_w_push, only while i_w_ready); every element makes one element record
+// (o_er_*, a 4-entry queue): one narrow AW per active element, none for an inactive one.
+// A group of a dense store makes one W beat per beat, one per cycle, whatever the mask: its
+// elements rotated right to byte 0 from the pair {head EG, previous EG}, expanded (byte
+// (m << ls) + b from (m << eew) + b), rotated left to their beat offset; WSTRB = bytes of active
+// elements. A beat whose elements end past the head EG first pops the head into the previous-EG
+// register (one cycle without a beat). The group makes one record (a burst of blen + 1 beats).
+// A piece of a strided or indexed segment store (its data: the interleaver's image EGs) is
+// stepped like a group with stride EEW: one W beat per beat of the piece and one burst record
+// when its segment is active; no beat and an inactive record otherwise.
 module pip_lsu_ste
   import pip_cfg_pkg::*;
   import pip_pkg::*;
@@ -154,6 +153,7 @@ module pip_lsu_ste
       .i_first     (q_head.vstart),
       .i_end       (q_head.vl),
       .i_eew       (h_sn.eew),
+      .i_nf        (h_sn.nf),
       .i_store     (1'b1),
       .i_priv      (h_sn.priv),
       .i_idx       (q_head.idx),
@@ -203,13 +203,15 @@ module pip_lsu_ste
   lsu_ewr_t              er_in;
 
   logic                  s_take;  // single element taken
+  logic                  seg;  // strided or indexed segment store: pieces, image EGs
   logic                  g_take;  // last beat of a group: the group is taken
 
   assign active = q_head.vm || i_v0[ELEM_W'(el.i)];
-  assign s_take = run_r && ev && !el.grp && i_sd_valid && (!active || i_w_ready) && !er_full;
+  assign s_take = run_r && ev && !el.grp && !seg && i_sd_valid && (!active || i_w_ready) &&
+                  !er_full;
   assign e_take = s_take || g_take;
-  assign egofs  = LG_DB'(el.i << h_sn.eew);
-  assign nxt    = LG_DB'((el.i + 1'b1) << h_sn.eew);
+  assign egofs = LG_DB'(el.i << h_sn.eew);
+  assign nxt = LG_DB'((el.i + 1'b1) << h_sn.eew);
   // The EG's last body element pops it: the next element starts a new EG, or this is the last.
   logic s_pop;
   logic g_pop;
@@ -227,6 +229,8 @@ module pip_lsu_ste
   localparam int unsigned VW = (VLEN + 31) / 32;  // 32-bit words of v0
 
   lsu_dense_t             h_dn;
+  logic       [ LS_W-1:0] g_ls;  // stride class of the beat's elements (a segment: EEW)
+  pip_vl_t                t_r;  // segment store: image field of the next piece's first field
   logic                   g_act_r;  // inside a group: g_i_r, g_rem_r, g_pos_r are current
   pip_vl_t                g_i_r;
   pip_vl_t                g_rem_r;
@@ -249,23 +253,29 @@ module pip_lsu_ste
   logic       [   DB-1:0] g_strb;
   logic       [   DB-1:0] g_act;  // v0 bits of the beat's elements
 
-  assign h_dn    = dense_ls(h_sn.ix, h_sn.stride, h_sn.eew, h_sn.base[2:0]);
-  assign g_here  = run_r && ev && el.grp;
+  // A segment piece (cnt fields from image field t_r) is stepped like a group of a walk with
+  // stride EEW: the expansion is the identity and its beats hold consecutive image bytes. A
+  // piece of an inactive segment makes no beat (its image bytes are consumed all the same).
+  assign h_dn = dense_ls(h_sn.ix, h_sn.stride, h_sn.eew, h_sn.base[2:0]);
+  assign seg = h_sn.elem && (h_sn.nf != 3'd0);
+  assign g_ls = seg ? LS_W'(h_sn.eew) : h_dn.ls;
+  assign g_here = run_r && ev && (el.grp || seg);
   assign g_first = !g_act_r;
-  assign g_i     = g_act_r ? g_i_r : el.i;
-  assign g_rem   = g_act_r ? g_rem_r : el.cnt;
-  assign g_pos   = g_act_r ? g_pos_r : el.pa[LG_DB-1:0];
-  assign g_room  = (LG_DB + 1)'(LG_DB'(DB - 1) - g_pos) >> h_dn.ls;
-  assign g_c     = (g_rem > pip_vl_t'(g_room)) ? pip_vl_t'(g_room) + 1'b1 : g_rem;
+  assign g_i = g_act_r ? g_i_r : (seg ? t_r : el.i);
+  assign g_rem = g_act_r ? g_rem_r : el.cnt;
+  assign g_pos = g_act_r ? g_pos_r : el.pa[LG_DB-1:0];
+  assign g_room = (LG_DB + 1)'(LG_DB'(DB - 1) - g_pos) >> g_ls;
+  assign g_c = (g_rem > pip_vl_t'(g_room)) ? pip_vl_t'(g_room) + 1'b1 : g_rem;
   assign g_egofs = LG_DB'(g_i << h_sn.eew);
-  assign g_bend  = (LG_DB + 1)'(g_egofs) + (LG_DB + 1)'(g_c << h_sn.eew);
+  assign g_bend = (LG_DB + 1)'(g_egofs) + (LG_DB + 1)'(g_c << h_sn.eew);
   assign g_strad = !sp_r && (g_bend > (LG_DB + 1)'(DB));
   // A straddling beat pops the head EG first; the beat itself needs the W queue, and its first
   // beat the element-record queue.
-  assign g_spl   = g_here && g_strad && i_sd_valid;
-  assign g_beat  = g_here && !g_strad && i_sd_valid && i_w_ready && (!g_first || !er_full);
-  assign g_take  = g_beat && (g_c == g_rem);
-  assign g_pop   = g_spl || (g_beat && ((g_bend[LG_DB-1:0] == '0) || (el.last && g_take)));
+  assign g_spl = g_here && g_strad && i_sd_valid;
+  assign g_beat  = g_here && !g_strad && i_sd_valid && (i_w_ready || (seg && !active)) &&
+                   (!g_first || !er_full);
+  assign g_take = g_beat && (g_c == g_rem);
+  assign g_pop = g_spl || (g_beat && ((g_bend[LG_DB-1:0] == '0) || (el.last && g_take)));
 
   always_comb begin
     logic [2*DLEN-1:0] pair;
@@ -286,14 +296,14 @@ module pip_lsu_ste
     g_act = DB'(v64 >> vi[4:0]);
     pair = {DLEN'(i_sd_data), sp_r ? prev_r : DLEN'(i_sd_data)};
     r1 = DLEN'(pair >> {g_egofs, 3'b000});
-    ex = dense_expand(r1, h_sn.eew, h_dn.ls);
+    ex = dense_expand(r1, h_sn.eew, g_ls);
     w2 = {ex, ex} << {g_pos, 3'b000};
     for (int unsigned x = 0; x < DB; x++) begin
       logic [LG_DB-1:0] m;
       m = LG_DB'(x >> h_sn.eew);
-      mb[8*x+:8] = {8{(pip_vl_t'(m) < g_c) && (q_head.vm || g_act[m])}};
+      mb[8*x+:8] = {8{(pip_vl_t'(m) < g_c) && (seg ? active : (q_head.vm || g_act[m]))}};
     end
-    exm = dense_expand(mb, h_sn.eew, h_dn.ls);
+    exm = dense_expand(mb, h_sn.eew, g_ls);
     m2 = {exm, exm} << {g_pos, 3'b000};
     g_data = w2[2*DLEN-1:DLEN];
     for (int unsigned x = 0; x < DB; x++) g_strb[x] = m2[DLEN+8*x];
@@ -315,12 +325,14 @@ module pip_lsu_ste
     if (g_beat) begin
       g_i_r   <= g_i + g_c;
       g_rem_r <= g_rem - g_c;
-      g_pos_r <= g_pos + LG_DB'(g_c << h_dn.ls);
+      g_pos_r <= g_pos + LG_DB'(g_c << g_ls);
     end
+    if (start) t_r <= pip_vl_t'(nf_mul(IMG_W'(q_head.vstart), h_sn.nf));
+    else if (g_take) t_r <= g_i + g_c;
     if (g_spl) prev_r <= DLEN'(i_sd_data);
   end
 
-  assign o_w_push = (s_take && active) || g_beat;
+  assign o_w_push = (s_take && active) || (g_beat && (!seg || active));
   assign o_w_data = g_beat ? g_data : twice[2*DLEN-1:DLEN];
   assign o_w_strb = g_beat ? g_strb : emask;
 
@@ -328,13 +340,13 @@ module pip_lsu_ste
   assign er_push = s_take || (g_beat && g_first);
 
   always_comb begin
-    er_in.pa     = el.grp ? {el.pa[AXI_ADDR_W-1:LG_DB], LG_DB'(0)} : el.pa;
+    er_in.pa     = (el.grp || seg) ? {el.pa[AXI_ADDR_W-1:LG_DB], LG_DB'(0)} : el.pa;
     er_in.eew    = h_sn.eew;
     er_in.active = el.grp || active;
     er_in.last   = el.last;
     er_in.idem   = el.pg.idem;
     er_in.cache  = el.pg.cache;
-    er_in.grp    = el.grp;
+    er_in.grp    = el.grp || seg;
     er_in.blen   = el.blen;
   end
 
@@ -380,12 +392,19 @@ module pip_lsu_ste
 
   a_sd_eg_grp :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    g_beat |-> (i_sd_j == (EG_W - 1)'((IMG_W'(pip_vl_t'(g_i + g_c - 1'b1)) << h_sn.eew) >> LG_DB)))
+    (g_beat && !seg) |->
+      (i_sd_j == (EG_W - 1)'((IMG_W'(pip_vl_t'(g_i + g_c - 1'b1)) << h_sn.eew) >> LG_DB)))
   else $error("pip_lsu_ste: group beat paired with the data of another EG");
 
   a_grp_dense :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) g_here |-> h_dn.dense && !el.misal)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (g_here && !seg) |-> h_dn.dense && !el.misal)
   else $error("pip_lsu_ste: group of a store that is not dense");
+
+  a_seg_piece :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (g_here && seg) |-> el.seg && !el.grp && (el.cnt != '0))
+  else $error("pip_lsu_ste: segment store output that is not a piece");
 
   a_elem_in_body :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

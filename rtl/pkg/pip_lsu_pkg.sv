@@ -75,19 +75,22 @@ package pip_lsu_pkg;
     logic             cache;  // cacheable
   } lsu_page_t;
 
-  // One element of an element access, or a group of a dense walk (the elements [i, i + cnt)
-  // of one aligned 16-beat block of an ok idempotent page), from an element address generator
+  // One element of an element access, a group of a dense walk (the elements [i, i + cnt)
+  // of one aligned 16-beat block of an ok idempotent page), or a piece of a segment (its bytes
+  // inside one aligned 16-beat block: cnt fields from va), from an element address generator
   // (pip_lsu_eag).
   typedef struct packed {
-    pip_vl_t               i;      // element index (first element of a group)
-    logic [XLEN-1:0]       va;     // virtual address
-    logic [AXI_ADDR_W-1:0] pa;     // physical address (meaningless when misaligned or not ok)
-    logic                  misal;  // not aligned to the element size (not translated)
-    lsu_page_t             pg;     // translation of its page
-    logic                  last;   // last element of the walk (in the group)
-    logic                  grp;    // a group of a dense walk
-    pip_vl_t               cnt;    // elements (1 for a single element)
-    logic [3:0]            blen;   // beats of a group minus one (0 for a single element)
+    pip_vl_t               i;       // element index (first element of a group)
+    logic [XLEN-1:0]       va;      // virtual address
+    logic [AXI_ADDR_W-1:0] pa;      // physical address (meaningless when misaligned or not ok)
+    logic                  misal;   // not aligned to the element size (not translated)
+    lsu_page_t             pg;      // translation of its page
+    logic                  last;    // last element of the walk (in the group)
+    logic                  grp;     // a group of a dense walk
+    pip_vl_t               cnt;     // elements (1 for a single element); fields of a piece
+    logic [3:0]            blen;    // beats of a group or a piece minus one (0: single element)
+    logic                  seg;     // a piece of a segment (strided or indexed segment walk)
+    logic                  sfirst;  // the segment's first piece
   } lsu_elem_t;
 
   // One element of an element store, from the element splitter to the write path.
