@@ -1199,7 +1199,9 @@ have no meaning, as for every element access.
 - **Store data and interleave** (``pip_lsu_st``, ``pip_lsu_sil``). The data reads step (j, f) as
   for unit-stride segment stores, and the interleaver turns them into the image EGs of the body
   (strobes are not used: the splitter forms its own). For an element segment store these image
-  EGs take the place of the data-queue head for the element splitter.
+  EGs take the place of the data-queue head for the element splitter. The data EG of a
+  one-field element store waits until the interleaver is empty, so its W beats follow those of
+  an older segment store in the W queue.
 - **Store splitter** (``pip_lsu_ste``). Per piece of an active segment (``vm`` or its v0 bit)
   the splitter makes one W beat per beat of the piece, one per cycle: the beat's bytes are image
   bytes ``[x, x + nbb)`` (``x`` the image offset of the next byte of the segment, ``nbb =
