@@ -163,8 +163,8 @@ project's trap rule: field f of segment i is at the segment's address + f x EEW 
 EMUL (one register per field for a fractional EMUL); all fields of a segment are checked
 (alignment, then the page's fault) before any of them is accessed, so a trap at segment k leaves
 all of segment k unwritten; vstart, the trap element and a trimmed vl count segments (see
-:doc:`lsu`, "Segment accesses"). The RTL's built set does not hold the segment class yet, so
-the testbenches of the RTL make the model treat them as illegal. An illegal instruction traps with cause 2,
+:doc:`lsu`, "Segment accesses"). The RTL's built set (``CLS_BUILT``) holds every segment
+class; a class outside it would be treated as illegal by the testbenches of the RTL. An illegal instruction traps with cause 2,
 tval = the bits, elem = vstart, and changes nothing.
 
 Decode and operand shape
