@@ -111,6 +111,8 @@ i_res_credit       in    logic                    one result-queue entry freed
 *status*
 o_idle             out   logic                    nothing held in the unit (registered state
                                                   only)
+i_scan_en          in    logic                    scan shift: opens the register bank clock
+                                                  gates (default 0)
 ================== ===== ======================== ==============================================
 
 Handshakes: an instruction is taken when ``i_iss_valid && o_iss_ready``. ``o_hz_req`` is held
@@ -652,6 +654,29 @@ per cycle per lane word, never stalls:
 
 Stage 1 is the stage the engine's forwarded operands enter (see "Engine"); it holds an 11-bit
 exponent compare and a 6-level shifter, less than a 64-bit add.
+
+Register bank clock gates
+-------------------------
+
+The rule of the cluster specification, "Register bank clock gates", applied to the permute
+unit: each datapath register bank that shares one load condition loads on its own gated copy of
+``i_clk`` (``pip_icg``) whose enable is that condition, instead of an enable multiplexer per bit
+(the kit has no enable flop). The banks: the v0 words loaded before D0 (``pip_perm``); the
+hazard stage's step (``pip_perm_step``); the D1, D2 and D3 stage registers, the vcompress mask
+word and bits and the held EG of the slide path; the index word, the accumulator and the
+pre-token of the gather path; the source stage, accumulators, tree, result and vs1 element of
+the integer reductions; vs1[0], the head operands, the accumulator, the FIN pre-token and the
+partial of each level (one gate per level) of the FP reductions, each stage of
+``pip_perm_fadd_core`` (enable: the valid flag before it) and the result of ``pip_perm_fcmp``;
+the vcpop/vfirst, viota stages, viota mask word and pre-token of the mask path; the result
+register's fields (``pip_perm_res``). Valid flags, counters, the engine's state, the per-byte
+gather selects (one small bank per byte, kept with their enables) and the instruction's
+controls stay on ``i_clk``; the queues are the common cells' and unchanged. Where a pre-token or
+token register was one struct, its valid (and ``pop_old``) bits are now registers of their
+own on ``i_clk`` beside the gated data fields. The gate's latch samples the enable while the
+clock is low, so an enable valid before the rising edge loads the bank on that edge, as the
+enable did: behaviour and latency are unchanged. ``i_scan_en`` (in, ``logic``, 0 when not
+connected) opens every gate; pip_top connects it to the scan enable.
 
 Reset, idle
 -----------

@@ -14,6 +14,8 @@
 //   and completions 2).
 // Throughput: one step per cycle; no bubble between instructions except where a shorter
 //   datapath follows a longer one (token order) and where a FIN waits for its reduction.
+// Datapath register banks load on clock gates (pip_icg) enabled by their load condition;
+//   i_scan_en opens them.
 module pip_perm
   import pip_cfg_pkg::*;
   import pip_pkg::*;
@@ -24,9 +26,10 @@ module pip_perm
     parameter int unsigned OLDQ_DEPTH  = 4,
     parameter int unsigned FBUF_DEPTH  = 6
 ) (
-    // Clock and reset
+    // Clock and reset; scan shift opens the register bank clock gates (low when not connected)
     input  logic                     i_clk,
     input  logic                     i_rst_n,
+    input  logic                     i_scan_en = 1'b0,
     // Issue from the scheduler
     input  logic                     i_iss_valid,
     output logic                     o_iss_ready,
@@ -86,6 +89,7 @@ module pip_perm
   pip_perm_step u_step (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
+      .i_scan_en  (i_scan_en),
       .i_iss_valid(i_iss_valid),
       .o_iss_ready(o_iss_ready),
       .i_iss      (i_iss),
@@ -220,11 +224,18 @@ module pip_perm
   end
 
   // Datapath registers: loaded for every step one cycle before its D0.
-  always_ff @(posedge i_clk) begin
-    if (pre_valid) begin
-      v0b <= v0b_nxt;
-      v0w <= v0w_nxt;
-    end
+  logic v0b_clk;
+
+  pip_icg u_icg_v0b (
+      .i_clk    (i_clk),
+      .i_en     (pre_valid),
+      .i_test_en(i_scan_en),
+      .o_clk    (v0b_clk)
+  );
+
+  always_ff @(posedge v0b_clk) begin
+    v0b <= v0b_nxt;
+    v0w <= v0w_nxt;
   end
 
   assign old_push = d0_valid && d0.rd_en && (d0.role == ROLE_VS3) && (d0.kind != K_TAIL);
@@ -241,6 +252,7 @@ module pip_perm
   pip_perm_slide u_slide (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
+      .i_scan_en  (i_scan_en),
       .i_pre_valid(pre_valid),
       .i_pre      (pre_step),
       .i_d0_valid (d0_valid),
@@ -256,6 +268,7 @@ module pip_perm
   pip_perm_gather u_gather (
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
+      .i_scan_en (i_scan_en),
       .i_d0_valid(d0_valid),
       .i_d0      (d0),
       .i_data    (d0_data),
@@ -266,6 +279,7 @@ module pip_perm
   pip_perm_red u_red (
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
+      .i_scan_en (i_scan_en),
       .i_d0_valid(d0_valid),
       .i_d0      (d0),
       .i_data    (d0_data),
@@ -281,6 +295,7 @@ module pip_perm
   ) u_fred (
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
+      .i_scan_en (i_scan_en),
       .i_d0_valid(d0_valid),
       .i_d0      (d0),
       .i_data    (d0_data),
@@ -295,6 +310,7 @@ module pip_perm
   pip_perm_mask u_mask (
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
+      .i_scan_en (i_scan_en),
       .i_d0_valid(d0_valid),
       .i_d0      (d0),
       .i_data    (d0_data),
@@ -313,6 +329,7 @@ module pip_perm
   ) u_res (
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
+      .i_scan_en (i_scan_en),
       .i_pre     (pre),
       .i_old_push(old_push),
       .i_old_data(i_rrsp.data),

@@ -11,9 +11,10 @@
 module pip_perm_fadd
   import pip_pkg::*;
 (
-    // Clock and reset
+    // Clock and reset; scan shift opens the register bank clock gates (low when not connected)
     input  logic                i_clk,
     input  logic                i_rst_n,
+    input  logic                i_scan_en = 1'b0,
     // Operation
     input  logic                i_valid,
     input  logic                i_s32,
@@ -54,45 +55,48 @@ module pip_perm_fadd
       .P    (53),
       .EXP_W(11)
   ) u_add64 (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(v64),
-      .i_rm   (i_rm),
-      .i_a    (i_a),
-      .i_c    (i_c),
-      .o_valid(o64),
-      .o_res  (r64),
-      .o_flags(f64)
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_scan_en(i_scan_en),
+      .i_valid  (v64),
+      .i_rm     (i_rm),
+      .i_a      (i_a),
+      .i_c      (i_c),
+      .o_valid  (o64),
+      .o_res    (r64),
+      .o_flags  (f64)
   );
 
   pip_perm_fadd_core #(
       .P    (24),
       .EXP_W(8)
   ) u_add32_0 (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(v0),
-      .i_rm   (i_rm),
-      .i_a    (i_a[31:0]),
-      .i_c    (i_c[31:0]),
-      .o_valid(o0),
-      .o_res  (r0),
-      .o_flags(f0)
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_scan_en(i_scan_en),
+      .i_valid  (v0),
+      .i_rm     (i_rm),
+      .i_a      (i_a[31:0]),
+      .i_c      (i_c[31:0]),
+      .o_valid  (o0),
+      .o_res    (r0),
+      .o_flags  (f0)
   );
 
   pip_perm_fadd_core #(
       .P    (24),
       .EXP_W(8)
   ) u_add32_1 (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(v1),
-      .i_rm   (i_rm),
-      .i_a    (i_a[63:32]),
-      .i_c    (i_c[63:32]),
-      .o_valid(o1),
-      .o_res  (r1),
-      .o_flags(f1)
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_scan_en(i_scan_en),
+      .i_valid  (v1),
+      .i_rm     (i_rm),
+      .i_a      (i_a[63:32]),
+      .i_c      (i_c[63:32]),
+      .o_valid  (o1),
+      .o_res    (r1),
+      .o_flags  (f1)
   );
 
   // Valid and element width travel beside the cores (an operation without active elements

@@ -11,15 +11,18 @@
 //   Stage 2: add or subtract both ways, magnitude and sign select.
 //   Stage 3: leading-zero count with the subnormal limit, normalization shift, exponent.
 //   Stage 4: rounding, overflow, packing, flags, special results.
-// Reset clears the valid flags only; datapath registers load when their stage is valid.
+// Reset clears the valid flags only; datapath registers load when their stage is valid, each
+//   stage's bank on a clock gate (pip_icg) enabled by the valid flag before it; i_scan_en
+//   opens the gates.
 module pip_perm_fadd_core #(
     parameter  int unsigned P     = 53,        // significand bits with the hidden bit
     parameter  int unsigned EXP_W = 11,        // exponent bits
     localparam int unsigned W     = EXP_W + P  // encoding width
 ) (
-    // Clock and reset
+    // Clock and reset; scan shift opens the register bank clock gates (low when not connected)
     input  logic         i_clk,
     input  logic         i_rst_n,
+    input  logic         i_scan_en = 1'b0,
     // Operation (stage 1)
     input  logic         i_valid,
     input  logic [  2:0] i_rm,
@@ -28,7 +31,7 @@ module pip_perm_fadd_core #(
     // Result (stage 4)
     output logic         o_valid,
     output logic [W-1:0] o_res,
-    output logic [  4:0] o_flags   // {NV, DZ, OF, UF, NX}
+    output logic [  4:0] o_flags            // {NV, DZ, OF, UF, NX}
 );
 
   localparam int unsigned F = P - 1;  // fraction bits
@@ -57,6 +60,44 @@ module pip_perm_fadd_core #(
     logic       sign_b;    // sign of the operand with the larger exponent
     logic       sign_s;    // sign of the other one
   } ctl_t;
+
+  // Stage clocks: each stage's datapath registers load on a gated copy of i_clk enabled by the
+  // valid flag before them (one clock gate per bank instead of a multiplexer per bit).
+  logic v1_r;
+  logic v2_r;
+  logic v3_r;
+  logic s1_clk;
+  logic s2_clk;
+  logic s3_clk;
+  logic s4_clk;
+
+  pip_icg u_icg_s1 (
+      .i_clk    (i_clk),
+      .i_en     (i_valid),
+      .i_test_en(i_scan_en),
+      .o_clk    (s1_clk)
+  );
+
+  pip_icg u_icg_s2 (
+      .i_clk    (i_clk),
+      .i_en     (v1_r),
+      .i_test_en(i_scan_en),
+      .o_clk    (s2_clk)
+  );
+
+  pip_icg u_icg_s3 (
+      .i_clk    (i_clk),
+      .i_en     (v2_r),
+      .i_test_en(i_scan_en),
+      .o_clk    (s3_clk)
+  );
+
+  pip_icg u_icg_s4 (
+      .i_clk    (i_clk),
+      .i_en     (v3_r),
+      .i_test_en(i_scan_en),
+      .o_clk    (s4_clk)
+  );
 
   // ---------------------------------------------------------------------------------------
   // Stage 1: unpack, specials, swap on the exponent, alignment
@@ -120,7 +161,6 @@ module pip_perm_fadd_core #(
   assign ctl1.sign_b = swap ? i_c[W-1] : i_a[W-1];
   assign ctl1.sign_s = swap ? i_a[W-1] : i_c[W-1];
 
-  logic             v1_r;
   logic [   XW-1:0] bx1_r;  // larger-exponent operand, extended
   logic [   XW-1:0] sx1_r;
   logic [EXP_W-1:0] eb1_r;
@@ -131,13 +171,11 @@ module pip_perm_fadd_core #(
     else v1_r <= i_valid;
   end
 
-  always_ff @(posedge i_clk) begin
-    if (i_valid) begin
-      bx1_r  <= {swap ? mc : ma, 3'b000};
-      sx1_r  <= sx;
-      eb1_r  <= swap ? ec : ea;
-      ctl1_r <= ctl1;
-    end
+  always_ff @(posedge s1_clk) begin
+    bx1_r  <= {swap ? mc : ma, 3'b000};
+    sx1_r  <= sx;
+    eb1_r  <= swap ? ec : ea;
+    ctl1_r <= ctl1;
   end
 
   // ---------------------------------------------------------------------------------------
@@ -166,7 +204,6 @@ module pip_perm_fadd_core #(
     end
   end
 
-  logic             v2_r;
   logic [     XW:0] mag2_r;
   logic             sign2_r;
   logic [EXP_W-1:0] eb2_r;
@@ -177,13 +214,11 @@ module pip_perm_fadd_core #(
     else v2_r <= v1_r;
   end
 
-  always_ff @(posedge i_clk) begin
-    if (v1_r) begin
-      mag2_r  <= mag2;
-      sign2_r <= sign2;
-      eb2_r   <= eb1_r;
-      ctl2_r  <= ctl1_r;
-    end
+  always_ff @(posedge s2_clk) begin
+    mag2_r  <= mag2;
+    sign2_r <= sign2;
+    eb2_r   <= eb1_r;
+    ctl2_r  <= ctl1_r;
   end
 
   // ---------------------------------------------------------------------------------------
@@ -219,7 +254,6 @@ module pip_perm_fadd_core #(
     end
   end
 
-  logic            v3_r;
   logic [  XW-1:0] nx3_r;
   logic [EI_W-1:0] e3_r;
   logic            zero3_r;
@@ -231,14 +265,12 @@ module pip_perm_fadd_core #(
     else v3_r <= v2_r;
   end
 
-  always_ff @(posedge i_clk) begin
-    if (v2_r) begin
-      nx3_r   <= nx3;
-      e3_r    <= e3;
-      zero3_r <= zero3;
-      sign3_r <= sign2_r;
-      ctl3_r  <= ctl2_r;
-    end
+  always_ff @(posedge s3_clk) begin
+    nx3_r   <= nx3;
+    e3_r    <= e3;
+    zero3_r <= zero3;
+    sign3_r <= sign2_r;
+    ctl3_r  <= ctl2_r;
   end
 
   // ---------------------------------------------------------------------------------------
@@ -307,11 +339,9 @@ module pip_perm_fadd_core #(
     else v4_r <= v3_r;
   end
 
-  always_ff @(posedge i_clk) begin
-    if (v3_r) begin
-      res4_r <= res4;
-      fl4_r  <= fl4;
-    end
+  always_ff @(posedge s4_clk) begin
+    res4_r <= res4;
+    fl4_r  <= fl4;
   end
 
   // The operand signs are used up in stage 2.

@@ -4,18 +4,20 @@
 //   -0 is below +0; a NaN operand yields the other operand; two NaNs yield the canonical NaN;
 //   a signalling NaN operand of an active slot raises NV (flag bit 4).
 // Latency: one cycle (result registered); one operation per cycle, never stalls.
-// Reset clears the valid flag only; the result register has an enable.
+// Reset clears the valid flag only; the result register loads on a clock gate (pip_icg)
+//   enabled by i_valid; i_scan_en opens it.
 module pip_perm_fcmp
   import pip_pkg::*;
 (
-    // Clock and reset
+    // Clock and reset; scan shift opens the register bank clock gates (low when not connected)
     input  logic                i_clk,
     input  logic                i_rst_n,
+    input  logic                i_scan_en = 1'b0,
     // Operation
     input  logic                i_valid,
-    input  logic                i_max,    // maximum, else minimum
-    input  logic                i_sew32,  // two binary32 slots, else one binary64
-    input  logic [         1:0] i_eact,   // active slots
+    input  logic                i_max,             // maximum, else minimum
+    input  logic                i_sew32,           // two binary32 slots, else one binary64
+    input  logic [         1:0] i_eact,            // active slots
     input  logic [        63:0] i_a,
     input  logic [        63:0] i_b,
     // Result, one cycle later
@@ -93,11 +95,18 @@ module pip_perm_fcmp
     else o_valid <= i_valid;
   end
 
-  always_ff @(posedge i_clk) begin
-    if (i_valid) begin
-      o_data   <= res;
-      o_fflags <= FFLAGS_W'(nv_any) << NV_BIT;
-    end
+  logic res_clk;
+
+  pip_icg u_icg_res (
+      .i_clk    (i_clk),
+      .i_en     (i_valid),
+      .i_test_en(i_scan_en),
+      .o_clk    (res_clk)
+  );
+
+  always_ff @(posedge res_clk) begin
+    o_data   <= res;
+    o_fflags <= FFLAGS_W'(nv_any) << NV_BIT;
   end
 
 `ifndef SYNTHESIS

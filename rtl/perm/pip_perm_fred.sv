@@ -20,9 +20,10 @@ module pip_perm_fred
 #(
     parameter int unsigned FBUF_DEPTH = 6
 ) (
-    // Clock and reset
+    // Clock and reset; scan shift opens the register bank clock gates (low when not connected)
     input  logic                    i_clk,
     input  logic                    i_rst_n,
+    input  logic                    i_scan_en = 1'b0,
     // Step in its data cycle D0, its data and v0 bits
     input  logic                    i_d0_valid,
     // Each datapath uses the step fields of its own kinds only.
@@ -143,6 +144,16 @@ module pip_perm_fred
   assign vs1_go = go && (i_d0.kind == K_VS1);
   assign vs1_op = i_d0.op;
 
+  logic vs1_clk;
+
+  pip_icg u_icg_vs1 (
+      .i_clk    (i_clk),
+      .i_en     (vs1_go),
+      .i_test_en(i_scan_en),
+      .o_clk    (vs1_clk)
+  );
+
+  // The instruction's controls stay on i_clk; vs1[0] loads on a clock gate.
   always_ff @(posedge i_clk) begin
     if (vs1_go) begin
       frm_r   <= i_d0.frm;
@@ -151,8 +162,11 @@ module pip_perm_fred
       ord_r   <= (vs1_op == PERM_FREDOSUM) || (vs1_op == PERM_FWREDOSUM);
       mm_r    <= (vs1_op == PERM_FREDMIN) || (vs1_op == PERM_FREDMAX);
       max_r   <= (vs1_op == PERM_FREDMAX);
-      s1_r    <= i_data[0];
     end
+  end
+
+  always_ff @(posedge vs1_clk) begin
+    s1_r <= i_data[0];
   end
 
   // Width of the tree's operations: binary32 slots only for single-width binary32.
@@ -461,20 +475,28 @@ module pip_perm_fred
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (head_take || ord_issue) begin
-      pre_a_r <= leaf_lo;
-      if (ord_r) begin
-        pre_a_r    <= '0;
-        pre_a_r[0] <= elem_op;
-      end
-      pre_c_r <= widen_r ? leaf_hi : leaf;
+  logic pre_clk;
+
+  pip_icg u_icg_pre (
+      .i_clk    (i_clk),
+      .i_en     (head_take || ord_issue),
+      .i_test_en(i_scan_en),
+      .o_clk    (pre_clk)
+  );
+
+  always_ff @(posedge pre_clk) begin
+    pre_a_r <= leaf_lo;
+    if (ord_r) begin
+      pre_a_r    <= '0;
+      pre_a_r[0] <= elem_op;
     end
+    pre_c_r <= widen_r ? leaf_hi : leaf;
   end
 
   pip_perm_fred_units u_units (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
+      .i_scan_en  (i_scan_en),
       .i_x        (row_r),
       .i_frm      (frm_r),
       .i_mm       (mm_r),
@@ -545,12 +567,26 @@ module pip_perm_fred
   // The accumulator and the flags (datapath registers with enables). The accumulator loads
   // the result in its execution cycle (the cycle after its tag left the last stage); the flags
   // collect every answer of the units.
+  logic acc_en;
+  logic acc_clk;
+
+  assign acc_en = vs1_go || row_r.acc_upd;
+
+  pip_icg u_icg_acc (
+      .i_clk    (i_clk),
+      .i_en     (acc_en),
+      .i_test_en(i_scan_en),
+      .o_clk    (acc_clk)
+  );
+
+  always_ff @(posedge acc_clk) begin
+    acc_r <= vs1_go ? i_data[0] : rsp[0];
+  end
+
   always_ff @(posedge i_clk) begin
     if (vs1_go) begin
-      acc_r <= i_data[0];
-      fl_r  <= '0;
+      fl_r <= '0;
     end else begin
-      if (row_r.acc_upd) acc_r <= rsp[0];
       fl_r <= fl_r | rsp_fl | ((head_take && widen_r) ? (FFLAGS_W'(|leaf_nv) << NV_BIT) : '0) |
           ((ord_issue && elem_nv) ? (FFLAGS_W'(1) << NV_BIT) : '0);
     end
@@ -593,14 +629,39 @@ module pip_perm_fred
   logic fin;
   assign fin = go && (i_d0.kind == K_FIN);
 
+  pip_perm_pre_t fin_pre;
+  pip_perm_pre_t pre_r;  // data fields, on a clock gate enabled by a FIN
+  logic          pre_valid_r;
+  logic          pre_pop_old_r;
+  logic          fin_clk;
+
+  assign fin_pre = f_fin_pre(i_d0, acc_r, fl_r);
+
+  pip_icg u_icg_fin (
+      .i_clk    (i_clk),
+      .i_en     (fin),
+      .i_test_en(i_scan_en),
+      .o_clk    (fin_clk)
+  );
+
+  always_ff @(posedge fin_clk) begin
+    pre_r <= fin_pre;
+  end
+
   always_ff @(posedge i_clk) begin
-    if (fin) begin
-      o_pre <= f_fin_pre(i_d0, acc_r, fl_r);
-    end
     if (!i_rst_n || !fin) begin
-      o_pre.valid   <= 1'b0;
-      o_pre.pop_old <= 1'b0;
+      pre_valid_r   <= 1'b0;
+      pre_pop_old_r <= 1'b0;
+    end else begin
+      pre_valid_r   <= fin_pre.valid;
+      pre_pop_old_r <= fin_pre.pop_old;
     end
+  end
+
+  always_comb begin
+    o_pre         = pre_r;
+    o_pre.valid   = pre_valid_r;
+    o_pre.pop_old = pre_pop_old_r;
   end
 
   logic unused;

@@ -16,23 +16,24 @@ module pip_perm_fred_units
   import pip_pkg::*;
   import pip_perm_pkg::*;
 (
-    // Clock and reset
-    input  logic                         i_clk,
-    input  logic                         i_rst_n,
+    // Clock and reset; scan shift opens the register bank clock gates (low when not connected)
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_scan_en = 1'b0,
     // Row of this cycle (registered in pip_perm_fred) and the instruction's controls
-    input  pip_fred_row_t                i_x,
-    input  logic          [         2:0] i_frm,
-    input  logic                         i_mm,        // min / max on the comparators, else sums
-    input  logic                         i_max,
+    input pip_fred_row_t i_x,
+    input logic [2:0] i_frm,
+    input logic i_mm,  // min / max on the comparators, else sums
+    input logic i_max,
     // Operand sources held in pip_perm_fred
-    input  pip_eg_t                      i_pre_a,
-    input  pip_eg_t                      i_pre_c,
-    input  logic          [        63:0] i_s1,
-    input  logic          [        63:0] i_acc,
+    input pip_eg_t i_pre_a,
+    input pip_eg_t i_pre_c,
+    input logic [63:0] i_s1,
+    input logic [63:0] i_acc,
     // Returning result of the units and its flags (OR over the answering lane words)
-    output pip_eg_t                      o_rsp,
-    output logic          [FFLAGS_W-1:0] o_rsp_fl,
-    output logic                         o_rsp_valid
+    output pip_eg_t o_rsp,
+    output logic [FFLAGS_W-1:0] o_rsp_fl,
+    output logic o_rsp_valid
 );
 
   // ---------------------------------------------------------------------------------------
@@ -59,15 +60,30 @@ module pip_perm_fred_units
   end
 
   // ---------------------------------------------------------------------------------------
-  // Partials per level (datapath registers with enables)
+  // Partials per level: each level's register loads on its own clock gate (pip_icg) enabled by
+  // its store condition (one gate per bank instead of a multiplexer per bit).
   // ---------------------------------------------------------------------------------------
   pip_eg_t hold_r[J_W];
 
-  always_ff @(posedge i_clk) begin
-    for (int unsigned k = 0; k < J_W; k++) begin
-      if (i_x.st_oh[k]) hold_r[k] <= o_rsp;
-      else if (i_x.st_pre && (k == 0)) hold_r[k] <= i_pre_c;
+  for (genvar k = 0; k < J_W; k++) begin : gen_hold
+    logic    hold_en;
+    logic    hold_clk;
+    pip_eg_t hold_q;  // this level's register
+
+    assign hold_en = i_x.st_oh[k] || (i_x.st_pre && (k == 0));
+
+    pip_icg u_icg_hold (
+        .i_clk    (i_clk),
+        .i_en     (hold_en),
+        .i_test_en(i_scan_en),
+        .o_clk    (hold_clk)
+    );
+
+    always_ff @(posedge hold_clk) begin
+      hold_q <= i_x.st_oh[k] ? o_rsp : i_pre_c;
     end
+
+    assign hold_r[k] = hold_q;
   end
 
   // ---------------------------------------------------------------------------------------
@@ -134,31 +150,33 @@ module pip_perm_fred_units
   // ---------------------------------------------------------------------------------------
   for (genvar l = 0; l < NLANES; l++) begin : gen_unit
     pip_perm_fadd u_add (
-        .i_clk   (i_clk),
-        .i_rst_n (i_rst_n),
-        .i_valid (i_x.valid && i_x.act[l] && !i_mm),
-        .i_s32   (i_x.s32),
-        .i_eact  (i_x.eact),
-        .i_rm    (i_frm),
-        .i_a     (op_a[l]),
-        .i_c     (op_c[l]),
-        .o_valid (add_valid[l]),
-        .o_data  (add_data[l]),
-        .o_fflags(add_fl[l])
+        .i_clk    (i_clk),
+        .i_rst_n  (i_rst_n),
+        .i_scan_en(i_scan_en),
+        .i_valid  (i_x.valid && i_x.act[l] && !i_mm),
+        .i_s32    (i_x.s32),
+        .i_eact   (i_x.eact),
+        .i_rm     (i_frm),
+        .i_a      (op_a[l]),
+        .i_c      (op_c[l]),
+        .o_valid  (add_valid[l]),
+        .o_data   (add_data[l]),
+        .o_fflags (add_fl[l])
     );
 
     pip_perm_fcmp u_cmp (
-        .i_clk   (i_clk),
-        .i_rst_n (i_rst_n),
-        .i_valid (i_x.valid && i_x.act[l] && i_mm),
-        .i_max   (i_max),
-        .i_sew32 (i_x.s32),
-        .i_eact  (i_x.eact),
-        .i_a     (op_a[l]),
-        .i_b     (op_c[l]),
-        .o_valid (cmp_valid[l]),
-        .o_data  (cmp_data[l]),
-        .o_fflags(cmp_fl[l])
+        .i_clk    (i_clk),
+        .i_rst_n  (i_rst_n),
+        .i_scan_en(i_scan_en),
+        .i_valid  (i_x.valid && i_x.act[l] && i_mm),
+        .i_max    (i_max),
+        .i_sew32  (i_x.s32),
+        .i_eact   (i_x.eact),
+        .i_a      (op_a[l]),
+        .i_b      (op_c[l]),
+        .o_valid  (cmp_valid[l]),
+        .o_data   (cmp_data[l]),
+        .o_fflags (cmp_fl[l])
     );
   end
 

@@ -12,9 +12,10 @@ module pip_perm_gather
   import pip_pkg::*;
   import pip_perm_pkg::*;
 (
-    // Clock and reset
+    // Clock and reset; scan shift opens the register bank clock gates (low when not connected)
     input  logic                    i_clk,
     input  logic                    i_rst_n,
+    input  logic                    i_scan_en = 1'b0,
     // Step in its data cycle D0, its data and v0 bits
     input  logic                    i_d0_valid,
     // Each datapath uses the step fields of its own kinds only.
@@ -111,7 +112,22 @@ module pip_perm_gather
         end
       end
     end
-    if (is_idx && i_d0.rd_en) idx_r <= DLEN'(i_data);
+  end
+
+  logic idx_en;
+  logic idx_clk;
+
+  assign idx_en = is_idx && i_d0.rd_en;
+
+  pip_icg u_icg_idx (
+      .i_clk    (i_clk),
+      .i_en     (idx_en),
+      .i_test_en(i_scan_en),
+      .o_clk    (idx_clk)
+  );
+
+  always_ff @(posedge idx_clk) begin
+    idx_r <= DLEN'(i_data);
   end
 
   // Crossbar and accumulator
@@ -125,8 +141,17 @@ module pip_perm_gather
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (is_idx || is_src) acc_r <= acc_nxt;
+  logic acc_clk;
+
+  pip_icg u_icg_acc (
+      .i_clk    (i_clk),
+      .i_en     (is_idx || is_src),
+      .i_test_en(i_scan_en),
+      .o_clk    (acc_clk)
+  );
+
+  always_ff @(posedge acc_clk) begin
+    acc_r <= acc_nxt;
   end
 
   always_comb begin
@@ -154,36 +179,55 @@ module pip_perm_gather
     else if (is_idx) idx_seen_r <= 1'b1;
   end
 
+  pip_perm_pre_t pre_dat_r;  // data fields, on a clock gate
+  logic pre_valid_r;
+  logic pre_pop_old_r;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      o_pre.valid   <= 1'b0;
-      o_pre.pop_old <= 1'b0;
+      pre_valid_r   <= 1'b0;
+      pre_pop_old_r <= 1'b0;
     end else begin
-      o_pre.valid   <= pre.valid;
-      o_pre.pop_old <= pre.pop_old;
+      pre_valid_r   <= pre.valid;
+      pre_pop_old_r <= pre.pop_old;
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (pre.valid) begin
-      o_pre.sb_id   <= pre.sb_id;
-      o_pre.word    <= pre.word;
-      o_pre.last    <= pre.last;
-      o_pre.tk      <= pre.tk;
-      o_pre.eew     <= pre.eew;
-      o_pre.lo_c    <= pre.lo_c;
-      o_pre.hi_c    <= pre.hi_c;
-      o_pre.ob_c    <= pre.ob_c;
-      o_pre.mask_en <= pre.mask_en;
-      o_pre.vma     <= pre.vma;
-      o_pre.vta     <= pre.vta;
-      o_pre.v0b     <= pre.v0b;
-      o_pre.data    <= pre.data;
-      o_pre.mnew    <= '0;
-      o_pre.mone    <= '0;
-      o_pre.fflags  <= '0;
-      o_pre.xres    <= '0;
-    end
+  logic pre_clk;
+
+  pip_icg u_icg_pre (
+      .i_clk    (i_clk),
+      .i_en     (pre.valid),
+      .i_test_en(i_scan_en),
+      .o_clk    (pre_clk)
+  );
+
+  always_ff @(posedge pre_clk) begin
+    pre_dat_r.sb_id   <= pre.sb_id;
+    pre_dat_r.word    <= pre.word;
+    pre_dat_r.last    <= pre.last;
+    pre_dat_r.tk      <= pre.tk;
+    pre_dat_r.eew     <= pre.eew;
+    pre_dat_r.lo_c    <= pre.lo_c;
+    pre_dat_r.hi_c    <= pre.hi_c;
+    pre_dat_r.ob_c    <= pre.ob_c;
+    pre_dat_r.mask_en <= pre.mask_en;
+    pre_dat_r.vma     <= pre.vma;
+    pre_dat_r.vta     <= pre.vta;
+    pre_dat_r.v0b     <= pre.v0b;
+    pre_dat_r.data    <= pre.data;
+    pre_dat_r.mnew    <= '0;
+    pre_dat_r.mone    <= '0;
+    pre_dat_r.fflags  <= '0;
+    pre_dat_r.xres    <= '0;
+    pre_dat_r.valid   <= 1'b0;
+    pre_dat_r.pop_old <= 1'b0;
+  end
+
+  always_comb begin
+    o_pre = pre_dat_r;
+    o_pre.valid = pre_valid_r;
+    o_pre.pop_old = pre_pop_old_r;
   end
 
 `ifndef SYNTHESIS

@@ -12,9 +12,10 @@ module pip_perm_mask
   import pip_pkg::*;
   import pip_perm_pkg::*;
 (
-    // Clock and reset
+    // Clock and reset; scan shift opens the register bank clock gates (low when not connected)
     input  logic                      i_clk,
     input  logic                      i_rst_n,
+    input  logic                      i_scan_en = 1'b0,
     // Step in its data cycle D0, its data, v0 bits of its EG and of its mask word
     input  logic                      i_d0_valid,
     input  pip_perm_step_t            i_d0,
@@ -85,13 +86,20 @@ module pip_perm_mask
     else c_valid_r <= k_cpop;
   end
 
-  always_ff @(posedge i_clk) begin
-    if (k_cpop) begin
-      c_r    <= i_d0;
-      c_pc_r <= pc;
-      c_tz_r <= tz;
-      c_lz_r <= lz;
-    end
+  logic c_clk;
+
+  pip_icg u_icg_c (
+      .i_clk    (i_clk),
+      .i_en     (k_cpop),
+      .i_test_en(i_scan_en),
+      .o_clk    (c_clk)
+  );
+
+  always_ff @(posedge c_clk) begin
+    c_r    <= i_d0;
+    c_pc_r <= pc;
+    c_tz_r <= tz;
+    c_lz_r <= lz;
   end
 
   logic [CNT_W-1:0] cnt_r;
@@ -116,12 +124,19 @@ module pip_perm_mask
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (c_valid_r) begin
-      cnt_r   <= cnt_nxt;
-      found_r <= found_nxt;
-      first_r <= first_nxt;
-    end
+  logic cnt_clk;
+
+  pip_icg u_icg_cnt (
+      .i_clk    (i_clk),
+      .i_en     (c_valid_r),
+      .i_test_en(i_scan_en),
+      .o_clk    (cnt_clk)
+  );
+
+  always_ff @(posedge cnt_clk) begin
+    cnt_r   <= cnt_nxt;
+    found_r <= found_nxt;
+    first_r <= first_nxt;
   end
 
   // ---------------------------------------------------------------------------------------
@@ -176,8 +191,17 @@ module pip_perm_mask
   logic           [   DB-1:0]            i2_v0b_r;
   logic           [   DB-1:0][      7:0] ival;
 
-  always_ff @(posedge i_clk) begin
-    if (go && (i_d0.kind == K_MASKW) && (i_d0.op == PERM_IOTA)) vmask_r <= word;
+  logic                                  vmask_clk;
+
+  pip_icg u_icg_vmask (
+      .i_clk    (i_clk),
+      .i_en     (go && (i_d0.kind == K_MASKW) && (i_d0.op == PERM_IOTA)),
+      .i_test_en(i_scan_en),
+      .o_clk    (vmask_clk)
+  );
+
+  always_ff @(posedge vmask_clk) begin
+    vmask_r <= word;
   end
 
   assign ish = DB'(vmask_r >> (((DLEN_L2 + J_W)'(i_d0.vj) << (DB_L2 - 32'(i_d0.eew))) &
@@ -206,13 +230,20 @@ module pip_perm_mask
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (k_iota) begin
-      i1_r     <= i_d0;
-      i1_pre_r <= ipre;
-      i1_tot_r <= itot;
-      i1_v0b_r <= i_v0b;
-    end
+  logic i1_clk;
+
+  pip_icg u_icg_i1 (
+      .i_clk    (i_clk),
+      .i_en     (k_iota),
+      .i_test_en(i_scan_en),
+      .o_clk    (i1_clk)
+  );
+
+  always_ff @(posedge i1_clk) begin
+    i1_r     <= i_d0;
+    i1_pre_r <= ipre;
+    i1_tot_r <= itot;
+    i1_v0b_r <= i_v0b;
   end
 
   always_comb begin
@@ -223,14 +254,21 @@ module pip_perm_mask
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (i1_valid_r) begin
-      icnt_r    <= icnt_nxt;
-      i2_r      <= i1_r;
-      i2_pre_r  <= i1_pre_r;
-      i2_base_r <= ibase;
-      i2_v0b_r  <= i1_v0b_r;
-    end
+  logic i2_clk;
+
+  pip_icg u_icg_i2 (
+      .i_clk    (i_clk),
+      .i_en     (i1_valid_r),
+      .i_test_en(i_scan_en),
+      .o_clk    (i2_clk)
+  );
+
+  always_ff @(posedge i2_clk) begin
+    icnt_r    <= icnt_nxt;
+    i2_r      <= i1_r;
+    i2_pre_r  <= i1_pre_r;
+    i2_base_r <= ibase;
+    i2_v0b_r  <= i1_v0b_r;
   end
 
   // Element values at SEW (truncated), element e in bytes [e << u, (e + 1) << u)
@@ -315,36 +353,55 @@ module pip_perm_mask
     end
   end
 
+  pip_perm_pre_t pre_dat_r;  // data fields, on a clock gate
+  logic pre_valid_r;
+  logic pre_pop_old_r;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      o_pre.valid   <= 1'b0;
-      o_pre.pop_old <= 1'b0;
+      pre_valid_r   <= 1'b0;
+      pre_pop_old_r <= 1'b0;
     end else begin
-      o_pre.valid   <= pre.valid;
-      o_pre.pop_old <= pre.pop_old;
+      pre_valid_r   <= pre.valid;
+      pre_pop_old_r <= pre.pop_old;
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (pre.valid) begin
-      o_pre.sb_id   <= pre.sb_id;
-      o_pre.word    <= pre.word;
-      o_pre.last    <= pre.last;
-      o_pre.tk      <= pre.tk;
-      o_pre.eew     <= pre.eew;
-      o_pre.lo_c    <= pre.lo_c;
-      o_pre.hi_c    <= pre.hi_c;
-      o_pre.ob_c    <= pre.ob_c;
-      o_pre.mask_en <= pre.mask_en;
-      o_pre.vma     <= pre.vma;
-      o_pre.vta     <= pre.vta;
-      o_pre.v0b     <= pre.v0b;
-      o_pre.data    <= pre.data;
-      o_pre.mnew    <= pre.mnew;
-      o_pre.mone    <= pre.mone;
-      o_pre.fflags  <= '0;
-      o_pre.xres    <= pre.xres;
-    end
+  logic pre_clk;
+
+  pip_icg u_icg_pre (
+      .i_clk    (i_clk),
+      .i_en     (pre.valid),
+      .i_test_en(i_scan_en),
+      .o_clk    (pre_clk)
+  );
+
+  always_ff @(posedge pre_clk) begin
+    pre_dat_r.sb_id   <= pre.sb_id;
+    pre_dat_r.word    <= pre.word;
+    pre_dat_r.last    <= pre.last;
+    pre_dat_r.tk      <= pre.tk;
+    pre_dat_r.eew     <= pre.eew;
+    pre_dat_r.lo_c    <= pre.lo_c;
+    pre_dat_r.hi_c    <= pre.hi_c;
+    pre_dat_r.ob_c    <= pre.ob_c;
+    pre_dat_r.mask_en <= pre.mask_en;
+    pre_dat_r.vma     <= pre.vma;
+    pre_dat_r.vta     <= pre.vta;
+    pre_dat_r.v0b     <= pre.v0b;
+    pre_dat_r.data    <= pre.data;
+    pre_dat_r.mnew    <= pre.mnew;
+    pre_dat_r.mone    <= pre.mone;
+    pre_dat_r.fflags  <= '0;
+    pre_dat_r.xres    <= pre.xres;
+    pre_dat_r.valid   <= 1'b0;
+    pre_dat_r.pop_old <= 1'b0;
+  end
+
+  always_comb begin
+    o_pre = pre_dat_r;
+    o_pre.valid = pre_valid_r;
+    o_pre.pop_old = pre_pop_old_r;
   end
 
 `ifndef SYNTHESIS

@@ -17,9 +17,10 @@ module pip_perm_red
   import pip_pkg::*;
   import pip_perm_pkg::*;
 (
-    // Clock and reset
+    // Clock and reset; scan shift opens the register bank clock gates (low when not connected)
     input  logic                    i_clk,
     input  logic                    i_rst_n,
+    input  logic                    i_scan_en = 1'b0,
     // Step in its data cycle D0, its data and v0 bits
     input  logic                    i_d0_valid,
     input  pip_perm_step_t          i_d0,
@@ -155,11 +156,18 @@ module pip_perm_red
     else a_valid_r <= go && (i_d0.kind == K_SRC);
   end
 
-  always_ff @(posedge i_clk) begin
-    if (go && (i_d0.kind == K_SRC)) begin
-      a_r   <= i_d0;
-      a_x_r <= x;
-    end
+  logic a_clk;
+
+  pip_icg u_icg_a (
+      .i_clk    (i_clk),
+      .i_en     (go && (i_d0.kind == K_SRC)),
+      .i_test_en(i_scan_en),
+      .o_clk    (a_clk)
+  );
+
+  always_ff @(posedge a_clk) begin
+    a_r   <= i_d0;
+    a_x_r <= x;
   end
 
   // D1: per-lane accumulation at the destination width
@@ -177,8 +185,17 @@ module pip_perm_red
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (a_valid_r) acc_r <= acc_nxt;
+  logic acc_clk;
+
+  pip_icg u_icg_acc (
+      .i_clk    (i_clk),
+      .i_en     (a_valid_r),
+      .i_test_en(i_scan_en),
+      .o_clk    (acc_clk)
+  );
+
+  always_ff @(posedge acc_clk) begin
+    acc_r <= acc_nxt;
   end
 
   // Tree: lanes, word halves, vs1 element; one step per cycle.
@@ -256,16 +273,55 @@ module pip_perm_red
     end
   end
 
+  logic t_start;  // the tree starts on the last source EG
+  logic t_en;
+  logic t_clk;
+  logic res_clk;
+  logic vs1_go;
+  logic vs1_clk;
+
+  assign t_start = a_valid_r && a_lastsrc;
+  assign t_en    = t_start || t_busy_r;
+  assign vs1_go  = go && (i_d0.kind == K_VS1);
+
+  pip_icg u_icg_t (
+      .i_clk    (i_clk),
+      .i_en     (t_en),
+      .i_test_en(i_scan_en),
+      .o_clk    (t_clk)
+  );
+
+  pip_icg u_icg_res (
+      .i_clk    (i_clk),
+      .i_en     (t_done),
+      .i_test_en(i_scan_en),
+      .o_clk    (res_clk)
+  );
+
+  pip_icg u_icg_vs1 (
+      .i_clk    (i_clk),
+      .i_en     (vs1_go),
+      .i_test_en(i_scan_en),
+      .o_clk    (vs1_clk)
+  );
+
+  always_ff @(posedge t_clk) begin
+    t_r <= t_start ? acc_nxt : t_nxt;
+  end
+
   always_ff @(posedge i_clk) begin
-    if (a_valid_r && a_lastsrc) begin
-      t_r    <= acc_nxt;
+    if (t_start) begin
       t_op_r <= a_r.op;
       t_w_r  <= a_w;
-    end else if (t_busy_r) begin
-      t_r <= t_nxt;
     end
-    if (t_done) res_r <= t_nxt[0];
-    if (go && (i_d0.kind == K_VS1)) s1_r <= i_data[0];
+  end
+
+  always_ff @(posedge res_clk) begin
+    res_r <= t_nxt[0];
+  end
+
+  always_ff @(posedge vs1_clk) begin
+    s1_r <= i_data[0];
   end
 
   assign o_ready = ready_r || (early && !taken_r);
@@ -277,14 +333,39 @@ module pip_perm_red
   logic fin;
   assign fin = go && (i_d0.kind == K_FIN);
 
+  pip_perm_pre_t fin_pre;
+  pip_perm_pre_t pre_r;  // data fields, on a clock gate enabled by a FIN
+  logic          pre_valid_r;
+  logic          pre_pop_old_r;
+  logic          fin_clk;
+
+  assign fin_pre = f_fin_pre(i_d0, res_r, '0);
+
+  pip_icg u_icg_fin (
+      .i_clk    (i_clk),
+      .i_en     (fin),
+      .i_test_en(i_scan_en),
+      .o_clk    (fin_clk)
+  );
+
+  always_ff @(posedge fin_clk) begin
+    pre_r <= fin_pre;
+  end
+
   always_ff @(posedge i_clk) begin
-    if (fin) begin
-      o_pre <= f_fin_pre(i_d0, res_r, '0);
-    end
     if (!i_rst_n || !fin) begin
-      o_pre.valid   <= 1'b0;
-      o_pre.pop_old <= 1'b0;
+      pre_valid_r   <= 1'b0;
+      pre_pop_old_r <= 1'b0;
+    end else begin
+      pre_valid_r   <= fin_pre.valid;
+      pre_pop_old_r <= fin_pre.pop_old;
     end
+  end
+
+  always_comb begin
+    o_pre         = pre_r;
+    o_pre.valid   = pre_valid_r;
+    o_pre.pop_old = pre_pop_old_r;
   end
 
 `ifndef SYNTHESIS

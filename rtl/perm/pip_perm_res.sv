@@ -14,11 +14,12 @@ module pip_perm_res
 #(
     parameter int unsigned OLDQ_DEPTH = 4
 ) (
-    // Clock and reset
+    // Clock and reset; scan shift opens the register bank clock gates (low when not connected)
     input  logic          i_clk,
     input  logic          i_rst_n,
+    input  logic          i_scan_en = 1'b0,
     // Pre-tokens of the datapaths (at most one valid or popping per cycle)
-    input  pip_perm_pre_t i_pre     [NPATHS],
+    input  pip_perm_pre_t i_pre           [NPATHS],
     // Old destination words, in their data cycle
     input  logic          i_old_push,
     input  pip_eg_t       i_old_data,
@@ -125,25 +126,41 @@ module pip_perm_res
     endcase
   end
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) o_res.valid <= 1'b0;
-    else o_res.valid <= res.valid;
-  end
+  pip_res_t res_dat_r;  // data fields, on a clock gate
+  logic res_valid_r;
 
   always_ff @(posedge i_clk) begin
-    if (res.valid) begin
-      o_res.sb_id   <= res.sb_id;
-      o_res.word    <= res.word;
-      o_res.lane_we <= res.lane_we;
-      o_res.data    <= res.data;
-      o_res.old     <= res.old;
-      o_res.be_new  <= res.be_new;
-      o_res.be_one  <= res.be_one;
-      o_res.last    <= res.last;
-      o_res.fflags  <= res.fflags;
-      o_res.vxsat   <= res.vxsat;
-      o_res.xres    <= res.xres;
-    end
+    if (!i_rst_n) res_valid_r <= 1'b0;
+    else res_valid_r <= res.valid;
+  end
+
+  logic res_clk;
+
+  pip_icg u_icg_res (
+      .i_clk    (i_clk),
+      .i_en     (res.valid),
+      .i_test_en(i_scan_en),
+      .o_clk    (res_clk)
+  );
+
+  always_ff @(posedge res_clk) begin
+    res_dat_r.sb_id   <= res.sb_id;
+    res_dat_r.word    <= res.word;
+    res_dat_r.lane_we <= res.lane_we;
+    res_dat_r.data    <= res.data;
+    res_dat_r.old     <= res.old;
+    res_dat_r.be_new  <= res.be_new;
+    res_dat_r.be_one  <= res.be_one;
+    res_dat_r.last    <= res.last;
+    res_dat_r.fflags  <= res.fflags;
+    res_dat_r.vxsat   <= res.vxsat;
+    res_dat_r.xres    <= res.xres;
+    res_dat_r.valid   <= 1'b0;
+  end
+
+  always_comb begin
+    o_res = res_dat_r;
+    o_res.valid = res_valid_r;
   end
 
   assign o_busy = !oq_empty || o_res.valid;

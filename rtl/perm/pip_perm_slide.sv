@@ -14,9 +14,10 @@ module pip_perm_slide
   import pip_pkg::*;
   import pip_perm_pkg::*;
 (
-    // Clock and reset
+    // Clock and reset; scan shift opens the register bank clock gates (low when not connected)
     input  logic                    i_clk,
     input  logic                    i_rst_n,
+    input  logic                    i_scan_en = 1'b0,
     // Step one cycle before its data cycle (look-ahead)
     input  logic                    i_pre_valid,
     // Each datapath uses the step fields of its own kinds only.
@@ -60,9 +61,30 @@ module pip_perm_slide
                                 (DLEN_L2 + J_W)'(DLEN - 1)));
   assign pre_bits = pre_sh & f_eslots(i_pre.eew) & f_below_db(i_pre.hi_c);
 
-  always_ff @(posedge i_clk) begin
-    if (d0_mw) cmask_r <= DLEN'(i_data);
-    if (pre_src) m_r <= pre_bits;
+  logic cmask_clk;
+
+  pip_icg u_icg_cmask (
+      .i_clk    (i_clk),
+      .i_en     (d0_mw),
+      .i_test_en(i_scan_en),
+      .o_clk    (cmask_clk)
+  );
+
+  always_ff @(posedge cmask_clk) begin
+    cmask_r <= DLEN'(i_data);
+  end
+
+  logic m_clk;
+
+  pip_icg u_icg_m (
+      .i_clk    (i_clk),
+      .i_en     (pre_src),
+      .i_test_en(i_scan_en),
+      .o_clk    (m_clk)
+  );
+
+  always_ff @(posedge m_clk) begin
+    m_r <= pre_bits;
   end
 
   // ---------------------------------------------------------------------------------------
@@ -159,15 +181,22 @@ module pip_perm_slide
     else a_valid_r <= d0_go;
   end
 
-  always_ff @(posedge i_clk) begin
-    if (d0_go) begin
-      a_r      <= i_d0;
-      a_data_r <= i_data;
-      a_m_r    <= m_r;
-      a_pre_r  <= pre_cnt;
-      a_ck_r   <= ks[DB-1];
-      a_v0b_r  <= i_v0b;
-    end
+  logic a_clk;
+
+  pip_icg u_icg_a (
+      .i_clk    (i_clk),
+      .i_en     (d0_go),
+      .i_test_en(i_scan_en),
+      .o_clk    (a_clk)
+  );
+
+  always_ff @(posedge a_clk) begin
+    a_r      <= i_d0;
+    a_data_r <= i_data;
+    a_m_r    <= m_r;
+    a_pre_r  <= pre_cnt;
+    a_ck_r   <= ks[DB-1];
+    a_v0b_r  <= i_v0b;
   end
 
   // ---------------------------------------------------------------------------------------
@@ -207,13 +236,20 @@ module pip_perm_slide
     else b_valid_r <= a_valid_r;
   end
 
-  always_ff @(posedge i_clk) begin
-    if (a_valid_r) begin
-      b_r      <= a_r;
-      b_data_r <= b_data;
-      b_ck_r   <= a_ck_r;
-      b_v0b_r  <= a_v0b_r;
-    end
+  logic b_clk;
+
+  pip_icg u_icg_b (
+      .i_clk    (i_clk),
+      .i_en     (a_valid_r),
+      .i_test_en(i_scan_en),
+      .o_clk    (b_clk)
+  );
+
+  always_ff @(posedge b_clk) begin
+    b_r      <= a_r;
+    b_data_r <= b_data;
+    b_ck_r   <= a_ck_r;
+    b_v0b_r  <= a_v0b_r;
   end
 
   // ---------------------------------------------------------------------------------------
@@ -261,14 +297,24 @@ module pip_perm_slide
 
   always_ff @(posedge i_clk) begin
     if (b_valid_r && b_cmp) cnt_r <= cnt_eff + CNT_W'(b_ck_r);
-    if (b_valid_r) begin
-      c_r      <= b_r;
-      c_win_r  <= win;
-      c_off_r  <= off;
-      c_dcur_r <= dcur;
-      c_ck_r   <= b_ck_r;
-      c_v0b_r  <= b_v0b_r;
-    end
+  end
+
+  logic c_clk;
+
+  pip_icg u_icg_c (
+      .i_clk    (i_clk),
+      .i_en     (b_valid_r),
+      .i_test_en(i_scan_en),
+      .o_clk    (c_clk)
+  );
+
+  always_ff @(posedge c_clk) begin
+    c_r      <= b_r;
+    c_win_r  <= win;
+    c_off_r  <= off;
+    c_dcur_r <= dcur;
+    c_ck_r   <= b_ck_r;
+    c_v0b_r  <= b_v0b_r;
   end
 
   // ---------------------------------------------------------------------------------------
@@ -364,46 +410,76 @@ module pip_perm_slide
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (c_valid_r && (c_r.kind == K_PRIME || (c_r.kind == K_SRC && c_r.op != PERM_COMPRESS))) begin
-      held_r <= c_win_r[2*DB-1:DB];
-    end else if (c_valid_r && c_cmp) begin
-      held_r <= wrap ? c_win_r[2*DB-1:DB] : comb;
-    end
+  logic held_new;  // the held EG takes the upper window half
+  logic held_en;
+  logic held_clk;
+
+  assign held_new = c_valid_r && (c_r.kind == K_PRIME ||
+      (c_r.kind == K_SRC && c_r.op != PERM_COMPRESS));
+  assign held_en = held_new || (c_valid_r && c_cmp);
+
+  pip_icg u_icg_held (
+      .i_clk    (i_clk),
+      .i_en     (held_en),
+      .i_test_en(i_scan_en),
+      .o_clk    (held_clk)
+  );
+
+  always_ff @(posedge held_clk) begin
+    held_r <= (held_new || wrap) ? c_win_r[2*DB-1:DB] : comb;
   end
+
+  pip_perm_pre_t pre_dat_r;  // data fields, on a clock gate
+  logic pre_valid_r;
+  logic pre_pop_old_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      o_pre.valid   <= 1'b0;
-      o_pre.pop_old <= 1'b0;
+      pre_valid_r   <= 1'b0;
+      pre_pop_old_r <= 1'b0;
       o_refund      <= 1'b0;
     end else begin
-      o_pre.valid   <= c_valid_r && pre.valid;
-      o_pre.pop_old <= c_valid_r && pre.pop_old;
+      pre_valid_r   <= c_valid_r && pre.valid;
+      pre_pop_old_r <= c_valid_r && pre.pop_old;
       o_refund      <= c_valid_r && refund;
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (c_valid_r) begin
-      o_pre.sb_id   <= pre.sb_id;
-      o_pre.word    <= pre.word;
-      o_pre.last    <= pre.last;
-      o_pre.tk      <= pre.tk;
-      o_pre.eew     <= pre.eew;
-      o_pre.lo_c    <= pre.lo_c;
-      o_pre.hi_c    <= pre.hi_c;
-      o_pre.ob_c    <= pre.ob_c;
-      o_pre.mask_en <= pre.mask_en;
-      o_pre.vma     <= pre.vma;
-      o_pre.vta     <= pre.vta;
-      o_pre.v0b     <= pre.v0b;
-      o_pre.data    <= pre.data;
-      o_pre.mnew    <= '0;
-      o_pre.mone    <= '0;
-      o_pre.fflags  <= '0;
-      o_pre.xres    <= '0;
-    end
+  logic pre_clk;
+
+  pip_icg u_icg_pre (
+      .i_clk    (i_clk),
+      .i_en     (c_valid_r),
+      .i_test_en(i_scan_en),
+      .o_clk    (pre_clk)
+  );
+
+  always_ff @(posedge pre_clk) begin
+    pre_dat_r.sb_id   <= pre.sb_id;
+    pre_dat_r.word    <= pre.word;
+    pre_dat_r.last    <= pre.last;
+    pre_dat_r.tk      <= pre.tk;
+    pre_dat_r.eew     <= pre.eew;
+    pre_dat_r.lo_c    <= pre.lo_c;
+    pre_dat_r.hi_c    <= pre.hi_c;
+    pre_dat_r.ob_c    <= pre.ob_c;
+    pre_dat_r.mask_en <= pre.mask_en;
+    pre_dat_r.vma     <= pre.vma;
+    pre_dat_r.vta     <= pre.vta;
+    pre_dat_r.v0b     <= pre.v0b;
+    pre_dat_r.data    <= pre.data;
+    pre_dat_r.mnew    <= '0;
+    pre_dat_r.mone    <= '0;
+    pre_dat_r.fflags  <= '0;
+    pre_dat_r.xres    <= '0;
+    pre_dat_r.valid   <= 1'b0;
+    pre_dat_r.pop_old <= 1'b0;
+  end
+
+  always_comb begin
+    o_pre = pre_dat_r;
+    o_pre.valid = pre_valid_r;
+    o_pre.pop_old = pre_pop_old_r;
   end
 
 `ifndef SYNTHESIS

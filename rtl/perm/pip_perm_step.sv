@@ -14,9 +14,10 @@ module pip_perm_step
   import pip_pkg::*;
   import pip_perm_pkg::*;
 (
-    // Clock and reset
+    // Clock and reset; scan shift opens the register bank clock gates (low when not connected)
     input  logic                   i_clk,
     input  logic                   i_rst_n,
+    input  logic                   i_scan_en = 1'b0,
     // Issue from the scheduler
     input  logic                   i_iss_valid,
     output logic                   o_iss_ready,
@@ -464,13 +465,20 @@ module pip_perm_step
     if (i_cmp_done) cmp_d_r <= i_cmp_d;
   end
 
-  always_ff @(posedge i_clk) begin
-    if (hz_load) begin
-      hz_r         <= st;
-      hz_chk_r     <= st_chk;
-      hz_wr_chk_r  <= st_wr_chk;
-      hz_wr_word_r <= st_wr_word;
-    end
+  logic hz_clk;
+
+  pip_icg u_icg_hz (
+      .i_clk    (i_clk),
+      .i_en     (hz_load),
+      .i_test_en(i_scan_en),
+      .o_clk    (hz_clk)
+  );
+
+  always_ff @(posedge hz_clk) begin
+    hz_r         <= st;
+    hz_chk_r     <= st_chk;
+    hz_wr_chk_r  <= st_wr_chk;
+    hz_wr_word_r <= st_wr_word;
   end
 
   always_comb begin
