@@ -75,6 +75,8 @@ o_res              out   pip_res_t                result token (registered)
 i_res_credit       in    logic                    one result-queue entry freed
 *status*
 o_idle             out   logic                    nothing held in the sequencer
+i_scan_en          in    logic                    scan shift: opens the register bank clock
+                                                  gates (default 0)
 ================== ===== ======================== ==============================================
 
 ``i_fu_ready`` lets a shared unit (cluster arbiter, iterative divider) delay a micro-op: high in
@@ -516,6 +518,23 @@ queues are fall-through, so an operand can be used in its arrival cycle, and the
 is popped as early as the cycle after its push (micro-ops without reads), which a RAM read
 register cannot serve without a bypass register; below the macro threshold a wrapper body
 would be the same flop array and read multiplexer plus that register.
+
+Register bank clock gates
+-------------------------
+
+The rule of the cluster specification, "Register bank clock gates", applied to the sequencer:
+each datapath register bank that shares one load condition loads on its own gated copy of
+``i_clk`` (``pip_icg``) whose enable is that condition, instead of an enable multiplexer per bit
+(the kit has no enable flop). The banks: the hazard stage's descriptor (``s_ins_r``, enable
+``load`` of a fresh instruction) and step (``s_step_r``, ``load``) in ``pip_seq_ctrl``; the lane
+request registers of all lanes (one gate, ``fire``) in ``pip_seq_align``; in ``pip_seq_res`` the
+accumulator data (a NARROW or MASKD response), the NARROW byte enables, the MASKD keep bits and
+the result register's fields (``tok_v``). Valid flags, counters, pointers, credits and the other
+control state stay on ``i_clk``; the queue bodies are the common cells' (``pip_fifo``,
+``pip_ram_1r1w``) and unchanged. The gate's latch samples the enable while the clock is low, so
+an enable valid before the rising edge loads the bank on that edge, as the enable did:
+behaviour and latency are unchanged. ``i_scan_en`` (in, ``logic``, 0 when not connected) opens
+every gate; pip_top connects it to the scan enable.
 
 Reset, flush, idle
 ------------------

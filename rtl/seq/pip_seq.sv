@@ -4,13 +4,16 @@
 //   queues, aligns operands across lanes, drives the lane functional units, packs and merges
 //   their results and sends credit-reserved tokens to the writeback.
 // Handshakes: issue valid/ready (ready registered); hazard request held until launch with
-//   i_hz_ok in the same cycle, o_hz_nxt the request of the next cycle (look-ahead); VRF requests held until granted, data VRF_RD_LAT cycles after
-//   the grant; FU requests registered, i_fu_ready allows a request in the next cycle, responses
+//   i_hz_ok in the same cycle, o_hz_nxt the request of the next cycle (look-ahead); VRF
+//   requests held until granted, data VRF_RD_LAT cycles after the grant; FU requests
+//   registered, i_fu_ready allows a request in the next cycle, responses
 //   in order; o_res sent only with a result credit, one credit back per i_res_credit.
 // Latency (no stalls): issue to first hazard request 2 cycles; hazard check to VRF request 1;
 //   grant to FU request VRF_RD_LAT + 1; FU (2 for the VALU); response to o_res 1.
 // Throughput: one micro-op per cycle and no bubble between instructions, when RES_CREDITS
 //   covers the result-credit loop (FU latency + 3 + writeback credit delay).
+// Datapath register banks load on clock gates (pip_icg) enabled by their load condition;
+//   i_scan_en opens them.
 module pip_seq
   import pip_cfg_pkg::*;
   import pip_pkg::*;
@@ -24,9 +27,10 @@ module pip_seq
     parameter int unsigned FU_LAT      = (CH == 0) ? 2 : ((CH == 1) ? 3 : 5),
     parameter int unsigned RES_CREDITS = resq_depth(CH)
 ) (
-    // Clock and reset
+    // Clock and reset; scan shift opens the register bank clock gates (low when not connected)
     input  logic                     i_clk,
     input  logic                     i_rst_n,
+    input  logic                     i_scan_en = 1'b0,
     // Issue from the scheduler
     input  logic                     i_iss_valid,
     output logic                     o_iss_ready,
@@ -36,15 +40,15 @@ module pip_seq
     output pip_hz_req_t              o_hz_nxt,
     input  logic                     i_hz_ok,
     // VRF read ports (index = role: vs2, vs1, vd)
-    output pip_vrf_rreq_t            o_rreq      [NROLES],
-    input  logic                     i_rgnt      [NROLES],
-    input  pip_vrf_rrsp_t            i_rrsp      [NROLES],
+    output pip_vrf_rreq_t            o_rreq          [NROLES],
+    input  logic                     i_rgnt          [NROLES],
+    input  pip_vrf_rrsp_t            i_rrsp          [NROLES],
     // Flop copy of v0
     input  logic          [VLEN-1:0] i_v0,
     // Functional-unit buses to and from the lanes
-    output pip_fu_req_t              o_fu_req    [NLANES],
+    output pip_fu_req_t              o_fu_req        [NLANES],
     input  logic                     i_fu_ready,
-    input  pip_fu_rsp_t              i_fu_rsp    [NLANES],
+    input  pip_fu_rsp_t              i_fu_rsp        [NLANES],
     // Result tokens to the writeback
     output pip_res_t                 o_res,
     input  logic                     i_res_credit,
@@ -111,6 +115,7 @@ module pip_seq
   ) u_ctrl (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
+      .i_scan_en  (i_scan_en),
       .i_iss_valid(i_iss_valid),
       .o_iss_ready(o_iss_ready),
       .i_iss      (i_iss),
@@ -177,6 +182,7 @@ module pip_seq
   ) u_align (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
+      .i_scan_en  (i_scan_en),
       .i_uop_valid(uop_valid),
       .i_uop      (uop),
       .o_uop_pop  (uop_pop),
@@ -219,6 +225,7 @@ module pip_seq
   ) u_res (
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
+      .i_scan_en (i_scan_en),
       .i_fu_rsp  (i_fu_rsp),
       .i_md_valid(md_valid),
       .i_md      (md_head),

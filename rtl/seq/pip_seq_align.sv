@@ -20,23 +20,24 @@ module pip_seq_align
 #(
     parameter int unsigned CH = 0
 ) (
-    // Clock and reset
+    // Clock and reset; scan shift opens the register bank clock gates (low when not connected)
     input  logic                      i_clk,
     input  logic                      i_rst_n,
+    input  logic                      i_scan_en = 1'b0,
     // Micro-op queue head
     input  logic                      i_uop_valid,
     input  pip_seq_exe_t              i_uop,
     output logic                      o_uop_pop,
     // Operand stream heads (index = role)
     input  logic         [NROLES-1:0] i_opd_valid,
-    input  pip_eg_t                   i_opd      [NROLES],
+    input  pip_eg_t                   i_opd           [NROLES],
     output logic         [NROLES-1:0] o_opd_pop,
     // Result credits
     input  logic                      i_res_avail,
     output logic                      o_res_take,
     // Functional unit
     input  logic                      i_fu_ready,
-    output pip_fu_req_t               o_fu_req   [NLANES],
+    output pip_fu_req_t               o_fu_req        [NLANES],
     // Metadata queue
     input  logic                      i_md_ready,
     output logic                      o_md_push,
@@ -179,11 +180,19 @@ module pip_seq_align
     end
   end
 
+  // One clock gate for the request registers of every lane, enabled by fire.
+  logic req_clk;
+
+  pip_icg u_icg_req (
+      .i_clk    (i_clk),
+      .i_en     (fire),
+      .i_test_en(i_scan_en),
+      .o_clk    (req_clk)
+  );
+
   for (genvar l = 0; l < NLANES; l++) begin : gen_req_r
-    always_ff @(posedge i_clk) begin
-      if (fire) begin
-        fu_req_r[l] <= req[l];
-      end
+    always_ff @(posedge req_clk) begin
+      fu_req_r[l] <= req[l];
     end
     always_comb begin
       o_fu_req[l]       = fu_req_r[l];

@@ -19,9 +19,10 @@ module pip_seq_ctrl
     parameter int unsigned CH         = 0,
     parameter int unsigned UOPQ_DEPTH = VRF_RD_LAT + 4
 ) (
-    // Clock and reset
+    // Clock and reset; scan shift opens the register bank clock gates (low when not connected)
     input  logic                      i_clk,
     input  logic                      i_rst_n,
+    input  logic                      i_scan_en = 1'b0,
     // Issue from the scheduler
     input  logic                      i_iss_valid,
     output logic                      o_iss_ready,
@@ -34,7 +35,7 @@ module pip_seq_ctrl
     input  logic         [NROLES-1:0] i_opq_avail,
     output logic         [NROLES-1:0] o_opq_push,
     output pip_sbid_t                 o_opq_sb_id,
-    output pip_word_t                 o_opq_word [NROLES],
+    output pip_word_t                 o_opq_word      [NROLES],
     // Flop copy of v0
     input  logic         [  VLEN-1:0] i_v0,
     // Micro-op queue, pop side
@@ -193,16 +194,30 @@ module pip_seq_ctrl
   end
 
   // The descriptor is loaded with an instruction's first micro-op and kept for the others.
-  always_ff @(posedge i_clk) begin
-    if (load && fresh_r) begin
-      s_ins_r <= head;
-    end
+  logic ins_clk;
+
+  pip_icg u_icg_ins (
+      .i_clk    (i_clk),
+      .i_en     (load && fresh_r),
+      .i_test_en(i_scan_en),
+      .o_clk    (ins_clk)
+  );
+
+  always_ff @(posedge ins_clk) begin
+    s_ins_r <= head;
   end
 
-  always_ff @(posedge i_clk) begin
-    if (load) begin
-      s_step_r <= step;
-    end
+  logic step_clk;
+
+  pip_icg u_icg_step (
+      .i_clk    (i_clk),
+      .i_en     (load),
+      .i_test_en(i_scan_en),
+      .o_clk    (step_clk)
+  );
+
+  always_ff @(posedge step_clk) begin
+    s_step_r <= step;
   end
 
   // ---------------------------------------------------------------------------------------

@@ -16,11 +16,12 @@ module pip_seq_res
 #(
     parameter int unsigned CH = 0
 ) (
-    // Clock and reset
+    // Clock and reset; scan shift opens the register bank clock gates (low when not connected)
     input  logic        i_clk,
     input  logic        i_rst_n,
+    input  logic        i_scan_en = 1'b0,
     // Functional-unit responses
-    input  pip_fu_rsp_t i_fu_rsp  [NLANES],
+    input  pip_fu_rsp_t i_fu_rsp        [NLANES],
     // Metadata queue head
     input  logic        i_md_valid,
     input  pip_seq_md_t i_md,
@@ -250,15 +251,50 @@ module pip_seq_res
   // ---------------------------------------------------------------------------------------
   // Accumulators and pending flags
   // ---------------------------------------------------------------------------------------
-  always_ff @(posedge i_clk) begin
-    if (rsp_v && sel_narrow) begin
-      acc_d_r  <= nw_d;
-      acc_nn_r <= nw_n;
-      acc_no_r <= nw_o;
-    end else if (rsp_v && sel_maskd) begin
-      acc_d_r <= mk_v;
-      acc_k_r <= mk_k;
-    end
+  // Each accumulator bank loads on its own clock gate (pip_icg) enabled by its load condition.
+  logic acc_nw_en;
+  logic acc_mk_en;
+  logic acc_d_en;
+  logic acc_d_clk;
+  logic acc_nw_clk;
+  logic acc_mk_clk;
+
+  assign acc_nw_en = rsp_v && sel_narrow;
+  assign acc_mk_en = rsp_v && !sel_narrow && sel_maskd;
+  assign acc_d_en  = acc_nw_en || acc_mk_en;
+
+  pip_icg u_icg_acc_d (
+      .i_clk    (i_clk),
+      .i_en     (acc_d_en),
+      .i_test_en(i_scan_en),
+      .o_clk    (acc_d_clk)
+  );
+
+  pip_icg u_icg_acc_nw (
+      .i_clk    (i_clk),
+      .i_en     (acc_nw_en),
+      .i_test_en(i_scan_en),
+      .o_clk    (acc_nw_clk)
+  );
+
+  pip_icg u_icg_acc_mk (
+      .i_clk    (i_clk),
+      .i_en     (acc_mk_en),
+      .i_test_en(i_scan_en),
+      .o_clk    (acc_mk_clk)
+  );
+
+  always_ff @(posedge acc_d_clk) begin
+    acc_d_r <= sel_narrow ? nw_d : mk_v;
+  end
+
+  always_ff @(posedge acc_nw_clk) begin
+    acc_nn_r <= nw_n;
+    acc_no_r <= nw_o;
+  end
+
+  always_ff @(posedge acc_mk_clk) begin
+    acc_k_r <= mk_k;
   end
 
   always_ff @(posedge i_clk) begin
@@ -316,17 +352,24 @@ module pip_seq_res
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (tok_v) begin
-      res_sb_r     <= i_md.sb_id;
-      res_word_r   <= i_md.wd;
-      res_we_r     <= !i_md.empty;
-      res_data_r   <= byte_merged;
-      res_last_r   <= i_md.last;
-      // Flags only where the channel's units set them (the writeback stores no others).
-      res_vxsat_r  <= res_has_vxsat(CH) && (vx_pend_r | cur_vx);
-      res_fflags_r <= res_has_fflags(CH) ? (ff_pend_r | cur_ff) : '0;
-    end
+  logic res_clk;
+
+  pip_icg u_icg_res (
+      .i_clk    (i_clk),
+      .i_en     (tok_v),
+      .i_test_en(i_scan_en),
+      .o_clk    (res_clk)
+  );
+
+  always_ff @(posedge res_clk) begin
+    res_sb_r     <= i_md.sb_id;
+    res_word_r   <= i_md.wd;
+    res_we_r     <= !i_md.empty;
+    res_data_r   <= byte_merged;
+    res_last_r   <= i_md.last;
+    // Flags only where the channel's units set them (the writeback stores no others).
+    res_vxsat_r  <= res_has_vxsat(CH) && (vx_pend_r | cur_vx);
+    res_fflags_r <= res_has_fflags(CH) ? (ff_pend_r | cur_ff) : '0;
   end
 
   always_comb begin
