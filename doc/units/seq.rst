@@ -558,6 +558,16 @@ micro-op; controls never unknown after reset.
 Status
 ------
 
+Register bank clock gates (see that section), run at both configurations on this RTL: Verilator
+``-Wall`` lint of ``pip_top`` and of ``pip_seq`` alone and slang lint of ``pip_top``: clean;
+``dv/tests/seq`` (4 tests) and ``dv/tests/seq_cluster`` (13 tests) pass; the top-level bench at
+Sensor-Hub ``--test '*/top_vpu/rand*'`` (25 tests) passes. A planted fault in a copy of the tree
+(the hazard stage's step gate enabled by the instruction queue's head valid, one stage before
+its load) failed ``seq/random_s1`` and ``random_s2`` (the design's hazard-request stability
+assertion). ``make elab`` and ``make synth`` were not run on this RTL; the cells and flops saved
+are not measured. pip_top does not yet connect ``i_scan_en`` of the three sequencers (its
+default 0 holds there).
+
 Run at both configurations on this RTL (mask placement without shifters, v0 bits in the
 micro-op queue, ``pip_seq_mdq``, result modes per channel): ``make lint`` (Verilator ``-Wall``,
 slang, Verible format), ``make elab``, Verilator ``-Wall`` lint of ``pip_seq`` alone with CH =
