@@ -707,11 +707,13 @@ Register bank clock gates (see that section), run at both configurations on this
 ``-Wall`` lint of ``pip_top`` and of ``pip_perm`` alone, slang lint of ``pip_top`` and the
 Verible format check of ``rtl/perm``: clean; ``dv/tests/perm`` (8 tests) passes; the top-level
 bench at Sensor-Hub ``--test '*/top_vpu/rand*'`` (25 tests) passes, and at Edge-DSP
-``bench_perm`` and ``bench_red`` pass with the figures unchanged from the targets' side (slides
+``bench_perm`` and ``bench_red`` pass, every figure within its target (slides
 0.941 to 1.000 EG per cycle, vcompress 0.593, vrgather.vv 0.333; vfredusum 64 cycles,
 vfredosum 4.109 cycles per element, vredsum 32 cycles). A planted fault in a copy of the tree
-(the slide path's D2 register gate enabled by the D1 condition ``d0_go``, one stage early)
-failed all 8 tests of ``dv/tests/perm`` at Sensor-Hub. ``make elab`` was not run on this RTL.
+(the gate of the slide path's second stage registers, ``b_r`` with enable ``a_valid_r``,
+enabled by the first stage's condition ``d0_go``, one stage early)
+failed all 8 tests of ``dv/tests/perm`` at Sensor-Hub. ``make elab`` at both configurations: no latch
+but the clock gates', no loop, undriven or multiply driven net.
 pip_top does not yet connect ``i_scan_en`` (its default 0 holds there).
 
 Run on the RTL of this revision (the rows decided a cycle ahead, ``pip_perm_fadd``, slides

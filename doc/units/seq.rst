@@ -564,8 +564,9 @@ Register bank clock gates (see that section), run at both configurations on this
 Sensor-Hub ``--test '*/top_vpu/rand*'`` (25 tests) passes. A planted fault in a copy of the tree
 (the hazard stage's step gate enabled by the instruction queue's head valid, one stage before
 its load) failed ``seq/random_s1`` and ``random_s2`` (the design's hazard-request stability
-assertion). ``make elab`` and ``make synth`` were not run on this RTL; the cells and flops saved
-are not measured. pip_top does not yet connect ``i_scan_en`` of the three sequencers (its
+assertion). ``make elab`` at both configurations: no latch but the clock gates', no loop,
+undriven or multiply driven net. ``make synth`` was not run on this RTL; the cells and flops
+saved are not measured. pip_top does not yet connect ``i_scan_en`` of the three sequencers (its
 default 0 holds there).
 
 Run at both configurations on this RTL (mask placement without shifters, v0 bits in the
