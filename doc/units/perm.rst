@@ -714,6 +714,16 @@ vfredosum 4.109 cycles per element, vredsum 32 cycles). A planted fault in a cop
 enabled by the first stage's condition ``d0_go``, one stage early)
 failed all 8 tests of ``dv/tests/perm`` at Sensor-Hub. ``make elab`` at both configurations: no latch
 but the clock gates', no loop, undriven or multiply driven net.
+``make synth CONFIG=sensor_hub SYN_TOP=pip_perm`` on this RTL: 84,827 cells, 9,575 flops
+(``u_fred`` 29,144, ``u_red`` 18,161, ``u_slide`` 10,063, ``u_gather`` 7,366, ``u_res`` 6,843,
+``u_mask`` 6,023, ``u_step`` 4,111 cells); before, ``u_perm`` inside the whole-chip Sensor-Hub
+``make synth CONFIG=sensor_hub`` had 94,714 cells and the same 9,575 flops (``u_fred`` 33,266,
+``u_red`` 19,136, ``u_slide`` 12,213, ``u_gather`` 7,932, ``u_res`` 7,281, ``u_mask`` 7,191,
+``u_step`` 4,548), so the gates save about 9,900 cells (the two runs differ also in the unit's
+boundary: alone against inside pip_top). Slow corner: register to register +372 ps; the worst
+path, -48 ps (TNS -930 ps), is the combinational input-to-output path ``i_hz_ok`` to
+``o_hz_nxt`` under the flow's default port budget of a unit run alone; fast corner +163 ps
+setup, worst hold -12 ps before placement (as in the whole-chip run before the change).
 pip_top does not yet connect ``i_scan_en`` (its default 0 holds there).
 
 Run on the RTL of this revision (the rows decided a cycle ahead, ``pip_perm_fadd``, slides
