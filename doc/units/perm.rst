@@ -111,6 +111,8 @@ i_res_credit       in    logic                    one result-queue entry freed
 *status*
 o_idle             out   logic                    nothing held in the unit (registered state
                                                   only)
+i_scan_en          in    logic                    scan shift: opens the register bank clock
+                                                  gates (default 0)
 ================== ===== ======================== ==============================================
 
 Handshakes: an instruction is taken when ``i_iss_valid && o_iss_ready``. ``o_hz_req`` is held
@@ -653,6 +655,29 @@ per cycle per lane word, never stalls:
 Stage 1 is the stage the engine's forwarded operands enter (see "Engine"); it holds an 11-bit
 exponent compare and a 6-level shifter, less than a 64-bit add.
 
+Register bank clock gates
+-------------------------
+
+The rule of the cluster specification, "Register bank clock gates", applied to the permute
+unit: each datapath register bank that shares one load condition loads on its own gated copy of
+``i_clk`` (``pip_icg``) whose enable is that condition, instead of an enable multiplexer per bit
+(the kit has no enable flop). The banks: the v0 words loaded before D0 (``pip_perm``); the
+hazard stage's step (``pip_perm_step``); the D1, D2 and D3 stage registers, the vcompress mask
+word and bits and the held EG of the slide path; the index word, the accumulator and the
+pre-token of the gather path; the source stage, accumulators, tree, result and vs1 element of
+the integer reductions; vs1[0], the head operands, the accumulator, the FIN pre-token and the
+partial of each level (one gate per level) of the FP reductions, each stage of
+``pip_perm_fadd_core`` (enable: the valid flag before it) and the result of ``pip_perm_fcmp``;
+the vcpop/vfirst, viota stages, viota mask word and pre-token of the mask path; the result
+register's fields (``pip_perm_res``). Valid flags, counters, the engine's state, the per-byte
+gather selects (one small bank per byte, kept with their enables) and the instruction's
+controls stay on ``i_clk``; the queues are the common cells' and unchanged. Where a pre-token or
+token register was one struct, its valid (and ``pop_old``) bits are now registers of their
+own on ``i_clk`` beside the gated data fields. The gate's latch samples the enable while the
+clock is low, so an enable valid before the rising edge loads the bank on that edge, as the
+enable did: behaviour and latency are unchanged. ``i_scan_en`` (in, ``logic``, 0 when not
+connected) opens every gate; pip_top connects it to the scan enable.
+
 Reset, idle
 -----------
 
@@ -677,6 +702,29 @@ word order; controls never unknown after reset.
 
 Status
 ------
+
+Register bank clock gates (see that section), run at both configurations on this RTL: Verilator
+``-Wall`` lint of ``pip_top`` and of ``pip_perm`` alone, slang lint of ``pip_top`` and the
+Verible format check of ``rtl/perm``: clean; ``dv/tests/perm`` (8 tests) passes; the top-level
+bench at Sensor-Hub ``--test '*/top_vpu/rand*'`` (25 tests) passes, and at Edge-DSP
+``bench_perm`` and ``bench_red`` pass, every figure within its target (slides
+0.941 to 1.000 EG per cycle, vcompress 0.593, vrgather.vv 0.333; vfredusum 64 cycles,
+vfredosum 4.109 cycles per element, vredsum 32 cycles). A planted fault in a copy of the tree
+(the gate of the slide path's second stage registers, ``b_r`` with enable ``a_valid_r``,
+enabled by the first stage's condition ``d0_go``, one stage early)
+failed all 8 tests of ``dv/tests/perm`` at Sensor-Hub. ``make elab`` at both configurations: no latch
+but the clock gates', no loop, undriven or multiply driven net.
+``make synth CONFIG=sensor_hub SYN_TOP=pip_perm`` on this RTL: 84,827 cells, 9,575 flops
+(``u_fred`` 29,144, ``u_red`` 18,161, ``u_slide`` 10,063, ``u_gather`` 7,366, ``u_res`` 6,843,
+``u_mask`` 6,023, ``u_step`` 4,111 cells); before, ``u_perm`` inside the whole-chip Sensor-Hub
+``make synth CONFIG=sensor_hub`` had 94,714 cells and the same 9,575 flops (``u_fred`` 33,266,
+``u_red`` 19,136, ``u_slide`` 12,213, ``u_gather`` 7,932, ``u_res`` 7,281, ``u_mask`` 7,191,
+``u_step`` 4,548), so the gates save about 9,900 cells (the two runs differ also in the unit's
+boundary: alone against inside pip_top). Slow corner: register to register +372 ps; the worst
+path, -48 ps (TNS -930 ps), is the combinational input-to-output path ``i_hz_ok`` to
+``o_hz_nxt`` under the flow's default port budget of a unit run alone; fast corner +163 ps
+setup, worst hold -12 ps before placement (as in the whole-chip run before the change).
+pip_top does not yet connect ``i_scan_en`` (its default 0 holds there).
 
 Run on the RTL of this revision (the rows decided a cycle ahead, ``pip_perm_fadd``, slides
 without an empty PRIME, vcompress TAIL reads), designer's checks:
