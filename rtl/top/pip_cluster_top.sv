@@ -18,9 +18,10 @@ module pip_cluster_top
   import pip_valu_pkg::*;
   import pip_cluster_pkg::*;
 (
-    // Clock and reset
+    // Clock and reset; scan shift opens the sequencers' register bank clock gates
     input  logic                                      i_clk,
     input  logic                                      i_rst_n,
+    input  logic                                      i_scan_en,
     // Issue from the scheduler (one payload, one valid per channel)
     input  logic                                      i_a1_iss_valid,
     output logic                                      o_a1_iss_ready,
@@ -156,6 +157,7 @@ module pip_cluster_top
   ) u_seq_a1 (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
+      .i_scan_en   (i_scan_en),
       .i_iss_valid (i_a1_iss_valid),
       .o_iss_ready (o_a1_iss_ready),
       .i_iss       (i_iss),
@@ -198,6 +200,7 @@ module pip_cluster_top
   ) u_seq_a2 (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
+      .i_scan_en   (i_scan_en),
       .i_iss_valid (i_a2_iss_valid),
       .o_iss_ready (o_a2_iss_ready),
       .i_iss       (i_iss),

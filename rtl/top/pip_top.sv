@@ -435,6 +435,7 @@ module pip_top
   ) u_seq_a0 (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
+      .i_scan_en   (i_scan_en),
       .i_iss_valid (unit_valid[UNIT_ARITH0]),
       .o_iss_ready (unit_ready[UNIT_ARITH0]),
       .i_iss       (iss),
@@ -472,6 +473,7 @@ module pip_top
   pip_cluster_top u_cluster_top (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
+      .i_scan_en      (i_scan_en),
       .i_a1_iss_valid (unit_valid[UNIT_ARITH1]),
       .o_a1_iss_ready (unit_ready[UNIT_ARITH1]),
       .i_a2_iss_valid (unit_valid[UNIT_ARITH2]),
@@ -680,6 +682,7 @@ module pip_top
   pip_perm u_perm (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
+      .i_scan_en   (i_scan_en),
       .i_iss_valid (unit_valid[UNIT_PERM]),
       .o_iss_ready (unit_ready[UNIT_PERM]),
       .i_iss       (iss),
