@@ -28,10 +28,6 @@ Failing tests
   where elements share a beat (LSU specification, "Not built yet").
 - ``*/lsu/icoal`` -- indexed accesses move one element per narrow transfer (not coalesced per
   beat).
-- ``*/top_vpu/trace_ldst_seg`` -- the program's strided and indexed segment accesses are not
-  built (they resolve as illegal instructions and the trace agent drops them), so the final memory
-  differs from Spike's; every VRF write of the executed instructions matches the model.
-- ``*/top_vpu/trace_seg_transpose`` -- its ``vlsseg2e32.v`` is a strided segment load, not built.
 
 Missed targets
 --------------
@@ -104,9 +100,6 @@ Features not yet built
   by the ICG bench and by construction only (the top-level harness ties scan off; its ``mbist``
   test needs only the lane gates open). What an unmapped MBIST select reads (zero) is not
   checked.
-- Strided and indexed segment loads and stores (decoder classes ``CLS_SEG_STRIDED`` and
-  ``CLS_SEG_INDEXED``) resolve as illegal instructions; unit-stride and fault-only-first
-  segments are built.
 - The scheduler's two LSU hazard ports are same-cycle ports until ``pip_lsu_ld`` and
   ``pip_lsu_st`` present their next request (doc/units/sched.rst, "Same-cycle and look-ahead
   ports"); the arithmetic and PERM ports are look-ahead ports.
@@ -189,8 +182,13 @@ Weaknesses found by review, not yet fixed
 - The top-level scoreboard assigns an errored write response to a store by address, so a younger
   store's errored burst overlapping an older store's elements could be taken for the older one's;
   the LSU bench accepts any address in a store's errored burst's 16-beat block.
-- ``pip_lsu_st`` (about 670 lines) and ``pip_perm_fred`` (about 640 lines) exceed the coding
-  standard's guide of about 600 lines per module.
+- ``pip_lsu_st`` (about 684 lines), ``pip_lsu_lda`` (about 665) and ``pip_perm_fred`` (about
+  640) exceed the coding standard's guide of about 600 lines per module.
+- Strided and indexed segment reads are full-width beats, also on device pages, where they read
+  the bytes of the beat beside the segment (LSU specification, "Not built yet").
+- The planted sequencer fault of the register bank clock gates (the hazard-stage step gate
+  enabled one stage early) is caught only by the design's own assertion ``a_hz_req_stable``, not
+  by the ``seq`` bench's checker.
 - The segment deinterleaver and interleaver (``pip_lsu_sdi``, ``pip_lsu_sil``) still hold two
   blocks of 8 EGs each (derived in the LSU specification, "Segment accesses").
 - ``sensor_hub/seq_cluster/a1_scalar``'s coverage check (fflags bit 2 raised) depends on the
