@@ -58,10 +58,12 @@ class env;
   function string build();
     wvif = tb_probe_pkg::g_wb_vif;
     rvif = tb_probe_pkg::g_vrf_vif;
-    if (wvif == null) return "writeback probe not bound (no pip_wb in pip_top)";
-    if (rvif == null) return "VRF probe not bound (no pip_vrf_ctrl in pip_top)";
     bvif = tb_probe_pkg::g_bus_vif;
-    if (bvif == null) return "bus-error probe not bound (no pip_ctrl in pip_top)";
+    if (!cfg.ports_only) begin
+      if (wvif == null) return "writeback probe not bound (no pip_wb in pip_top)";
+      if (rvif == null) return "VRF probe not bound (no pip_vrf_ctrl in pip_top)";
+      if (bvif == null) return "bus-error probe not bound (no pip_ctrl in pip_top)";
+    end
     h = pip_model_dpi_pkg::pip_model_new_cfg();
     hdec = pip_model_dpi_pkg::pip_model_new_cfg();
     if (h < 0 || hdec < 0) return "reference model rejects the configuration";
@@ -85,7 +87,8 @@ class env;
     sreq_mon = new(hvif, cvif, cfg);
     host = new(hvif, cvif, cfg, hooks, sreq_drv);
     host_mon = new(hvif, cvif, sb);
-    probe_mon = new(wvif, rvif, bvif, cvif, sb);
+    // Port-only mode: no probe monitor; the scoreboard checks what the ports show.
+    if (!cfg.ports_only) probe_mon = new(wvif, rvif, bvif, cvif, sb);
     return "";
   endfunction
 
@@ -203,7 +206,7 @@ class env;
       cyc = cvif.cycle;
       sb.cyc = cyc;
       host_mon.sample_cpl();
-      probe_mon.sample();
+      if (probe_mon != null) probe_mon.sample();
       host_mon.sample_rest();
       sreq_mon.sample(cyc);
       if (sreq_mon.fp_rsp_now) sb.on_sreq_fp_rsp();

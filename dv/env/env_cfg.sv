@@ -10,6 +10,10 @@ class env_cfg;
   int unsigned     seed          = 1;
   longint unsigned max_cycles    = 400000;  // watchdog
   int unsigned     reset_cycles  = 4;
+  // Port-only checking (doc/test-plan.rst, "Netlist smoke test"): no probe inside pip_top is
+  // read, so the environment runs on a gate-level netlist; the scoreboard then checks what the
+  // ports show (resolutions, completions, memory, handshakes), not the VRF writes.
+  bit              ports_only    = 0;
 
   // Host agent
   int unsigned     disp_gap_pct  = 10;  // cycles in which the host offers nothing
@@ -138,6 +142,7 @@ class env_cfg;
   function void apply_plusargs();
     void'($value$plusargs("seed=%d", seed));
     void'($value$plusargs("max_cycles=%d", max_cycles));
+    void'($value$plusargs("ports_only=%d", ports_only));
     void'($value$plusargs("disp_gap_pct=%d", disp_gap_pct));
     void'($value$plusargs("cdly_min=%d", cdly_min));
     void'($value$plusargs("cdly_max=%d", cdly_max));

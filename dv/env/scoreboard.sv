@@ -14,6 +14,11 @@
 //   the whole burst) and the model's active elements of that burst;
 // - dispatch tags, resolution order, memory idle, quiesce and the ordering handshake;
 // - at the end, the whole VRF and the final memory image against the model.
+// In port-only mode (cfg.ports_only: no probe is bound, as on a gate-level netlist) the checks
+// that need the probes are not made: VRF writes and the final VRF, issue order, completion
+// after the instruction's writes, bus-error events (an instruction the model reports with a
+// bus error fails the test, as its event cannot be checked), and the unissued-instruction term
+// of the memory-idle check. The rest is checked as above.
 // The linter's usage analysis does not follow class members that are read or written through
 // object handles, nor arguments of pure virtual methods: its unused/undriven warnings are
 // waived for this class.
@@ -211,7 +216,14 @@ class scoreboard extends host_listener;
     end
     if (pip_model_dpi_pkg::pip_model_res(h, seq, pip_model_dpi_pkg::RES_BUS_ERROR) != 0) begin
       n_buserr++;
-      bus_exp.push_back(e);
+      if (cfg.ports_only) begin
+        tb_log::error(
+            $sformatf(
+            "%s has a bus error (model): its event cannot be checked in port-only mode", e.sprint()
+            ));
+      end else begin
+        bus_exp.push_back(e);
+      end
       if (e.is_store) begin
         int unsigned n = int'(pip_model_dpi_pkg::pip_model_res(
             h, seq, pip_model_dpi_pkg::RES_NUM_STORE_ELEMS
@@ -395,7 +407,7 @@ class scoreboard extends host_listener;
                     )
                     ));
     end
-    if (e.exp_word.first(w) != 0) begin
+    if (!cfg.ports_only && e.exp_word.first(w) != 0) begin
       do begin
         if (!e.got_word.exists(w)) begin
           tb_log::error($sformatf(
@@ -412,7 +424,9 @@ class scoreboard extends host_listener;
     if (c.partial && e.got_word.size() != 0) n_partial_wr++;
     if (e.dup_idx && axi.n_b_reorder != e.b_reorder0) n_dup_st_reord++;
     if (e.sb_id >= 0 && by_sb.exists(e.sb_id) && by_sb[e.sb_id] == e) by_sb.delete(e.sb_id);
-    if (e.sb_id < 0) tb_log::error($sformatf("completion of %s that was never issued", e.sprint()));
+    if (e.sb_id < 0 && !cfg.ports_only) begin
+      tb_log::error($sformatf("completion of %s that was never issued", e.sprint()));
+    end
     n_cpl++;
     e.cpl_cyc = cyc;
     if (keep_done) done.push_back(e);
@@ -763,7 +777,7 @@ class scoreboard extends host_listener;
       int unsigned n_ib = 0;
       int unsigned n_ex = 0;
       foreach (ib[i]) if (ib[i].is_mem && ib[i].disp_cyc < cyc) n_ib++;
-      foreach (ex[i]) if (ex[i].is_mem && ex[i].sb_id < 0) n_ex++;
+      if (!cfg.ports_only) foreach (ex[i]) if (ex[i].is_mem && ex[i].sb_id < 0) n_ex++;
       if (n_ib != 0 || n_ex != 0 || axi.rd_outstanding() != 0 || axi.wr_outstanding() != 0 ||
           xl.outstanding() != 0) begin
         tb_log::error($sformatf(
@@ -808,7 +822,8 @@ class scoreboard extends host_listener;
     foreach (bus_exp[j]) begin
       tb_log::error($sformatf("end of test: no bus-error event for %s", bus_exp[j].sprint()));
     end
-    for (int r = 0; r < 32; r++) begin
+    if (cfg.ports_only) tb_log::info("port-only mode: the final VRF is not compared");
+    for (int r = 0; r < (cfg.ports_only ? 0 : 32); r++) begin
       for (int g = 0; g < pip_pkg::EGS_PER_REG; g++) begin
         for (int l = 0; l < pip_pkg::NLANES; l++) begin
           int k = (r * pip_pkg::EGS_PER_REG + g) * pip_pkg::NLANES + l;
