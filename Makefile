@@ -86,14 +86,82 @@ include dv/formal/formal.mk
 include dv/mutants/mutants.mk
 
 # ---------------------------------------------------------------------------------------------
+# Netlist smoke test (doc/test-plan.rst, "Netlist smoke test"): the smoke_* tests of the top_vpu
+# bench in port-only mode on tb_top_smoke, which binds nothing into pip_top (the bench's file
+# list without its probes, checker and harness), on the RTL or on a gate-level netlist.
+#   make smoke [CONFIG=<config>] [NETLIST=<netlist.v>]
+#        default sensor_hub; NETLIST: a netlist of pip_top or of one unit, whose modules take
+#        the place of the RTL modules of the same names (Verilator keeps the first declaration),
+#        with the kit's cell models where they lie ($(SMOKE_CELLS)); output in
+#        $(BUILD)/smoke/<config>/<rtl|netlist>/, wall time and peak memory in its summary
+SMOKE_CONFIG := $(if $(filter command line environment,$(origin CONFIG)),$(CONFIG),sensor_hub)
+NETLIST ?=
+SMOKE_DIR = $(BUILD)/smoke/$(SMOKE_CONFIG)/$(if $(NETLIST),netlist,rtl)
+SMOKE_CELLS = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+SMOKE_CELL_FILES = $(addprefix $(SMOKE_CELLS)/,asap7sc7p5t_SEQ_RVT_TT_220101.v \
+  asap7sc7p5t_INVBUF_RVT_TT_201020.v asap7sc7p5t_SIMPLE_RVT_TT_201020.v \
+  asap7sc7p5t_AO_RVT_TT_201020.v asap7sc7p5t_OA_RVT_TT_201020.v empty.v)
+# Files of the top_vpu bench that bind into the design or read inside it
+SMOKE_DROP := -e '_probe\.sv$$' -e 'pip_top_checker\.f$$' -e 'tb_harness\.sv$$' \
+  -e 'tb_top_vpu\.sv$$' -e '^--top-module'
+SMOKE_VFLAGS := --cc --exe --main --timing --assert -Wall --x-initial unique --x-assign unique \
+  -O3 -CFLAGS -I$(CURDIR) --quiet-stats --output-groups 8 lint/verilator.vlt \
+  lint/verilator-test.vlt dv/tests/top_vpu/smoke.vlt
+# The cell models: Verilog-1995 primitives and specify blocks (ignored), one timescale
+SMOKE_NL_FLAGS := -Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN -Wno-MODDUP \
+  -Wno-TIMESCALEMOD --timescale 1ns/10ps
+SMOKE_TESTS = $(shell sed -n 's/^\(smoke_[A-Za-z0-9_]*\) .*/\1/p' dv/tests/top_vpu/tests.list)
+TIME := /usr/bin/time -f '%e s wall, %M KB peak'
+
+.PHONY: smoke
+
+smoke: traces
+	@test -z "$(NETLIST)" || test -f "$(NETLIST)" || { echo "smoke: no netlist $(NETLIST)"; exit 1; }
+	@test -z "$(NETLIST)" || test -f $(SMOKE_CELLS)/empty.v || \
+	  { echo "smoke: no cell models in $(SMOKE_CELLS)"; exit 1; }
+	@test -n "$(SMOKE_TESTS)" || { echo "smoke: no smoke_ test in tests.list"; exit 1; }
+	@mkdir -p $(SMOKE_DIR) && rm -f $(SMOKE_DIR)/summary
+	@grep -v $(SMOKE_DROP) dv/tests/top_vpu/tb.f > $(SMOKE_DIR)/smoke.f
+	@echo dv/tests/top_vpu/tb_top_smoke.sv >> $(SMOKE_DIR)/smoke.f
+	@if grep -lE '^\s*bind\s' $$(grep -E '^dv/.*\.sv$$' $(SMOKE_DIR)/smoke.f); then \
+	  echo "smoke: the files above bind into the design"; exit 1; fi
+	@echo "smoke $(SMOKE_CONFIG): $(or $(NETLIST),RTL), log $(SMOKE_DIR)/build.log"
+	@$(TIME) -o $(SMOKE_DIR)/verilator.time verilator $(SMOKE_VFLAGS) \
+	  $(if $(NETLIST),$(SMOKE_NL_FLAGS)) --Mdir $(SMOKE_DIR)/obj -o sim \
+	  --top-module tb_top_smoke $(NETLIST) $(if $(NETLIST),$(SMOKE_CELL_FILES)) \
+	  -f rtl/$(SMOKE_CONFIG).f -f $(SMOKE_DIR)/smoke.f > $(SMOKE_DIR)/build.log 2>&1 || \
+	  { grep -E '%Error' $(SMOKE_DIR)/build.log | head -20; exit 1; }
+	@$(TIME) -o $(SMOKE_DIR)/compile.time $(MAKE) --no-print-directory -C $(SMOKE_DIR)/obj \
+	  -f Vtb_top_smoke.mk OPT_FAST=-O1 OPT_SLOW=-O0 sim >> $(SMOKE_DIR)/build.log 2>&1 || \
+	  { grep -E 'error' $(SMOKE_DIR)/build.log | head -20; exit 1; }
+	@echo "build: verilator $$(cat $(SMOKE_DIR)/verilator.time), C++ $$(cat \
+	  $(SMOKE_DIR)/compile.time)" | tee $(SMOKE_DIR)/summary
+	@fail=0; for t in $(SMOKE_TESTS); do \
+	  args=$$(sed -n "s/^$$t  *\(all\|$(SMOKE_CONFIG)\)  *//p" dv/tests/top_vpu/tests.list); \
+	  test -n "$$args" || continue; \
+	  seed=$$(echo "$$args" | sed -n 's/.*+seed=\([0-9]*\).*/\1/p'); \
+	  $(TIME) -o $(SMOKE_DIR)/$$t.time $(SMOKE_DIR)/obj/sim +verilator+rand+reset+2 \
+	    +verilator+seed+$${seed:-1} $$args > $(SMOKE_DIR)/$$t.log 2>&1 || true; \
+	  if grep -qx 'TEST PASSED' $(SMOKE_DIR)/$$t.log && \
+	    ! grep -qE 'TEST FAILED|%Error|%Fatal|Assertion failed' $(SMOKE_DIR)/$$t.log; then \
+	    r=PASS; else r=FAIL; fail=1; fi; \
+	  echo "$$r $$t: $$(cat $(SMOKE_DIR)/$$t.time) ($(SMOKE_DIR)/$$t.log)" | \
+	    tee -a $(SMOKE_DIR)/summary; \
+	done; test $$fail = 0
+
+# ---------------------------------------------------------------------------------------------
 # Synthesis and layout: the OpenROAD flow ($FLOW_HOME, ASAP7) with the settings in syn/
 # (doc/units/syn.rst). Output in $(BUILD)/syn/<config>/; nothing of the kit is copied.
 #   make synth [CONFIG=<config>] [SYN_TOP=<module> SYN_F=<file lists>]
 #        synthesis and post-synthesis timing at the slow and fast corners (default edge_dsp,
 #        pip_top; SYN_F adds the file lists of a unit top not yet in rtl/core.f); prints the
 #        cell count, worst setup slack and worst paths per corner
-#   make pnr   Sensor-Hub through detailed route, then routed timing at both corners and the
-#        router's DRC count (not in CI: about an hour)
+#   make pnr [SYN_TOP=<block>] [PNR_SMOKE=0]
+#        Sensor-Hub pip_top, or one partition block with the block budget of syn/block.sdc,
+#        through detailed route, then routed timing at both corners, the router's DRC count and
+#        the smoke step: make smoke on the routed netlist (a block's netlist in place of its
+#        RTL in pip_top); PNR_SMOKE=0 leaves the smoke step out (not in CI: about an hour per
+#        30,000 cells, the smoke build 20 to 60 minutes more)
 SYN_CONFIG := $(if $(filter command line environment,$(origin CONFIG)),$(CONFIG),edge_dsp)
 SYN_TOP ?= pip_top
 SYN_F ?=
@@ -102,6 +170,8 @@ SYN_ORFS = tmp=$$(mktemp -d /tmp/pip.XXXXXX) && trap 'rm -rf "$$tmp"' EXIT && \
   DESIGN_CONFIG=$(CURDIR)/syn/$*/config.mk WORK_HOME=$(abspath $(BUILD))/syn/$* \
   PIP_TOP=$(SYN_TOP) PIP_FLISTS='$(SYN_F)'
 SYN_LOG = $(BUILD)/syn/$*/$(SYN_TOP)
+PNR_SDC = $(if $(filter pip_top,$(SYN_TOP)),,block.sdc)
+PNR_SMOKE ?= 1
 
 .PHONY: synth pnr syn-tools $(SYN_CONFIG:%=synth-%) pnr-sensor_hub
 
@@ -130,10 +200,14 @@ pnr: pnr-sensor_hub
 pnr-sensor_hub: pnr-%: syn-tools
 	@mkdir -p $(BUILD)/syn/$*
 	@echo "pnr $*: $(SYN_TOP), log $(SYN_LOG).pnr.log"
-	@$(SYN_ORFS) route > $(SYN_LOG).pnr.log 2>&1 || \
+	@$(SYN_ORFS) PIP_SDC=$(PNR_SDC) route > $(SYN_LOG).pnr.log 2>&1 || \
 	  { grep -iE 'error' $(SYN_LOG).pnr.log | head -20; exit 1; }
-	@$(SYN_ORFS) run RUN_SCRIPT=$(CURDIR)/syn/pnr_check.tcl \
+	@$(SYN_ORFS) PIP_SDC=$(PNR_SDC) run RUN_SCRIPT=$(CURDIR)/syn/pnr_check.tcl \
 	  RUN_LOG_NAME_STEM=5_4_pnr_check > $(SYN_LOG).pnr_check.log 2>&1 || \
 	  { grep -iE 'error' $(SYN_LOG).pnr_check.log | head -20; exit 1; }
 	@grep '^pnr: ' $(SYN_LOG).pnr_check.log | sed 's/^pnr: //' | tee $(SYN_LOG).pnr.summary
-	@grep -qx "$(SYN_TOP) routed, no DRC violation, no negative slack" $(SYN_LOG).pnr.summary
+	@ok=1; if [ "$(PNR_SMOKE)" = 1 ]; then $(MAKE) --no-print-directory smoke CONFIG=$* \
+	  NETLIST=$(BUILD)/syn/$*/results/asap7/$(SYN_TOP)/base/5_route.v || ok=0; \
+	  else echo "pnr $*: smoke step not run (PNR_SMOKE=0)"; ok=0; fi; \
+	  grep -qx "$(SYN_TOP) routed, no DRC violation, no negative slack" \
+	    $(SYN_LOG).pnr.summary || ok=0; test $$ok = 1

@@ -24,7 +24,9 @@ PIP_F_WORDS := $(call pip_uniq,$(foreach f,rtl/$(PIP_CONFIG).f $(PIP_FLISTS),$(i
 export VERILOG_FILES = $(addprefix $(PIP_ROOT)/,$(filter-out +%,$(PIP_F_WORDS)))
 export VERILOG_INCLUDE_DIRS = $(addprefix $(PIP_ROOT)/,$(patsubst +incdir+%,%,$(filter \
   +incdir+%,$(PIP_F_WORDS))))
-export SDC_FILE = $(PIP_ROOT)/syn/pip_top.sdc
+# Constraints: pip_top.sdc, or syn/$(PIP_SDC) when set (make pnr SYN_TOP=<block> sets
+# block.sdc, the partition budget of a block laid out on its own)
+export SDC_FILE = $(PIP_ROOT)/syn/$(or $(PIP_SDC),pip_top.sdc)
 
 # Synthesis: slang front end; SYNTHESIS drops the assertions, PIP_ASAP7_CELLS selects the
 # ASAP7 clock-gate cell and RAM macros behind the common wrappers.

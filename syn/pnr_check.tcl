@@ -2,6 +2,7 @@
 # routed, no DRC violation left by the detailed router, and no negative setup or hold slack at
 # the slow (WC) and fast (BC) corners with parasitics extracted from the routed wires and
 # propagated clocks. Prints lines starting with "pnr:"; the last one says whether all held.
+# Also writes the routed netlist (5_route.v, the smoke step's netlist) and the utilization.
 source $::env(SCRIPTS_DIR)/load.tcl
 load_design 5_route.odb 5_route.sdc
 set top $::env(DESIGN_NAME)
@@ -15,6 +16,21 @@ foreach net [[ord::get_db_block] getNets] {
   if { [$net getWire] == "NULL" } { incr unrouted }
 }
 puts "pnr: $top cells [llength [get_cells *]], unrouted nets $unrouted"
+set core [[ord::get_db_block] getCoreArea]
+set core_um2 [expr {[ord::dbu_to_microns [$core dx]] * [ord::dbu_to_microns [$core dy]]}]
+set cell_um2 0.0
+foreach inst [[ord::get_db_block] getInsts] {
+  set m [$inst getMaster]
+  # Standard cells without the fillers, decaps and well taps the flow adds to the rows
+  if { [$m getType] == "CORE" && ![string match {FILLER*} [$m getName]] && \
+    ![string match {DECAP*} [$m getName]] && ![string match {TAPCELL*} [$m getName]] } {
+    set cell_um2 [expr {$cell_um2 + [ord::dbu_to_microns [$m getWidth]] * \
+      [ord::dbu_to_microns [$m getHeight]]}]
+  }
+}
+puts [format "pnr: %s core area %.0f um^2, standard cells %.0f um^2, utilization %.1f%%" $top \
+  $core_um2 $cell_um2 [expr {100.0 * $cell_um2 / $core_um2}]]
+write_verilog $::env(RESULTS_DIR)/5_route.v
 if { $unrouted != 0 } { set ok 0 }
 
 # The detailed router writes one "violation type" record per remaining violation.
@@ -38,8 +54,10 @@ set_propagated_clock [all_clocks]
 foreach scene $::env(CORNERS) {
   set wns [sta::worst_slack -max -scene $scene]
   set whs [sta::worst_slack -min -scene $scene]
-  puts [format "pnr: %s %s worst setup slack %.1f ps, worst hold slack %.1f ps" $top $scene \
-    $wns $whs]
+  set tns [sta::time_sta_ui [sta::total_negative_slack_scene_cmd [sta::find_scene $scene] max]]
+  set thns [sta::time_sta_ui [sta::total_negative_slack_scene_cmd [sta::find_scene $scene] min]]
+  puts [format "pnr: %s %s worst setup slack %.1f ps, TNS %.1f ps, worst hold slack %.1f ps, \
+hold TNS %.1f ps" $top $scene $wns $tns $whs $thns]
   if { $wns < 0 || $whs < 0 } { set ok 0 }
   report_checks -path_delay min_max -scenes $scene -group_path_count 10 \
     -endpoint_path_count 1 -fields {fanout} -format full \
