@@ -754,6 +754,87 @@ fail on their faults; the histogram check catches a wrong bound only where a bur
 happens to equal it, and ``axi_errors`` does not exercise store bus errors at Sensor-Hub (both
 are known issues). Not run: Edge-DSP, and the other tests of ``tests.list``.
 
+Netlist smoke test
+~~~~~~~~~~~~~~~~~~
+
+The release gate of the requirements ("Verification and sign-off": ``make pnr`` takes
+Sensor-Hub to a routed layout, "a smoke test then passes on the netlist"). A netlist has none of
+the units the probes bind into, so the smoke test needs only pip_top's ports.
+
+- Port-only mode (``+ports_only=1``, ``env_cfg``): the environment reads no probe and binds no
+  probe monitor. The scoreboard checks, against the reference model as in the other tests,
+  every resolution (kind, cause, tval, element), every completion in order (tag, partial,
+  fflags, vxsat, scalar result), dispatch tags, resolution order, the ordering handshake,
+  quiesce, memory idle, and at the end the whole memory image. It leaves out what only the
+  probes show: the VRF writes and the final VRF, issue order, completion after the
+  instruction's writes, the unissued-instruction term of the memory-idle check, and bus-error
+  events (an instruction that the model reports with a bus error fails the test, since its
+  event cannot be checked). A result therefore counts only where it reaches memory, a
+  completion or a trap.
+- ``tb_top_smoke`` (``dv/tests/top_vpu``): the harness's clock, bench interfaces and port
+  connections, without any bind (no probe, no boundary checker) and without a reference into
+  the design; the host monitor's quiesce request is the pin. It refuses to run without
+  ``+ports_only=1``. ``make smoke`` builds it from the top_vpu file list with the probe,
+  checker and harness files left out, and fails if a bench file it lists contains a bind.
+- Tests (``tests.list``): ``smoke_directed`` (``+test=directed``: every sum stored, also
+  checked against an independent sum of the input bytes) and ``smoke_fir`` (``+test=trace``
+  on the fir Spike trace: 544 vector instructions at Sensor-Hub, 136 at Edge-DSP; every
+  output is stored by ``vse16.v``, ``vnclip.wi`` reports vxsat in its completion, and the final
+  memory is also compared with Spike's). They run in the regular ``top_vpu`` build too, where
+  the probes are bound but not read.
+- ``make smoke [CONFIG=<config>] [NETLIST=<file>]``: default Sensor-Hub; with ``NETLIST`` the
+  netlist's modules take the place of the RTL modules of the same names (pip_top for a chip
+  netlist, one unit for a block's netlist in the RTL of the rest), with the kit's cell models
+  from ``$FLOW_HOME/platforms/asap7/verilog/stdcell`` (read where they lie; Verilator 5.052
+  runs their primitives, and ignores their specify blocks). The netlist's datapath flops have
+  no reset; they start from the bench's random initial state (``--x-initial unique``,
+  ``+verilator+rand+reset+2``), as on the RTL. The summary
+  (``build/smoke/<config>/<rtl|netlist>/summary``) gives the wall time and peak memory of
+  the Verilator run, the C++ compile and each test. ``make pnr`` runs it on the routed
+  netlist it has just made (the smoke step, not in CI).
+
+Runs (7 shared cores, ``taskset -c 0-4,6``, ``-j2``):
+
+=========================== ================== ================== ===========================
+``make smoke``              Verilator          C++ compile        tests
+=========================== ================== ================== ===========================
+``CONFIG=sensor_hub`` (RTL) 42 s, 432 MB       741 s, 723 MB      both pass: smoke_directed
+                                                                  0.8 s, smoke_fir 2.5 s
+                                                                  (5,340 cycles to the last
+                                                                  vector completion)
+``CONFIG=edge_dsp`` (RTL)   363 s, 715 MB      1,146 s, 799 MB    both pass: smoke_directed
+                                                                  1.4 s, smoke_fir 1.7 s
+                                                                  (1,200 cycles)
+``NETLIST=<pip_top>``       stopped unfinished --                 not run
+                            after 1 h 42 min
+                            (59 min CPU),
+                            7.7 GB
+=========================== ================== ================== ===========================
+
+The netlist is the hierarchical Sensor-Hub pip_top of this round's ``make synth
+CONFIG=sensor_hub`` run (778,409 cells, 83,789 flops; doc/units/syn.rst, "What was run and
+what was not"). On the loaded machine (load 12 to 24 on the shared cores) its Verilator run had not
+finished when it was stopped at the deadline; the C++ compile and the two tests were not
+reached, so their time and memory on a netlist are not known.
+
+Planted faults. One copy of the tree under ``/tmp`` (never committed) held two faults behind
+plusargs (fault 1: bit 8 of every W beat inverted in ``pip_lsu_wr``; fault 2: vxsat of every
+completion cleared in ``pip_top``), built with ``make smoke CONFIG=sensor_hub`` there (both
+tests pass without a fault); each test was run by hand with its ``tests.list`` plusargs and
+``+pip_fault=<n>``, and judged as the runner judges it:
+
+======= ================ ====================================================================
+fault   test             result
+======= ================ ====================================================================
+1       smoke_directed   fails: "final memory at 0000000080001000: cc965caea7918be8, model
+                         cc965caea7918ae8" (5 errors)
+1       smoke_fir        fails: "final memory at 0000000080001300: fbbcf30bed11d554, model
+                         fbbcf30bed11d454" (5 errors, the Spike image differs too)
+2       smoke_directed   passes: none of its instructions saturates
+2       smoke_fir        fails: "completion of tag 4 insn be87b657 (vnclip.wi) ... vxsat 0,
+                         model ... 1" (3 errors)
+======= ================ ====================================================================
+
 Coverage
 --------
 
