@@ -93,10 +93,13 @@ include dv/mutants/mutants.mk
 #        default sensor_hub; NETLIST: a netlist of pip_top or of one unit, whose modules take
 #        the place of the RTL modules of the same names (Verilator keeps the first declaration),
 #        with the kit's cell models where they lie ($(SMOKE_CELLS)); output in
-#        $(BUILD)/smoke/<config>/<rtl|netlist>/, wall time and peak memory in its summary
+#        $(BUILD)/smoke/<config>/<rtl|netlist_<top>>/, wall time and peak memory in its summary
 SMOKE_CONFIG := $(if $(filter command line environment,$(origin CONFIG)),$(CONFIG),sensor_hub)
 NETLIST ?=
-SMOKE_DIR = $(BUILD)/smoke/$(SMOKE_CONFIG)/$(if $(NETLIST),netlist,rtl)
+# The netlist's top module (its first module with a plain name), which names the output folder
+NETLIST_TOP := $(if $(NETLIST),$(shell grep -m1 -oE '^module [A-Za-z_][A-Za-z0-9_]*' \
+  $(NETLIST) 2>/dev/null | cut -d' ' -f2))
+SMOKE_DIR = $(BUILD)/smoke/$(SMOKE_CONFIG)/$(if $(NETLIST),netlist_$(NETLIST_TOP),rtl)
 SMOKE_CELLS = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 SMOKE_CELL_FILES = $(addprefix $(SMOKE_CELLS)/,asap7sc7p5t_SEQ_RVT_TT_220101.v \
   asap7sc7p5t_INVBUF_RVT_TT_201020.v asap7sc7p5t_SIMPLE_RVT_TT_201020.v \

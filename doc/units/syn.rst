@@ -13,6 +13,8 @@ file                            content
 =============================== =============================================================
 ``syn/pip_top.sdc``             one 500 MHz clock (2,000 ps), 50 ps uncertainty, input and
                                 output delay of 40% of the period on every port, 2 fF load
+``syn/block.sdc``               the same clock with the partition budget of one block laid
+                                out on its own (section "Block budget")
 ``syn/common.mk``               settings shared by both configurations (below)
 ``syn/edge_dsp/config.mk``      Edge-DSP: file list ``rtl/edge_dsp.f``, macro
                                 fakeregfile_64x64 (LSU read data buffer, 64 x 256 bits)
@@ -63,12 +65,19 @@ How to run
   are judged in pip_top. ``SYN_F=<lists>`` adds file lists or files not yet in
   ``rtl/core.f``.
 
-``make pnr``
-  Sensor-Hub through the whole flow to detailed route (``route``), then ``syn/pnr_check.tcl``
-  on the routed design: no unrouted net, no violation left in the router's DRC report, and no
-  negative setup or hold slack at either corner with parasitics extracted by OpenRCX and
-  propagated clocks. The last summary line says whether all held; the target fails otherwise.
-  It is not part of CI (placement and routing take about an hour per 30,000 cells).
+``make pnr [SYN_TOP=<block>] [PNR_SMOKE=0]``
+  Sensor-Hub (pip_top, or one partition block under ``syn/block.sdc``) through the whole flow
+  to detailed route (``route``), then ``syn/pnr_check.tcl`` on the routed design: no unrouted
+  net, no violation left in the router's DRC report, and no negative setup or hold slack at
+  either corner with parasitics extracted by OpenRCX and propagated clocks. It prints the cell
+  count, the core area and utilization (standard cells without fillers, decaps and well taps),
+  per corner the worst setup and hold slack and the setup and hold TNS, and writes the routed
+  netlist ``results/asap7/<top>/base/5_route.v``. Then the smoke step: ``make smoke`` on that
+  netlist (:doc:`../test-plan`, "Netlist smoke test"; a block's netlist takes the place of its
+  RTL in pip_top). The target fails unless the check's last summary line says that all held
+  and the smoke step passed; ``PNR_SMOKE=0`` leaves the smoke step out, and the target then
+  fails as well, since the gate is not checked. It is not part of CI (placement and routing
+  take about an hour per 30,000 cells, the smoke build 20 to 60 minutes on a loaded machine).
 
 Method and limits of the post-synthesis numbers
 -----------------------------------------------
@@ -701,6 +710,87 @@ hour per 30,000 cells routed, the more than 20 distinct blocks and the glue take
 sequential layout on one machine, far outside CI. Edge-DSP is only to be synthesized and timed
 (``make synth``), not laid out.
 
+Block budget
+------------
+
+``syn/block.sdc`` is the per-block SDC of condition (1) above, used by ``make pnr
+SYN_TOP=<block>`` for a block laid out on its own (``PIP_SDC=block.sdc`` in the flow; ``make
+synth`` keeps ``syn/pip_top.sdc``). A block of the partition has a registered interface: its
+outputs leave registers, its inputs end in registers, and no path runs from an input port to
+an output port. A path between two blocks then crosses one boundary, and the period is split
+once per crossing:
+
+=================================================== ============ ==============================
+segment                                             budget       SDC
+=================================================== ============ ==============================
+driving block: register to its output port          600 ps       output delay 1,400 ps
+route between the two blocks in pip_top             150 ps       (pip_top's glue)
+receiving block: input port to its register         1,250 ps     input delay 750 ps
+=================================================== ============ ==============================
+
+The two blocks' budgets add up to 1,850 ps, within the 2,000 ps period, for any two blocks that
+meet, and each block is timed with the same 50 ps uncertainty as pip_top. A port-to-port path
+through a block would get 2,000 - 750 - 1,400 = -150 ps and fails: a block with one (the MBIST
+read data of ``pip_vrf_slice``, the arbitration and hazard answers of findings 2 and 3) is laid
+out only once that path is registered. The split follows the synthesized units: the worst
+register-to-output path of the units above is about 530 ps before placement (``pip_hif``, +620
+ps under the 800 ps output delay of ``pip_top.sdc``), and their input-to-register paths need up
+to about 1,080 ps (``pip_valu_lane``, +74 ps under the 800 ps input delay). A block that holds
+pip_top ports (``pip_hif`` on the host side, ``pip_lsu`` on AXI) keeps ``pip_top.sdc``'s 800 ps
+input delay on those ports, 50 ps stricter than the block budget; no such block has been laid
+out.
+
+First partition layout: pip_div
+-------------------------------
+
+The calibration of the partition plan: one block of the proposal laid out with the block budget
+(``TMPDIR=/tmp taskset -c 7 flock /tmp/pip-synth.lock make pnr CONFIG=sensor_hub
+SYN_TOP=pip_div PNR_SMOKE=0``, one core, started 02:10 UTC). ``pip_div`` was chosen because its
+interface is registered (every output is a flop or the inverse of one, ``o_sreq_ready =
+!s_busy_r``; every input ends in a register, no port-to-port path; +524 ps input to register
+before placement under the 800 ps input delay of ``pip_top.sdc``, earlier RTL), it is a leaf
+block of the proposal that serves both lanes with one layout, it does not depend on the
+configuration, and at 17,612 cells it fits the layout window of the machine's lock with margin
+(``pip_hif``, 27,298 cells in pip_top and also registered, would have taken about the whole
+window at the flow's rate of about 30,000 cells an hour).
+
+The run did not reach the routed-design check: detailed route was stopped at 03:06 UTC, in its
+first iteration (70% of the design routed, 1,981 violations open, 4.1 GB), to keep the end of
+the lock window at 03:20; so there is no routed netlist, no DRC count, no routed timing, the
+check's final line was not printed, and the smoke step was not run (``PNR_SMOKE=0`` would have
+failed the target in any case). Figures of the stages that completed (the flow's logs, one
+core, wall time and peak memory of each step):
+
+=============================== ========== ======== ==========================================
+stage                           wall       memory   result
+=============================== ========== ======== ==========================================
+synthesis (yosys, 1_2)          67 s       191 MB   17,612 cells, 2,126 um^2
+floorplan (2_1 to 2_4)          62 s       386 MB   core utilization 40% (``CORE_UTILIZATION``)
+placement (3_1 to 3_5)          290 s      601 MB   2,066 um^2, 39% utilization
+clock tree (4_1)                183 s      481 MB   1,905 hold buffers (1,233 endpoints),
+                                                    2,259 um^2, 43%; setup +130 ps, TNS 0
+global route (5_1)              704 s      746 MB   setup +141 ps, TNS 0 (slow corner, wire
+                                                    parasitics estimated from the global route)
+detailed route (5_2), stopped   2,010 s    4.1 GB   pin access about 660 s, then 70% of the
+                                                    first iteration in 1,346 s, 1,981
+                                                    violations open
+=============================== ========== ======== ==========================================
+
+What the rate means for the whole Sensor-Hub layout. Up to global route the block took 22
+minutes; detailed route then spent 11 minutes on pin access and had routed 70% of its first
+iteration after 22 more, so that iteration alone takes about 32 minutes and the block as a
+whole, with the later iterations, fill and the check, at least 70 minutes on one core (the
+reserved core 7, not shared; 3,340 s of the run were spent when it was stopped, 4.1 GB peak): at
+most about 15,000 synthesized cells an hour, half the 30,000 of the tool notes. The whole-chip
+netlist of this round has 778,409 cells, of which about 632,000 are distinct blocks to lay out
+(the second lane's ``pip_cluster_lane``, ``pip_valu_lane`` and ``pip_vrf_slice``, 146,497 cells,
+reuse the first lane's layouts). At this rate that is about 42 hours of sequential layout on one
+core, about 10 times the 4-hour budget. The budget therefore needs about eleven blocks laid out
+at a time (detailed route of this block peaked at 4.1 GB, so about 45 GB of memory, about twice
+this machine's 24 GB) or the flow's threads (``NUM_CORES``) giving that speed-up; the top-level
+assembly of the hardened blocks comes on top. On this machine (one core reserved for layout) the
+whole-chip layout does not fit the budget.
+
 What was run and what was not
 -----------------------------
 
@@ -748,4 +838,18 @@ What was run and what was not
 - ``flock /tmp/pip-synth.lock make synth CONFIG=sensor_hub SYN_TOP=pip_lsu`` on the front-end
   change (section "pip_lsu front end at Sensor-Hub") was queued behind the Edge-DSP pip_top run
   and had not started when this was written.
-- No gate-level smoke test of a netlist has been run.
+- ``make smoke`` (:doc:`../test-plan`, "Netlist smoke test"): on the RTL at both configurations
+  (both smoke tests pass, and fail on planted faults). On the hierarchical Sensor-Hub pip_top
+  netlist of the whole-chip ``make synth CONFIG=sensor_hub`` run of this round (778,409 cells,
+  83,789 flops, ``1_2_yosys.v``; slow corner -177 ps, TNS -8,448 ps, fast corner +256 ps before
+  placement), ``make smoke CONFIG=sensor_hub NETLIST=<that file>`` was started at 01:24 UTC on
+  the shared cores: Verilator was still elaborating it after 1 h 42 min (59 minutes of CPU
+  time on a machine at a load of 12 to 24, 7.7 GB) and was stopped at the deadline, so no
+  gate-level run of the smoke tests exists; its wall time and memory to completion are not
+  known. A first attempt on the previous round's netlist was stopped after 34 minutes (5.7
+  minutes of CPU, 7.5 GB) to keep memory for the synthesis run.
+- ``make pnr CONFIG=sensor_hub SYN_TOP=pip_div PNR_SMOKE=0`` under ``syn/block.sdc`` (section
+  "First partition layout: pip_div"): synthesis, floorplan, placement, clock tree and global
+  route completed (setup +141 ps, TNS 0 after global route); detailed route was stopped in its
+  first iteration at the end of the lock window. No routed check, DRC count, routed timing at
+  both corners or smoke step of a layout exists. Sensor-Hub pip_top was not laid out.
