@@ -782,8 +782,8 @@ the units the probes bind into, so the smoke test needs only pip_top's ports.
   output is stored by ``vse16.v``, ``vnclip.wi`` reports vxsat in its completion, and the final
   memory is also compared with Spike's). They run in the regular ``top_vpu`` build too, where
   the probes are bound but not read (``python3 dv/run_tests.py --build-dir build --config
-  sensor_hub --bench top_vpu --test '*/top_vpu/smoke_*' -j 2``: 2 passed at Sensor-Hub; not
-  run there at Edge-DSP).
+  sensor_hub --bench top_vpu --test '*/top_vpu/smoke_*' -j 2``: 2 passed at Sensor-Hub, and 2
+  passed with ``--config edge_dsp``).
 - ``make smoke [CONFIG=<config>] [NETLIST=<file>]``: default Sensor-Hub; with ``NETLIST`` the
   netlist's modules take the place of the RTL modules of the same names (pip_top for a chip
   netlist, one unit for a block's netlist in the RTL of the rest), with the kit's cell models
