@@ -81,12 +81,19 @@ Missed targets
   end"), the dense strided path and the segment block layout, and the scheduler's order keys
   and look-ahead PERM port (about two gate levels more on every hazard port, the two
   same-cycle LSU ports included; ``pip_sched`` not run alone either).
-- ``make pnr`` on Sensor-Hub was not run: the design is several times the 40,000 cells of a
-  partition the flow routes in an hour, and the hierarchical partitioning proposed in
-  doc/units/syn.rst (per-block constraints, wrapper modules) is not built. No netlist smoke
-  test exists yet: the top-level bench compares VRF writes through probes bound into
-  ``pip_wb`` and ``pip_vrf_ctrl``, which a netlist does not have; a probe-free mode checking
-  completions and the memory image is needed.
+- ``make pnr`` on Sensor-Hub has not passed. The only partition laid out, ``pip_div`` (17,612
+  cells, one layout for both lanes) under ``syn/block.sdc`` (``make pnr CONFIG=sensor_hub
+  SYN_TOP=pip_div``, one core), passed synthesis, floorplan, placement, clock-tree synthesis and
+  global route (setup +141 ps) and was stopped 70% into detailed route's first iteration (1,981
+  violations open) at the end of its 55-minute slot: no DRC count, no routed slack. At the
+  measured rate of about 15,000 cells per hour on one core the 632,000 distinct cells of
+  Sensor-Hub need about 42 hours of layout, ten times the 4-hour budget; the hierarchical block
+  configurations of the partition plan (doc/units/syn.rst) are not built.
+- The netlist smoke test (``make smoke NETLIST=...``, port-only bench) has not run on a netlist:
+  Verilator had not finished elaborating the 778,409-cell Sensor-Hub ``pip_top`` netlist after
+  1 h 42 min (7.7 GB) on the loaded machine. Its two tests use neither the divider, the FMA, the
+  FP miscellaneous unit nor the permute unit, and port-only mode checks no VRF write, final VRF,
+  issue order or bus-error event.
 
 Features not yet built
 ----------------------
