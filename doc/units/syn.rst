@@ -316,6 +316,32 @@ fast corner +267 ps, hold +44 ps (WC) and -2 ps (BC). The front end's resolution
 of the pip_top runs below (-366 ps and -481 ps) are no longer among the failing paths. Units:
 ``u_ldp`` 66,910 cells, ``u_stp`` 59,689, ``u_liq`` 16,827, ``u_fe`` 14,769, ``u_ixr`` 4,878.
 
+Sensor-Hub ``pip_top`` with the LSU front end's timing change, the dense strided path, the
+segment block layout and the scheduler's order keys (``make synth CONFIG=sensor_hub``,
+hierarchical, on the RTL before the RAM wrapper's flop/macro rule, the register bank clock
+gates, index chaining and strided and indexed segments; 54 minutes, Yosys 49 minutes and
+3.2 GB peak, on one core reserved for it): 778,409 cells, 83,789 flops, 99,856 um^2, no macro;
+slow corner worst -177 ps (TNS -8,448 ps), every failing path register to register from the
+store splitter ``u_lsu.u_stp.u_ste`` into the index reader's queue count and credit registers
+(``u_lsu.u_ixr``, which index chaining rewrote since); in to register +139 ps, register to out
++517 ps, in to out +160 ps; fast corner +256 ps, hold +24 ps (WC) and -12 ps (BC) before
+clock-tree synthesis. Per unit: each ``u_cluster_lane`` about 112,650 (``u_imul`` 37,905,
+``u_fma.u_core64`` 33,052, ``u_fma.u_core32`` 10,074), ``u_perm`` 94,714, ``u_lsu`` about
+177,000 (``u_ldp`` 68,682, ``u_stp`` 59,444, ``u_liq`` 16,783, ``u_fe`` 14,838), ``u_wb``
+44,655, ``u_seq_a2`` 33,092, ``u_seq_a0`` 30,861, ``u_seq_a1`` 28,206, ``u_hif`` 27,298, each
+``u_vrf_slice`` 22,399, ``u_ctrl`` 13,640, ``u_vrf_ctrl`` 8,996, ``u_dec`` 2,121.
+
+Units at Sensor-Hub after this round's area changes (``make synth CONFIG=sensor_hub
+SYN_TOP=<unit>``, one reserved core; "inside pip_top" is the run above): ``pip_vrf_slice``
+9,863 cells, 308 flops and 8 fakeregfile_32x46 (22,399 cells inside pip_top; the RAM wrapper's
+rule, doc/units/common.rst); ``pip_wb`` 31,015 cells, 4,847 flops and 8 macros (44,655);
+``pip_cluster_lane`` 86,558 cells, 5,400 flops (112,026 alone before the changes of the cluster
+specification's "Area of the lane"; worst -91 ps, ``i_s_sel`` into ``u_imul``, register to
+register +455 ps); ``pip_perm`` 84,827 cells, 9,575 flops with its register bank clock gates
+(94,714 inside pip_top; register to register +372 ps, worst -48 ps from ``i_hz_ok`` to
+``o_hz_nxt``, port to port under the unit's 40% budgets). Not run: ``pip_seq`` with its clock
+gates, ``pip_lsu`` with index chaining and strided and indexed segments, Edge-DSP.
+
 Sensor-Hub ``pip_top`` after the permute, sequencer, host interface, scheduler and segment
 changes (``make synth CONFIG=sensor_hub``, hierarchical, on an RTL that still held the later
 withdrawn lane-select change of ``pip_cluster_lane``; Yosys 61 minutes, 2.5 GB peak, on 8 cores
