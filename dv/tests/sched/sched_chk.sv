@@ -3,7 +3,7 @@
 // (doc/units/sched.rst): o_iss_ready, o_unit_valid and o_iss, o_alloc, o_sb_empty and
 // o_sb_head, o_hz_ok of every port (a request let through past a blocker is a violation, a
 // request refused without one is held work; both are errors), the answers unchanged by the
-// cycle's look-ahead requests, and o_stall.
+// cycle's look-ahead requests, o_stall and o_ixq_wait (the index query of the cycle before).
 class sched_chk;
 
   localparam int NU = int'(pip_pkg::NUNITS);
@@ -19,6 +19,7 @@ class sched_chk;
     pip_pkg::pip_sbid_t sb_head;
     logic sb_empty;
     pip_pkg::pip_stall_t stall;
+    logic ixq_wait;
   } outs_t;
 
   // expectations of the cycle
@@ -33,6 +34,8 @@ class sched_chk;
     bit ok[NP];  // reference answers
     string why[NP];  // their first blocker
     pip_pkg::pip_stall_t stall;  // events of the cycle before
+    bit ixq_wait;  // answer to the index query of the cycle before
+    string ixq_why;  // that query (for the report)
   } exp_t;
 
   virtual sched_if vif;
@@ -63,6 +66,7 @@ class sched_chk;
     o.sb_head  = d ? vif.la_sb_head : vif.sb_head;
     o.sb_empty = d ? vif.la_sb_empty : vif.sb_empty;
     o.stall    = d ? vif.la_stall : vif.stall;
+    o.ixq_wait = d ? vif.la_ixq_wait : vif.ixq_wait;
     return o;
   endfunction
 
@@ -163,6 +167,11 @@ class sched_chk;
              ) : ""
              ));
       end
+    end
+    // index query of the cycle before
+    if (o.ixq_wait !== x.ixq_wait) begin
+      fail($sformatf("%s: o_ixq_wait %0b, expected %0b (%s)", nm, o.ixq_wait, x.ixq_wait, x.ixq_why
+           ));
     end
     // stall events: this cycle's are reported in the next
     if (o.stall !== x.stall) begin

@@ -23,6 +23,10 @@ interface sched_if (
   pip_hz_req_t hz_req       [   NHZ];
   pip_hz_req_t hz_nxt       [   NHZ];  // look-ahead requests: hz_req of the next cycle
   logic        hz_ok        [   NHZ];
+  // Index query
+  logic        ixq_valid;
+  pip_word_t   ixq_word;
+  logic        ixq_wait;
   // Progress and retirement
   pip_rprog_t  rprog        [   NRQ];
   logic        rprog_nosb   [   NRQ];
@@ -39,6 +43,7 @@ interface sched_if (
   pip_iss_t    la_iss;
   pip_alloc_t  la_alloc;
   logic        la_hz_ok     [   NHZ];
+  logic        la_ixq_wait;
   pip_sbid_t   la_sb_head;
   logic        la_sb_empty;
   pip_stall_t  la_stall;

@@ -335,6 +335,16 @@ class sched_ref;
     return s;
   endfunction
 
+  // Index query (sched.rst, "Index query"), on the state of the end of the query's cycle: some
+  // live, loaded entry with a write range still has word a pending in it. The asker has no
+  // entry, so every entry counts (no age row); the cycle's loading is the caller's.
+  function bit ixq_pending(int a);
+    for (int e = 0; e < SBN; e++) begin
+      if (live(e) && loaded[e] && pending(wr[e], a)) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   // The rules at the VRF: a granted read of word a by entry i.
   function void vrf_read(int i, int a);
     for (int e = 0; e < SBN; e++) begin

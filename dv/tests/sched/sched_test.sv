@@ -27,6 +27,11 @@
 // scoreboard entry (i_rprog_nosb) with a random entry, role and word; the scheduler must ignore
 // it (the reference model does: any pointer it moved would change later hazard answers);
 // +seg=<pct>: share of the memory accesses drawn as segment accesses (sched_gen).
+// Index query (doc/units/sched.rst, "Index query"): in +ixq=<pct> of the cycles (default 50)
+// the bench asks i_ixq_valid/i_ixq_word, half the time for a word of a live entry's write
+// range, else any word; o_ixq_wait of both instances in the next cycle is checked against
+// sched_ref on the state of the end of the query's cycle (high when a live entry with a write
+// range still has the word pending, or an entry with a write range was loaded in that cycle).
 class sched_test;
 
   localparam int SBN = int'(pip_cfg_pkg::SB_DEPTH);
@@ -114,6 +119,18 @@ class sched_test;
   int unsigned n_seg_wpass;
   int unsigned n_seg_block;
   int unsigned seg_pct;
+  // index query: this cycle's, the expected answer of this cycle, statistics (queries,
+  // expected waits, waits from a loading only, waits on a word written in the query's cycle)
+  int unsigned ixq_pct;
+  bit ixq_v;
+  int ixq_w;
+  bit ixq_exp;
+  string ixq_why;
+  int unsigned n_ixq;
+  int unsigned n_ixq_wait;
+  int unsigned n_ixq_load;
+  int unsigned n_ixq_free;
+  bit ixq_written;  // the query's word has a write progress in its cycle
 
   function new(virtual sched_if vif_i, logic [NP-1:0] la_ports_i);
     string pool;
@@ -130,6 +147,7 @@ class sched_test;
     if (!$value$plusargs("reset=%d", do_reset)) do_reset = 1'b0;
     if (!$value$plusargs("pool=%s", pool)) pool = "small";
     if (!$value$plusargs("seg=%d", seg_pct)) seg_pct = 0;
+    if (!$value$plusargs("ixq=%d", ixq_pct)) ixq_pct = 50;
     sbm = new();
     chk = new(vif, sbm, la_ports);
     gen = new(h, pool == "small", seg_pct);
@@ -212,12 +230,16 @@ class sched_test;
       req_pre_v[p] = 1'b0;
     end
     tag_cnt = '0;
+    ixq_v   = 1'b0;
+    ixq_exp = 1'b0;
+    ixq_why = "after reset";
   endfunction
 
   // Model and bench state at a rising edge, from the inputs of the cycle before it.
   function void edge_update();
     bit ib_hs;
     bit iss_fire;
+    bit ld_wr;  // an entry with a write range is loaded at the end of this cycle
     // the hazard stage takes the look-ahead request of the cycle that ended
     for (int p = 0; p < NP; p++) begin
       req[p] = nxt[p];
@@ -231,8 +253,10 @@ class sched_test;
     ib_hs    = vif.iss_valid && dut_iss_ready;
     iss_fire = ibuf.size() > 0 && vif.unit_ready[int'(ibuf[0].dec.unit)];
     // allocation at the IB handshake (end of t); loading at the end of t+1
+    ld_wr = 1'b0;
     if (load_pend) begin
       sbm.load(load_sb, load_ent, load_vl);
+      ld_wr = sbm.wr[load_sb].v;
       load_pend = 1'b0;
     end
     if (iss_fire) void'(ibuf.pop_front());
@@ -270,6 +294,24 @@ class sched_test;
           break;
         end
       end
+    end
+    // index query of the cycle that ended, on the state of its end
+    ixq_exp = 1'b0;
+    ixq_why = "no query";
+    if (ixq_v) begin
+      bit pend;
+      pend = sbm.ixq_pending(ixq_w);
+      ixq_exp = pend || ld_wr;
+      ixq_why = $sformatf(
+          "query of word %0d: %s%s",
+          ixq_w,
+          pend ? "pending" : "not pending",
+          ld_wr ? ", an entry with a write range loaded" : ""
+      );
+      n_ixq++;
+      if (ixq_exp) n_ixq_wait++;
+      if (ld_wr && !pend) n_ixq_load++;
+      if (!pend && ixq_written) n_ixq_free++;
     end
     // (the micro-ops let through in the cycle proceeded in drive_nxt)
   endfunction
@@ -487,6 +529,33 @@ class sched_test;
         vif.wprog[o] = t;
       end
     end
+    // index query: a word of a live write range or any word; not during reset
+    ixq_v = vif.rst_n && chance(ixq_pct);
+    ixq_w = int'(pip_pkg::pip_word_t'($urandom()));
+    if (ixq_v && chance(50)) begin
+      int cand[$];
+      for (int e = 0; e < SBN; e++) begin
+        if (sbm.live(e) && sbm.loaded[e] && sbm.wr[e].v) cand.push_back(e);
+      end
+      if (cand.size() > 0) begin
+        int e;
+        e = cand[$urandom_range(cand.size()-1)];
+        ixq_w = $urandom_range(sbm.wr[e].hi, sbm.wr[e].lo);
+        // sometimes the word that is written in this cycle
+        for (int ch = 0; ch < NC; ch++) begin
+          if (vif.wprog[ch].valid && vif.wprog[ch].we && chance(50)) begin
+            ixq_w = int'(vif.wprog[ch].word);
+          end
+        end
+      end
+    end
+    ixq_written = 1'b0;
+    for (int ch = 0; ch < NC; ch++) begin
+      if (vif.wprog[ch].valid && vif.wprog[ch].we && int'(vif.wprog[ch].word) == ixq_w)
+        ixq_written = ixq_v;
+    end
+    vif.ixq_valid = ixq_v;
+    vif.ixq_word = pip_pkg::pip_word_t'(ixq_w);
     // retirement of the head: done, or its last result in this cycle
     vif.retire_valid = sbm.count > 0 && (sbm.done[sbm.head] || last_head) && chance(60);
     vif.retire_sb = vif.retire_valid ? pip_pkg::pip_sbid_t'(sbm.head) :
@@ -542,6 +611,8 @@ class sched_test;
     x.ok = exp_ok;
     x.why = why;
     x.stall = stall_exp;
+    x.ixq_wait = ixq_exp;
+    x.ixq_why = ixq_why;
     chk.check(1'b0, x, hz_ok_early[0]);
     chk.check(1'b1, x, hz_ok_early[1]);
     ib_hs = vif.iss_valid && exp_ready;
@@ -590,6 +661,8 @@ class sched_test;
     vif.iss_valid = 1'b0;
     vif.retire_valid = 1'b0;
     vif.ib_wait = 1'b0;
+    vif.ixq_valid = 1'b0;
+    vif.ixq_word = '0;
     repeat (3) cycle(1'b0);
     rst_req = 1'b0;
     while (n_offered < n_insn && now < 200 * longint'(n_insn)) begin
@@ -636,6 +709,13 @@ class sched_test;
         "sched_test: %0d segment accesses; on their field groups f > 0: %0d %s, %0d %s, %0d %s",
         gen.n_seg, n_seg_chain, "reads chained", n_seg_wpass, "writes let through", n_seg_block,
         "requests refused");
+    $display("sched_test: %0d index queries, %0d %s, %0d %s, %0d %s", n_ixq, n_ixq_wait,
+             "answered wait", n_ixq_load, "only for an entry loaded in their cycle", n_ixq_free,
+             "free on a word written in their cycle");
+    if (ixq_pct != 0 && (n_ixq_wait == 0 || n_ixq_wait == n_ixq || n_ixq_load == 0 ||
+                         n_ixq_free == 0)) begin
+      fail("index query stimulus too thin");
+    end
     if (la_ports == '0) fail("no look-ahead port in the look-ahead instance: its check cannot run");
     if (seg_pct != 0 && (gen.n_seg == 0 || n_seg_chain == 0 || n_seg_wpass == 0 ||
                          n_seg_block == 0)) begin
