@@ -79,6 +79,7 @@ class lsu_env;
     host = new(ctx, ord);
     sched = new(ctx);
     hz = new(ctx);
+    hz.sched = sched;
     vrf = new(ctx);
     err = new(ctx);
     wb = new(ctx, err);
@@ -285,6 +286,7 @@ class lsu_env;
     err.sample();
     vrf.sample();
     ord.sample();
+    hz.ixq_answer();
   endfunction
 
   function void drive();
@@ -472,6 +474,13 @@ class lsu_env;
                  ctx.n_ord,
                  ord.n_wait_cycles,
                  "cycles waiting)"
+                 ));
+    tb_log::info($sformatf(
+                 "index queries %0d, answered wait %0d (%0d only for an entry loaded %s)",
+                 hz.n_ixq,
+                 hz.n_ixq_wait,
+                 hz.n_ixq_load,
+                 "in their cycle"
                  ));
     tb_log::info($sformatf(
                  "translations %0d (%0d faulting), memory pages compared %0d",

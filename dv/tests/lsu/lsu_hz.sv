@@ -7,12 +7,26 @@
 // port 1 store data reads only (role vs3), each inside its instruction's body word range.
 // An issued indexed access that is not done holds the whole index group as an out-of-order read
 // (role vs2, doc/units/lsu.rst, "Indexed accesses: operands and hazards"): every younger load's
-// EG write into that group is refused (WAR) until it is done. Index reads are never checked.
+// EG write into that group is refused (WAR) until it is done. Index reads are not presented
+// here: they wait for the index query, which this class answers as the scheduler specification,
+// "Index query", says, from the bench scheduler's entries (lsu_sched): the query of word w in
+// cycle c is answered on i_ixq_wait in c+1 (a flop), high when an allocated entry that is not
+// done and has a write range (a load with a body; the range from the group's first word to its
+// last body word) still has w pending at the end of c (its entry loaded before c; before the
+// LSU issue every word of the range is pending; after it the body words whose tokens the
+// writeback model has not yet applied, and the words below the first body word until the first
+// token), or when such an entry is loaded in c (the cycle after its IB handshake). Low after
+// reset and after a cycle without a query. Whether the index reads themselves respect the
+// architecture's rule is lsu_vrf's check, independent of this answer.
 class lsu_hz;
   localparam int unsigned EGS = pip_pkg::EGS_PER_REG;
   lsu_ctx ctx;
+  lsu_sched sched;  // the bench's scoreboard (set by lsu_env)
   int unsigned n_hold;
   int unsigned n_block;
+  int unsigned n_ixq;  // index queries
+  int unsigned n_ixq_wait;  // ... answered wait
+  int unsigned n_ixq_load;  // ... answered wait only for an entry loaded in their cycle
 
   function new(lsu_ctx c);
     ctx = c;
@@ -21,6 +35,55 @@ class lsu_hz;
   function void reset();
     ctx.vif.hz_ok[0] = 1'b1;
     ctx.vif.hz_ok[1] = 1'b1;
+    ctx.vif.ixq_wait <= 1'b0;
+  endfunction
+
+  // Write range of entry x for the scheduler: a load whose body is not empty (the vl of its
+  // issue payload), from the group's first word to its last body word.
+  local function bit wr_range(lsu_ent x, output int unsigned lo, output int unsigned hi);
+    pip_pkg::pip_iss_t p;
+    int unsigned vl;
+    lo = 0;
+    hi = 0;
+    if (x.filler || x.store || !x.decoded) return 0;
+    p  = sched.payload(x);
+    vl = int'(p.vl);
+    if (x.vs >= vl) return 0;
+    lo = x.vd * EGS;
+    hi = x.vd * EGS + (x.nf - 1) * x.fgw + (((vl - 1) << x.e) >> lsu_ent::LG_DB);
+    return 1;
+  endfunction
+
+  // Word w pending in the write range [lo, hi] of entry x at the end of the cycle.
+  local function bit wr_pending(lsu_ent x, int unsigned lo, int unsigned hi, int unsigned w);
+    if (w < lo || w > hi) return 0;
+    if (!x.issued) return 1;
+    if (x.pending_word(w, x.wr_k)) return 1;
+    // a word of the range before the body's first EG: pending until the first write
+    return x.wr_k == 0 && !x.pending_word(w, 0);
+  endfunction
+
+  // Rising edge, after every sampler: the answer in the next cycle to the query of the cycle
+  // that ended, on the bench's scoreboard state of its end.
+  function void ixq_answer();
+    bit wt = 0;
+    bit ld = 0;
+    int unsigned w = int'(ctx.vif.ixq_word);
+    longint unsigned c = ctx.cyc - 1;  // the cycle that ended
+    if (ctx.vif.ixq_valid === 1'b1) begin
+      n_ixq++;
+      foreach (sched.sb[k]) begin
+        lsu_ent x = sched.sb[k];
+        int unsigned lo;
+        int unsigned hi;
+        if (x.done || !wr_range(x, lo, hi)) continue;
+        if (x.alloc_cyc == c) ld = 1;
+        else if (x.alloc_cyc < c && wr_pending(x, lo, hi, w)) wt = 1;
+      end
+      if (wt || ld) n_ixq_wait++;
+      if (ld && !wt) n_ixq_load++;
+    end
+    ctx.vif.ixq_wait <= wt || ld;
   endfunction
 
   // Whether instruction e may still write (wr) or read (!wr) word a: a body word of a micro-op

@@ -39,6 +39,10 @@ interface lsu_if
   // Hazard checks
   pip_hz_req_t              hz_req        [2];
   logic                     hz_ok         [2];
+  // Index query
+  logic                     ixq_valid;
+  pip_word_t                ixq_word;
+  logic                     ixq_wait;
   // VRF reads
   pip_vrf_rreq_t            rreq          [3];
   logic                     rgnt          [3];

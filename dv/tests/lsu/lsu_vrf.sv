@@ -5,7 +5,8 @@
 // model updates. Checks: a request is held unchanged until granted; store data reads
 // (port 0) are role vs3, in body order and after their hazard check passed; old-destination
 // reads (port 1) are of a load's body word after its hazard check. Index reads (port 2,
-// doc/units/lsu.rst, "Index reader") have role ROLE_VS2 and the sb_id shown on i_sb_head, and
+// doc/units/lsu.rst, "Index reader") have role ROLE_VS2 and the sb_id that i_sb_head showed
+// in the cycle the request was loaded (the cycle before it is first shown; kept while held), and
 // are granted only for a word of the index group of a live indexed instruction that holds an
 // element of [vstart, evl) and that every older writer has written (index operands chain on
 // their writer, architecture "Vector LSU"); the word must still hold what the bench took as
@@ -19,11 +20,12 @@ class lsu_vrf;
   } rsp_t;
 
   lsu_ctx                 ctx;
-  rsp_t                   rsp    [3] [$];
-  bit                     p_valid[3];
-  bit                     p_gnt  [3];
-  pip_pkg::pip_vrf_rreq_t p_req  [3];
-  int unsigned            n_gnt  [3];
+  rsp_t                   rsp                                         [3] [$];
+  bit                     p_valid                                     [3];
+  bit                     p_gnt                                       [3];
+  pip_pkg::pip_vrf_rreq_t p_req                                       [3];
+  int unsigned            n_gnt                                       [3];
+  pip_pkg::pip_sbid_t     head_prev;  // i_sb_head of the cycle before
 
   function new(lsu_ctx c);
     ctx = c;
@@ -33,6 +35,7 @@ class lsu_vrf;
     for (int p = 0; p < 3; p++) begin
       rsp[p].delete();
       p_valid[p] = 0;
+      p_gnt[p] = 0;
       ctx.vif.rgnt[p] = 1'b0;
       ctx.vif.rrsp[p] <= '0;
     end
@@ -56,6 +59,15 @@ class lsu_vrf;
       if (p_valid[p] && !p_gnt[p] && (!r.valid || r != p_req[p])) begin
         tb_log::error($sformatf("lsu: VRF read request %0d withdrawn or changed before grant", p));
       end
+      // an index read request loaded in the cycle before carries that cycle's i_sb_head
+      if (p == 2 && r.valid && !(p_valid[p] && !p_gnt[p]) && r.sb_id != head_prev) begin
+        tb_log::error($sformatf(
+                      "lsu: index read of word %0d: sb_id %0d, i_sb_head %0d at its load",
+                      r.word,
+                      r.sb_id,
+                      head_prev
+                      ));
+      end
       p_valid[p] = r.valid;
       p_gnt[p]   = ctx.vif.rgnt[p];
       p_req[p]   = r;
@@ -71,6 +83,7 @@ class lsu_vrf;
         n_gnt[p]++;
       end
     end
+    head_prev = ctx.vif.sb_head;
   endfunction
 
   local function bit in_index(lsu_ent x, int unsigned w);
@@ -96,10 +109,6 @@ class lsu_vrf;
     int unsigned w = int'(r.word);
     lsu_ent o = null;
     if (r.role != pip_pkg::ROLE_VS2) tb_log::error($sformatf("lsu: index read role %0d", r.role));
-    if (r.sb_id != ctx.vif.sb_head) begin
-      tb_log::error($sformatf("lsu: index read sb_id %0d, i_sb_head %0d", r.sb_id, ctx.vif.sb_head
-                    ));
-    end
     foreach (ctx.alive[i]) begin
       if (in_index(ctx.alive[i], w) && ctx.word_final(i, w)) begin
         o = ctx.alive[i];

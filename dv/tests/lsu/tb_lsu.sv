@@ -64,6 +64,10 @@ module tb_lsu;
       // Hazard checks
       .o_hz_req      (u_lsu_if.hz_req),
       .i_hz_ok       (u_lsu_if.hz_ok),
+      // Index query
+      .o_ixq_valid   (u_lsu_if.ixq_valid),
+      .o_ixq_word    (u_lsu_if.ixq_word),
+      .i_ixq_wait    (u_lsu_if.ixq_wait),
       // VRF reads
       .o_rreq        (u_lsu_if.rreq),
       .i_rgnt        (u_lsu_if.rgnt),
