@@ -2068,10 +2068,19 @@ one cycle later (issue-side cause by priority, raw_wait and war_waw_wait from th
 blockers); at the end every instruction retired. Concurrent assertions: IB offers held until
 taken, ``o_unit_valid`` one-hot or zero and held with a stable payload until accepted,
 ``o_alloc`` exactly one cycle after an IB handshake, refused hazard requests held unchanged,
-each request equal to the previous cycle's look-ahead request, retirement names the head. A
-test fails as too thin when it made no look-ahead request in its entry's loading cycle, none
-whose answer depended on the events of its own cycle, or (with ``+seg``) no chained read, no
-write let through and no refusal on a field group f > 0 of a live segment access.
+each request equal to the previous cycle's look-ahead request, retirement names the head.
+Index query (:doc:`units/sched`, "Index query"): in ``+ixq`` percent of the cycles (default 50)
+the bench asks ``i_ixq_valid``/``i_ixq_word`` of both instances, half of the time for a word of
+a live entry's write range (sometimes the word written in that cycle), else any word; in the
+next cycle ``o_ixq_wait`` of both must equal ``sched_ref`` on the state of the end of the
+query's cycle: high when a live, loaded entry with a write range still has the word pending in
+it (its progress of that cycle applied, a ``last`` or a retirement of that cycle clearing it),
+or when an entry with a write range was loaded in that cycle; low after reset and after a cycle
+without a query. A test fails as too thin when it made no look-ahead request in its entry's
+loading cycle, none whose answer depended on the events of its own cycle, or (with ``+seg``) no
+chained read, no write let through and no refusal on a field group f > 0 of a live segment
+access; or, with queries, when no query was answered wait, every query was, none waited only
+for an entry loaded in its cycle, or none was free on a word written in its cycle.
 
 ================ ==========================================================================
 test             stimulus
@@ -2103,6 +2112,17 @@ segment accesses, on whose field groups f > 0 778 reads were let through as chai
 writes after their word was passed, and 17,978 requests refused. Edge-DSP seg_s8: 72,834 micro-ops, 0 violations, 0 held, 2,859
 segment accesses (665 chained reads, 883 writes let through and 20,298 refusals on field groups
 f > 0).
+
+Index query (``python3 dv/run_tests.py --build-dir build --config sensor_hub --config edge_dsp
+--bench sched --test '*/sched/*' -j 2``, on the tree with ``pip_sched_ixq``): all nine tests pass
+at both configurations. Sensor-Hub dense_s1: 38,124 queries, 22,853 answered wait, 2,995 of them
+only for an entry loaded in their cycle, 2,316 free on a word written in their cycle; Edge-DSP
+dense_s1: 50,217, 27,598, 3,111 and 3,638. Planted fault in a scratch copy (not committed): the
+index query's pointer compare ``>=`` made ``>`` (a word equal to the write pointer, the next one
+to be written, reported written), with the module's own ``a_answer`` assertion removed so that
+the bench's check alone judges: Sensor-Hub dense_s1 and full_rate_s4 fail ("o_ixq_wait 0,
+expected 1 (query of word 8: pending)", 23,340 and 21,960 mismatches); with the assertion kept,
+``a_answer`` fails first.
 
 Planted faults:
 
@@ -2176,9 +2196,19 @@ class               role
                     ``o_iss_ready`` (vl = k and vta = 0 when partial), filler execution,
                     in-order retirement, ``i_sb_empty``, ``i_sb_head``, ``i_ib_wait``
 ``lsu_hz``          scoreboard hazard ports: RAW, WAW, WAR and the v0 rules against older live
-                    instructions, plus random hold-offs; answered in the request cycle
+                    instructions, plus random hold-offs; answered in the request cycle. The
+                    index query as :doc:`units/sched`, "Index query", gives it, from
+                    ``lsu_sched``'s entries: ``i_ixq_wait`` in c+1 is high when an entry that
+                    is not done and has a write range (a load with a body, from the group's
+                    first word) still has the word of c pending at the end of c (every word
+                    of the range before the LSU issue; then the body words whose tokens are
+                    not yet applied, and the words below the first body word until the first
+                    token), or when such an entry is loaded in c (the cycle after its IB
+                    handshake)
 ``lsu_vrf``         VRF read ports: random grants, data ``VRF_RD_LAT`` cycles after the grant
-                    (random data otherwise), the v0 flop copy
+                    (random data otherwise), the v0 flop copy; an index read's ``sb_id`` is
+                    ``i_sb_head`` of the cycle its request was loaded (the cycle before it is
+                    first shown) and stays while it is held
 ``lsu_wb``          LSU result queue: pops at random from the cycle after the push, credits
                     returned after a random delay, merge into the bench's register file
 ``lsu_ord``         scalar accesses through the ordering handshake (some withdrawn)
@@ -2450,6 +2480,21 @@ a copy of the RTL (Sensor-Hub): an ARLEN one too long at a page's last beat (``u
 reading inactive elements (``sdirect``): each is caught. ``ssparse``, ``icoal`` and ``ichain``
 fail on this tree as listed (not built).
 
+Index query and index read ``sb_id`` (``lsu_hz``, ``lsu_vrf``; the bench with the three index
+streams and the index query, ``python3 dv/run_tests.py --build-dir build --config sensor_hub
+--config edge_dsp --bench lsu --test '*/lsu/*' -j 1``): Sensor-Hub 57 passed and Edge-DSP 57
+passed; ``ichain`` passes at both (Sensor-Hub: 16 accesses measured, none over 3 cycles, largest
+2 cycles; 6,285 queries, 6,220 answered wait); ``ssparse`` and ``icoal`` fail as listed; the 13
+``eseg*`` tests fail at both (the classes are not built), Sensor-Hub ``esegflush`` moreover with
+"AR 0000000080004ff0 len 0 size 4 belongs to no load" two cycles after the flush of a
+``vluxei32`` whose element reads were in flight (not analysed further; for the LSU's designer).
+Planted faults in a scratch copy of the RTL (``pip_lsu_ixr``, each behind a plusarg, one
+Sensor-Hub build, not committed): the check stream ignores ``i_ixq_wait``: ``ichain`` and
+``indexed`` fail ("index read of word 24: no live indexed instruction reads it whose older
+writers of it have written it"); an index read's ``sb_id`` taken from the current ``i_sb_head``
+instead of the request register (the rule before): ``indexed`` fails ("index read of word 14:
+sb_id 0, i_sb_head 7 at its load"), ``ichain`` passes (no retirement while its reads wait).
+
 Not covered by this bench: the
 translation request sequence per instruction is not compared with a list (a missing or extra
 request shows as a hang, a wrong resolution or the agent's limit check); W beats are checked
@@ -2545,6 +2590,16 @@ Killed: 13 of 15 control and 13 of 15 datapath mutants; 11 kills came from the R
 assertions, 15 from the benches' checks against the reference model or an independent
 computation, their watchdog or the harness's reset check. M06 is proved equivalent (below),
 M13 and M27 are the two waivers, M21 survived (since proved equivalent, below).
+
+M10 and M13 again after ``pip_lsu_fe`` moved their lines (287 and 291 to 311 and 314; the
+killer of M10 recorded then, ``a_start_one``, is gone with the index streams), on the tree with
+the index query, by ``run.py``'s own functions for these two rows and the LSU bench only (one
+mutated copy holding both, ``build/mutants_m10m13``): the unmutated copy passed 57 of the 70
+selected tests, the 13 ``eseg*`` tests failing as they do on the tree (not built) and left out
+of both mutants' sets; M10 killed by ``xfault`` (a ``vse32`` resolved as a trap at element 1, the
+model gives element 0), M13 survived (57 tests passed) and stays waived (``mk_cond`` still needs
+``rs_r`` in a waiting state, which reset leaves idle). Outcomes written into the table by hand
+in the format of ``run.py summary --record``; ``make mutants`` was not run.
 
 Survivors of the earlier runs and what was done (each row's resolution column):
 
