@@ -302,12 +302,10 @@ class sched_test;
       bit pend;
       pend = sbm.ixq_pending(ixq_w);
       ixq_exp = pend || ld_wr;
-      ixq_why = $sformatf(
-          "query of word %0d: %s%s",
-          ixq_w,
-          pend ? "pending" : "not pending",
-          ld_wr ? ", an entry with a write range loaded" : ""
-      );
+      ixq_why = $sformatf("query of word %0d: ", ixq_w);
+      if (pend) ixq_why = {ixq_why, "pending"};
+      else ixq_why = {ixq_why, "not pending"};
+      if (ld_wr) ixq_why = {ixq_why, ", an entry with a write range loaded"};
       n_ixq++;
       if (ixq_exp) n_ixq_wait++;
       if (ld_wr && !pend) n_ixq_load++;
