@@ -181,8 +181,12 @@ Weaknesses found by review, not yet fixed
   and the registered-head queue of ``pip_seq_mdq`` and ``pip_wb_resq``; in dv/, instruction
   tables of one row shape (``host_gen_fp``, ``host_gen_mul``, ``host_gen_valu``), the
   generators' common ending (legality check, destination note, return), the per-scenario knob
-  assignments of the LSU bench's directed tests (data, not repeated logic) and the new strided
-  and indexed segment classes of the LSU bench against the element classes they follow.
+  assignments of the LSU bench's directed tests (data, not repeated logic), the new strided
+  and indexed segment classes of the LSU bench against the element classes they follow, the
+  netlist smoke top ``tb_top_smoke`` against ``tb_harness`` (the design's port connections,
+  about 40 lines), the MBIST march loops of the writeback and top-level MBIST tests, and the
+  register bank clock-gate and pre-token blocks repeated in ``pip_perm_gather``,
+  ``pip_perm_slide`` and ``pip_perm_mask``.
 - The verification sources (benches, agents, reference model, runner) are larger than the RTL.
 - The FP units check an invalid ``frm`` (5 .. 7) and the FP16 operation shapes only by
   assertions; the decoder keeps both from reaching them.
