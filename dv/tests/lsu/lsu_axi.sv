@@ -153,6 +153,9 @@ class lsu_axi;
       longint unsigned b;
       if (m.el_cov[m.bursts[k].idx]) continue;
       m.el_range(m.bursts[k].idx, a, b);
+      // a segment load's read is the burst of one piece: its first and last beats
+      if (m.seg_elem() && (((a >> LG_DB) != (lo >> LG_DB)) || ((b >> LG_DB) != (hi >> LG_DB))))
+        continue;
       if (a >= lo && b <= hi) return 1;
     end
     return 0;
@@ -378,12 +381,16 @@ class lsu_axi;
         break;
       end
     end
+    // A segment load reads each piece with a burst of its own (pieces in one beat share none):
+    // the read carries its first piece in element order not read before.
     for (int unsigned i = x.pc(x.vs); i < x.pc(x.evl); i++) begin
       longint unsigned lo_i;
       longint unsigned hi_i;
       if (!x.el_ok[i]) continue;
+      if (x.seg_elem() && (x.el_cov[i] || !lsu_seg_axi::piece_xfer(x, i, a, len, size))) continue;
       x.el_range(i, lo_i, hi_i);
       if (lo_i >= a && hi_i <= hi) x.el_cov[i] = 1;
+      if (x.seg_elem()) break;
     end
   endfunction
 
