@@ -179,9 +179,9 @@ class lsu_esegdir_test extends lsu_idx_test;
         t.delete();
         for (int unsigned i = 0; i < 5; i++) begin
           int unsigned m = i % 2;
-          t.push_back(pg(13) + 4096 - 2 * sbb + 2 * sbb * longint'(m));  // straddles
+          t.push_back(pg(12) + 4096 - 2 * sbb + 2 * sbb * longint'(m));  // both sides of a page
         end
-        si(s, 1, 0, 3, eew, 1, 18, pg(13), t);
+        si(s, 1, 0, 3, eew, 1, 18, pg(12), t);
       end
     end
   endfunction
