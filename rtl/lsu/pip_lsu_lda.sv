@@ -398,8 +398,9 @@ module pip_lsu_lda
   );
 
   // Block position of a segment load's aligned EG: p0 for its first, then counting up to
-  // NF - 1; a block ends there or with the load's last EG.
-  assign pos = (b1_first_r || pfresh_r) ? b1_p0_r : pos_r;
+  // NF - 1; a block ends there or with the load's last EG. The second EG of a slot that pushes
+  // two (ext_r) follows the first, also when that slot is the load's first.
+  assign pos = ((b1_first_r && !ext_r) || pfresh_r) ? b1_p0_r : pos_r;
   // The load's last image EG: ext_r, or the last slot's push unless that slot pushes two.
   logic af_last;
   assign af_last = ext_r || (b1_sel_r ? (sel_end && !sl_two) : b1_last_r);
