@@ -23,6 +23,24 @@ Failing tests
   indexed store element is its own write burst, and 8 write bursts against the 40-cycle B latency
   allow at most 0.2; vluxei32 (0.540) and the index chaining latency (2 cycles) meet their
   targets.
+- ``*/lsu/esegorder`` -- a re-dispatched ``vsuxseg2ei16`` (after a flush, reusing the tag of a
+  killed ``vle16``) completes before any write and then writes its fields as narrow one-field
+  transfers at Sensor-Hub; at Edge-DSP a read of the test "belongs to no load". Likely an RTL
+  fault of the element store path after a kill; root cause not found.
+- ``edge_dsp/lsu/esegs`` and ``edge_dsp/lsu/esegmis`` -- full-beat reads of an older indexed
+  segment load are attributed by the bench to a younger strided segment load; whether the
+  bench's attribution (it does not know the older load's indices at that point) or the RTL's
+  read order is wrong is not settled.
+- ``edge_dsp/lsu/esegfault`` -- a full-beat read is taken by the bench for a younger ``vle16``'s
+  next read; not analysed.
+- ``edge_dsp/lsu/esegmix`` -- a read "belongs to no load"; not analysed.
+- ``*/top_vpu/rand_seg_faults`` -- with strided and indexed segments built, the seed's program
+  trims no fault-only-first segment load (the test's "one trim" goal; every resolution equals
+  the model's): a stimulus weakness.
+- ``edge_dsp/top_vpu/rand_seg_errors`` -- the scoreboard takes a 4-beat errored write burst for
+  a ``vssseg2e16`` whose own pieces are single beats and expects another address than the LSU's
+  first errored piece; probably the scoreboard's by-address attribution of errored write bursts
+  (see "Weaknesses"); not fully analysed.
 - ``*/lsu/ssparse`` -- strided accesses outside the dense stride class (a stride that is zero,
   negative, not a power of two or above DLEN/8 bytes) move one element per narrow transfer also
   where elements share a beat (LSU specification, "Not built yet").
