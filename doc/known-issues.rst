@@ -27,10 +27,10 @@ Failing tests
   killed ``vle16``) completes before any write and then writes its fields as narrow one-field
   transfers at Sensor-Hub; at Edge-DSP a read of the test "belongs to no load". Likely an RTL
   fault of the element store path after a kill; root cause not found.
-- ``edge_dsp/lsu/esegs`` and ``edge_dsp/lsu/esegmis`` -- full-beat reads of an older indexed
-  segment load are attributed by the bench to a younger strided segment load; whether the
-  bench's attribution (it does not know the older load's indices at that point) or the RTL's
-  read order is wrong is not settled.
+- ``edge_dsp/lsu/esegs`` -- full-beat reads of an older indexed segment load are attributed by
+  the bench to a younger strided segment load; whether the bench's attribution (it does not
+  know the older load's indices at that point) or the RTL's read order is wrong is not settled.
+- ``edge_dsp/lsu/esegmis`` -- the same attribution of a full-beat read as ``esegs``.
 - ``edge_dsp/lsu/esegfault`` -- a full-beat read is taken by the bench for a younger ``vle16``'s
   next read; not analysed.
 - ``edge_dsp/lsu/esegmix`` -- a read "belongs to no load"; not analysed.
