@@ -148,19 +148,20 @@ by k-induction, M13 and M27 waived (doc/test-plan.rst, "Mutants"). `.ci/run` end
 six targets; on 2 cores (a fresh clone pinned to two cores) it took 79 min 46 s and 8,411 CPU
 seconds (doc/test-plan.rst, "CI run time").
 
-Area and timing on ASAP7 are not signed off. Units at Sensor-Hub (`make synth CONFIG=sensor_hub
-SYN_TOP=<unit>`, before placement): pip_wb 45,085 cells, pip_seq 30,565 (three instances),
-pip_lsu 171,374 (-203 ps at the slow corner, from the kill tag into the index reader; -408 ps
-before its front end's timing change), pip_hif 30,801, pip_perm
-158,158 before its private adders, pip_sched 20,162, pip_vrf_ctrl 8,972, pip_cluster_lane 83,566
-(two instances); the Sensor-Hub target for pip_top is 350,000. Sensor-Hub pip_top (`make synth
-CONFIG=sensor_hub`, hierarchical, before placement): 776,868 cells, 82,839 flops, 99,208 um^2
-(801,254 cells before); worst setup slack -366 ps at the slow corner, all inside the
-LSU (a path added with segment accesses), +256 ps at the fast corner; these figures predate the
-LSU front end's timing change, which has not been synthesized yet. Edge-DSP pip_top (`make
-synth`, same RTL): 1,490,654 cells, 152,487 flops, 189,714 um^2 (target 700,000 cells); -481 ps
-at the slow corner on the same LSU paths, +227 ps at the fast corner. Layout (`make pnr`) has
-not been run. See doc/units/syn.rst and doc/known-issues.rst.
+Area and timing on ASAP7 are not signed off (doc/units/syn.rst, doc/known-issues.rst).
+Sensor-Hub pip_top (`make synth CONFIG=sensor_hub`, hierarchical, before placement, on the RTL
+before this list's RAM macros, register bank clock gates, index chaining and strided and indexed
+segments): 778,409 cells, 83,789 flops, 99,856 um^2 against the 350,000-cell target; worst
+setup slack -177 ps at the slow corner (TNS -8,448 ps; register to register, the store splitter
+into the index reader, which index chaining has rewritten since), +256 ps at the fast corner.
+Units at Sensor-Hub since then (`make synth CONFIG=sensor_hub SYN_TOP=<unit>`): pip_cluster_lane
+86,558 cells (112,026 before; two instances), pip_vrf_slice 9,863 cells and 8 register-file
+macros (22,399), pip_wb 31,015 cells and 8 macros (44,655), pip_perm 84,827 (94,714). Edge-DSP
+pip_top (`make synth`, on the RTL of the previous release step): 1,490,654 cells against
+700,000, -481 ps at the slow corner. Layout: one partition (`make pnr CONFIG=sensor_hub
+SYN_TOP=pip_div`, 17,612 cells) ran through global route (setup +141 ps) and was stopped in
+detailed route; the netlist smoke test (`make smoke`) passes on the RTL and has not yet run on
+a netlist.
 
 ## Documents
 
