@@ -56,49 +56,30 @@ Missed targets
   1.000, vsseg2e32 0.900 of the write port bound).
 - vcompress.vm at LMUL 8 below 0.5 EG per cycle when few elements are selected (0.47 with none
   selected, measured by the permute unit's designer on the unit alone).
-- Area: Sensor-Hub ``pip_top`` has 776,868 cells, 82,839 flops, 99,208 um^2 (hierarchical
-  synthesis, ``make synth CONFIG=sensor_hub``, on an RTL that still held the withdrawn
-  lane-select change of ``pip_cluster_lane``; 801,254 before) against its 350,000-cell target:
-  ``u_perm`` 95,893 (was 159,631), each ``u_cluster_lane`` about 112,000, ``u_wb`` 44,594,
-  ``u_seq_a2`` 33,092, ``u_seq_a1`` 27,975, ``u_hif`` 27,298. Edge-DSP ``pip_top`` (``make
-  synth``, on the RTL before this list's LSU, scheduler and segment changes) has 1,490,654 cells,
-  152,487 flops, 189,714 um^2 against its 700,000-cell target: four ``u_cluster_lane`` of about
-  111,600, ``u_lsu`` about 318,000, ``u_perm`` 187,697, ``u_wb`` 79,645, the three sequencers
-  157,592 (doc/units/syn.rst). Units at Sensor-Hub
-  (``make synth CONFIG=sensor_hub SYN_TOP=<unit>``): ``pip_seq`` 30,565 (ARITH0 parameters; was
-  34,239), ``pip_lsu`` 171,374 with the rotated field layout of the segment
-  blocks and the dense strided path (174,900 before them, 114,357 before segment accesses;
-  Yosys's generic-gate count of ``pip_lsu_sdi`` and ``pip_lsu_sil`` alone fell from 30,664 and
-  21,119 to 11,310 and 10,406),
-  ``pip_sched`` 20,162 (was 16,878: the look-ahead compares), ``pip_vrf_ctrl`` 8,972,
-  ``pip_wb`` 45,085, ``pip_hif`` 30,801 before its decode-feed change (not run after it),
-  ``pip_perm`` 158,158 on the RTL before its private 4-stage adders (not run after them),
-  ``pip_cluster_lane`` 83,566 (two instances). Storage not yet sized: the LSU's read table
-  addresses and 4-entry stage queues, the IB records (need port-type changes).
-- Timing at 500 MHz is not signed off. Edge-DSP ``pip_top`` (``make synth``, same RTL as its
-  area figure): -481 ps at the slow corner, TNS -231,191 ps, every failing path register to
-  register from ``u_lsu.u_fe`` ``rs_ptr_r`` (the paths below); in to register +154 ps, in to out
-  +97 ps; fast corner +227 ps, hold -12 ps before clock-tree synthesis. Sensor-Hub ``pip_top``
-  (``make synth CONFIG=sensor_hub``, the area figure's run): -366 ps at the slow corner, TNS -82,076 ps, every failing path inside ``pip_lsu``
-  (register to register ``u_fe`` ``rs_ptr_r`` to the check walk's ``st_r``, added with segment
-  accesses); the permute unit's -436 ps of the previous run is gone; in to register +214 ps,
-  register to out +477 ps, in to out +160 ps; fast corner +256 ps, hold -12 ps before clock-tree
-  synthesis. Units synthesized alone at Sensor-Hub (slow corner, before placement,
-  40% port budgets): ``pip_lsu`` with the front end's timing change, the dense strided path and
-  the segment block layout -203 ps, TNS -17,163 ps, 171,374 cells, 21,828 flops (``i_kill_tag``
-  into the index reader ``u_ixr``; register to register -39 ps, ``u_stp.u_ste`` into ``u_ixr``'s
-  output register; hold +44 ps, fast corner +267 ps), before them -408 ps with segment accesses (``i_kill_tag`` through the
-  page-boundary segment computation into ``u_fe`` ``r1_base_r``; register to register -284 ps,
-  ``rs_ptr_r`` to the check walk's state) and -309 ps without them after the kill-path change
-  (``i_kill_tag`` to ``u_ixr``; -133 ps in an earlier run), ``pip_vrf_ctrl`` request to grant
-  -175 ps (port to port), ``pip_sched`` -145 ps (the PERM and LSU hazard ports, still same-cycle),
-  ``pip_cluster_lane`` -108 ps (scalar and vector requests into the first stages of the
-  multiplier and the FMA; a registered select in the lane measured -151 ps and was withdrawn),
-  ``pip_perm`` -240 ps on the RTL before its private FP adders (not run after them). Not yet
-  synthesized inside ``pip_top``: the LSU front end's timing change (LSU specification, "Front
-  end"), the dense strided path and the segment block layout, and the scheduler's order keys
-  and look-ahead PERM port (about two gate levels more on every hazard port, the two
-  same-cycle LSU ports included; ``pip_sched`` not run alone either).
+- Area: Sensor-Hub ``pip_top`` has 778,409 cells, 83,789 flops, 99,856 um^2 (``make synth
+  CONFIG=sensor_hub``, hierarchical, on the RTL before the RAM wrapper's flop/macro rule, the
+  register bank clock gates, index chaining and strided and indexed segments) against its
+  350,000-cell target: each ``u_cluster_lane`` about 112,650, ``u_lsu`` about 177,000,
+  ``u_perm`` 94,714, ``u_wb`` 44,655, the three sequencers 92,159, ``u_hif`` 27,298, each
+  ``u_vrf_slice`` 22,399. Units since then (``make synth CONFIG=sensor_hub SYN_TOP=<unit>``):
+  ``pip_cluster_lane`` 86,558 cells (112,026 before), ``pip_vrf_slice`` 9,863 cells and 8
+  fakeregfile_32x46, ``pip_wb`` 31,015 cells and 8 macros, ``pip_perm`` 84,827; not run:
+  ``pip_lsu`` with index chaining and strided and indexed segments, ``pip_seq`` with its clock
+  gates. Edge-DSP ``pip_top`` (``make synth``, on the RTL of the previous release step):
+  1,490,654 cells, 152,487 flops against its 700,000-cell target. Storage not yet sized: the
+  LSU's read table addresses and stage queues, the IB records (doc/units/hif.rst).
+- Timing at 500 MHz is not signed off. Sensor-Hub ``pip_top`` (the area figure's run): -177 ps at
+  the slow corner, TNS -8,448 ps, every failing path register to register from the store
+  splitter ``u_lsu.u_stp.u_ste`` into the index reader's queue count and credits (the reader has
+  been rewritten for index chaining since; not synthesized after it); in to register +139 ps,
+  register to out +517 ps, in to out +160 ps; fast corner +256 ps, hold -12 ps before clock-tree
+  synthesis. Edge-DSP ``pip_top`` (its area figure's run): -481 ps, TNS -231,191 ps, from the LSU
+  front end's resolution pointer (since changed). Units alone at Sensor-Hub under 40% port
+  budgets: ``pip_cluster_lane`` -91 ps (``i_s_sel`` into ``u_imul``'s first stage), ``pip_perm``
+  -48 ps (``i_hz_ok`` to ``o_hz_nxt``, port to port), ``pip_lsu`` -203 ps on the RTL before
+  index chaining (``i_kill_tag`` into the index reader), ``pip_vrf_ctrl`` -175 ps (request to
+  grant, port to port), ``pip_sched`` -145 ps (hazard ports; the index query is not
+  synthesized). No placed timing exists.
 - ``make pnr`` on Sensor-Hub has not passed. The only partition laid out, ``pip_div`` (17,612
   cells, one layout for both lanes) under ``syn/block.sdc`` (``make pnr CONFIG=sensor_hub
   SYN_TOP=pip_div``, one core), passed synthesis, floorplan, placement, clock-tree synthesis and
