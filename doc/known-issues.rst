@@ -41,6 +41,12 @@ Failing tests
   a ``vssseg2e16`` whose own pieces are single beats and expects another address than the LSU's
   first errored piece; probably the scoreboard's by-address attribution of errored write bursts
   (see "Weaknesses"); not fully analysed.
+- ``sensor_hub/mutants/M24`` -- survives (70 LSU tests pass); its equivalence miter
+  (``dv/mutants/proofs/M24.sby.in``), proved by k-induction on the load aligner before this
+  round's strided and indexed segment changes of ``pip_lsu_lda``, now fails its induction step
+  (the miter does not yet relate the new segment field state of the two copies); the fault
+  (an empty span load's beat count all ones) is still believed equivalent, neither a proof nor a
+  killing test exists on the current RTL.
 - ``*/lsu/ssparse`` -- strided accesses outside the dense stride class (a stride that is zero,
   negative, not a power of two or above DLEN/8 bytes) move one element per narrow transfer also
   where elements share a beat (LSU specification, "Not built yet").
