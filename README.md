@@ -143,8 +143,9 @@ lines: elaboration-only table functions; listed); cover-point bins 2,969 and 2,9
 hit, every bin not hit listed with its reason in doc/test-plan.rst. `make formal`: 17
 SymbiYosys proofs pass (common cells and the VRF arbiter by k-induction, the writeback's
 allocation and credits bounded at depth 16). `make mutants`: 30 planted faults behind run-time
-guards in one copy of the RTL (one build per bench): 26 killed, M06 and M24 proved equivalent
-by k-induction, M13 and M27 waived (doc/test-plan.rst, "Mutants"). `.ci/run` ends with one `N passed, N failed` line over the
+guards in one copy of the RTL (one build per bench): 26 killed, M06 proved equivalent by
+k-induction, M13 and M27 waived, M24 survives (listed: its equivalence proof no longer closes
+after the segment changes of the load aligner; doc/test-plan.rst, "Mutants"). `.ci/run` ends with one `N passed, N failed` line over the
 six targets; on 2 cores (a fresh clone pinned to two cores) it took 79 min 46 s and 8,411 CPU
 seconds (doc/test-plan.rst, "CI run time").
 
