@@ -1385,6 +1385,15 @@ passed, 0 failed``, exit status 0; lint 1/1, test 466/466, elab 1/1, coverage 30
 listed), formal 17/17, mutants 29/29 (M24 the listed survivor). The estimate made before it
 follows.
 
+Latest, on the tree with this round's RAM wrapper rule, register bank clock gates, index
+chaining, strided and indexed segments and their tests: ``/usr/bin/time -v bash .ci/run`` in a
+fresh clone (``env -i`` with PATH, an empty HOME, ``CI=true``; ``taskset`` to 6 cores, the
+seventh held by a synthesis): 24 min 55 s wall, 8,300 CPU seconds (7,917 user, 383 system),
+2.7 GB peak; lint 1/1, test 505/505 (the listed failing tests ran as expected failures), elab
+1/1, coverage 32/32, formal 17/17, mutants 29/30: M24 survived because its equivalence proof no
+longer closes on the changed load aligner, which was then listed; ``make mutants`` alone was run
+again on the tree with that line (below).
+
 Estimate for 8 cores (made before that run): 8,411 CPU seconds over 8 cores are about 18 minutes. The longest
 chain is the Edge-DSP ``top_vpu`` build and its tests: its Verilator run is one thread (106 s CPU
 here), its compile takes 729 CPU seconds in units that run in parallel (their longest was not
