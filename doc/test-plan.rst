@@ -2775,6 +2775,10 @@ Survivors of the earlier runs and what was done (each row's resolution column):
   ``equivalent: pip_lsu_lda``. ``run.py``'s build and ``one`` steps run for M24 alone on this
   tree (the schemata copy with all 30 guards, only the LSU bench built, at Sensor-Hub): the 57
   tests passed unmutated, and with M24 the outcome is "survived, 57 tests passed", the table's.
+  On the merged tree of the strided and indexed segments, which changed ``pip_lsu_lda``, the
+  same proof fails its induction step (``a_equiv``; ``.ci/run``'s ``make mutants``): the miter's
+  state equalities do not yet cover the new segment field state, so M24 is a listed survivor
+  (70 LSU tests pass) until the miter is extended.
 
 Cost. The same run, measured with ``/usr/bin/time -v make -j3 mutants``: 2,147 CPU seconds
 (1,975 user, 172 system), 40 minutes wall on 3 job slots of the loaded machine. Of these, the 10
