@@ -62,30 +62,25 @@ Missed targets
   1.000, vsseg2e32 0.900 of the write port bound).
 - vcompress.vm at LMUL 8 below 0.5 EG per cycle when few elements are selected (0.47 with none
   selected, measured by the permute unit's designer on the unit alone).
-- Area: Sensor-Hub ``pip_top`` has 778,409 cells, 83,789 flops, 99,856 um^2 (``make synth
-  CONFIG=sensor_hub``, hierarchical, on the RTL before the RAM wrapper's flop/macro rule, the
-  register bank clock gates, index chaining and strided and indexed segments) against its
-  350,000-cell target: each ``u_cluster_lane`` about 112,650, ``u_lsu`` about 177,000,
-  ``u_perm`` 94,714, ``u_wb`` 44,655, the three sequencers 92,159, ``u_hif`` 27,298, each
-  ``u_vrf_slice`` 22,399. Units since then (``make synth CONFIG=sensor_hub SYN_TOP=<unit>``):
-  ``pip_cluster_lane`` 86,558 cells (112,026 before), ``pip_vrf_slice`` 9,863 cells and 8
-  fakeregfile_32x46, ``pip_wb`` 31,015 cells and 8 macros, ``pip_perm`` 84,827; not run:
-  ``pip_lsu`` with index chaining and strided and indexed segments, ``pip_seq`` with its clock
-  gates. Edge-DSP ``pip_top`` (``make synth``, on the RTL of the previous release step):
+- Area: Sensor-Hub ``pip_top`` has 689,026 cells, 27 macros, 74,254 flops, 91,165 um^2 (``make
+  synth CONFIG=sensor_hub``, hierarchical, commit fc529f7: before the register bank clock gates
+  of the sequencers and the permute unit) against its 350,000-cell target: each
+  ``u_cluster_lane`` about 84,450, ``u_lsu`` about 170,000, ``u_perm`` 94,362 (84,827 alone
+  with its clock gates since), ``u_wb`` 31,931, the three sequencers 92,196, ``u_hif`` 27,392,
+  each ``u_vrf_slice`` 9,880 (778,409 cells and no macro on the RTL before this round's area
+  changes). Edge-DSP ``pip_top`` (``make synth``, on the RTL of the previous release step):
   1,490,654 cells, 152,487 flops against its 700,000-cell target. Storage not yet sized: the
   LSU's read table addresses and stage queues, the IB records (doc/units/hif.rst).
-- Timing at 500 MHz is not signed off. Sensor-Hub ``pip_top`` (the area figure's run): -177 ps at
-  the slow corner, TNS -8,448 ps, every failing path register to register from the store
-  splitter ``u_lsu.u_stp.u_ste`` into the index reader's queue count and credits (the reader has
-  been rewritten for index chaining since; not synthesized after it); in to register +139 ps,
-  register to out +517 ps, in to out +160 ps; fast corner +256 ps, hold -12 ps before clock-tree
-  synthesis. Edge-DSP ``pip_top`` (its area figure's run): -481 ps, TNS -231,191 ps, from the LSU
-  front end's resolution pointer (since changed). Units alone at Sensor-Hub under 40% port
-  budgets: ``pip_cluster_lane`` -91 ps (``i_s_sel`` into ``u_imul``'s first stage), ``pip_perm``
-  -48 ps (``i_hz_ok`` to ``o_hz_nxt``, port to port), ``pip_lsu`` -203 ps on the RTL before
-  index chaining (``i_kill_tag`` into the index reader), ``pip_vrf_ctrl`` -175 ps (request to
-  grant, port to port), ``pip_sched`` -145 ps (hazard ports; the index query is not
-  synthesized). No placed timing exists.
+- Timing at 500 MHz is not signed off. Sensor-Hub ``pip_top`` (the area figure's run): -230 ps
+  at the slow corner, TNS -44,228 ps, every failing path register to register from the store
+  splitter ``u_lsu.u_stp.u_ste`` into the index reader's store stream (its take reaches the
+  stream's pop and refill in one cycle; -177 ps on the RTL before index chaining); in to
+  register +127 ps, register to out +517 ps, in to out +169 ps; fast corner +263 ps, hold
+  -24 ps before clock-tree synthesis. Edge-DSP ``pip_top`` (its area figure's run): -481 ps,
+  TNS -231,191 ps. Units alone at Sensor-Hub under 40% port budgets: ``pip_cluster_lane``
+  -91 ps (``i_s_sel`` into ``u_imul``'s first stage), ``pip_perm`` -48 ps (``i_hz_ok`` to
+  ``o_hz_nxt``, port to port), ``pip_vrf_ctrl`` -175 ps (request to grant, port to port),
+  ``pip_sched`` -145 ps (hazard ports). No placed timing exists.
 - ``make pnr`` on Sensor-Hub has not passed. The only partition laid out, ``pip_div`` (17,612
   cells, one layout for both lanes) under ``syn/block.sdc`` (``make pnr CONFIG=sensor_hub
   SYN_TOP=pip_div``, one core), passed synthesis, floorplan, placement, clock-tree synthesis and

@@ -316,6 +316,23 @@ fast corner +267 ps, hold +44 ps (WC) and -2 ps (BC). The front end's resolution
 of the pip_top runs below (-366 ps and -481 ps) are no longer among the failing paths. Units:
 ``u_ldp`` 66,910 cells, ``u_stp`` 59,689, ``u_liq`` 16,827, ``u_fe`` 14,769, ``u_ixr`` 4,878.
 
+Sensor-Hub ``pip_top`` with this round's RAM wrapper rule, the cluster lane's area changes,
+index chaining and strided and indexed segments (``make synth CONFIG=sensor_hub``,
+hierarchical, commit fc529f7: before the register bank clock gates of the sequencers and the
+permute unit and the segment load's field-position fix; Yosys 55 minutes, 3.1 GB peak, on one
+core reserved for it): 689,026 cells, 27 macros (fakeregfile_32x46: 16 VRF, 3 read data buffer,
+8 result queues), 74,254 flops, 91,165 um^2 (standard cells and macros) against the
+350,000-cell target; slow corner worst -230 ps (TNS -44,228 ps), every failing path register to
+register from the store splitter ``u_lsu.u_stp.u_ste`` into the index reader's store stream
+(``u_lsu.u_ixr`` ``gen_stream[2]`` queue count, credits and output register: the splitter's
+take reaches the stream's pop and refill in one cycle); in to register +127 ps, register to out
++517 ps, in to out +169 ps; fast corner +263 ps, hold +24 ps (WC) and -24 ps (BC) before
+clock-tree synthesis. Per unit: each ``u_cluster_lane`` about 84,450, each ``u_vrf_slice``
+9,880 and 8 macros, ``u_perm`` 94,362, ``u_lsu`` about 170,000 (``u_stp`` 61,944, ``u_ldp``
+59,873 and 3 macros, ``u_fe`` 16,491, ``u_liq`` 16,811, ``u_ixr`` 14,299 with its three index
+streams, 4,872 before), ``u_wb`` 31,931 and 8 macros, ``u_seq_a2`` 33,057, ``u_seq_a0``
+30,772, ``u_seq_a1`` 28,367, ``u_hif`` 27,392, ``u_ctrl`` 13,635, ``u_vrf_ctrl`` 9,027.
+
 Sensor-Hub ``pip_top`` with the LSU front end's timing change, the dense strided path, the
 segment block layout and the scheduler's order keys (``make synth CONFIG=sensor_hub``,
 hierarchical, on the RTL before the RAM wrapper's flop/macro rule, the register bank clock

@@ -153,13 +153,13 @@ CPU seconds on 6 cores, and an earlier tree 79 min 46 s and 8,411 CPU seconds on
 
 Area and timing on ASAP7 are not signed off (doc/units/syn.rst, doc/known-issues.rst).
 Sensor-Hub pip_top (`make synth CONFIG=sensor_hub`, hierarchical, before placement, on the RTL
-before this list's RAM macros, register bank clock gates, index chaining and strided and indexed
-segments): 778,409 cells, 83,789 flops, 99,856 um^2 against the 350,000-cell target; worst
-setup slack -177 ps at the slow corner (TNS -8,448 ps; register to register, the store splitter
-into the index reader, which index chaining has rewritten since), +256 ps at the fast corner.
-Units at Sensor-Hub since then (`make synth CONFIG=sensor_hub SYN_TOP=<unit>`): pip_cluster_lane
-86,558 cells (112,026 before; two instances), pip_vrf_slice 9,863 cells and 8 register-file
-macros (22,399), pip_wb 31,015 cells and 8 macros (44,655), pip_perm 84,827 (94,714). Edge-DSP
+before the sequencers' and permute unit's register bank clock gates): 689,026 cells and 27
+register-file macros, 74,254 flops, against the 350,000-cell target (778,409 cells before this
+round's RAM macros and cluster changes); worst setup slack -230 ps at the slow corner (TNS
+-44,228 ps; register to register, the store splitter into the index reader's store stream),
++263 ps at the fast corner.
+The permute unit alone with its register bank clock gates (`make synth CONFIG=sensor_hub
+SYN_TOP=pip_perm`): 84,827 cells (94,362 inside that pip_top). Edge-DSP
 pip_top (`make synth`, on the RTL of the previous release step): 1,490,654 cells against
 700,000, -481 ps at the slow corner. Layout: one partition (`make pnr CONFIG=sensor_hub
 SYN_TOP=pip_div`, 17,612 cells) ran through global route (setup +141 ps) and was stopped in
