@@ -1391,8 +1391,10 @@ fresh clone (``env -i`` with PATH, an empty HOME, ``CI=true``; ``taskset`` to 6 
 seventh held by a synthesis): 24 min 55 s wall, 8,300 CPU seconds (7,917 user, 383 system),
 2.7 GB peak; lint 1/1, test 505/505 (the listed failing tests ran as expected failures), elab
 1/1, coverage 32/32, formal 17/17, mutants 29/30: M24 survived because its equivalence proof no
-longer closes on the changed load aligner, which was then listed; ``make mutants`` alone was run
-again on the tree with that line (below).
+longer closes on the changed load aligner, which was then listed; ``make -k -j6 mutants`` alone
+in a fresh clone of the tree with that line (same environment): 8 min 5 s, 1,702 CPU seconds
+of user time, exit status 0, 26 killed, M06 equivalent, M13 and M27 waived, M24 the listed
+survivor.
 
 Estimate for 8 cores (made before that run): 8,411 CPU seconds over 8 cores are about 18 minutes. The longest
 chain is the Edge-DSP ``top_vpu`` build and its tests: its Verilator run is one thread (106 s CPU
