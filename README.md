@@ -97,6 +97,8 @@ make lint test elab coverage formal mutants   # the test command (both configura
                                               # .ci/run calls it
 make test CONFIG=edge_dsp BENCH=top_vpu
 make synth CONFIG=sensor_hub # OpenROAD flow synthesis and timing on ASAP7 (not in CI)
+make pnr SYN_TOP=<block>     # layout of one Sensor-Hub block through route (not in CI)
+make smoke [NETLIST=<file>]  # port-only smoke tests, on the RTL or a gate-level netlist
 ```
 
 Tools: Verilator 5 (with verilator_coverage), slang, Verible, Yosys with read_slang, SymbiYosys
