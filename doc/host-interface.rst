@@ -126,6 +126,12 @@ port                    dir   width        meaning
 ``o_srsp_fflags``       out   5            exception flags of this operation
 ======================= ===== ============ ==================================================
 
+``i_sreq_op`` codes (``pip_sop_e``): 0 FADD, 1 FSUB, 2 FMUL, 3 FDIV, 4 FSQRT, 5 FMADD, 6 FMSUB,
+7 FNMSUB, 8 FNMADD, 9 FSGNJ, 10 FSGNJN, 11 FSGNJX, 12 FMIN, 13 FMAX, 14 FEQ, 15 FLT, 16 FLE,
+17 FCLASS, 18 FCVT to integer, 19 FCVT from integer, 20 FCVT between S and D, 21 MUL, 22 MULH,
+23 MULHSU, 24 MULHU, 25 DIV, 26 DIVU, 27 REM, 28 REMU. Codes 29 to 63 are reserved and must not
+be sent.
+
 Ordering handshake.
 
 ======================= ===== ============ ==================================================
@@ -294,9 +300,9 @@ vfirst.m returns -1 when vl = 0). A partial instruction completes with ``o_cpl_p
 and the flags of elements [vstart, k).
 
 A completed load has written all its elements to the register file. A completed store has
-read all its data and issued its writes; its write responses may still be outstanding (see
-the ordering handshake). The host sets vstart = 0 for every instruction that completes
-without ``o_cpl_partial``.
+read all its data and has sent every W beat of its writes; its write responses may still be
+outstanding (see the ordering handshake). The host sets vstart = 0 for every instruction that
+completes without ``o_cpl_partial``.
 
 CSR rules for the host
 ----------------------
@@ -362,7 +368,8 @@ Rules and timing:
   handshake (``i_ord_valid`` and ``o_ord_ready`` high), or withdraws the request when it
   squashes the access. The VPU keeps no state of a request.
 - ``o_ord_ready`` is high only in a cycle where the condition holds for the presented
-  request; it rises at most 2 cycles after the condition starts to hold.
+  request; it rises at most 2 cycles after the condition holds and every older vector store
+  (for a scalar store also every older vector load) has completed.
 - T may name an instruction that has already completed. The VPU may then also wait for the
   write responses of vector stores that completed before the request, never for an
   uncompleted instruction younger than T.
@@ -386,7 +393,12 @@ The VPU translates every 4 KiB page its memory instructions touch through the ho
   the PMP/PMA result.
 - ``i_xrsp_page_fault`` and ``i_xrsp_access_fault``: the page cannot be accessed (page fault
   takes precedence if both are set). ``i_xrsp_idempotent`` = 0 marks a device page: the VPU
-  accesses it only after commit, in element order, once per element. ``i_xrsp_cacheable``
+  accesses it only after commit. Strided (other than strided segment) and indexed accesses
+  reach it in element order, once per element. Span loads (unit-stride, mask, whole-register,
+  unit-stride segment) and strided and indexed segment loads read whole beats of a device page:
+  inactive elements and the bytes beside the elements are read too, and a partial span load
+  whose first page faults still reads its device second page after commit (both listed as not
+  yet built in the known-issues list). ``i_xrsp_cacheable``
   selects the AXI AxCACHE attribute.
 - Requests are speculative: they are made before commit and for instructions that may be
   killed; the MMU answers every accepted request. The MMU performs no architectural side
@@ -596,9 +608,5 @@ are never committed or flushed                 commits or flushes them
 Not built in this release step
 ------------------------------
 
-- The decoder reports as legal only instructions whose class is built (see :doc:`units/dec`,
-  "Built classes"): every arithmetic, permute and reduction instruction, and unit-stride,
-  fault-only-first, mask, whole-register and strided loads and stores. Indexed loads and stores
-  resolve as an illegal-instruction trap, exactly like a reserved encoding.
-- Segment loads and stores (nf != 0 except whole-register accesses) are illegal in this
-  release.
+Every instruction class of the decoder is built (see :doc:`units/dec`, "Built classes"); what is
+not built yet is in the known-issues list.

@@ -29,13 +29,19 @@ there is no clock-domain crossing inside the block. Each lane (``pip_lane``: its
 lane and shared-cluster lane) runs on a copy of ``i_clk`` through its own clock-gate cell
 (``pip_icg``, the ASAP7 integrated clock gate with ``PIP_ASAP7_CELLS``), in the same domain: clock
 tree synthesis balances the gated copies with ``i_clk`` like any other clock-tree branch, and the
-paths between a lane and the rest of the block are timed as ordinary synchronous paths. A gate
-closes only while the block is quiesced and the lane's ``LANE_CG.EN`` bit is set (see "Control
-block"). ``i_rst_n`` is a synchronous active-low reset:
+paths between a lane and the rest of the block are timed as ordinary synchronous paths. A
+lane's gate closes on its own whenever no instruction can need the lane and the lane's
+``LANE_CG.EN`` bit is set, without quiesce or software action, and opens on the next dispatch
+offered (see "Control block"). ``i_rst_n`` is a synchronous active-low reset:
 the integrator synchronises its deassertion to ``i_clk`` (with the SoC's reset synchroniser) and
 holds it for at least two cycles. After reset the VRF init sequence writes every word
 (``BANK_ROWS`` cycles: 16 at Edge-DSP, 8 at Sensor-Hub) and ``o_disp_ready`` stays low until it
 ends.
+``i_rst_n`` resets the whole VPU but nothing beyond its ports: an R beat, a W burst or a B
+response still outstanding at a reset would be taken by the reset VPU for its new transactions,
+whose read-table entries, and so ARIDs, are reused at once. Reset the memory port's interconnect
+or slave in the same cycles (``i_rst_n`` is the port's ARESETn), or reset the VPU alone only
+while ``o_mem_idle`` is high.
 
 Ports
 -----
@@ -107,7 +113,10 @@ AXI4 attributes
 
 * INCR bursts (``AxBURST`` = 01) of up to 16 beats for unit-stride, mask and whole-register
   accesses, full-width beats (``AxSIZE`` = log2 of the data width in bytes); a burst never
-  crosses a 4 KiB boundary. Strided and indexed accesses use single-beat narrow transfers of one
+  crosses a 4 KiB boundary. Strided accesses of the dense class (a positive power-of-two stride
+  up to the bus width) use full-width INCR bursts, one per aligned 16-beat block; strided and
+  indexed segment accesses one full-width INCR burst per piece (one beat per bus beat the
+  segment touches); other strided and indexed accesses one narrow single-beat transfer per
   element.
 * ``AxCACHE``: 0011 (normal, non-cacheable, bufferable) for pages the translation reports
   cacheable = 0 and idempotent = 1; 0000 (device, non-bufferable) for non-idempotent pages;
@@ -140,11 +149,11 @@ corrected, ECC uncorrected, bus error, counter overflow). The quiesce request is
 ``i_quiesce_req`` pin and the control block's request bit; ``o_quiesce_ack`` is shown on the pin
 and in the status register.
 
-Lane clock gates: while the block is quiesced (request high and acknowledged), the clock of
-every lane whose ``LANE_CG.EN`` bit is set stops two cycles after the acknowledge, and every gate
-opens in the cycle after the request falls, before ``o_disp_ready`` can rise. Lane 0 also runs
-while the scalar arithmetic port has a request offered or in flight, so the scalar port keeps
-its latency during a quiesce. The VRF contents are kept. ``LANE_CG.OFF`` shows the closed gates.
+Lane clock gates: the clock of every lane whose ``LANE_CG.EN`` bit is set stops whenever no
+instruction can need the lane (the condition is in the control-block specification, "Lane clock
+gates"), without quiesce or software action, and opens with the next dispatch offered, so the
+wake-up hides behind decode. Lane 0 also runs while the scalar arithmetic port has a request
+offered or in flight, so the scalar port keeps its latency. The VRF contents are kept. ``LANE_CG.OFF`` shows the closed gates.
 A reset opens every gate; the reset must last at least two cycles (see "Clock and reset") so
 that the lanes see it.
 

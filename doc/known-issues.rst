@@ -103,6 +103,10 @@ Features not yet built
   transfer, also where elements share a beat. Only the dense stride class moves beat-wise.
 - Index readiness waits until every older instruction has left the IB, not only for the older
   writers of the index group (no scan of the IB entries; LSU specification, "Index reader").
+- Device pages read by whole beats: span loads (unit-stride, mask, whole-register, unit-stride
+  segment) and strided and indexed segment loads read whole beats of a device page, inactive
+  elements and the bytes beside the elements included, and a partial span load whose first page
+  faults still reads its device second page after commit (LSU specification, "Not built yet").
 - Scan opening the lane and unit clock gates, and MBIST opening the unit clock gates, are checked
   by the ICG bench and by construction only (the top-level harness ties scan off; its ``mbist``
   test needs only the lane gates open). What an unmapped MBIST select reads (zero) is not
@@ -195,8 +199,6 @@ Weaknesses found by review, not yet fixed
   the LSU bench accepts any address in a store's errored burst's 16-beat block.
 - ``pip_lsu_st`` (about 684 lines), ``pip_lsu_lda`` (about 665) and ``pip_perm_fred`` (about
   640) exceed the coding standard's guide of about 600 lines per module.
-- Strided and indexed segment reads are full-width beats, also on device pages, where they read
-  the bytes of the beat beside the segment (LSU specification, "Not built yet").
 - The planted sequencer fault of the register bank clock gates (the hazard-stage step gate
   enabled one stage early) is caught only by the design's own assertion ``a_hz_req_stable``, not
   by the ``seq`` bench's checker.

@@ -51,8 +51,9 @@ offset  register             function
 0x068   BUS_ADDR             first bus error: address (64-bit register)
 0x070   BUS_PC               first bus error: PC of the instruction (64-bit register)
 0x100   INSN_RETIRED         instructions retired (64-bit counter)
-0x108   EG_WRITES            element groups written into the VRF (64-bit counter)
-0x110   STALL_IB_EMPTY       issue stall cycles: instruction buffer empty
+0x108   EG_WRITES            element groups written into the VRF, the VRF initialization after
+                             reset not counted (64-bit counter)
+0x110   STALL_IB_EMPTY       cycles with the instruction buffer empty, idle cycles included
 0x118   STALL_NOT_COMMITTED  issue stall cycles: oldest entry not committed or resolved
 0x120   STALL_UNIT_BUSY      issue stall cycles: target unit busy
 0x128   STALL_SB_FULL        issue stall cycles: scoreboard full

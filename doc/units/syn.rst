@@ -16,9 +16,11 @@ file                            content
 ``syn/block.sdc``               the same clock with the partition budget of one block laid
                                 out on its own (section "Block budget")
 ``syn/common.mk``               settings shared by both configurations (below)
-``syn/edge_dsp/config.mk``      Edge-DSP: file list ``rtl/edge_dsp.f``, macro
-                                fakeregfile_64x64 (LSU read data buffer, 64 x 256 bits)
-``syn/sensor_hub/config.mk``    Sensor-Hub: file list ``rtl/sensor_hub.f``, no macro
+``syn/edge_dsp/config.mk``      Edge-DSP: file list ``rtl/edge_dsp.f``, macros
+                                fakeregfile_32x46 and fakeregfile_64x64, as the RAM wrapper's
+                                rule maps the RAMs (common-cells specification, "Flop or macro")
+``syn/sensor_hub/config.mk``    Sensor-Hub: file list ``rtl/sensor_hub.f``, macro
+                                fakeregfile_32x46, as the same rule maps the RAMs
 ``syn/synth_timing.tcl``        post-synthesis timing at both corners (``make synth``)
 ``syn/pnr_check.tcl``           checks of the routed design (``make pnr``)
 =============================== =============================================================

@@ -7,10 +7,11 @@
 // sequencers and scalar requests (lane 0 only; tied off in the other lanes) from the cluster's
 // scalar port, all shared by the lanes.
 // Clock: every flop of the lane runs on the output of the lane's clock gate (pip_icg), a gated
-// copy of i_clk in the same domain: i_clk_en (pip_ctrl_cg, a flop, high unless the block is
-// quiesced with the lane's LANE_CG.EN bit set) decides the edge that ends its cycle, and
-// i_scan_en forces the gate open. While the gate is closed the lane gets no VRF access and no
-// micro-op, and its flops (bank contents included) hold their values.
+// copy of i_clk in the same domain: i_clk_en (pip_ctrl_cg, a flop, low whenever no instruction
+// can need the lane and its LANE_CG.EN bit is set, high again from the next dispatch offered)
+// decides the edge that ends its cycle, and i_scan_en forces the gate open. While the gate is
+// closed the lane gets no VRF access and no micro-op, and its flops (bank contents included)
+// hold their values.
 // Latency: that of the instances (VRF read 2 cycles after the grant; VALU 2 cycles; ARITH1
 // multiplier 3, divider iterative; ARITH2 5; scalar slots 5).
 module pip_lane

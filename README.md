@@ -121,10 +121,10 @@ against the targets of the requirements; missed targets are in the known-issues 
 | the loop with vmul.vx as the consumer (`bench_chain_vmul`) | 0.94, 2 cycles | (as above) |
 | independent FP32 vfmacc.vv, LMUL=4, operands resident (`bench_vfmacc`) | 8.0 FMAs per cycle | at least 7 |
 | scalar fmadd.d under full vector FMA load (`bench_sfma`) | 8 cycles (largest) | at most 9 |
-| three-operand vmacc.vv / vfmacc.vv streams starting in one bank (`bench_bank`) | 3 conflict cycles per 384 micro-ops, 1.00 micro-ops per cycle | start-up skew only (3) |
+| three-operand vmacc.vv and vfmacc.vv, each in a stream of its own, starting in one bank (`bench_bank`) | 3 conflict cycles per 384 micro-ops, 1.00 micro-ops per cycle (mixed in one stream, the same operands give about a hundred conflict cycles at the same rate) | start-up skew only (3) |
 | vslideup / vslidedown / vslide1down .vx, LMUL=8 (`bench_perm`) | 0.94 EG per cycle | at least 0.9 |
 | vslide1up.vx, LMUL=8 (`bench_perm`) | 1.00 EG per cycle | at least 0.9 |
-| vcompress.vm, LMUL=8, vta=1 / vta=0 (`bench_perm`) | 0.59 / 0.59 EG per cycle | at least 0.5 |
+| vcompress.vm, LMUL=8, vta=1 / vta=0, random mask, about half of the elements selected (`bench_perm`) | 0.59 / 0.59 EG per cycle (0.47 with none selected, about 0.76 with all) | at least 0.5 |
 | vrgather.vv, LMUL=1 (`bench_perm`) | 0.33 EG per cycle | 0.33, the permute specification's rate |
 | vfredusum.vs FP32, LMUL=8, vl=128, issue to result (`bench_red`) | 64 cycles | at most 80 |
 | vfredosum.vs, same shape (`bench_red`) | 4.11 cycles per element | at most 5 |
