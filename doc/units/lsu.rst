@@ -319,8 +319,11 @@ index, page, killed) maps each in-order response to its requester: the page walk
 translation into the LIQ in the response cycle, an element walker fills its translation cache.
 Responses of killed entries are dropped (a request of an entry killed while in the register or
 the tracker is marked killed), and a walker's request is not taken in the cycle its entry is
-killed. A walker's request is taken in the cycle after its miss. Each element walker has at most
-one request outstanding.
+killed. A walker's request is taken in the cycle after its miss; its response comes in a later
+cycle than the take (the request register lies between them), and in request order. Each element
+walker has at most one request outstanding, and a walker starts a new walk only once the
+response of its last request has come or been dropped, so every response reaches the walk that
+requested it.
 
 **Resolution (in order, one per cycle).** When the entry at the resolution pointer is spanned
 and translated (an element access: spanned), the LSU writes its ordering-matrix row and sets
@@ -430,10 +433,28 @@ either one element or, in dense mode, a *group* of consecutive elements.
   ``{ppn, a[11:0]}``, misaligned, ok, page fault, access fault, idempotent, cacheable, last, and
   ``cnt``, ``grp``, ``blen`` (1, 0, 0 for a single element). The consumer takes it with a take
   signal.
-- **Stop**: the walker stops before its end when its consumer has what it needs; a translation
-  request in flight is drained (the walker is busy until its response). **Kill**: when the entry
-  it walks is killed, the walker is idle from the next cycle and its request in flight is dropped
-  by the translation tracker.
+- **Stop**: the walker stops before its end when its consumer has what it needs (the check
+  walk's trap element). From the cycle after the stop it shows no element, and it raises no new
+  request in the stop cycle; what follows depends only on whether a translation response is
+  still to come after the stop cycle:
+
+  =============================================================  ===================
+  translation request in the stop cycle                          from the next cycle
+  =============================================================  ===================
+  none                                                           idle
+  raised, not taken by the port in the stop cycle                withdrawn; idle
+  raised and taken by the port in the stop cycle                 drains
+  taken earlier, its response arrives in the stop cycle          idle
+  taken earlier, its response does not arrive in the stop cycle  drains
+  =============================================================  ===================
+
+  A draining walker is busy, shows no element and raises no request; it is idle from the cycle
+  after the response. So a stopped walker waits for exactly the responses still to come, none
+  or one, and never for a response that has come (it would be busy for good, and every later
+  walk of its kind would wait for it). **Kill**: when the entry it walks is killed (also in a
+  stop cycle or while it drains), the walker is idle from the next cycle and its request in
+  flight is dropped by the translation tracker: a request is not taken in its entry's kill cycle,
+  and a response in that cycle or later is not delivered.
 
 Index reader
 ------------
@@ -601,7 +622,12 @@ request (assertion).
   continues from ``k1`` with the mask: the first active faulting element at or after ``k1`` is the
   trap element; none: OK. Inactive elements never fault.
 - The walk stops at the trap element (its generator is stopped); the resolution is shown as
-  described above. A kill of the entry aborts the walk.
+  described above, without waiting for a translation that the generator still drains ("Element
+  address generator", Stop). The check walk is busy until its generator is idle, and the
+  resolution step starts the next element access's check walk only then, so the drained
+  response never reaches a later walk, and the check walk is busy after its trap element
+  exactly as long as a response of its generator is still to come. A kill of the entry aborts
+  the walk.
 - An indexed access starts its check walk when the IB condition holds (every older instruction
   has left the IB, "Index reader"; the resolution step waits for it at the entry, then for an
   idle check stream) and reads its indices through the index reader (owner: check walk; stopped
@@ -1075,9 +1101,17 @@ AR/AW/W payload stable while valid and not ready; no burst or narrow transfer cr
 address aligned to AxSIZE; WLAST on the burst's last beat; R and B IDs name a valid entry; RLAST
 on the burst's last beat; outstanding translations within ``XLATE_OUTSTANDING``; each element
 walker has at most one translation request outstanding and takes a response only while it waits
-for one; read-table, write-table and buffer occupancy within their sizes; VRF requests held until
-granted; issue payload matches the LIQ entry at the issue pointer; an active element store is on
-an ok page; the beat stream never releases more slots than the load's beats or elements; result
+for one; the translation tracker and the request register hold at most one live (not killed)
+request per element walker, and requests loaded plus outstanding stay within
+``XLATE_OUTSTANDING``; in each element address generator, the responses still to come (requests
+taken by the port minus responses received, cleared by a kill of the walked entry) equal the
+response it awaits, a drain has that response to come, a stop leads to a drain exactly when a
+response is still to come, an idle or setting-up generator has no request or response to come,
+and an element leaves E0 only with no translation of its page in flight; the check walk is busy
+after its walk only while its generator drains a response still to come; read-table,
+write-table and buffer occupancy within their sizes; VRF requests held until granted; issue
+payload matches the LIQ entry at the issue pointer; an active element store is on an ok page;
+the beat stream never releases more slots than the load's beats or elements; result
 credits never underflow; every FIFO with overflow/underflow checks. Index reader: a stream started
 only while idle; at most one stream loads the port request per cycle; the check stream reads a
 word only with a positive query answer; credits within ``IXQ_DEPTH`` per stream; request (word
