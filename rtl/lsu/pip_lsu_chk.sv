@@ -13,6 +13,7 @@
 // The walk ends at the trap element (generator stopped) or after the last element (OK). The
 // result (o_done, one-cycle pulse, with o_trap, o_k, o_cause, o_tval) is registered: shown in the
 // cycle after the deciding element was taken. A kill of the entry aborts the walk.
+// o_busy: the walk, a registered start, or the generator (also while it drains a translation).
 // Indexed access: the generator takes its indices from the index reader (i_ix_*, o_ix_take),
 // which the resolution step starts in the same cycle as the generator; o_ix_stop stops it.
 // Segment access (nf != 0): the elements are the segments' pieces; the trap element is the
@@ -251,6 +252,29 @@ module pip_lsu_chk
       {st_r, done_r, start_r, abort_r, i_start}
   ))
   else $error("pip_lsu_chk: control state unknown");
+
+  // Translation responses still to come for the generator, counted at the port: requests taken
+  // minus responses received; a kill of the generator's entry (o_xreq_idx, held through its
+  // walk and drain) clears it, as the translation tracker drops those responses.
+  logic [1:0] gen_due_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) gen_due_r <= '0;
+    else if (eag_busy && i_kill_vec[o_xreq_idx]) gen_due_r <= '0;
+    else gen_due_r <= gen_due_r + 2'(i_xreq_take) - 2'(i_xrsp_valid);
+  end
+
+  // After its walk the check walk stays busy only while its generator drains a response that is
+  // still to come, showing no element and raising no request.
+  a_busy_drain :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ((st_r == C_IDLE) && !start_r && eag_busy) |-> (gen_due_r == 2'd1) && !e_valid &&
+                                                  !o_xreq_valid)
+  else $error("pip_lsu_chk: busy after the walk with no translation response to come");
+
+  a_due_one :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) gen_due_r <= 2'd1)
+  else $error("pip_lsu_chk: more than one translation response to come");
 `endif
 
 endmodule

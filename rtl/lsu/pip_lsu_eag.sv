@@ -14,8 +14,9 @@
 //   the 16-beat block boundaries (so a segment on two pages is translated on both); one piece
 //   per output (seg, sfirst, cnt = fields, blen = beats - 1); a misaligned segment is one piece.
 // E1 (o_valid, o_elem): registered output, taken by i_take; one output per cycle while the
-//   cache hits. i_stop ends the walk (a request taken by the port is drained: o_busy until its
-//   response); a kill of the walked entry (i_kill_vec) ends it at once (the translation tracker
+//   cache hits. i_stop ends the walk; the generator drains (o_busy) until the response of a
+//   request the port took before or in the stop cycle, unless that response arrives in the stop
+//   cycle. A kill of the walked entry (i_kill_vec) ends it at once (the translation tracker
 //   drops the response). o_busy: a walk, a drain or an untaken output; i_start only when idle.
 module pip_lsu_eag
   import pip_cfg_pkg::*;
@@ -68,7 +69,7 @@ module pip_lsu_eag
     S_MUL,   // Horner's scheme: acc = first * stride
     S_BASE,  // address of the first element = base + acc
     S_RUN,
-    S_DRAIN  // stopped with a translation request in flight
+    S_DRAIN  // stopped with a translation response still to come
   } state_e;
 
   state_e                 st_r;
@@ -188,8 +189,11 @@ module pip_lsu_eag
   assign ld_va = (st_r == S_RUN) && ix_r && !killed && !i_stop && i_ix_valid &&
                  (!va_ok_r || (adv && !last && (!seg_r || p_end)));
   assign o_ix_take = ld_va;
-  // A stop drains a request that the port holds or takes in this cycle.
-  assign drain = rsp_wait_r || (rq_pend_r && i_xreq_take);
+  // A stop leaves a response to come, and the generator drains it, when the port takes the
+  // request in the stop cycle, or took it earlier and its response does not arrive in the stop
+  // cycle. A response of the stop cycle ends the wait (the port never answers a request in the
+  // cycle it takes it, so the two terms never meet).
+  assign drain = (rsp_wait_r && !i_xrsp_valid) || (rq_pend_r && i_xreq_take);
 
   // ---------------------------------------------------------------------------------------
   // Walk state
@@ -412,6 +416,40 @@ module pip_lsu_eag
       {st_r, out_valid_r, rq_pend_r, rsp_wait_r, va_ok_r, i_start, i_take, i_stop}
   ))
   else $error("pip_lsu_eag: control state unknown");
+
+  // Responses still to come, counted at the port: requests taken minus responses received. A
+  // kill of the walked entry clears it (the translation tracker drops those responses); a
+  // start or a stop does not, so a response left behind by a walk shows here.
+  logic [1:0] due_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) due_r <= '0;
+    else if (killed) due_r <= '0;
+    else due_r <= due_r + 2'(i_xreq_take) - 2'(i_xrsp_valid);
+  end
+
+  a_due_awaited :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) due_r == {1'b0, rsp_wait_r})
+  else $error("pip_lsu_eag: responses to come differ from the response awaited");
+
+  a_drain_due :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (st_r == S_DRAIN) |-> (due_r == 2'd1) && !rq_pend_r && !out_valid_r)
+  else $error("pip_lsu_eag: draining with no translation response to come");
+
+  a_stop_drain :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ((st_r == S_RUN) && i_stop && !killed) |=> (st_r == S_DRAIN) == (due_r != '0))
+  else $error("pip_lsu_eag: a stop drains exactly when a translation response is to come");
+
+  a_none_due :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ((st_r != S_RUN) && (st_r != S_DRAIN)) |-> !rq_pend_r && (due_r == '0))
+  else $error("pip_lsu_eag: idle or in setup with a translation request or response to come");
+
+  a_adv_none_due :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) adv |-> !rq_pend_r && !rsp_wait_r)
+  else $error("pip_lsu_eag: element left E0 with its page's translation in flight");
 `endif
 
 endmodule

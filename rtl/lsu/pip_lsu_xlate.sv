@@ -290,6 +290,34 @@ module pip_lsu_xlate
   ))
   else $error("pip_lsu_xlate: more than one request loaded in a cycle");
 
+  a_reserved :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) reserved <= (XC_W + 1)'(XO))
+  else $error("pip_lsu_xlate: requests loaded or outstanding exceed XLATE_OUTSTANDING");
+
+  // Live requests of each element walker (not marked killed) in the request register and the
+  // tracker: at most one, the one that walker awaits (a stopped walker drains it before it
+  // starts again; a killed walker's requests are marked and their responses dropped).
+  logic [XC_W:0] ew_live[NXW];
+
+  always_comb begin
+    for (int unsigned w = 0; w < NXW; w++) begin
+      ew_live[w] = (XC_W + 1)'(rq_valid_r && !rq_killed_r && (rq_src_r == XS_W'(w)));
+      for (int unsigned i = 0; i < XO; i++) begin
+        int unsigned ofs;
+        ofs = (i >= int'(tk_rd_r)) ? i - int'(tk_rd_r) : i + XO - int'(tk_rd_r);
+        if ((ofs < int'(tk_cnt_r)) && !tk_killed_r[i] && (tk_src_r[i] == XS_W'(w))) begin
+          ew_live[w] = ew_live[w] + 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar w = 0; w < NXW; w++) begin : gen_ew_live
+    a_ew_one_live :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) ew_live[w] <= (XC_W + 1)'(1))
+    else $error("pip_lsu_xlate: more than one live translation request of an element walker");
+  end
+
   a_ctrl_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
       {i_xreq_ready, i_xrsp_valid, ew_ok}
