@@ -867,11 +867,11 @@ enter the element queue of ``pip_lsu_ste`` (below).
   page number, attributes as for AR) under the same conditions as a burst, with a one-beat W
   descriptor; a group record loads one INCR burst (AWADDR = its first beat, AWLEN = ``blen``,
   AWSIZE = log2(DB)) under the same conditions, with a descriptor of ``blen + 1`` beats; an
-  inactive element makes no transfer (an inactive last element makes a descriptor without beats
-  that ends the store's walk). So at most ``WR_BURSTS`` element writes or group bursts are
-  outstanding: with B latency M, a sparse store moves at most ``WR_BURSTS / M`` elements per
-  cycle, a dense store up to the W port bound (``DB >> ls`` elements per beat) while
-  ``WR_BURSTS`` bursts of ``blen + 1`` beats cover M.
+  inactive record (element or segment piece) makes no transfer (an inactive last record makes a
+  descriptor without beats that ends the store's walk; see "End of an element store"). So at
+  most ``WR_BURSTS`` element writes or group bursts are outstanding: with B latency M, a sparse
+  store moves at most ``WR_BURSTS / M`` elements per cycle, a dense store up to the W port bound
+  (``DB >> ls`` elements per beat) while ``WR_BURSTS`` bursts of ``blen + 1`` beats cover M.
   Writes of the same page keep element order (same AWID), so a later element wins where elements
   overlap (stride 0, or stride smaller than EEW).
 - **W**: beats are sent in AW order, each burst's beats only after its AW handshake, with WLAST
@@ -882,6 +882,36 @@ enter the element queue of ``pip_lsu_ste`` (below).
   bus error (the address of the store's first active element in the burst, write; see
   "Errors"). The store is *memory done* when all its bursts are walked
   and acknowledged.
+- **End of an element store.** Three events end an element store: its walk in ``pip_lsu_ste``
+  takes the last element or piece; ``pip_lsu_wr`` takes the record that carries ``last``, pops
+  the store from its burst queue and pushes the store's last descriptor; that descriptor leaves
+  the W path, which marks the store's walk done in the LIQ. Memory done, the completion and the
+  release of the LIQ entry follow the last of them. Until it takes the last element or piece,
+  the splitter reads the store's LIQ entry (EEW, nf, kind, stride, base) and its data EGs, so
+  the walk-done mark must not come earlier: the entry would be freed and allocated to a younger
+  instruction while the walk runs, the walk would go on with that instruction's snapshot, and
+  ``pip_lsu_wr`` would take the records it still makes for those of the next store. When a
+  record is pushed orders the three events:
+
+  - A record with a transfer (an active element, a group, a piece of an active segment) is
+    pushed with its first W beat. Its AW goes ahead of its W beats, and a group (up to 16
+    beats) or a piece (up to 5 beats at Sensor-Hub) can have more beats than the 4-entry W
+    queue holds, so the record cannot wait for its last beat. Its descriptor leaves the W path with its last
+    beat, which the splitter makes in the cycle the walk takes the element, group or piece, and
+    which leaves the W queue one cycle later at the earliest. The splitter makes exactly the
+    ``blen + 1`` beats of the record (a piece of an active segment is EEW-aligned, so its beats
+    are those the generator counts), so no descriptor takes another record's beats.
+  - A record without a transfer (an inactive element; a piece of an inactive segment, which the
+    splitter steps one beat per cycle without W beats, up to five beats) is pushed in the cycle
+    the walk takes the element or piece: with the piece's last beat. ``pip_lsu_wr`` takes it
+    one cycle later at the earliest. Each beat of such a piece waits while the element-record
+    queue is full (not only its last one, which keeps the count of the piece's remaining fields
+    off the beat condition).
+
+  So a store's walk is marked done at least one cycle after its walk took the last element or
+  piece, and so after its last data EG (the walk takes it only with that EG's data): a completed
+  store has read all its data and issued its writes, and the walk never reads a LIQ entry that
+  its store has released. No record of a walk follows the record that ends its store.
 - **Completion**: stores complete in order: when the oldest store is memory done, a completion
   token (no lane, ``last``, word 0) is sent; it has priority over a load token in the same cycle.
   The completion queue of ``pip_lsu_wr`` holds each issued store from its issue to its
@@ -1087,7 +1117,12 @@ copies of the resolution index equal the pointer (the ordering row's select equa
 index); the pointer's rewind from the kill vector equals the comparison with the new tail; the
 span step takes only an allocated entry that is not yet spanned; a check walk whose entry was
 killed in its start cycle is stopped before its generator shows an element or raises a
-translation request.
+translation request. Element store path: a record without a transfer that ends a store is pushed
+in the cycle its walk ends; a walk ends only with or after the record that ends its store, and no
+record of the walk follows that record; a group or a piece of an active segment makes exactly
+``blen + 1`` W beats; the LIQ's walk-done mark never names the store that the walk holds, and
+the LIQ snapshot of that store does not change while the walk holds it (its entry is not
+released).
 
 Segment accesses
 ----------------
@@ -1308,8 +1343,9 @@ have no meaning, as for every element access.
   makes one element record: a group record (burst of ``blen + 1`` beats at the piece's
   beat-aligned physical address), so ``pip_lsu_wr`` issues it as a group burst and its
   bus-error address is the first strobed byte, the first field of the piece. A piece of an
-  inactive segment makes no beat and an inactive record (no transfer); its image bytes are
-  consumed all the same. An active piece is never on a page that is not ok (check walk).
+  inactive segment makes no beat and an inactive record (no transfer), pushed with its last
+  beat ("End of an element store" of the store back end); its image bytes are consumed all the
+  same. An active piece is never on a page that is not ok (check walk).
 
 The same element-grouping rule ("elements of one beat in one transfer") is not applied to
 sparse one-field accesses (see "Not built yet").
