@@ -7,16 +7,16 @@
 // generator, its data from the store data head EG of pip_lsu_st (i_sd_*, popped with the EG's
 // last body element). Active = vm or the element's v0 bit (read after the data's hazard check).
 // An active element makes one W beat (bytes rotated from (i << eew) mod DB to lane pa mod DB,
-// WSTRB = its bytes; o_w_push, only while i_w_ready); every element makes one element record
-// (o_er_*, a 4-entry queue): one narrow AW per active element, none for an inactive one.
-// A group of a dense store makes one W beat per beat, one per cycle, whatever the mask: its
+// WSTRB = its bytes; o_w_push, only while i_w_ready) and a record of one narrow AW (o_er_*, a
+// 4-entry queue). A group of a dense store makes one W beat per beat, whatever the mask: its
 // elements rotated right to byte 0 from the pair {head EG, previous EG}, expanded (byte
 // (m << ls) + b from (m << eew) + b), rotated left to their beat offset; WSTRB = bytes of active
-// elements. A beat whose elements end past the head EG first pops the head into the previous-EG
-// register (one cycle without a beat). The group makes one record (a burst of blen + 1 beats).
-// A piece of a strided or indexed segment store (its data: the interleaver's image EGs) is
-// stepped like a group with stride EEW: one W beat per beat of the piece and one burst record
-// when its segment is active; no beat and an inactive record otherwise.
+// elements; a beat whose elements end past the head EG first pops the head into the previous-EG
+// register (one cycle without a beat); one record of a burst of blen + 1 beats. A piece of a
+// strided or indexed segment store (data: the interleaver's image EGs) is stepped like a group
+// with stride EEW; an inactive one makes no beat. Records with a transfer are pushed with their
+// first beat; records without one (inactive element or piece) when the walk takes the element
+// or piece, so a store's ending record never ends it in pip_lsu_wr before this walk has ended.
 module pip_lsu_ste
   import pip_cfg_pkg::*;
   import pip_pkg::*;
@@ -36,6 +36,9 @@ module pip_lsu_ste
     input  lsu_snap_t                   i_snap       [LIQ_DEPTH],
     input  logic       [ LIQ_DEPTH-1:0] i_kill_vec,
     input  logic       [      VLEN-1:0] i_v0,
+    // Walk done of pip_lsu_wr in the LIQ (checked against this walk by an assertion)
+    input  logic                        i_walk_valid,
+    input  liq_idx_t                    i_walk_idx,
     // Index reader (owner XW_ST)
     output lsu_ixreq_t                  o_ix,
     input  lsu_ixrsp_t                  i_ix,
@@ -249,6 +252,7 @@ module pip_lsu_ste
   logic                   g_strad;
   logic                   g_beat;
   logic                   g_spl;  // straddle pop: head EG into the previous-EG register
+  logic                   g_nt;  // piece of an inactive segment: no transfer
   logic       [ DLEN-1:0] g_data;
   logic       [   DB-1:0] g_strb;
   logic       [   DB-1:0] g_act;  // v0 bits of the beat's elements
@@ -269,11 +273,14 @@ module pip_lsu_ste
   assign g_egofs = LG_DB'(g_i << h_sn.eew);
   assign g_bend = (LG_DB + 1)'(g_egofs) + (LG_DB + 1)'(g_c << h_sn.eew);
   assign g_strad = !sp_r && (g_bend > (LG_DB + 1)'(DB));
-  // A straddling beat pops the head EG first; the beat itself needs the W queue, and its first
-  // beat the element-record queue.
+  // A straddling beat pops the head EG first. A beat of a transfer (a group, a piece of an
+  // active segment) needs the W queue, and its first beat, which pushes the record, the
+  // element-record queue. A piece without a transfer pushes its record with its last beat, so
+  // each of its beats waits while the element-record queue is full.
   assign g_spl = g_here && g_strad && i_sd_valid;
-  assign g_beat  = g_here && !g_strad && i_sd_valid && (i_w_ready || (seg && !active)) &&
-                   (!g_first || !er_full);
+  assign g_nt = seg && !active;
+  assign g_beat  = g_here && !g_strad && i_sd_valid && (g_nt || i_w_ready) &&
+                   (!er_full || (!g_nt && !g_first));
   assign g_take = g_beat && (g_c == g_rem);
   assign g_pop = g_spl || (g_beat && ((g_bend[LG_DB-1:0] == '0) || (el.last && g_take)));
 
@@ -336,8 +343,14 @@ module pip_lsu_ste
   assign o_w_data = g_beat ? g_data : twice[2*DLEN-1:DLEN];
   assign o_w_strb = g_beat ? g_strb : emask;
 
+  // Element records. A record with a transfer is pushed with its first beat (its AW goes ahead
+  // of its W beats; a burst has more beats than the W queue holds); its descriptor ends with
+  // the beat made when the walk takes the element or piece. A record without a transfer is
+  // pushed in the cycle the walk takes its element or piece. So the record that ends a store
+  // marks it walked in the LIQ only after this walk has ended: the store's completion and the
+  // release of its LIQ entry, which the walk reads through i_snap, follow the walk.
   logic er_push;
-  assign er_push = s_take || (g_beat && g_first);
+  assign er_push = s_take || (g_nt ? g_take : (g_beat && g_first));
 
   always_comb begin
     er_in.pa     = (el.grp || seg) ? {el.pa[AXI_ADDR_W-1:LG_DB], LG_DB'(0)} : el.pa;
@@ -380,6 +393,55 @@ module pip_lsu_ste
   // Assertions
   // ---------------------------------------------------------------------------------------
 `ifndef SYNTHESIS
+  // Checker state: the record that ends the store at the queue head has been pushed; W beats
+  // made of the current group or piece before this cycle; the queue head was the same store in
+  // the previous cycle.
+  logic       a_end_r;
+  logic [4:0] a_beats_r;
+  logic       a_held_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      a_end_r   <= 1'b0;
+      a_beats_r <= '0;
+      a_held_r  <= 1'b0;
+    end else begin
+      if (q_pop) a_end_r <= 1'b0;
+      else if (er_push && er_in.last) a_end_r <= 1'b1;
+      if (g_take) a_beats_r <= '0;
+      else if (g_beat) a_beats_r <= a_beats_r + 1'b1;
+      a_held_r <= q_valid && !q_pop;
+    end
+  end
+
+  a_end_nt :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (er_push && er_in.last && !er_in.active) |-> q_pop)
+  else $error("pip_lsu_ste: a record without a transfer ends a store before its walk ends");
+
+  a_end_walk :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    q_pop |-> (a_end_r || (er_push && er_in.last)))
+  else $error("pip_lsu_ste: walk ended without the record that ends its store");
+
+  a_end_after :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) a_end_r |-> !er_push)
+  else $error("pip_lsu_ste: record pushed after the record that ended its store");
+
+  a_grp_beats :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (g_take && !g_nt) |-> (a_beats_r == 5'(el.blen)))
+  else $error("pip_lsu_ste: W beats of a group or piece differ from its burst length");
+
+  a_walk_done :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_walk_valid |-> !(q_valid && (q_head.idx == i_walk_idx)))
+  else $error("pip_lsu_ste: store marked walked in the LIQ while its element walk runs");
+
+  a_snap_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) a_held_r |-> $stable(h_sn))
+  else $error("pip_lsu_ste: LIQ entry of the walked store changed (released during its walk)");
+
   a_active_ok :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (e_take && active) |-> !el.misal && el.pg.ok)

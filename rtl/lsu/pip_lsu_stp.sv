@@ -148,6 +148,8 @@ module pip_lsu_stp
       .i_snap       (i_snap),
       .i_kill_vec   (i_kill_vec),
       .i_v0         (i_v0),
+      .i_walk_valid (o_walk_valid),
+      .i_walk_idx   (o_walk_idx),
       .o_ix         (o_ix),
       .i_ix         (i_ix),
       .i_sd_valid   (sd_valid),

@@ -11,9 +11,9 @@
 //   marks its walk done (LIQ).
 // Element stores: instead of bursts, the element records of pip_lsu_ste (i_er_*, in element
 //   order): an active element is one narrow write (AWLEN 0, AWSIZE = eew, AWID = low bits of its
-//   physical page number) with a one-beat descriptor, a dense store's group record one INCR
-//   burst of blen + 1 full beats; an inactive element makes no transfer (an inactive last
-//   element makes a descriptor without beats that ends the store's walk).
+//   physical page number) with a one-beat descriptor, a group or segment piece record one INCR
+//   burst of blen + 1 full beats; an inactive record makes no transfer (an inactive last one,
+//   pushed once the splitter's walk has ended, makes a descriptor without beats: walk done).
 // B (o_axi_bready = 1): completes the oldest outstanding burst of that ID; SLVERR/DECERR raise a
 //   bus-error event (first error of a store only). Completion: in store order, when the
 //   oldest store is memory done, a completion request (o_cpl_*) goes to the top, which always
