@@ -221,8 +221,11 @@ Choices where the specification leaves freedom
   paired in source order as a binary counter and the remaining partials folded from the lowest
   level up; then lane words are paired (l with l + lanes/2^s), the two binary32 slots of word 0
   are combined, and the result is op(vs1[0], tree) in slot 0. fflags are the OR over all these
-  operations. Spike orders the unordered sums its own way, so the comparison with Spike waives
-  the results of these four instructions (:doc:`programs`).
+  operations. Without an active element vfredmin and vfredmax copy vs1[0] unchanged with no
+  flag (section 14.3 requires it), while vfredusum and vfwredusum still take op(vs1[0], tree):
+  a NaN vs1[0] becomes the canonical NaN, with NV for a signalling one (the section allows it;
+  Spike does the same). Spike orders the unordered sums its own way, so the comparison with
+  Spike waives the results of these four instructions (:doc:`programs`).
 - A misaligned element address reports the misaligned cause before the page's fault.
 - Fault-only-first trims on any synchronous exception of an element k > 0, misaligned included.
 - Bus errors are seen only by active elements' bytes (see above).

@@ -423,11 +423,23 @@ independently:
 5. Root: ``result = op(vs1[0], v)`` in slot 0 of lane word 0.
 
 fflags are the OR of the flags of every operation of the order (both slots of an FP32 word in
-steps 1 to 3, slot 0 in steps 4 and 5); identities raise none. An instruction without active
-elements still runs the order: its result is ``op(vs1[0], identity)`` (vs1[0] for every value
-but a NaN, which becomes the canonical NaN), as section 14.3 allows. Min and max are exact,
+steps 1 to 3, slot 0 in steps 4 and 5); identities raise none. Min and max are exact,
 commutative and associative on the RISC-V total order (-0 below +0, NaN inputs ignored unless
 all are NaN), so the tree gives the element-order result for every non-NaN vs1[0].
+
+*No active element.* vl = 0 is ``empty`` (one CMPL, vd is not written), and vstart is 0 for
+every reduction (decoder specification, "Legality"), so an FP reduction has no active element
+when every body element [0, vl) is masked off. It still runs its steps and its order, whose
+operations then see identities only and raise no flag; the result (RISC-V "V" Vector Extension
+1.0, section 14.3) is:
+
+* vfredmin, vfredmax, vfredosum, vfwredosum: vs1[0] unchanged, without canonicalizing a NaN and
+  without a flag (the section requires this of min and max; an ordered sum without an active
+  element makes no addition). For min and max the root row operates on no lane word, and the
+  accumulator keeps the vs1[0] that VS1 loaded (see "Engine").
+* vfredusum, vfwredusum: the root ``op(vs1[0], identity)`` like any other instruction: vs1[0]
+  for every value but a NaN, which becomes the canonical NaN, with NV for a signalling NaN, as
+  the section allows for these two (Spike gives the same result and flags).
 
 Engine. SRC at D0 pushes the EG, its active-element bits (v0 bits selected a cycle earlier,
 ``e < hi_c``) and a last flag into a FIFO of FBUF_DEPTH entries (credit taken at launch). The
@@ -465,6 +477,11 @@ priority:
   widening row, whose result returns as a level-0 pairing result;
 * when the last leaf is taken and no row is in flight, the fold starts: the two lowest full
   levels issue a fold row (or, with one full level, the lane steps start from it).
+
+A flag records whether any leaf taken from the buffer had an active element (cleared by VS1).
+A min/max root row decided without it has no lane word active (the comparators do not run and
+raise nothing) and does not load the accumulator, which still holds vs1[0]; its tag runs as
+usual, so the FIN's timing does not change.
 
 A result and a head can both arrive in a cycle; a head that needs the units waits (it is
 stored), a result never waits. Source EGs are therefore taken at one per cycle except in

@@ -507,8 +507,15 @@ void Exec::run_red() {
   if (vl == 0) return;
   if (d.iop == I_FREDUSUM || d.iop == I_FWREDUSUM || d.iop == I_FREDMIN ||
       d.iop == I_FREDMAX) {
+    // vfredmin and vfredmax without an active element copy vs1[0]: no NaN canonicalized, no
+    // flag (section 14.3). The sums take the tree then too: op(vs1[0], identity) canonicalizes
+    // a NaN and raises NV for a signalling one, which the section allows for them.
+    bool any_active = false;
+    for (uint64_t i = vstart; i < vl && !any_active; i++) any_active = active(i);
     uint8_t tfl = 0;
-    const uint64_t res = fred_tree(*this, m.cfg.lanes, m.dlenb, in.snap.frm, &tfl);
+    const bool copy = (d.iop == I_FREDMIN || d.iop == I_FREDMAX) && !any_active;
+    const uint64_t res = copy ? vget(d.vs1, 0, sewb)
+                              : fred_tree(*this, m.cfg.lanes, m.dlenb, in.snap.frm, &tfl);
     Dest t;
     dest_init(t, d.vd, 1u << d.eew_vd, 1, 0, 1);
     t.val[0] = res;

@@ -11,8 +11,10 @@
 // elements (all ones in the model) never spread into later comparisons. At the end every
 // word of Spike's final memory image and of the model's written pages must agree.
 // Waived check (listed in the summary): the result element and the fflags of the unordered FP
-// reductions vfredusum, vfwredusum, vfredmin and vfredmax, which the model computes in the
-// permute unit's tree order and Spike in its own order; their tail is still compared.
+// reductions vfredusum, vfwredusum, vfredmin and vfredmax with an active element, which the
+// model computes in the permute unit's tree order and Spike in its own order; their tail is
+// still compared. Without an active element their result and flags are compared (vs1[0] for
+// min and max, the same for the sums but a NaN, canonicalized with NV for a signalling one).
 // The trace format is specified in doc/units/programs.rst.
 //
 // Use: standalone (built with -DPIP_MODEL_VS_SPIKE_MAIN) as
@@ -141,6 +143,15 @@ bool Checker::load_image(const std::string& path, std::map<uint64_t, uint64_t>* 
 }
 
 bool bit(const std::vector<uint8_t>& r, uint64_t i) { return (r[i / 8] >> (i % 8)) & 1; }
+
+// Some body element [vstart, vl) is active (v0 as before the instruction)
+bool any_active(const TraceInsn& t, const std::vector<uint8_t>& v0) {
+  const bool vm = (t.insn.bits >> 25) & 1;
+  for (uint64_t i = t.insn.snap.vstart; i < t.insn.snap.vl; ++i) {
+    if (vm || bit(v0, i)) return true;
+  }
+  return false;
+}
 
 // vfredusum, vfwredusum, vfredmin, vfredmax (OPFVV funct6 0x01, 0x31, 0x05, 0x07)
 bool unordered_fred(uint32_t bits) {
@@ -315,7 +326,7 @@ void Checker::process(TraceInsn& t) {
 
   const Decoded d = model_->decode(t.insn.bits, t.insn.snap);
   const pip_model::Result& r = model_->execute(t.insn);
-  waive_ = unordered_fred(t.insn.bits) && t.insn.snap.vl > 0;
+  waive_ = unordered_fred(t.insn.bits) && any_active(t, v0_old);
   if (waive_) ++waived_;
   if (r.trap) {
     report(t, "model traps (cause " + std::to_string(r.cause) + ", element " +

@@ -5,7 +5,8 @@
 //   (pip_perm_fadd, 4 cycles) or comparators (pip_perm_fcmp): source EGs
 //   from a FBUF_DEPTH-entry buffer become leaves (identities for inactive and tail elements),
 //   are paired per level as a binary counter (one partial held per level), folded, combined
-//   across lanes, within word 0 and with vs1[0]. A row is one operation on every lane word.
+//   across lanes, within word 0 and with vs1[0]; vfredmin/vfredmax without an active element
+//   give vs1[0] unchanged. A row is one operation on every lane word.
 //   Rows are decided one cycle ahead from the tags and registered as select codes; the
 //   execution stage (pip_perm_fred_units) selects the operands and drives the units.
 // Handshakes: buffer credits are taken at launch and returned (o_fb_give) when an EG is taken.
@@ -172,6 +173,14 @@ module pip_perm_fred
   // Width of the tree's operations: binary32 slots only for single-width binary32.
   logic t32;
   assign t32 = s32_r && !widen_r;
+
+  // An active element was taken from the buffer (tree order). vfredmin and vfredmax without
+  // one copy vs1[0]: their root row operates on no lane word (no comparison, no flag) and the
+  // accumulator keeps vs1[0], loaded by VS1. The flag is set long before the root is decided
+  // (the fold and the lane steps follow the last leaf).
+  logic act_seen_r;
+  logic mm_copy;
+  assign mm_copy = mm_r && !act_seen_r;
 
   // Identity of a slot (sums: -0.0, +0.0 under RDN; min/max: the canonical NaN)
   logic [63:0] id64;
@@ -365,7 +374,7 @@ module pip_perm_fred
       row_kind  = RK_ROOT;
     end else if (arr.valid && (arr.kind == RK_ROOT)) begin
       res_done    = 1'b1;
-      row.acc_upd = 1'b1;
+      row.acc_upd = !mm_copy;
     end else if (fold_go) begin
       row.valid = 1'b1;
       if (k2_oh != '0) begin
@@ -397,7 +406,7 @@ module pip_perm_fred
       row.a_sel = FA_XLO;
       row.c_sel = FC_XHI;
     end else if (row.valid && (row_kind == RK_ROOT)) begin
-      row.act   = NLANES'(1);
+      row.act   = mm_copy ? '0 : NLANES'(1);
       row.eact  = 2'b01;
       row.a_sel = FA_S1;
       row.c_sel = FC_RSP;
@@ -531,6 +540,7 @@ module pip_perm_fred
       ready_r       <= 1'b0;
       taken_r       <= 1'b0;
       ord_last_r    <= 1'b0;
+      act_seen_r    <= 1'b0;
     end else begin
       tag_r[0].valid <= row.valid;
       tag_r[0].kind  <= row_kind;
@@ -541,11 +551,13 @@ module pip_perm_fred
         hold_v_r      <= '0;
         leaves_done_r <= 1'b0;
         fold_r        <= 1'b0;
+        act_seen_r    <= 1'b0;
       end else begin
         hold_v_r <= (hold_v_r & ~hold_clr) | (arr_store ? (NH'(1) << arr.lvl) : '0) |
             (head_store ? NH'(1) : '0);
         if (last_taken) leaves_done_r <= 1'b1;
         if (fold_go) fold_r <= 1'b1;
+        if (head_take && (head.act != '0)) act_seen_r <= 1'b1;
       end
       if (ord_issue) wait_r <= 1'b1;
       else if (arr.valid && ord_r) wait_r <= 1'b0;
@@ -694,9 +706,13 @@ module pip_perm_fred
   a_take_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_fin_take |-> o_ready)
   else $error("pip_perm_fred: FIN granted without its result");
+  a_copy_quiet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    mm_copy && leaves_done_r |-> (fl_r == '0))
+  else $error("pip_perm_fred: a flag raised by min/max without an active element");
   a_ctrl_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
-      {go, head_valid, wait_r, ready_r, row.valid, arr.valid, hold_v_r}
+      {go, head_valid, wait_r, ready_r, row.valid, arr.valid, hold_v_r, act_seen_r}
   ))
   else $error("pip_perm_fred: control unknown");
 `endif
