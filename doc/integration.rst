@@ -30,8 +30,8 @@ lane and shared-cluster lane) runs on a copy of ``i_clk`` through its own clock-
 (``pip_icg``, the ASAP7 integrated clock gate with ``PIP_ASAP7_CELLS``), in the same domain: clock
 tree synthesis balances the gated copies with ``i_clk`` like any other clock-tree branch, and the
 paths between a lane and the rest of the block are timed as ordinary synchronous paths. A gate
-closes only while the block is quiesced and the lane's ``LANE_CG.EN`` bit is set (see "Control
-block"). ``i_rst_n`` is a synchronous active-low reset:
+closes on its own while nothing in the block needs its lane and the lane's ``LANE_CG.EN`` bit is
+set (see "Control block"). ``i_rst_n`` is a synchronous active-low reset:
 the integrator synchronises its deassertion to ``i_clk`` (with the SoC's reset synchroniser) and
 holds it for at least two cycles. After reset the VRF init sequence writes every word
 (``BANK_ROWS`` cycles: 16 at Edge-DSP, 8 at Sensor-Hub) and ``o_disp_ready`` stays low until it
@@ -140,13 +140,16 @@ corrected, ECC uncorrected, bus error, counter overflow). The quiesce request is
 ``i_quiesce_req`` pin and the control block's request bit; ``o_quiesce_ack`` is shown on the pin
 and in the status register.
 
-Lane clock gates: while the block is quiesced (request high and acknowledged), the clock of
-every lane whose ``LANE_CG.EN`` bit is set stops two cycles after the acknowledge, and every gate
-opens in the cycle after the request falls, before ``o_disp_ready`` can rise. Lane 0 also runs
-while the scalar arithmetic port has a request offered or in flight, so the scalar port keeps
-its latency during a quiesce. The VRF contents are kept. ``LANE_CG.OFF`` shows the closed gates.
-A reset opens every gate; the reset must last at least two cycles (see "Clock and reset") so
-that the lanes see it.
+Lane clock gates: the clock of every lane whose ``LANE_CG.EN`` bit is set stops while the block
+is idle, with no quiesce and no software action: no instruction in the instruction buffer or
+the scoreboard, no dispatch offered, and nothing left in the arithmetic channels, the permute
+unit or the LSU (the index reads and read bursts of flushed accesses included). A quiesced block
+is idle, so its lanes are gated too. A dispatch offered in cycle d opens every gate for the edge
+that ends d+1, before any unit can reach a lane, so no instruction waits for a gate and
+``o_disp_ready`` is never held for one. Lane 0 also runs while the scalar arithmetic port has a
+request offered or in flight, so the scalar port keeps its latency. The VRF contents are kept.
+``LANE_CG.OFF`` shows the closed gates. A reset opens every gate; the reset must last at least
+two cycles (see "Clock and reset") so that the lanes see it.
 
 The control block's RD_LAT_HIST counters measure each AXI read burst from its AR handshake to
 its first R beat, as seen on the memory port (any interconnect latency between the port and

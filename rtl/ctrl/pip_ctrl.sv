@@ -68,12 +68,17 @@ module pip_ctrl
     output logic                              o_quiesce_req,
     input  logic                              i_quiesce_ack,
     // Lane clock gates: dispatch offered (pin), IB empty (pip_hif), scoreboard empty
-    // (pip_sched), VRF initialization done (pip_vrf_ctrl), host scalar request offered (pin),
-    // shared cluster control idle (pip_cluster_top), MBIST access (pin); functional enable of
-    // lane L's gate; the cluster units' gate enables (pip_cluster_top, counters only)
+    // (pip_sched), lane users idle (ARITH0, ARITH1 and ARITH2, PERM, LSU), VRF initialization
+    // done (pip_vrf_ctrl), host scalar request offered (pin), shared cluster control idle
+    // (pip_cluster_top), MBIST access (pin); functional enable of lane L's gate; the cluster
+    // units' gate enables (pip_cluster_top, counters only)
     input  logic                              i_disp_valid,
     input  logic                              i_ib_empty,
     input  logic                              i_sb_empty,
+    input  logic                              i_a0_idle,
+    input  logic                              i_cl_vec_idle,
+    input  logic                              i_perm_idle,
+    input  logic                              i_lsu_idle,
     input  logic                              i_vrf_init_done,
     input  logic                              i_sreq_valid,
     input  logic                              i_cl_idle,
@@ -413,6 +418,10 @@ module pip_ctrl
       .i_disp_valid   (i_disp_valid),
       .i_ib_empty     (i_ib_empty),
       .i_sb_empty     (i_sb_empty),
+      .i_a0_idle      (i_a0_idle),
+      .i_cl_vec_idle  (i_cl_vec_idle),
+      .i_perm_idle    (i_perm_idle),
+      .i_lsu_idle     (i_lsu_idle),
       .i_vrf_init_done(i_vrf_init_done),
       .i_sreq_valid   (i_sreq_valid),
       .i_cl_idle      (i_cl_idle),

@@ -1,9 +1,11 @@
 // pip_ctrl_cg: control of the per-lane clock gates (one pip_icg per pip_lane, in the one
-// clock domain). A lane's gate closes on its own whenever no instruction can need the lane:
+// clock domain). A lane's gate closes on its own whenever no instruction and no unit can need
+// the lane:
 // - idle in cycle t: the VRF initialization is done, the IB holds no entry, no dispatch is
-//   offered, and the scoreboard holds no instruction (every issued instruction has written its
-//   last EG and retired); lane 0 also needs the host scalar port idle and no scalar request
-//   offered;
+//   offered, the scoreboard holds no instruction, and every lane user holds nothing: the
+//   ARITH0 sequencer, the ARITH1 and ARITH2 sequencers, PERM and the LSU (whose index reader
+//   still reads the VRF for a walk killed after its instruction left the IB); lane 0 also
+//   needs the host scalar port idle and no scalar request offered;
 // - lane L is off in cycle t+1 (o_lane_off[L], a flop) when LANE_CG.EN[L] is set and the lane
 //   is idle in cycle t.
 // Wake-up: a dispatch (or a scalar request) offered in cycle t opens the gate for the edge
@@ -26,6 +28,12 @@ module pip_ctrl_cg
     input  logic              i_disp_valid,
     input  logic              i_ib_empty,
     input  logic              i_sb_empty,
+    // Lane users hold nothing: ARITH0 (pip_seq), ARITH1 and ARITH2 (pip_cluster_top), PERM,
+    // LSU (each unit's o_idle)
+    input  logic              i_a0_idle,
+    input  logic              i_cl_vec_idle,
+    input  logic              i_perm_idle,
+    input  logic              i_lsu_idle,
     // VRF initialization after reset has finished
     input  logic              i_vrf_init_done,
     // Host scalar port: request offered (top-level pin), cluster control idle
@@ -38,12 +46,14 @@ module pip_ctrl_cg
     output logic [NLANES-1:0] o_lane_off
 );
 
+  logic              users_idle;
   logic              vec_idle;
   logic              scalar_busy;
   logic [NLANES-1:0] off_r;
   logic [NLANES-1:0] off_nxt;
 
-  assign vec_idle    = i_vrf_init_done && i_ib_empty && !i_disp_valid && i_sb_empty;
+  assign users_idle  = i_a0_idle && i_cl_vec_idle && i_perm_idle && i_lsu_idle;
+  assign vec_idle    = i_vrf_init_done && i_ib_empty && !i_disp_valid && i_sb_empty && users_idle;
   assign scalar_busy = i_sreq_valid || !i_cl_idle;
 
   always_comb begin
@@ -86,6 +96,10 @@ module pip_ctrl_cg
         i_disp_valid,
         i_ib_empty,
         i_sb_empty,
+        i_a0_idle,
+        i_cl_vec_idle,
+        i_perm_idle,
+        i_lsu_idle,
         i_vrf_init_done,
         i_sreq_valid,
         i_cl_idle,

@@ -57,8 +57,10 @@ module pip_cluster_top
     input  pip_sreq_t                                 i_sreq,
     output logic                                      o_srsp_valid,
     output pip_srsp_t                                 o_srsp,
-    // Status: both sequencers and the scalar port hold nothing; unit clock-gate enables
+    // Status: both sequencers and the scalar port hold nothing; both sequencers hold nothing;
+    // unit clock-gate enables
     output logic                                      o_idle,
+    output logic                                      o_vec_idle,
     output logic             [NLANES-1:0][CL_NCG-1:0] o_unit_clk_en
 );
 
@@ -245,6 +247,7 @@ module pip_cluster_top
       .o_idle        (sport_idle)
   );
 
-  assign o_idle = a1_idle && a2_idle && sport_idle;
+  assign o_idle     = a1_idle && a2_idle && sport_idle;
+  assign o_vec_idle = a1_idle && a2_idle;
 
 endmodule : pip_cluster_top

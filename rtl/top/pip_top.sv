@@ -267,6 +267,7 @@ module pip_top
   pip_sreq_t                                   sreq;
   pip_srsp_t                                   srsp;
   logic                                        cl_idle;
+  logic                                        cl_vec_idle;
   logic             [  NLANES-1:0][CL_NCG-1:0] unit_clk_en;
   logic                                        exec_idle;
   pip_hz_req_t                                 perm_hz_req;
@@ -504,6 +505,7 @@ module pip_top
       .o_srsp_valid   (o_srsp_valid),
       .o_srsp         (srsp),
       .o_idle         (cl_idle),
+      .o_vec_idle     (cl_vec_idle),
       .o_unit_clk_en  (unit_clk_en)
   );
 
@@ -809,7 +811,8 @@ module pip_top
   );
 
   // Each lane runs on its own gated copy of i_clk (pip_icg inside pip_lane); the enables come
-  // from the control block (pip_ctrl_cg: closed while no instruction needs the lane). The
+  // from the control block (pip_ctrl_cg: closed while no instruction and no lane user, the
+  // LSU's index reader among them, needs the lane). The
   // lane's cluster units have gates of their own, enabled by pip_cluster_top.
   for (genvar l = 0; l < NLANES; l++) begin : g_lane
     pip_lane u_lane (
@@ -902,6 +905,10 @@ module pip_top
       .i_disp_valid       (i_disp_valid),
       .i_ib_empty         (ib_empty),
       .i_sb_empty         (sb_empty),
+      .i_a0_idle          (a0_idle),
+      .i_cl_vec_idle      (cl_vec_idle),
+      .i_perm_idle        (perm_idle),
+      .i_lsu_idle         (lsu_idle),
       .i_vrf_init_done    (vrf_init_done),
       .i_sreq_valid       (i_sreq_valid),
       .i_cl_idle          (cl_idle),
