@@ -102,6 +102,23 @@ DFT
   the word (the writeback specification, "Ports"). A select that names no RAM reads zero.
   ``i_mbist_en`` opens every lane clock gate in the cycle it is high.
 
+  Scan shift and the assertions: while ``i_scan_en`` is high every ``pip_icg`` is forced open
+  through its test enable (the lane gates and the register bank gates of the sequencers, the
+  permute unit and the shared cluster's units), so the registers behind them load outside their
+  functional enables and the block's functional state is not kept (in silicon the scan chains
+  overwrite it). The RAM wrappers are neither read nor written, so the VRF, the read data buffer
+  and the result queue bodies keep their contents; an MBIST access during the shift is ignored.
+  Functional assertions must not fire in this test mode, so there is one rule: every module
+  that holds such a gate (``pip_lane`` and the modules with register bank gates), and every
+  module that instantiates one of those inside a unit (``pip_seq``, ``pip_perm_fadd``,
+  ``pip_fma``, ``pip_div``), writes its concurrent assertions with ``disable iff (!i_rst_n ||
+  i_scan_en)``, its ``i_scan_en`` being the top-level pin (``pip_top`` routes it to the lanes,
+  the sequencers, the permute unit and the cluster). Modules on a lane's clock without a gate of
+  their own (the VRF slice, the VALU lane, the RAM wrappers) load their registers from the
+  lane's inputs, which are idle while nothing is dispatched, and keep their assertions. After a
+  scan shift the block is reset before functional use; its RAM contents can be read through the
+  MBIST port before that reset.
+
 AXI4 attributes
 ---------------
 

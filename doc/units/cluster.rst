@@ -144,7 +144,9 @@ control state stay on the unit or lane clock. A register bit with an enable cost
 multiplexer of two cells in the kit (it has no enable flop); a gate costs one cell per bank. The
 gate's latch samples the enable while the clock is low, so an enable that is valid before the
 rising edge loads the bank on that edge, as the enable did; behaviour and latency are unchanged.
-``i_scan_en`` opens every bank gate (the port defaults to 0 where a unit is instantiated alone).
+``i_scan_en`` opens every bank gate (the port defaults to 0 where a unit is instantiated alone);
+while it is high the banks load outside their enables, so the assertions of the units, of their
+wrappers and of ``pip_cluster_lane`` are disabled by it as by reset (integration guide, "DFT").
 
 The divider's vector port (``pip_div``): a request is taken when ``i_req.valid``; the unit is
 busy from the next cycle until its held result is acknowledged. Its result is held until

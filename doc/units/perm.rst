@@ -693,7 +693,9 @@ token register was one struct, its valid (and ``pop_old``) bits are now register
 own on ``i_clk`` beside the gated data fields. The gate's latch samples the enable while the
 clock is low, so an enable valid before the rising edge loads the bank on that edge, as the
 enable did: behaviour and latency are unchanged. ``i_scan_en`` (in, ``logic``, 0 when not
-connected) opens every gate; pip_top connects it to the scan enable.
+connected) opens every gate; pip_top connects it to the scan enable. While it is high the banks
+load outside their enables, so the unit's assertions are disabled by it as by reset
+(integration guide, "DFT").
 
 Reset, idle
 -----------
@@ -741,7 +743,6 @@ boundary: alone against inside pip_top). Slow corner: register to register +372 
 path, -48 ps (TNS -930 ps), is the combinational input-to-output path ``i_hz_ok`` to
 ``o_hz_nxt`` under the flow's default port budget of a unit run alone; fast corner +163 ps
 setup, worst hold -12 ps before placement (as in the whole-chip run before the change).
-pip_top does not yet connect ``i_scan_en`` (its default 0 holds there).
 
 Run on the RTL of this revision (the rows decided a cycle ahead, ``pip_perm_fadd``, slides
 without an empty PRIME, vcompress TAIL reads), designer's checks:

@@ -534,7 +534,9 @@ control state stay on ``i_clk``; the queue bodies are the common cells' (``pip_f
 ``pip_ram_1r1w``) and unchanged. The gate's latch samples the enable while the clock is low, so
 an enable valid before the rising edge loads the bank on that edge, as the enable did:
 behaviour and latency are unchanged. ``i_scan_en`` (in, ``logic``, 0 when not connected) opens
-every gate; pip_top connects it to the scan enable.
+every gate; pip_top connects it to the scan enable. While it is high the banks load outside
+their enables, so the sequencer's assertions are disabled by it as by reset (integration guide,
+"DFT").
 
 Reset, flush, idle
 ------------------
@@ -566,8 +568,7 @@ Sensor-Hub ``--test '*/top_vpu/rand*'`` (25 tests) passes. A planted fault in a 
 its load) failed ``seq/random_s1`` and ``random_s2`` (the design's hazard-request stability
 assertion). ``make elab`` at both configurations: no latch but the clock gates', no loop,
 undriven or multiply driven net. ``make synth`` was not run on this RTL; the cells and flops
-saved are not measured. pip_top does not yet connect ``i_scan_en`` of the three sequencers (its
-default 0 holds there).
+saved are not measured.
 
 Run at both configurations on this RTL (mask placement without shifters, v0 bits in the
 micro-op queue, ``pip_seq_mdq``, result modes per channel): ``make lint`` (Verilator ``-Wall``,

@@ -306,65 +306,73 @@ module pip_cluster_lane
 
 `ifndef SYNTHESIS
   a_no_vector_in_scalar_slot_a1 :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) s_mul |-> !i_a1_req.valid)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_scan_en) s_mul |-> !i_a1_req.valid)
   else $error("pip_cluster_lane: ARITH1 micro-op in a scalar multiply slot");
   a_no_vector_in_scalar_slot_a2 :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (s_fma || s_misc) |-> !i_a2_req.valid)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_scan_en)
+    (s_fma || s_misc) |-> !i_a2_req.valid)
   else $error("pip_cluster_lane: ARITH2 micro-op in a scalar FP slot");
   a_route_a1_one_hot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0({v_mul, v_div, s_mul}))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_scan_en) $onehot0(
+      {v_mul, v_div, s_mul}
+  ))
   else $error("pip_cluster_lane: ARITH1 request routed to more than one unit");
   a_route_a2_one_hot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0({v_fma, v_misc, s_fma, s_misc}))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_scan_en) $onehot0(
+      {v_fma, v_misc, s_fma, s_misc}
+  ))
   else $error("pip_cluster_lane: ARITH2 request routed to more than one unit");
   a_scalar_sel_onehot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(i_s_sel))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_scan_en) $onehot0(i_s_sel))
   else $error("pip_cluster_lane: scalar slot selects more than one unit");
   // A closed unit clock gate sees no request and holds no work.
   logic [CL_NCG-1:0] cg_open;
   assign cg_open = i_unit_clk_en | {CL_NCG{i_mbist_en || i_scan_en}};
   a_gated_fma_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_scan_en)
     !cg_open[CL_CG_FMA] |-> (!fma_req.valid && !fma_rsp.valid && (fma_tag_r == '0)))
   else $error("pip_cluster_lane: FMA request or result while its clock is gated");
   a_gated_misc_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_scan_en)
     !cg_open[CL_CG_MISC] |-> (!misc_req.valid && !misc_rsp.valid))
   else $error("pip_cluster_lane: FP miscellaneous request or result while its clock is gated");
   a_gated_mul_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_scan_en)
     !cg_open[CL_CG_MUL] |-> (!mul_req.valid && !mul_rsp.valid))
   else $error("pip_cluster_lane: multiplier request or result while its clock is gated");
   a_gated_div_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_scan_en)
     !cg_open[CL_CG_DIV] |-> (!div_req.valid && !i_sd_valid && !o_a1_div_busy && !div_rsp_valid
                              && !o_sd_rsp_valid))
   else $error("pip_cluster_lane: divider request or result while its clock is gated");
   a_scalar_rsp_one :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_scan_en) $onehot0(
       {fma_s_out, misc_s_out, mul_s_pad}
   ))
   else $error("pip_cluster_lane: two scalar results in one cycle");
   a_a2_rsp_one :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_scan_en) $onehot0(
       {fma_rsp.valid && !fma_s_out, misc_out_v && !misc_s_out}
   ))
   else $error("pip_cluster_lane: both ARITH2 units answer in one cycle");
   // The tags predict the units' fixed latencies: a tagged slot has a result.
   a_fma_tag_has_rsp :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) fma_tag_r[LAT-1] |-> fma_rsp.valid)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_scan_en)
+    fma_tag_r[LAT-1] |-> fma_rsp.valid)
   else $error("pip_cluster_lane: no FMA result for a scalar slot");
   a_misc_tag_has_rsp :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) misc_tag_r[LAT-1] |-> misc_out_v)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_scan_en)
+    misc_tag_r[LAT-1] |-> misc_out_v)
   else $error("pip_cluster_lane: no FP miscellaneous result for a scalar slot");
   a_mul_tag_has_rsp :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) mul_tag_r[MUL_LAT-1] |-> mul_rsp.valid)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_scan_en)
+    mul_tag_r[MUL_LAT-1] |-> mul_rsp.valid)
   else $error("pip_cluster_lane: no multiplier result for a scalar slot");
   a_div_req_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) v_div |-> !o_a1_div_busy)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_scan_en) v_div |-> !o_a1_div_busy)
   else $error("pip_cluster_lane: divider micro-op sent while the divider is busy");
   a_ctrl_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_scan_en) !$isunknown(
       {
         i_a1_req.valid,
         i_a2_req.valid,

@@ -129,17 +129,17 @@ module pip_div
   // ---------------------------------------------------------------------------------------
 `ifndef SYNTHESIS
   a_no_req_while_busy :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_req.valid |-> !o_busy)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_scan_en) i_req.valid |-> !o_busy)
   else $error("pip_div: vector request while busy");
   a_rsp_valid_field :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_scan_en)
     (o_rsp.valid == o_rsp_valid) && (o_srsp.valid == o_srsp_valid))
   else $error("pip_div: response valid field differs from the valid output");
   a_busy_covers_rsp :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rsp_valid |-> o_busy)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_scan_en) o_rsp_valid |-> o_busy)
   else $error("pip_div: vector response held while not busy");
   a_outputs_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_scan_en) !$isunknown(
       {o_busy, o_rsp_valid, o_sreq_ready, o_srsp_valid}
   ))
   else $error("pip_div: control output unknown");

@@ -294,22 +294,25 @@ module pip_div_rec
   // ---------------------------------------------------------------------------------------
 `ifndef SYNTHESIS
   a_opd_on_ready :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) load |-> (!valid_r || done))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_scan_en) load |-> (!valid_r || done))
   else $error("pip_div_rec: load while an element iterates");
   a_cnt_max :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) cnt_r <= DCNT_W'(DIG_INT_MAX))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_scan_en)
+    cnt_r <= DCNT_W'(DIG_INT_MAX))
   else $error("pip_div_rec: digit counter above 32");
   // The partial remainder stays below the divisor (divide) and within 2Q (square root).
   a_rem_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_scan_en)
     (valid_r && !sqrt_r && (dv_r != '0)) |-> (rem_r < dv_r))
   else $error("pip_div_rec: partial remainder not below the divisor");
   a_rem_bound_sqrt :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_scan_en)
     (valid_r && sqrt_r) |-> ({1'b0, rem_r} <= {quo_r, 1'b0}))
   else $error("pip_div_rec: square-root remainder above twice the root");
   a_ctrl_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown({i_opd_valid, valid_r}))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_scan_en) !$isunknown(
+      {i_opd_valid, valid_r}
+  ))
   else $error("pip_div_rec: control unknown");
 `endif
 

@@ -273,21 +273,21 @@ module pip_div_round
 `ifndef SYNTHESIS
   // The recurrence delivers a quotient or root with its leading one where stage 1 expects.
   a_fp_normalized :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_scan_en)
     (r1_valid_r && r1_r.ctx.kind != DK_INT && r1_r.sp == SP_NONE) |-> r1_r.val[DV_W-1])
   else $error("pip_div_round: FP quotient or root not normalized");
   a_sub_carry :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_scan_en)
     (r2_valid_r && r2_r.ctx.kind != DK_INT && r2_r.sp == SP_NONE && r2_r.sub) |-> !f_carry)
   else $error("pip_div_round: rounding carry out of a subnormal significand");
   // The tininess and overflow rule of the header: a quotient never rounds up to the next
   // power of two at full precision.
   a_div_no_carry :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_scan_en)
     (r2_valid_r && r2_r.ctx.kind == DK_FDIV && r2_r.sp == SP_NONE) |-> !f_carry)
   else $error("pip_div_round: rounding carry out of a quotient significand");
   a_ctrl_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown({i_fin_valid}))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_scan_en) !$isunknown({i_fin_valid}))
   else $error("pip_div_round: control input unknown");
 `endif
 

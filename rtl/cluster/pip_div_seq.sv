@@ -378,24 +378,24 @@ module pip_div_seq
   endfunction
 
   a_no_req_while_busy :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_req.valid |-> !busy_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_scan_en) i_req.valid |-> !busy_r)
   else $error("pip_div_seq: vector request while busy");
   a_req_op :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_req.valid |-> f_op_ok(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_scan_en) i_req.valid |-> f_op_ok(
       i_req.op, i_req.sew, i_req.frm
   ))
   else $error("pip_div_seq: vector request with an operation the divider does not execute");
   a_ack_only_valid :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rsp_ack |-> rsp_valid_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_scan_en) i_rsp_ack |-> rsp_valid_r)
   else $error("pip_div_seq: acknowledge without a held response");
   a_rsp_hold :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_scan_en)
     (rsp_valid_r && !i_rsp_ack) |=> (rsp_valid_r && $stable(
       o_rsp
   )))
   else $error("pip_div_seq: vector response dropped or changed before acknowledge");
   a_rsp_min_lat :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_scan_en) $rose(
       rsp_valid_r
   ) |-> !$past(
       i_req.valid, 1
@@ -406,44 +406,44 @@ module pip_div_seq
   ))
   else $error("pip_div_seq: vector response earlier than RSP_MIN_LAT cycles");
   a_sreq_hold :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_scan_en)
     (i_sreq_valid && !o_sreq_ready) |=> (i_sreq_valid && $stable(
       i_sreq
   )))
   else $error("pip_div_seq: scalar request dropped or changed while not ready");
   a_sreq_one_elem :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_sreq_valid |-> $onehot(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_scan_en) i_sreq_valid |-> $onehot(
       i_sreq.eact & f_slots(i_sreq.sew)
   ))
   else $error("pip_div_seq: scalar request without exactly one active element");
   a_sreq_op :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_sreq_valid |-> f_op_ok(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_scan_en) i_sreq_valid |-> f_op_ok(
       i_sreq.op, i_sreq.sew, i_sreq.frm
   ))
   else $error("pip_div_seq: scalar request with an operation the divider does not execute");
   a_srsp_hold :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_scan_en)
     (s_rsp_valid_r && !i_srsp_ready) |=> (s_rsp_valid_r && $stable(
       o_srsp
   )))
   else $error("pip_div_seq: scalar response dropped or changed while not ready");
   a_res_v_expected :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_scan_en)
     res_v |-> busy_r && !rsp_valid_r && (v_infl_r != '0))
   else $error("pip_div_seq: vector element result without an element in flight");
   a_res_s_expected :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_scan_en)
     res_s |-> s_busy_r && !s_pend_r && !s_rsp_valid_r)
   else $error("pip_div_seq: scalar element result without a scalar operation in flight");
   a_infl_max :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) v_infl_r <= INFL_W'(4))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_scan_en) v_infl_r <= INFL_W'(4))
   else $error("pip_div_seq: more vector elements in flight than pipeline stages");
   a_pend_only_busy :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_scan_en)
     ((v_pend_r != '0) || (v_infl_r != '0)) |-> busy_r && !rsp_valid_r)
   else $error("pip_div_seq: vector elements outstanding outside a micro-op");
   a_ctrl_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_scan_en) !$isunknown(
       {i_req.valid, i_rsp_ack, i_sreq_valid, i_srsp_ready, i_admit_ok, i_res_valid}
   ))
   else $error("pip_div_seq: control input unknown");

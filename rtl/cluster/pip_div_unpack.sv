@@ -313,20 +313,22 @@ module pip_div_unpack
   // ---------------------------------------------------------------------------------------
 `ifndef SYNTHESIS
   a_admit_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_elem_valid |-> !o_busy)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_scan_en) i_elem_valid |-> !o_busy)
   else $error("pip_div_unpack: element admitted while a stage holds one");
   a_opd_hold :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_scan_en)
     (o_opd_valid && !i_opd_ready) |=> (o_opd_valid && $stable(
       o_opd
   )))
   else $error("pip_div_unpack: prepared operands dropped or changed while held");
   a_digits_max :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_scan_en)
     (s1_valid_r && s1_r.ctx.kind == DK_INT) |-> digits <= DCNT_W'(DIG_INT_MAX))
   else $error("pip_div_unpack: integer digit count above 32");
   a_ctrl_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown({i_elem_valid, i_opd_ready}))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_scan_en) !$isunknown(
+      {i_elem_valid, i_opd_ready}
+  ))
   else $error("pip_div_unpack: control input unknown");
 `endif
 

@@ -217,30 +217,34 @@ module pip_fma
 
 `ifndef SYNTHESIS
   a_valid_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(i_req.valid))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_scan_en) !$isunknown(i_req.valid))
   else $error("pip_fma: request valid unknown");
   a_op_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_scan_en)
     i_req.valid |-> (i_req.op <= 7'(FP_WNMSAC)))
   else $error("pip_fma: operation code is not an FMA operation");
   a_sew_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_scan_en)
     i_req.valid |-> (i_req.sew == SEW_32) || (i_req.sew == SEW_64))
   else $error("pip_fma: element width is not 32 or 64 bits");
   a_frm_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_scan_en)
     i_req.valid && (i_req.eact != '0) |-> (i_req.frm <= 3'd4))
   else $error("pip_fma: rounding mode is not RNE, RTZ, RDN, RUP or RMM");
   a_eact_slots :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_req.valid |-> ((i_req.eact & ~f_slots(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_scan_en)
+    i_req.valid |-> ((i_req.eact & ~f_slots(
       i_req.sew
   )) == '0))
   else $error("pip_fma: active element in a slot past the last element");
   a_latency :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_req.valid |-> ##5 o_rsp.valid)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_scan_en)
+    i_req.valid |-> ##5 o_rsp.valid)
   else $error("pip_fma: no response five cycles after a request");
   a_no_spurious :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rsp.valid |-> $past(i_req.valid, 5))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_scan_en) o_rsp.valid |-> $past(
+      i_req.valid, 5
+  ))
   else $error("pip_fma: response without a request five cycles earlier");
 `endif
 

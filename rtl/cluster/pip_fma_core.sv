@@ -570,38 +570,40 @@ module pip_fma_core #(
 
 `ifndef SYNTHESIS
   a_valid_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(i_valid))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_scan_en) !$isunknown(i_valid))
   else $error("pip_fma_core: valid unknown");
   a_ctrl_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> !$isunknown(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_scan_en) i_valid |-> !$isunknown(
       {i_narrow, i_rm, i_y_one, i_y_c, i_z_c, i_z_none, i_neg_p, i_neg_z}
   ))
   else $error("pip_fma_core: operation controls unknown");
   a_roles_onehot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_scan_en)
     i_valid |-> !(i_y_one && i_y_c) && !(i_z_c && i_z_none))
   else $error("pip_fma_core: two multiplicand or two addend sources selected");
   a_narrow_cfg :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_scan_en)
     i_valid |-> NARROW || !(i_narrow || i_a_f32 || i_b_f32 || i_c_f32))
   else $error("pip_fma_core: binary32 operands or result requested from a binary32 core");
   a_rows_live :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> ((rows1 & ~S1_LIVE) == '0))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_scan_en)
+    i_valid |-> ((rows1 & ~S1_LIVE) == '0))
   else $error("pip_fma_core: a stage-1 row sets a column that has no register");
   a_shift_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) v1_r |-> (sh1_r <= SH_W'(SH_MAX)))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_scan_en)
+    v1_r |-> (sh1_r <= SH_W'(SH_MAX)))
   else $error("pip_fma_core: alignment shift past the window");
   a_zero_no_sticky :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_scan_en)
     v3_r && !ctl3_r.res_nan && !ctl3_r.res_inf && sticky3_r |-> (mag3_r != '0))
   else $error("pip_fma_core: zero magnitude with addend bits below the window");
   a_subnormal_at_emin :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_scan_en)
     v4_r && !ctl4_r.res_nan && !ctl4_r.res_inf && !zero4_r && !tiny4_r && !norm4_r[MW-1]
         |-> (exp4_r[0] == '0))
   else $error("pip_fma_core: unnormalized magnitude above the minimum exponent");
   a_latency :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> ##5 o_valid)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_scan_en) i_valid |-> ##5 o_valid)
   else $error("pip_fma_core: no result five cycles after a request");
 `endif
 

@@ -315,22 +315,24 @@ module pip_fpmisc
   endfunction
 
   a_ctrl_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(i_req.valid))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_scan_en) !$isunknown(i_req.valid))
   else $error("pip_fpmisc: request valid unknown");
   a_op_supported :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_req.valid |-> f_supported(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_scan_en) i_req.valid |-> f_supported(
       op, i_req.sew
   ))
   else $error("pip_fpmisc: operation or element width not implemented");
   a_a_ext :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_scan_en)
     i_req.valid |-> (i_req.a_ext == {1'b0, is_wcvt}))
   else $error("pip_fpmisc: operand extension does not match the operation");
   a_ebit_slots :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rsp.valid |-> (o_rsp.ebit[7:2] == '0))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_scan_en)
+    o_rsp.valid |-> (o_rsp.ebit[7:2] == '0))
   else $error("pip_fpmisc: compare bit set in a slot past the last element");
   a_no_vxsat :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rsp.valid |-> (o_rsp.vxsat == '0))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_scan_en)
+    o_rsp.valid |-> (o_rsp.vxsat == '0))
   else $error("pip_fpmisc: vxsat set by an FP operation");
 `endif
 

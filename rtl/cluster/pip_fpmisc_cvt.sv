@@ -354,18 +354,19 @@ module pip_fpmisc_cvt
 `ifndef SYNTHESIS
   // i_en1 marks the cycles in which the stage 1 register holds a valid element.
   a_rsh_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_en1 |-> (s1_r.rsh <= 7'd64))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_scan_en)
+    i_en1 |-> (s1_r.rsh <= 7'd64))
   else $error("pip_fpmisc_cvt: right-shift amount above 64");
   a_norm_top :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_scan_en)
     i_en1 && !s1_r.ctl.right |-> (norm[63] == !mag_zero))
   else $error("pip_fpmisc_cvt: normalization left the top bit clear");
   a_rod_narrow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_scan_en)
     i_en1 && s1_r.ctl.rod |-> (s1_r.ctl.kind == CV_TOF) && !s1_r.ctl.dst64)
   else $error("pip_fpmisc_cvt: round to odd outside FP64 to FP32");
   a_elem1_fp32 :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_scan_en)
     i_en1 && !ELEM64 |-> !s1_r.ctl.dst64 && (s1_r.ctl.iw != IW_64))
   else $error("pip_fpmisc_cvt: a 64-bit format in the FP32-only slice");
 `endif

@@ -485,37 +485,41 @@ module pip_imul
                      (op == MUL_WMACCUS);
 
   a_valid_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(i_req.valid))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_scan_en) !$isunknown(i_req.valid))
   else $error("pip_imul: request valid unknown");
   a_op_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_scan_en)
     i_req.valid |-> (i_req.op <= 7'(MUL_SMUL)))
   else $error("pip_imul: operation code is not a multiply");
   a_shape_widen :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_scan_en)
     i_req.valid && req_widen |-> (i_req.a_ext == 2'd1) && i_req.b_ext && (i_req.sew != 2'd0))
   else $error("pip_imul: widening multiply without a_ext = b_ext = 1 or at SEW 8");
   a_shape_full :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_scan_en)
     i_req.valid && !req_widen |-> (i_req.a_ext == 2'd0) && !i_req.b_ext)
   else $error("pip_imul: a_ext or b_ext set for a single-width multiply");
   a_eact_slots :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_req.valid |-> ((i_req.eact & ~f_slots(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_scan_en)
+    i_req.valid |-> ((i_req.eact & ~f_slots(
       i_req.sew
   )) == '0))
   else $error("pip_imul: active element in a slot past the last element");
   a_latency :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_req.valid |-> ##3 o_rsp.valid)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_scan_en)
+    i_req.valid |-> ##3 o_rsp.valid)
   else $error("pip_imul: no response three cycles after a request");
   a_no_spurious :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rsp.valid |-> $past(i_req.valid, 3))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_scan_en) o_rsp.valid |-> $past(
+      i_req.valid, 3
+  ))
   else $error("pip_imul: response without a request three cycles earlier");
   a_rows_live :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_scan_en)
     i_req.valid |-> ((t1_rows & ~S1_LIVE) == '0))
   else $error("pip_imul: a stage-1 row sets a column that has no register");
   a_vxsat_frac :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_scan_en)
     s2_valid_r |-> (s2_frac_r || (s2_sat_r == '0)) && !(s2_frac_r && s2_hi_r))
   else $error("pip_imul: saturation or two result kinds outside vsmul");
 `endif

@@ -346,10 +346,11 @@ module pip_perm
 
 `ifndef SYNTHESIS
   a_data_with_read :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rrsp.valid == (d0_valid && d0.rd_en))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_scan_en)
+    i_rrsp.valid == (d0_valid && d0.rd_en))
   else $error("pip_perm: read data not in the data cycle of a reading step");
   a_word_order :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_scan_en)
     o_res.valid && !o_res.last && (o_res.lane_we != '0) ##1 o_res.valid &&
     (o_res.sb_id == $past(
       o_res.sb_id
@@ -358,7 +359,7 @@ module pip_perm
   )))
   else $error("pip_perm: tokens of an instruction out of word order");
   a_ctrl_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_scan_en) !$isunknown(
       {o_iss_ready, o_hz_req.valid, o_rreq.valid, o_res.valid, o_idle}
   ))
   else $error("pip_perm: control output unknown");

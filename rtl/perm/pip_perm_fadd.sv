@@ -120,7 +120,8 @@ module pip_perm_fadd
 
 `ifndef SYNTHESIS
   a_cores_in_step :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o64 || o0 || o1) |-> o_valid)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_scan_en)
+    (o64 || o0 || o1) |-> o_valid)
   else $error("pip_perm_fadd: core result without an operation");
 `endif
 

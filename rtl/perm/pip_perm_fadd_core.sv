@@ -354,14 +354,14 @@ module pip_perm_fadd_core #(
 
 `ifndef SYNTHESIS
   a_valid_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(i_valid))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_scan_en) !$isunknown(i_valid))
   else $error("pip_perm_fadd_core: valid unknown");
   a_normalized :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_scan_en)
     v3_r && !zero3_r && !nx3_r[XW-1] |-> (e3_r == EI_W'(1)))
   else $error("pip_perm_fadd_core: unnormalized magnitude above the minimum exponent");
   a_latency :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> ##4 o_valid)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_scan_en) i_valid |-> ##4 o_valid)
   else $error("pip_perm_fadd_core: no result four cycles after a request");
 `endif
 

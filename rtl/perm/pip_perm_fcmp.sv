@@ -111,7 +111,7 @@ module pip_perm_fcmp
 
 `ifndef SYNTHESIS
   a_ctrl_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(o_valid))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_scan_en) !$isunknown(o_valid))
   else $error("pip_perm_fcmp: control unknown");
 `endif
 

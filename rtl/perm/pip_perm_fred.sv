@@ -684,34 +684,39 @@ module pip_perm_fred
 
 `ifndef SYNTHESIS
   a_push_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) go && (i_d0.kind == K_SRC) |-> !fb_full)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_scan_en)
+    go && (i_d0.kind == K_SRC) |-> !fb_full)
   else $error("pip_perm_fred: buffer push while full");
   a_rsp_expected :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) rsp_valid |-> $past(arr.valid))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_scan_en) rsp_valid |-> $past(
+      arr.valid
+  ))
   else $error("pip_perm_fred: unit response without a row");
   a_top_alone :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) arr_top |-> (hold_v_r == '0))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_scan_en)
+    arr_top |-> (hold_v_r == '0))
   else $error("pip_perm_fred: partials left beside the top-level value");
   a_level_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_scan_en)
     arr_store |-> !(head_store && (arr.lvl == '0)))
   else $error("pip_perm_fred: two values for one level in one cycle");
   a_fold_quiet :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) fold_go |-> !in_flight && !arr.valid)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_scan_en)
+    fold_go |-> !in_flight && !arr.valid)
   else $error("pip_perm_fred: fold started with a row in flight");
   a_fin_ready :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_scan_en)
     fin |-> !any_tag && !wait_r && !exec_busy)
   else $error("pip_perm_fred: FIN before its result");
   a_take_ready :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_fin_take |-> o_ready)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_scan_en) i_fin_take |-> o_ready)
   else $error("pip_perm_fred: FIN granted without its result");
   a_copy_quiet :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_scan_en)
     mm_copy && leaves_done_r |-> (fl_r == '0))
   else $error("pip_perm_fred: a flag raised by min/max without an active element");
   a_ctrl_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_scan_en) !$isunknown(
       {go, head_valid, wait_r, ready_r, row.valid, arr.valid, hold_v_r, act_seen_r}
   ))
   else $error("pip_perm_fred: control unknown");

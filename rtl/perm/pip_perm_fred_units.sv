@@ -182,19 +182,19 @@ module pip_perm_fred_units
 
 `ifndef SYNTHESIS
   a_hold_onehot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_x.valid |-> $onehot0(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_scan_en) i_x.valid |-> $onehot0(
       i_x.ha_oh
   ) && $onehot0(
       i_x.hc_oh
   ))
   else $error("pip_perm_fred_units: more than one partial selected");
   a_store_one :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_scan_en) $onehot0(
       i_x.st_oh
   ) && !(i_x.st_pre && i_x.st_oh[0]))
   else $error("pip_perm_fred_units: more than one value for a level");
   a_ctrl_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_scan_en) !$isunknown(
       {i_x.valid, i_x.st_oh, i_x.st_pre, i_x.acc_upd}
   ))
   else $error("pip_perm_fred_units: control unknown");

@@ -232,10 +232,12 @@ module pip_perm_gather
 
 `ifndef SYNTHESIS
   a_src_after_idx :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) is_src |-> idx_seen_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_scan_en) is_src |-> idx_seen_r)
   else $error("pip_perm_gather: source EG without decoded indices");
   a_ctrl_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown({go, o_pre.valid}))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_scan_en) !$isunknown(
+      {go, o_pre.valid}
+  ))
   else $error("pip_perm_gather: control unknown");
 `endif
 

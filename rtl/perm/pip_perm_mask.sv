@@ -406,7 +406,7 @@ module pip_perm_mask
 
 `ifndef SYNTHESIS
   a_one_source :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_scan_en) $onehot0(
       {
         k_mset || (go && ((i_d0.kind == K_MV) || (i_d0.kind == K_CMPL))),
         c_valid_r && c_r.emit,
@@ -415,7 +415,7 @@ module pip_perm_mask
   ))
   else $error("pip_perm_mask: two pre-tokens in one cycle");
   a_ctrl_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_scan_en) !$isunknown(
       {go, c_valid_r, i1_valid_r, i2_valid_r, o_pre.valid}
   ))
   else $error("pip_perm_mask: control unknown");

@@ -370,16 +370,17 @@ module pip_perm_red
 
 `ifndef SYNTHESIS
   a_fin_ready :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) fin |-> !t_busy_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_scan_en) fin |-> !t_busy_r)
   else $error("pip_perm_red: FIN before the last tree step");
   a_take_ready :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_fin_take |-> o_ready)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_scan_en) i_fin_take |-> o_ready)
   else $error("pip_perm_red: FIN granted without its result");
   a_no_overlap :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) a_valid_r && a_lastsrc |-> !t_busy_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_scan_en)
+    a_valid_r && a_lastsrc |-> !t_busy_r)
   else $error("pip_perm_red: reduction tree still busy");
   a_ctrl_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_scan_en) !$isunknown(
       {go, a_valid_r, t_busy_r, ready_r}
   ))
   else $error("pip_perm_red: control unknown");

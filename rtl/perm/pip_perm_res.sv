@@ -170,16 +170,18 @@ module pip_perm_res
 
 `ifndef SYNTHESIS
   a_one_pretoken :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(act_p))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_scan_en) $onehot0(act_p))
   else $error("pip_perm_res: pre-tokens of two datapaths in one cycle");
   a_old_present :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) pop |-> oq_valid)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_scan_en) pop |-> oq_valid)
   else $error("pip_perm_res: token merges an old word that was not read");
   a_push_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_old_push |-> !oq_full)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_scan_en) i_old_push |-> !oq_full)
   else $error("pip_perm_res: old-destination queue overflow");
   a_ctrl_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown({act_p, o_res.valid}))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_scan_en) !$isunknown(
+      {act_p, o_res.valid}
+  ))
   else $error("pip_perm_res: control unknown");
 `endif
 

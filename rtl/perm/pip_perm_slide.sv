@@ -484,18 +484,19 @@ module pip_perm_slide
 
 `ifndef SYNTHESIS
   a_lookahead :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_scan_en)
     pre_src |=> i_d0_valid && (i_d0.kind == K_SRC) && (i_d0.op == PERM_COMPRESS))
   else $error("pip_perm_slide: look-ahead step did not reach its data cycle");
   a_slots :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_scan_en)
     c_valid_r && c_cmp |-> (OFS_W'(c_ck_r) <= epe))
   else $error("pip_perm_slide: more packed elements than slots");
   a_tail_from_d :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) c_valid_r && c_tail |-> (w >= c_dcur_r))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_scan_en)
+    c_valid_r && c_tail |-> (w >= c_dcur_r))
   else $error("pip_perm_slide: vcompress tail step for an EG its source pass wrote");
   a_ctrl_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_scan_en) !$isunknown(
       {a_valid_r, b_valid_r, c_valid_r, o_pre.valid, o_refund}
   ))
   else $error("pip_perm_slide: control unknown");

@@ -527,17 +527,17 @@ module pip_perm_step
 
 `ifndef SYNTHESIS
   a_iss_unit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_scan_en)
     i_iss_valid |-> (i_iss.dec.unit == UNIT_PERM))
   else $error("pip_perm_step: issued instruction is not a PERM instruction");
   a_hz_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_scan_en)
     o_hz_req.valid && !o_launch |=> o_hz_req.valid && $stable(
       o_hz_req
   ))
   else $error("pip_perm_step: hazard request changed before launch");
   a_hz_nxt :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_scan_en) $past(
       i_rst_n
   ) |-> (o_hz_req.valid == $past(
       o_hz_nxt.valid
@@ -546,13 +546,13 @@ module pip_perm_step
   )))
   else $error("pip_perm_step: hazard request differs from the look-ahead request of last cycle");
   a_fresh_pos :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !fresh_r |-> iq_valid)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_scan_en) !fresh_r |-> iq_valid)
   else $error("pip_perm_step: stepping position without an instruction");
   a_cmp_once :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cmp_done |-> !cmp_ready_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_scan_en) i_cmp_done |-> !cmp_ready_r)
   else $error("pip_perm_step: packed count reported twice");
   a_ctrl_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_scan_en) !$isunknown(
       {hz_valid_r, fresh_r, iq_valid, o_launch, cmp_ready_r}
   ))
   else $error("pip_perm_step: control unknown");

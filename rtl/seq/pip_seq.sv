@@ -240,14 +240,14 @@ module pip_seq
 
 `ifndef SYNTHESIS
   a_res_with_credit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) res_take |-> res_avail)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_scan_en) res_take |-> res_avail)
   else $error("pip_seq: result launched without a credit");
   a_res_credit_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_scan_en)
     i_res_credit |-> (res_count < RC_CNT_W'(RES_CREDITS)) || res_take)
   else $error("pip_seq: more result credits returned than taken");
   a_ctrl_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_scan_en) !$isunknown(
       {i_iss_valid, i_hz_ok, i_fu_ready, i_res_credit}
   ))
   else $error("pip_seq: control input unknown");

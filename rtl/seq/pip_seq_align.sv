@@ -226,19 +226,19 @@ module pip_seq_align
 
 `ifndef SYNTHESIS
   a_pop_only_used :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_scan_en)
     i_uop_valid |-> (!i_uop.pop2 || i_uop.use2) && (!i_uop.pop1 || i_uop.use1))
   else $error("pip_seq_align: operand popped by a micro-op that does not use it");
   a_take_with_credit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_res_take |-> i_res_avail)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_scan_en) o_res_take |-> i_res_avail)
   else $error("pip_seq_align: result credit taken while none is available");
   a_ctrl_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_scan_en) !$isunknown(
       {i_uop_valid, i_opd_valid, i_res_avail, i_fu_ready, i_md_ready}
   ))
   else $error("pip_seq_align: control input unknown");
   a_iter_gap :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) fire && iter |=> !fire)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_scan_en) fire && iter |=> !fire)
   else $error("pip_seq_align: micro-op fired in the cycle after an iterative one");
 `endif
 

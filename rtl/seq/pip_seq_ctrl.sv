@@ -366,31 +366,32 @@ module pip_seq_ctrl
 
 `ifndef SYNTHESIS
   a_hz_req_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_scan_en)
     o_hz_req.valid && !launch |=> o_hz_req.valid && $stable(
       o_hz_req
   ))
   else $error("pip_seq_ctrl: hazard request changed before its launch");
   a_hz_nxt :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_scan_en) $past(
       i_rst_n
   ) |-> (o_hz_req == $past(
       o_hz_nxt
   )))
   else $error("pip_seq_ctrl: hazard request differs from last cycle's look-ahead request");
   a_issue_unit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_scan_en)
     ins_push |-> (i_iss.dec.unit == pip_unit_e'(CH)))
   else $error("pip_seq_ctrl: instruction issued to the wrong channel");
   a_launch_credit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_opq_push & ~i_opq_avail) == '0)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_scan_en)
+    (o_opq_push & ~i_opq_avail) == '0)
   else $error("pip_seq_ctrl: read launched without a stream credit");
   a_k_in_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_scan_en)
     load && !head.empty |-> (k_cur <= head.k_hi))
   else $error("pip_seq_ctrl: micro-op index past the body");
   a_ctrl_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_scan_en) !$isunknown(
       {i_iss_valid, i_hz_ok, i_opq_avail, i_uop_pop}
   ))
   else $error("pip_seq_ctrl: control input unknown");

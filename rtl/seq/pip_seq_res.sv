@@ -389,18 +389,19 @@ module pip_seq_res
 `ifndef SYNTHESIS
   for (genvar l = 1; l < NLANES; l++) begin : gen_a_lanes
     a_lanes_together :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_fu_rsp[l].valid == i_fu_rsp[0].valid)
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || i_scan_en)
+      i_fu_rsp[l].valid == i_fu_rsp[0].valid)
     else $error("pip_seq_res: lane responses not aligned");
   end
   a_rsp_has_md :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) rsp_v |-> i_md_valid)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_scan_en) rsp_v |-> i_md_valid)
   else $error("pip_seq_res: functional-unit response without a micro-op");
   a_mode_built :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_scan_en)
     rsp_v |-> ((i_md.mode == SEQ_NORM) || sel_narrow || sel_maskd || sel_mlogic))
   else $error("pip_seq_res: result mode that this channel's operations do not produce");
   a_rsp_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(rsp_v))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_scan_en) !$isunknown(rsp_v))
   else $error("pip_seq_res: response valid unknown");
 `endif
 

@@ -128,23 +128,23 @@ module pip_lane
   assign gate_closed = !i_clk_en && !i_scan_en;
 
   a_gated_no_vrf_access :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_scan_en)
                    gate_closed |-> ((i_vrf_re == '0) && (i_vrf_we == '0) && (i_mbist_en == '0)))
   else $error("pip_lane: VRF access while the lane clock is gated");
   a_gated_no_uop :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_scan_en)
                    gate_closed |-> (!i_a0_req.valid && !i_cl.a1_req.valid && !i_cl.a2_req.valid
                                     && (i_cl.s_sel == '0) && !i_cl.sd_valid))
   else $error("pip_lane: micro-op or scalar request while the lane clock is gated");
   a_gated_no_result :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_scan_en)
                    gate_closed |-> (!o_a0_rsp.valid && !o_cl.a1_rsp.valid && !o_cl.a2_rsp.valid
                                     && !o_cl.a1_div_valid && !o_cl.a1_div_busy
                                     && !o_cl.s_rsp_valid && !o_cl.sd_rsp_valid
                                     && (o_vrf_ecc_single == '0) && (o_vrf_ecc_double == '0)))
   else $error("pip_lane: result or ECC report pending while the lane clock is gated");
   a_clk_en_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(i_clk_en))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_scan_en) !$isunknown(i_clk_en))
   else $error("pip_lane: clock-gate enable unknown");
 `endif
 
