@@ -30,9 +30,9 @@ lane and shared-cluster lane) runs on a copy of ``i_clk`` through its own clock-
 (``pip_icg``, the ASAP7 integrated clock gate with ``PIP_ASAP7_CELLS``), in the same domain: clock
 tree synthesis balances the gated copies with ``i_clk`` like any other clock-tree branch, and the
 paths between a lane and the rest of the block are timed as ordinary synchronous paths. A
-lane's gate closes on its own whenever no instruction can need the lane and the lane's
-``LANE_CG.EN`` bit is set, without quiesce or software action, and opens on the next dispatch
-offered (see "Control block"). ``i_rst_n`` is a synchronous active-low reset:
+lane's gate closes on its own, without quiesce or software action, while nothing in the block
+needs its lane and the lane's ``LANE_CG.EN`` bit is set, and opens on the next dispatch offered
+(see "Control block"). ``i_rst_n`` is a synchronous active-low reset:
 the integrator synchronises its deassertion to ``i_clk`` (with the SoC's reset synchroniser) and
 holds it for at least two cycles. After reset the VRF init sequence writes every word
 (``BANK_ROWS`` cycles: 16 at Edge-DSP, 8 at Sensor-Hub) and ``o_disp_ready`` stays low until it
@@ -108,6 +108,23 @@ DFT
   the word (the writeback specification, "Ports"). A select that names no RAM reads zero.
   ``i_mbist_en`` opens every lane clock gate in the cycle it is high.
 
+  Scan shift and the assertions: while ``i_scan_en`` is high every ``pip_icg`` is forced open
+  through its test enable (the lane gates and the register bank gates of the sequencers, the
+  permute unit and the shared cluster's units), so the registers behind them load outside their
+  functional enables and the block's functional state is not kept (in silicon the scan chains
+  overwrite it). The RAM wrappers are neither read nor written, so the VRF, the read data buffer
+  and the result queue bodies keep their contents; an MBIST access during the shift is ignored.
+  Functional assertions must not fire in this test mode, so there is one rule: every module
+  that holds such a gate (``pip_lane`` and the modules with register bank gates), and every
+  module that instantiates one of those inside a unit (``pip_seq``, ``pip_perm_fadd``,
+  ``pip_fma``, ``pip_div``), writes its concurrent assertions with ``disable iff (!i_rst_n ||
+  i_scan_en)``, its ``i_scan_en`` being the top-level pin (``pip_top`` routes it to the lanes,
+  the sequencers, the permute unit and the cluster). Modules on a lane's clock without a gate of
+  their own (the VRF slice, the VALU lane, the RAM wrappers) load their registers from the
+  lane's inputs, which are idle while nothing is dispatched, and keep their assertions. After a
+  scan shift the block is reset before functional use; its RAM contents can be read through the
+  MBIST port before that reset.
+
 AXI4 attributes
 ---------------
 
@@ -149,13 +166,16 @@ corrected, ECC uncorrected, bus error, counter overflow). The quiesce request is
 ``i_quiesce_req`` pin and the control block's request bit; ``o_quiesce_ack`` is shown on the pin
 and in the status register.
 
-Lane clock gates: the clock of every lane whose ``LANE_CG.EN`` bit is set stops whenever no
-instruction can need the lane (the condition is in the control-block specification, "Lane clock
-gates"), without quiesce or software action, and opens with the next dispatch offered, so the
-wake-up hides behind decode. Lane 0 also runs while the scalar arithmetic port has a request
-offered or in flight, so the scalar port keeps its latency. The VRF contents are kept. ``LANE_CG.OFF`` shows the closed gates.
-A reset opens every gate; the reset must last at least two cycles (see "Clock and reset") so
-that the lanes see it.
+Lane clock gates: the clock of every lane whose ``LANE_CG.EN`` bit is set stops while the block
+is idle, with no quiesce and no software action: no instruction in the instruction buffer or
+the scoreboard, no dispatch offered, and nothing left in the arithmetic channels, the permute
+unit or the LSU (the index reads and read bursts of flushed accesses included). A quiesced block
+is idle, so its lanes are gated too. A dispatch offered in cycle d opens every gate for the edge
+that ends d+1, before any unit can reach a lane, so no instruction waits for a gate and
+``o_disp_ready`` is never held for one. Lane 0 also runs while the scalar arithmetic port has a
+request offered or in flight, so the scalar port keeps its latency. The VRF contents are kept.
+``LANE_CG.OFF`` shows the closed gates. A reset opens every gate; the reset must last at least
+two cycles (see "Clock and reset") so that the lanes see it.
 
 The control block's RD_LAT_HIST counters measure each AXI read burst from its AR handshake to
 its first R beat, as seen on the memory port (any interconnect latency between the port and
