@@ -69,7 +69,11 @@ Host agent
   ``o_quiesce_ack`` rises), performs scalar loads and stores through the
   ordering handshake (``w_scalar``), with ``i_ord_tag`` = the youngest dispatched instruction,
   and hands the program's scalar F, D and M instructions, at their place in program order, to
-  the scalar arithmetic port's driver without holding up vector dispatch. Programs:
+  the scalar arithmetic port's driver without holding up vector dispatch. A test may ask for one
+  directed flush (``directed_flush``): a chosen instruction is never committed, is flushed a
+  given number of cycles after its dispatch or after its resolution (a host that does not take
+  a resolved memory trap, :doc:`host-interface`, "Commit") and is dropped, and the next
+  instruction is offered a given number of cycles after the flush. Programs:
 
   - ``host_rand_seq``: randomized once (knobs), instructions drawn with ``$urandom`` in
     ``post_randomize``. Every VALU operation of ``pip_valu_op_e`` in each of its forms (.vv,

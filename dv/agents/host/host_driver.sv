@@ -14,9 +14,13 @@
 // performs scalar memory accesses through the ordering handshake, and hands the
 // program's scalar F, D and M instructions, at their place in program order and at most one
 // per cycle, to the scalar arithmetic port's driver (host_sreq_driver), which does not hold
-// up vector dispatch (the port is independent of the instruction buffer). step() is
-// called once per cycle right after the rising edge: it first accounts for what happened in
-// the cycle that ended, then drives the next cycle.
+// up vector dispatch (the port is independent of the instruction buffer). A test may also ask
+// for one directed flush (directed_flush): one item is never committed but flushed at a given
+// distance from its dispatch or its resolution and then dropped, as a host does after a
+// misprediction or when it does not take a resolved memory trap (host interface
+// specification, "Commit"), with the next dispatch at a given distance after the flush.
+// step() is called once per cycle right after the rising edge: it first accounts for what
+// happened in the cycle that ended, then drives the next cycle.
 // The linter's usage analysis does not follow class members that are read or written through
 // object handles, nor arguments of pure virtual methods: its unused/undriven warnings are
 // waived for this class.
@@ -57,7 +61,7 @@ class host_driver;
   bit any_cmt;
   longint unsigned quiesce_until;
   bit stop_dispatch;  // set by tests (for example before a reset)
-  bit drop_head;  // the flushed head is an illegal instruction: not offered again
+  bit drop_head;  // the flushed head is not offered again (illegal instruction, directed flush)
   // Quiesce request raised with a dispatch (cfg.quiesce_disp)
   bit q_meet_try;  // raised in the current cycle with a dispatch offer
   bit q_meet_wait;  // met an accepted dispatch: held until the acknowledge
@@ -85,6 +89,23 @@ class host_driver;
   int unsigned n_trim;  // fault-only-first loads committed after a TRIM
   int unsigned n_trim_flush;  // ... with younger entries flushed for the trimmed vl
   int unsigned n_trim_vl;  // instructions given the trimmed vl
+  // Directed flush (directed_flush). Cycles are step() cycles: step(c) drives cycle c, so a
+  // handshake seen in step(c) happened in cycle c - 1.
+  host_item df_item;  // the item to flush (null: none asked)
+  bit df_on_resol;  // distance counted from its resolution, else from its dispatch
+  int unsigned df_delay;  // flush in cycle (dispatch or resolution cycle) + df_delay
+  int unsigned df_gap;  // next dispatch offered in cycle (flush cycle) + df_gap
+  bit df_armed;  // dispatched, flush not yet driven
+  bit df_at_valid;  // df_at known
+  longint unsigned df_at;  // cycle of the flush
+  pip_pkg::pip_tag_t df_tag;
+  bit df_flushed;  // the flush was driven; dispatch held until df_flush_cyc + df_gap
+  longint unsigned df_flush_cyc;
+  longint unsigned df_disp_cyc;  // dispatch cycle of the item
+  bit df_resolved;  // its resolution was shown before the flush
+  pip_pkg::pip_resol_t df_res;
+  bit df_next_seen;  // a dispatch was accepted after the flush
+  longint unsigned df_next_gap;  // its cycle minus the flush cycle
 
   function new(virtual tb_host_if v, virtual tb_clk_if c, env_cfg cf, host_hooks h,
                host_sreq_driver sd);
@@ -97,6 +118,26 @@ class host_driver;
 
   function void load(host_seq s);
     foreach (s.items[i]) prog.push_back(s.items[i]);
+  endfunction
+
+  // Directed flush of item it (loaded, not yet dispatched): never committed; flushed in cycle
+  // D + delay, D its dispatch cycle, or (on_resol, delay >= 1) the cycle that shows its
+  // resolution; dropped from the program. From its dispatch on no other instruction is
+  // dispatched until cycle F + gap, F the flush cycle, when the next one is offered.
+  function void directed_flush(host_item it, int unsigned delay, int unsigned gap, bit on_resol);
+    df_item = it;
+    df_delay = delay;
+    df_gap = gap;
+    df_on_resol = on_resol;
+    df_armed = 0;
+    df_at_valid = 0;
+    df_flushed = 0;
+    df_resolved = 0;
+    df_next_seen = 0;
+  endfunction
+
+  local function bit df_hold(longint unsigned cyc);
+    return df_armed || (df_flushed && cyc < df_flush_cyc + longint'(df_gap));
   endfunction
 
   function bit idle();
@@ -134,6 +175,9 @@ class host_driver;
     q_meet_try = 0;
     q_meet_wait = 0;
     any_cmt = 0;
+    df_item = null;
+    df_armed = 0;
+    df_flushed = 0;
     drive_idle();
   endfunction
 
@@ -181,6 +225,14 @@ class host_driver;
         infl[i].res = vif.resol;
         infl[i].commit_at = cyc + longint'(host_rand_seq::urange(cfg.cdly_min, cfg.cdly_max));
       end
+      if (df_armed && vif.resol.tag == df_tag && !df_resolved) begin
+        df_resolved = 1;
+        df_res = vif.resol;
+        if (df_on_resol) begin
+          df_at = cyc - 1 + longint'(df_delay);
+          df_at_valid = 1;
+        end
+      end
     end
     if (q_meet_try) begin
       // The quiesce request rose in the cycle that ended, together with a dispatch offer.
@@ -218,6 +270,18 @@ class host_driver;
       last_tag = e.tag;
       n_disp++;
       next_tag = vif.disp_tag + 1'b1;
+      if (df_item != null && e.it == df_item && !df_armed && !df_flushed) begin
+        df_armed = 1;
+        df_tag = e.tag;
+        df_disp_cyc = cyc - 1;
+        if (!df_on_resol) begin
+          df_at = cyc - 1 + longint'(df_delay);
+          df_at_valid = 1;
+        end
+      end else if (df_flushed && !df_next_seen) begin
+        df_next_seen = 1;
+        df_next_gap  = cyc - 1 - df_flush_cyc;
+      end
     end else if (hs) begin
       n_killed++;  // dispatched in the flush cycle: killed, offered again
     end
@@ -271,7 +335,8 @@ class host_driver;
     d_disp   = 0;
     d_commit = 0;
     d_flush  = 0;
-    if (infl.size() != 0 && infl[0].resolved && cyc + 1 >= infl[0].commit_at) begin
+    if (infl.size() != 0 && infl[0].resolved && cyc + 1 >= infl[0].commit_at &&
+        !(df_armed && infl[0].tag == df_tag)) begin
       pip_pkg::pip_resol_t r = infl[0].res;
       if (r.kind == pip_pkg::RESOL_TRAP && r.cause == pip_isa_pkg::CAUSE_ILLEGAL_INSN) begin
         d_flush = 1;
@@ -313,6 +378,15 @@ class host_driver;
         d_commit = 1;
       end
     end
+    // The directed flush: the item is dropped, as an illegal instruction is (drop_head).
+    if (df_armed && df_at_valid && cyc >= df_at && !d_flush && !d_ord) begin
+      d_flush = 1;
+      d_flush_tag = df_tag;
+      drop_head = 1;
+      df_armed = 0;
+      df_flushed = 1;
+      df_flush_cyc = cyc;
+    end
     // Random flush of speculative entries (never while an ordering request is pending).
     if (!d_flush && !d_ord && cfg.flush_pm != 0 && ($urandom % 1000) < cfg.flush_pm) begin
       int lo = d_commit ? 1 : 0;
@@ -351,9 +425,10 @@ class host_driver;
           vif.ord_tag   <= youngest();
         end
       end
-    end else if (prog.size() != 0 && !stop_dispatch && restart == null && !trim_pending &&
-                 !(d_commit && d_flush) && !(d_commit && restart_fix) &&
-                 inflight() < cfg.max_inflight && ($urandom % 100) >= cfg.disp_gap_pct) begin
+    end else if (prog.size() != 0 && !stop_dispatch && restart == null && !trim_pending && !df_hold(
+            cyc
+        ) && !(d_commit && d_flush) && !(d_commit && restart_fix) &&
+            inflight() < cfg.max_inflight && ($urandom % 100) >= cfg.disp_gap_pct) begin
       d_disp = !d_flush || (cfg.flush_disp_pm != 0 && ($urandom % 1000) < cfg.flush_disp_pm);
       // A quiesce request raised in the cycle of a dispatch offer (cfg.quiesce_disp times), so
       // that the request meets an accepted dispatch when the VPU is ready.
