@@ -1,7 +1,7 @@
 // tb_harness: the shared harness of the top-level benches. It generates the clock, holds the
 // bench interfaces and one pip_top, connected by name to the ports of doc/integration.rst.
-// Reset is driven by the test through u_clk_if; scan enable is held inactive, the MBIST port
-// (u_mbist_if) is idle unless a test drives it (test_mbist). Internal probes are attached by
+// Reset is driven by the test through u_clk_if; the scan enable and the MBIST port (u_mbist_if)
+// are idle unless a test drives them (test_scan, test_mbist). Internal probes are attached by
 // bind (tb_wb_probe, tb_vrf_probe), and so is the boundary checker pip_top_checker.
 `include "tb_mem_ports.svh"
 
@@ -14,7 +14,8 @@ module tb_harness;
   tb_xlate_if u_xlate_if (.clk(u_clk_if.clk));
   tb_apb_if u_apb_if (.clk(u_clk_if.clk));
 
-  // MBIST port: idle (all zero) unless a test drives it (test_mbist).
+  // Scan enable and MBIST port: idle (all zero) unless a test drives them (test_scan,
+  // test_mbist).
   tb_mbist_if u_mbist_if (.clk(u_clk_if.clk));
 
   initial u_clk_if.clk = 1'b0;
@@ -100,7 +101,7 @@ module tb_harness;
       .i_quiesce_req   (u_host_if.quiesce_req),
       .o_quiesce_ack   (u_host_if.quiesce_ack),
       // DFT
-      .i_scan_en       (1'b0),
+      .i_scan_en       (u_mbist_if.scan_en),
       .i_mbist_en      (u_mbist_if.en),
       .i_mbist_sel     (u_mbist_if.sel),
       .i_mbist_we      (u_mbist_if.we),
