@@ -302,6 +302,16 @@ directed_fp      every ARITH1 and ARITH2 instruction once (93 in all: FP add/sub
                  divw overflow, remu by zero, fdiv by zero, fsqrt of a negative, a subnormal
                  fcvt.s.d, ...). The log names every instruction with its program position; an
                  instruction the decoder does not accept fails the test
+fred_noact       vfredmin.vs and vfredmax.vs without an active element, checked against the
+                 values of RISC-V "V" Vector Extension 1.0 written in the test, not only against
+                 the model: at SEW 32 and 64, LMUL 1, with vs1[0] a quiet NaN (all ones) or a
+                 signalling NaN (0x7f800001, 0x7ff0000000000001): masked under v0 = 0 (vmv.v.i),
+                 vl = min(4, VLMAX), tail undisturbed and agnostic: vd[0] = vs1[0] bit for bit
+                 and fflags 0 (section 14.3, max and min reductions); vl = 0: vd unchanged and
+                 fflags 0 (section 14); control with element 0 active (vl = 1, vs2 = 1.0):
+                 vd[0] = 1.0, fflags NV for the signalling NaN only. Every destination is loaded
+                 with random data before and stored after; tail elements must hold their old
+                 values (undisturbed) or their old values or all ones (agnostic)
 rand_mul         integer multiply, multiply-add, widening and vsmul with VALU and memory work,
                  vstart != 0 in a fifth of the instructions
 rand_div         integer divide/remainder, vfdiv, vfrdiv and vfsqrt (200 instructions)

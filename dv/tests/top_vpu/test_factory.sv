@@ -29,6 +29,7 @@ class test_factory;
     test_bench_seg    t_bseg;
     test_seg_chain    t_segch;
     test_mbist        t_mbist;
+    test_fred_noact   t_frednoact;
     case (name)
       "directed": begin
         t_dir = new();
@@ -41,6 +42,10 @@ class test_factory;
       "mbist": begin
         t_mbist = new();
         return t_mbist;
+      end
+      "fred_noact": begin
+        t_frednoact = new();
+        return t_frednoact;
       end
       "ctrl": begin
         t_ctrl = new();
