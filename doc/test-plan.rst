@@ -358,6 +358,19 @@ clkgate          lane and cluster-unit clock gates (:doc:`units/ctrl`, "Lane clo
                  increase since a first read equals the bench's count of gated lane and unit
                  cycles over the same cycles (each read's access cycle minus 2); INSN_RETIRED,
                  EG_WRITES and RD_LAT_HIST at the end
+cg_flush,        lane clock gates around a killed indexed load (:doc:`units/ctrl`, "Lane clock
+cg_flush_trap    gates"; :doc:`host-interface`, "Commit", "Flush"): from the idle VPU with every
+                 lane gated (no lane clock edge in 4 cycles, reached within 200 idle cycles or
+                 the point fails), vluxei32.v v8, (a0), v16 at SEW 32, LMUL 1 and 4, is
+                 dispatched and never committed; ``cg_flush`` flushes it 4 to 16 cycles after
+                 its dispatch, ``cg_flush_trap`` gives one element (k > 0) a page whose load
+                 translation faults and flushes the instruction 1 to 6 cycles after its trap
+                 resolution (the host does not take the trap); the next instruction, vadd.vv
+                 v12, v16, v20 or vluxei32.v v12, (a0), v16, is dispatched exactly 2 or 3 cycles
+                 after the flush; every combination runs (104 and 48 points). Checked:
+                 ``pip_lane``'s assertions (``a_gated_no_vrf_access``), the following
+                 instructions' VRF writes and completions against the model, and the stimulus
+                 (flush distance, dispatch gap, a trap resolution before the flush)
 mbist            the MBIST port (:doc:`integration`, "Ports"), driven through ``tb_mbist_if``
                  (the harness holds it idle for every other test), after reset and the VRF's
                  init, over every RAM select: VRF banks (lane * 4 + bank, bits [71:0]), the read

@@ -30,6 +30,7 @@ class test_factory;
     test_seg_chain    t_segch;
     test_mbist        t_mbist;
     test_fred_noact   t_frednoact;
+    test_cg_flush     t_cgflush;
     case (name)
       "directed": begin
         t_dir = new();
@@ -46,6 +47,10 @@ class test_factory;
       "fred_noact": begin
         t_frednoact = new();
         return t_frednoact;
+      end
+      "cg_flush": begin
+        t_cgflush = new();
+        return t_cgflush;
       end
       "ctrl": begin
         t_ctrl = new();
