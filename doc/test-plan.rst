@@ -383,6 +383,18 @@ mbist            the MBIST port (:doc:`integration`, "Ports"), driven through ``
                  bench's model; a reset at the end (Sensor-Hub: 14 RAM selects, 1,170 writes,
                  1,464 reads checked). What an unmapped select reads is not specified: not
                  checked
+scan             scan shift (:doc:`integration`, "DFT"; :doc:`units/common`, "RAM wrappers"),
+                 scan enable driven through ``tb_mbist_if`` (held low for every other test):
+                 every vector register loaded (vle64.v, LMUL 8); every VRF word read through the
+                 MBIST port, its data bits the loaded bytes of its register, EG and lane and its
+                 check bits a valid code (zero syndrome); every row of the read data buffer and
+                 of the result queue bodies written with unique data; with every lane gated,
+                 scan enable high for 6 cycles with MBIST writes of other data to two VRF banks,
+                 the read data buffer and a result queue body in 4 of them; every lane and
+                 cluster-unit clock rises at each of the 6 edges; afterwards every row and
+                 slice of every RAM reads its contents of before the shift; then a reset and a
+                 short program checked against the model. An assertion that fires fails the
+                 test
 cover            stimulus for the cover points: every VALU and cluster table row of the random
                  generator in each form at every legal SEW and LMUL, masking and vstart != 0
                  alternating (host_cover_seq); every scalar-port operation in both formats and
@@ -759,7 +771,7 @@ Not covered at the top level yet
   host's and is not modelled. The benchmarks are measured at Edge-DSP only.
 - Control block: the stall counters, CNT_CTRL, counter wrap, the bus-error log registers
   (BUS_LOG, BUS_ADDR, BUS_PC: the scoreboard compares the LSU's events that feed them, not the
-  registers), APB write strobes; the scan enable (tied off by the harness). The
+  registers), APB write strobes. The
   read-latency histogram is checked by ``ctrl`` against the bench's own count of AXI
   handshakes, LANE_CG and the gated-cycle counters by ``clkgate`` against the clock probes' count
   of gated cycles, ECC injection under traffic by ``perm_ecc``. The
@@ -947,8 +959,9 @@ gates (``pip_ctrl_cg``; own copy and build)     ``a_gated_no_vrf_access``; with
                                                 ``+verilator+noassert``: selects 0..7 wrong
 =============================================== ===============================================
 
-The scan-enable faults of the RAM wrapper (see "RAM wrappers" below) are not seen here: the
-harness holds scan enable low.
+The scan-enable faults of the RAM wrapper (see "RAM wrappers" below) are not planted here: the
+``mbist`` test holds scan enable low, and the ``scan`` test, which drives it, has not been run
+against planted faults.
 
 Netlist smoke test
 ~~~~~~~~~~~~~~~~~~

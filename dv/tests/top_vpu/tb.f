@@ -92,6 +92,7 @@ dv/tests/top_vpu/test_bench_index.sv
 dv/tests/top_vpu/test_bench_seg.sv
 dv/tests/top_vpu/test_seg_chain.sv
 dv/tests/top_vpu/test_mbist.sv
+dv/tests/top_vpu/test_scan.sv
 dv/tests/top_vpu/test_fred_noact.sv
 dv/tests/top_vpu/test_cg_flush.sv
 dv/tests/top_vpu/test_factory.sv

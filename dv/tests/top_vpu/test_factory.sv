@@ -29,6 +29,7 @@ class test_factory;
     test_bench_seg    t_bseg;
     test_seg_chain    t_segch;
     test_mbist        t_mbist;
+    test_scan         t_scan;
     test_fred_noact   t_frednoact;
     test_cg_flush     t_cgflush;
     case (name)
@@ -43,6 +44,10 @@ class test_factory;
       "mbist": begin
         t_mbist = new();
         return t_mbist;
+      end
+      "scan": begin
+        t_scan = new();
+        return t_scan;
       end
       "fred_noact": begin
         t_frednoact = new();
