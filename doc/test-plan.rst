@@ -959,9 +959,12 @@ gates (``pip_ctrl_cg``; own copy and build)     ``a_gated_no_vrf_access``; with
                                                 ``+verilator+noassert``: selects 0..7 wrong
 =============================================== ===============================================
 
-The scan-enable faults of the RAM wrapper (see "RAM wrappers" below) are not planted here: the
-``mbist`` test holds scan enable low, and the ``scan`` test, which drives it, has not been run
-against planted faults.
+The ``mbist`` test holds scan enable low, so it does not see the scan-enable faults of the RAM
+wrapper (see "RAM wrappers" below). ``scan`` does: with scan enable not blocking the accesses of
+``pip_ram_1r1w`` (``if (i_scan_en)`` planted as ``if (1'b0)``, own copy and build, Sensor-Hub,
+on RTL whose assertions are off during scan shift as the integration guide, "DFT", requires) it
+fails with 8 errors: the four MBIST writes of the shift are read back from their RAMs (selects
+0, 7, 8 and 11). No other fault was planted for it.
 
 Netlist smoke test
 ~~~~~~~~~~~~~~~~~~
