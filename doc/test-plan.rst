@@ -69,7 +69,11 @@ Host agent
   ``o_quiesce_ack`` rises), performs scalar loads and stores through the
   ordering handshake (``w_scalar``), with ``i_ord_tag`` = the youngest dispatched instruction,
   and hands the program's scalar F, D and M instructions, at their place in program order, to
-  the scalar arithmetic port's driver without holding up vector dispatch. Programs:
+  the scalar arithmetic port's driver without holding up vector dispatch. A test may ask for one
+  directed flush (``directed_flush``): a chosen instruction is never committed, is flushed a
+  given number of cycles after its dispatch or after its resolution (a host that does not take
+  a resolved memory trap, :doc:`host-interface`, "Commit") and is dropped, and the next
+  instruction is offered a given number of cycles after the flush. Programs:
 
   - ``host_rand_seq``: randomized once (knobs), instructions drawn with ``$urandom`` in
     ``post_randomize``. Every VALU operation of ``pip_valu_op_e`` in each of its forms (.vv,
@@ -298,6 +302,16 @@ directed_fp      every ARITH1 and ARITH2 instruction once (93 in all: FP add/sub
                  divw overflow, remu by zero, fdiv by zero, fsqrt of a negative, a subnormal
                  fcvt.s.d, ...). The log names every instruction with its program position; an
                  instruction the decoder does not accept fails the test
+fred_noact       vfredmin.vs and vfredmax.vs without an active element, checked against the
+                 values of RISC-V "V" Vector Extension 1.0 written in the test, not only against
+                 the model: at SEW 32 and 64, LMUL 1, with vs1[0] a quiet NaN (all ones) or a
+                 signalling NaN (0x7f800001, 0x7ff0000000000001): masked under v0 = 0 (vmv.v.i),
+                 vl = min(4, VLMAX), tail undisturbed and agnostic: vd[0] = vs1[0] bit for bit
+                 and fflags 0 (section 14.3, max and min reductions); vl = 0: vd unchanged and
+                 fflags 0 (section 14); control with element 0 active (vl = 1, vs2 = 1.0):
+                 vd[0] = 1.0, fflags NV for the signalling NaN only. Every destination is loaded
+                 with random data before and stored after; tail elements must hold their old
+                 values (undisturbed) or their old values or all ones (agnostic)
 rand_mul         integer multiply, multiply-add, widening and vsmul with VALU and memory work,
                  vstart != 0 in a fifth of the instructions
 rand_div         integer divide/remainder, vfdiv, vfrdiv and vfsqrt (200 instructions)
@@ -344,6 +358,19 @@ clkgate          lane and cluster-unit clock gates (:doc:`units/ctrl`, "Lane clo
                  increase since a first read equals the bench's count of gated lane and unit
                  cycles over the same cycles (each read's access cycle minus 2); INSN_RETIRED,
                  EG_WRITES and RD_LAT_HIST at the end
+cg_flush,        lane clock gates around a killed indexed load (:doc:`units/ctrl`, "Lane clock
+cg_flush_trap    gates"; :doc:`host-interface`, "Commit", "Flush"): from the idle VPU with every
+                 lane gated (no lane clock edge in 4 cycles, reached within 200 idle cycles or
+                 the point fails), vluxei32.v v8, (a0), v16 at SEW 32, LMUL 1 and 4, is
+                 dispatched and never committed; ``cg_flush`` flushes it 4 to 16 cycles after
+                 its dispatch, ``cg_flush_trap`` gives one element (k > 0) a page whose load
+                 translation faults and flushes the instruction 1 to 6 cycles after its trap
+                 resolution (the host does not take the trap); the next instruction, vadd.vv
+                 v12, v16, v20 or vluxei32.v v12, (a0), v16, is dispatched exactly 2 or 3 cycles
+                 after the flush; every combination runs (104 and 48 points). Checked:
+                 ``pip_lane``'s assertions (``a_gated_no_vrf_access``), the following
+                 instructions' VRF writes and completions against the model, and the stimulus
+                 (flush distance, dispatch gap, a trap resolution before the flush)
 mbist            the MBIST port (:doc:`integration`, "Ports"), driven through ``tb_mbist_if``
                  (the harness holds it idle for every other test), after reset and the VRF's
                  init, over every RAM select: VRF banks (lane * 4 + bank, bits [71:0]), the read
@@ -356,6 +383,18 @@ mbist            the MBIST port (:doc:`integration`, "Ports"), driven through ``
                  bench's model; a reset at the end (Sensor-Hub: 14 RAM selects, 1,170 writes,
                  1,464 reads checked). What an unmapped select reads is not specified: not
                  checked
+scan             scan shift (:doc:`integration`, "DFT"; :doc:`units/common`, "RAM wrappers"),
+                 scan enable driven through ``tb_mbist_if`` (held low for every other test):
+                 every vector register loaded (vle64.v, LMUL 8); every VRF word read through the
+                 MBIST port, its data bits the loaded bytes of its register, EG and lane and its
+                 check bits a valid code (zero syndrome); every row of the read data buffer and
+                 of the result queue bodies written with unique data; with every lane gated,
+                 scan enable high for 6 cycles with MBIST writes of other data to two VRF banks,
+                 the read data buffer and a result queue body in 4 of them; every lane and
+                 cluster-unit clock rises at each of the 6 edges; afterwards every row and
+                 slice of every RAM reads its contents of before the shift; then a reset and a
+                 short program checked against the model. An assertion that fires fails the
+                 test
 cover            stimulus for the cover points: every VALU and cluster table row of the random
                  generator in each form at every legal SEW and LMUL, masking and vstart != 0
                  alternating (host_cover_seq); every scalar-port operation in both formats and
@@ -732,7 +771,7 @@ Not covered at the top level yet
   host's and is not modelled. The benchmarks are measured at Edge-DSP only.
 - Control block: the stall counters, CNT_CTRL, counter wrap, the bus-error log registers
   (BUS_LOG, BUS_ADDR, BUS_PC: the scoreboard compares the LSU's events that feed them, not the
-  registers), APB write strobes; the scan enable (tied off by the harness). The
+  registers), APB write strobes. The
   read-latency histogram is checked by ``ctrl`` against the bench's own count of AXI
   handshakes, LANE_CG and the gated-cycle counters by ``clkgate`` against the clock probes' count
   of gated cycles, ECC injection under traffic by ``perm_ecc``. The
@@ -920,8 +959,12 @@ gates (``pip_ctrl_cg``; own copy and build)     ``a_gated_no_vrf_access``; with
                                                 ``+verilator+noassert``: selects 0..7 wrong
 =============================================== ===============================================
 
-The scan-enable faults of the RAM wrapper (see "RAM wrappers" below) are not seen here: the
-harness holds scan enable low.
+The ``mbist`` test holds scan enable low, so it does not see the scan-enable faults of the RAM
+wrapper (see "RAM wrappers" below). ``scan`` does: with scan enable not blocking the accesses of
+``pip_ram_1r1w`` (``if (i_scan_en)`` planted as ``if (1'b0)``, own copy and build, Sensor-Hub,
+on RTL whose assertions are off during scan shift as the integration guide, "DFT", requires) it
+fails with 8 errors: the four MBIST writes of the shift are read back from their RAMs (selects
+0, 7, 8 and 11). No other fault was planted for it.
 
 Netlist smoke test
 ~~~~~~~~~~~~~~~~~~

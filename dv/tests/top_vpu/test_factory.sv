@@ -29,6 +29,9 @@ class test_factory;
     test_bench_seg    t_bseg;
     test_seg_chain    t_segch;
     test_mbist        t_mbist;
+    test_scan         t_scan;
+    test_fred_noact   t_frednoact;
+    test_cg_flush     t_cgflush;
     case (name)
       "directed": begin
         t_dir = new();
@@ -41,6 +44,18 @@ class test_factory;
       "mbist": begin
         t_mbist = new();
         return t_mbist;
+      end
+      "scan": begin
+        t_scan = new();
+        return t_scan;
+      end
+      "fred_noact": begin
+        t_frednoact = new();
+        return t_frednoact;
+      end
+      "cg_flush": begin
+        t_cgflush = new();
+        return t_cgflush;
       end
       "ctrl": begin
         t_ctrl = new();
