@@ -32,6 +32,9 @@ class env_cfg;
   // AXI slave agent
   int unsigned     lat_min       = 40;  // first beat / write response, cycles after acceptance
   int unsigned     lat_max       = 200;
+  // Write response latency counted from the burst's last W beat (1) instead of its AW
+  // handshake (0): a memory that answers a write only some time after it holds the data
+  bit              b_after_wlast = 0;
   int unsigned     ar_ready_pct  = 100;
   int unsigned     aw_ready_pct  = 100;
   int unsigned     w_ready_pct   = 100;
@@ -157,6 +160,7 @@ class env_cfg;
     void'($value$plusargs("lat_min=%d", lat_min));
     void'($value$plusargs("lat_max=%d", lat_max));
     if ($value$plusargs("lat=%d", lat_min)) lat_max = lat_min;
+    void'($value$plusargs("b_after_wlast=%d", b_after_wlast));
     void'($value$plusargs("ar_ready_pct=%d", ar_ready_pct));
     void'($value$plusargs("aw_ready_pct=%d", aw_ready_pct));
     void'($value$plusargs("w_ready_pct=%d", w_ready_pct));

@@ -1,6 +1,7 @@
 // axi_slave: AXI4 slave agent with a sparse memory. Per-burst latency is random in
 // [lat_min, lat_max] (fixed when equal) from the address handshake to the first read beat
-// or to the write response; bursts of different IDs return in random order (same ID in
+// or to the write response (with b_after_wlast: from the cycle in which the write burst has
+// its address and its last W beat, to the write response); bursts of different IDs return in random order (same ID in
 // order), read beats of different IDs interleave when enabled; AR, AW and W ready are
 // random (backpressure). Address ranges answer SLVERR or DECERR: an errored read beat (one
 // that intersects a range) returns random data with the error response, an errored write
@@ -138,6 +139,7 @@ class axi_slave;
     w_beats++;
     if (b.beat > b.len) begin
       b.data_done = 1;
+      if (cfg.b_after_wlast) b.due = cyc + latency();
       if (b.due < cyc + 1) b.due = cyc + 1;
     end
   endfunction

@@ -1,5 +1,7 @@
 // test_bench: base of the Edge-DSP benchmarks (architecture, section 12). Memory has a fixed
-// latency and no backpressure, the host dispatches every cycle and commits at once. Each
+// 40-cycle latency and no backpressure: read data 40 cycles after each AR handshake, each write
+// response 40 cycles after its burst's last W beat. The host dispatches every cycle and
+// commits at once. Each
 // benchmark prints one line per figure, `BENCH <name> <figure> target <target>`, and fails
 // when a target is missed. The scoreboard checks every result as in any other test.
 // The linter's usage analysis does not follow class members that are read or written through
@@ -18,6 +20,7 @@ class test_bench extends test_base;
   virtual function void configure();
     cfg.lat_min = 40;
     cfg.lat_max = 40;
+    cfg.b_after_wlast = 1;
     cfg.reorder = 0;
     cfg.disp_gap_pct = 0;
     cfg.cdly_min = 0;
