@@ -363,9 +363,9 @@ Rules and timing:
   squashes the access. The VPU keeps no state of a request.
 - ``o_ord_ready`` is high only in a cycle where the condition holds for the presented
   request; it rises at most 2 cycles after the condition starts to hold.
-- T may name an instruction that has already completed. The VPU may then also wait for the
-  write responses of vector stores that completed before the request, never for an
-  uncompleted instruction younger than T.
+- T may name an instruction that has already completed. The VPU waits for the write responses
+  of every completed vector store (a completed store is committed, so with in-order commit it
+  is older than the scalar access), never for an uncompleted instruction younger than T.
 - While a request is pending, the host dispatches at most ``IB_DEPTH`` further vector
   instructions after T, so that T is not given to a younger instruction.
 - The host may skip the handshake in a cycle where ``o_mem_idle`` is high, provided it has

@@ -158,38 +158,31 @@ producer's EGs in the sequencer's hazard stage and start two cycles after each w
 The two conditions that can hold a consumer back are both on instructions ahead of it in
 program order: a full scoreboard (eight instructions issued and not retired; an entry is
 freed only when its instruction retires in order) and the queue of an older instruction's
-unit. A store holds its entry until its last write response (``pip_lsu``, "Completion"), so a
-loop with a long memory write latency can fill the scoreboard; the consumer then issues when
-the oldest store retires, and its dependent start is set by that retirement, not by the
-chaining rules.
+unit. A store holds its entry until its last W beat is sent, not until its write responses
+(``pip_lsu``, "Completion"), so the memory's write latency does not hold scoreboard entries;
+a loop whose stores held their entries until the write responses would fill the scoreboard,
+and the consumer would then issue when the oldest store retires, its dependent start set by
+that retirement, not by the chaining rules.
 
-Measured (Edge-DSP, ``make test CONFIG=edge_dsp BENCH=top_vpu``, test ``bench_chain``: the
-vle32.v / <consumer> / vse32.v loop at SEW 32, LMUL 8, 40-cycle memory, with the read-request
-probe extended to the ARITH1 and ARITH2 requesters and the figure taken over iterations 4 to
-27 whenever the consumer was issued; the ``vmul`` variant was run with a local ``+chain_op``
-entry, not committed):
+Measured (Edge-DSP, ``make test CONFIG=edge_dsp BENCH=top_vpu``, tests ``bench_chain``,
+``bench_chain_vadd``, ``bench_chain_vmul``: the vle32.v / <consumer> / vse32.v loop at SEW 32,
+LMUL 8, 32 iterations, read data 40 cycles after each AR handshake and each write response 40
+cycles after its burst's last W beat, loads and stores on pages that do not overlap; figures
+over iterations 4 to 27 whenever the consumer was issued):
 
 =========== ========= =================== ==============================================
 consumer    channel   dependent start     port fraction (cycles per iteration)
 =========== ========= =================== ==============================================
 vfmul.vf    ARITH2    2 cycles            0.941 (about 17)
 vadd.vx     ARITH0    2 cycles            0.941 (about 17)
-vmul.vx     ARITH1    2 to 7 cycles       0.880 (about 18)
+vmul.vx     ARITH1    2 cycles            0.889 (about 18)
 =========== ========= =================== ==============================================
 
-In all three loops the scoreboard is full in steady state: each consumer is allocated in the
-cycle after the retirement of the store two iterations older (for example vfmul.vf of
-iteration 4 in cycle 662, one cycle after that store's completion). The vfmul.vf and vadd.vx
-consumers are still issued several cycles before their load's first write (vfmul.vf of
-iteration 4: issued in 662, load write in 668, read request in 670), so they start 2 cycles
-after it. In the vmul.vx loop each store completes about 5 cycles later after its consumer
-(17 cycles instead of 12; not traced further), the loop falls behind the memory, the load
-data wait in the read buffer, and from iteration 22 on the load writes its first EG before
-the consumer is issued: 3 cycles in iterations 22 to 24, 5 in 25, 7 in 26 and 27. The
-channel is not the limit there: the consumer's start is set by the scoreboard entry that the
-store frees at its write response. Freeing that entry earlier needs the LSU to complete a
-store once its data has been read (keeping the write-response tracking for the ordering rules
-in its own queue), or more scoreboard entries; neither is built.
+Every steady-state consumer is issued before its load's first EG write, so it starts 2 cycles
+after it. With stores completing at their last write response (the same memory), the loop
+ran at 0.554 of the port bound and every third consumer was issued 41 cycles after its
+load's first write: the eight entries covered about 2.7 iterations of a store's issue, data
+reads, W beats and 40-cycle write latency.
 
 Scoreboard entry
 ----------------

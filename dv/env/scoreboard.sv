@@ -572,7 +572,10 @@ class scoreboard extends host_listener;
 
   // ---- bus errors: the LSU's event to the control block (bus-error probe) against the model.
   // Every committed instruction that the model reports with a bus error must report one event,
-  // at most BUS_GRACE cycles after its completion, with the model's response, direction and
+  // at most BUS_GRACE cycles after its completion (a store: after its completion plus the
+  // longest write response time, lat_max cycles after its last W beat, and one cycle per write
+  // burst that may be answered first; it completes at its last W beat, before its write
+  // responses: host interface, "Completion"), with the model's response, direction and
   // address (the physical byte address of its first errored element, register map, BUS_ADDR)
   // and its PC; no other event may come. Events are matched by PC to the oldest such
   // instruction still waiting. A store's event (LSU specification, "Errors": the first errored
@@ -683,17 +686,19 @@ class scoreboard extends host_listener;
     end
   endfunction
 
-  // Once per cycle: an instruction whose event is more than BUS_GRACE cycles late.
+  // Once per cycle: an instruction whose event is more than its grace late.
   function void bus_tick();
     for (int j = 0; j < bus_exp.size(); j++) begin
-      if (bus_exp[j].cpl_cyc != 0 && cyc > bus_exp[j].cpl_cyc + longint'(BUS_GRACE)) begin
+      longint unsigned grace = longint'(BUS_GRACE);
+      if (bus_exp[j].is_store) grace += longint'(cfg.lat_max) + longint'(pip_cfg_pkg::WR_BURSTS);
+      if (bus_exp[j].cpl_cyc != 0 && cyc > bus_exp[j].cpl_cyc + grace) begin
         tb_log::error($sformatf(
                       {
                         "no bus-error event for %s within %0d cycles of its completion (model: ",
                         "address %h)"
                       },
                       bus_exp[j].sprint(),
-                      BUS_GRACE,
+                      grace,
                       pip_model_dpi_pkg::pip_model_res(
                           h, bus_exp[j].seq, pip_model_dpi_pkg::RES_BUS_ERROR_ADDR
                       )

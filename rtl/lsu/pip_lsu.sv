@@ -193,7 +193,9 @@ module pip_lsu
   logic      [LIQ_DEPTH-1:0] q_ordered;
   logic      [LIQ_DEPTH-1:0] q_resolved;
   logic      [LIQ_DEPTH-1:0] q_committed;
+  logic      [LIQ_DEPTH-1:0] q_walk_done;
   logic      [LIQ_DEPTH-1:0] q_mem_done;
+  logic      [LIQ_DEPTH-1:0] q_wr_wait;
   logic      [LIQ_DEPTH-1:0] q_dep_clear;
   pip_vl_t                   res_vl        [LIQ_DEPTH];
   pip_sbid_t                 q_sb          [LIQ_DEPTH];
@@ -283,7 +285,9 @@ module pip_lsu
       .o_ordered     (q_ordered),
       .o_resolved    (q_resolved),
       .o_committed   (q_committed),
+      .o_walk_done   (q_walk_done),
       .o_mem_done    (q_mem_done),
+      .o_wr_wait     (q_wr_wait),
       .o_dep_clear   (q_dep_clear),
       .o_head        (head),
       .o_tail        (tail),
@@ -521,7 +525,7 @@ module pip_lsu
       .i_span       (span),
       .i_page       (page),
       .i_dep_clear  (q_dep_clear),
-      .i_mem_done   (q_mem_done),
+      .i_walk_done  (q_walk_done),
       .i_kill_vec   (kill_vec),
       .o_inc_valid  (inc_valid[1]),
       .o_inc_idx    (inc_idx[1]),
@@ -623,6 +627,8 @@ module pip_lsu
       .i_snap        (snap),
       .i_valid       (q_valid),
       .i_mem_done    (q_mem_done),
+      .i_wr_wait     (q_wr_wait),
+      .i_cpl_idx     (cpl_idx),
       .i_liq_empty   (q_empty),
       .i_alloc_valid (alloc_valid),
       .i_ord_valid   (i_ord_valid),

@@ -43,6 +43,8 @@ module pip_lsu_cpl
     input  lsu_snap_t                   i_snap        [LIQ_DEPTH],
     input  logic        [LIQ_DEPTH-1:0] i_valid,
     input  logic        [LIQ_DEPTH-1:0] i_mem_done,
+    input  logic        [LIQ_DEPTH-1:0] i_wr_wait,
+    input  liq_idx_t                    i_cpl_idx,
     input  logic                        i_liq_empty,
     input  logic                        i_alloc_valid,
     // Scalar ordering handshake
@@ -91,6 +93,9 @@ module pip_lsu_cpl
       .i_snap        (i_snap),
       .i_valid       (i_valid),
       .i_mem_done    (i_mem_done),
+      .i_wr_wait     (i_wr_wait),
+      .i_cpl_take    (o_cpl_take),
+      .i_cpl_idx     (i_cpl_idx),
       .i_ord_valid   (i_ord_valid),
       .i_ord_store   (i_ord_store),
       .i_ord_tag     (i_ord_tag),

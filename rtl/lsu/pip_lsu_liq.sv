@@ -1,13 +1,14 @@
 // pip_lsu_liq: LSU instruction queue. A circular buffer of LIQ_DEPTH memory instructions in
-// program order: allocated at the tail by the front end, freed in order at the head when done.
+// program order: allocated at the tail by the front end, freed in order at the head when done
+// and memory done (a store completes before its write responses and stays until they are in).
 // Holds each instruction's snapshot, span and page translations, its resolved vl, the
 // scoreboard entry it was issued with, its status bits, its count of outstanding AXI transfers
 // and its row of the ordering matrix (older overlapping accesses of the other kind; an element
 // access overlaps every access). Commit (i_commit_*) marks entries committed and advances the
 // next-commit tag; a kill (i_kill_*) removes the killed suffix of uncommitted entries in its
 // own cycle (o_kill_vec, o_new_tail are combinational in that cycle). All other outputs are
-// registered state, except o_mem_done, o_dep_clear and o_issued (one level of logic on
-// registers).
+// registered state, except o_walk_done, o_mem_done, o_wr_wait, o_dep_clear and o_issued (one
+// level of logic on registers).
 // Events of cycle t (span, translation, ordering, walks, burst counts, done) are visible from
 // t+1. One entry is freed per cycle at most.
 module pip_lsu_liq
@@ -70,7 +71,9 @@ module pip_lsu_liq
     output logic [LIQ_DEPTH-1:0] o_ordered,
     output logic [LIQ_DEPTH-1:0] o_resolved,
     output logic [LIQ_DEPTH-1:0] o_committed,
+    output logic [LIQ_DEPTH-1:0] o_walk_done,
     output logic [LIQ_DEPTH-1:0] o_mem_done,
+    output logic [LIQ_DEPTH-1:0] o_wr_wait,  // completed store, write responses outstanding
     output logic [LIQ_DEPTH-1:0] o_dep_clear,
     // Pointers and kill
     output liq_ptr_t o_head,
@@ -164,9 +167,12 @@ module pip_lsu_liq
   // ---------------------------------------------------------------------------------------
   // A load may finish in the back end (zero beats of pages that are not accessed) before the
   // AR walk has passed it; it is freed only after its walk, so the walk never meets a freed
-  // entry.
+  // entry. A store completes when its last W beat is sent, before its write responses: it is
+  // freed only when none of its transfers is outstanding, so its column of the ordering
+  // matrix, its tag in the tag table and the write table's LIQ index stay valid until its
+  // last B response is counted.
   assign free_head  = valid_r[head_idx] && done_r[head_idx] && walk_r[head_idx] &&
-                      !(i_hold_valid && (i_hold_idx == head_idx));
+                      (out_r[head_idx] == '0) && !(i_hold_valid && (i_hold_idx == head_idx));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -288,7 +294,9 @@ module pip_lsu_liq
       no_req = snap_r[i].empty || span_r[i].misal || snap_r[i].elem;
       o_xlated[i] = spanned_r[i] &&
           (no_req || (pg_done_r[i][0] && (!span_r[i].two_pages || pg_done_r[i][1])));
+      o_walk_done[i] = valid_r[i] && walk_r[i];
       o_mem_done[i] = valid_r[i] && walk_r[i] && (out_r[i] == '0);
+      o_wr_wait[i] = valid_r[i] && snap_r[i].store && done_r[i] && (out_r[i] != '0);
     end
   end
 

@@ -1,10 +1,15 @@
 // pip_lsu_ord: scalar memory ordering handshake. A table of the 2*IB_DEPTH tags keeps, for
 // every vector memory instruction from its dispatch (i_dmem_*, in the dispatch handshake
-// cycle) until its LIQ entry is memory done or it is killed, a pending-store or pending-load bit
-// and a committed bit. A kill (i_kill_*, shown one cycle after the host flush) applies to the
-// table as registered, not to a notification of its own cycle (that dispatch followed the
-// flush). Condition: no pending store at or older than i_ord_tag and, for a scalar store, no
-// pending load at or older than it. It is evaluated in cycle t for the request presented in t
+// cycle) until it is killed or, a load, its LIQ entry is memory done, a store, it completes
+// (i_cpl_*), a pending-store or pending-load bit and a committed bit. A store completes before
+// its write responses and its tag may then be dispatched again, so from its completion its
+// LIQ entry (i_wr_wait) stands for it: every request waits for the write responses of every
+// completed store (a completed store is committed, so older than the scalar access). A kill
+// (i_kill_*, shown one cycle after the host flush) applies to the table as registered, not to
+// a notification of its own cycle (that dispatch followed the flush). Condition: no completed
+// store waiting for write responses, no pending store at or older than i_ord_tag and, for a
+// scalar store, no pending load at or older than it. It is evaluated in cycle t for the
+// request presented in t
 // over the table as it will be in t+1 (without the entries done or killed in t, with the
 // dispatch of t, which is at or older than T only if T names it) and registered with the
 // request. In t+1, o_ord_ready = i_ord_valid, the registered result, and the presented request
@@ -33,6 +38,10 @@ module pip_lsu_ord
     input  lsu_snap_t                 i_snap        [LIQ_DEPTH],
     input  logic      [LIQ_DEPTH-1:0] i_valid,
     input  logic      [LIQ_DEPTH-1:0] i_mem_done,
+    input  logic      [LIQ_DEPTH-1:0] i_wr_wait,
+    // Store completion (LIQ index)
+    input  logic                      i_cpl_take,
+    input  liq_idx_t                  i_cpl_idx,
     // Ordering handshake
     input  logic                      i_ord_valid,
     input  logic                      i_ord_store,
@@ -51,13 +60,22 @@ module pip_lsu_ord
   logic [N-1:0] kill_vec;
   logic [N-1:0] cm_eff;
 
-  // Tags whose LIQ entry is memory done
+  // Tags that leave the table: loads whose LIQ entry is memory done, the store completing in
+  // this cycle. A completed store's entry stays in the LIQ until its write responses are in,
+  // while its tag may already name a new instruction, so its state is never read by tag.
   always_comb begin
     done_vec = '0;
     for (int unsigned e = 0; e < LIQ_DEPTH; e++) begin
-      if (i_valid[e] && i_mem_done[e]) done_vec[i_snap[e].tag] = 1'b1;
+      if (i_valid[e] && i_mem_done[e] && !i_snap[e].store) done_vec[i_snap[e].tag] = 1'b1;
     end
+    if (i_cpl_take) done_vec[i_snap[i_cpl_idx].tag] = 1'b1;
   end
+
+  // Completed stores waiting for write responses in the next cycle: those of this cycle that
+  // stay so, and the store completing in this cycle unless it is memory done.
+  logic wait_wr;
+
+  assign wait_wr = (|i_wr_wait) || (i_cpl_take && !i_mem_done[i_cpl_idx]);
 
   always_comb begin
     for (int unsigned x = 0; x < N; x++) begin
@@ -118,7 +136,7 @@ module pip_lsu_ord
   assign new_is_t = i_dmem_valid && (i_dmem_tag == i_ord_tag);
   assign t_is_d = i_ord_tag == i_disp_tag;
   assign wait_st  = (|(st_r & ~done_vec & ~kill_vec & (older_eq | {N{t_is_d}}))) ||
-                    (new_is_t && i_dmem_store);
+                    (new_is_t && i_dmem_store) || wait_wr;
   assign wait_ld  = (|(ld_r & ~done_vec & ~kill_vec & (older_eq | {N{t_is_d}}))) ||
                     (new_is_t && !i_dmem_store);
   assign o_any_pend = (|st_r) || (|ld_r);

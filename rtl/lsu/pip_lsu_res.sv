@@ -96,8 +96,10 @@ module pip_lsu_res
   // PC table. The PC is needed only for a bus-error event, so it is stored once per LIQ entry
   // (written when the instruction is issued) instead of travelling with every load and store
   // through the back-end queues and the write table. An entry is read while its instruction is
-  // in the LIQ: a load's check holds its entry, and a store's entry stays until its completion,
-  // which follows its last B response by more than the one cycle a held event waits.
+  // in the LIQ or just after: a load's check holds its entry, a store's entry stays until its
+  // last B response is counted, and a freed slot is written again only when a younger
+  // instruction allocated into it is issued (after its accept, span, translation, resolution
+  // and commit), later than a held event reads it.
   logic [XLEN-1:0] pc_tab_r[LIQ_DEPTH];
 
   always_ff @(posedge i_clk) begin

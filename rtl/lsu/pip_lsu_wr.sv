@@ -16,8 +16,9 @@
 //   element makes a descriptor without beats that ends the store's walk).
 // B (o_axi_bready = 1): completes the oldest outstanding burst of that ID; SLVERR/DECERR raise a
 //   bus-error event (first error of a store only). Completion: in store order, when the
-//   oldest store is memory done, a completion request (o_cpl_*) goes to the top, which always
-//   grants it.
+//   oldest store's walk is done (its last W beat sent; its write responses may be outstanding,
+//   the LIQ tracks them), a completion request (o_cpl_*) goes to the top, which always grants
+//   it.
 module pip_lsu_wr
   import pip_cfg_pkg::*;
   import pip_pkg::*;
@@ -38,7 +39,7 @@ module pip_lsu_wr
     input  lsu_span_t                  i_span       [LIQ_DEPTH],
     input  lsu_page_t                  i_page       [LIQ_DEPTH][2],
     input  logic      [ LIQ_DEPTH-1:0] i_dep_clear,
-    input  logic      [ LIQ_DEPTH-1:0] i_mem_done,
+    input  logic      [ LIQ_DEPTH-1:0] i_walk_done,
     output logic                       o_inc_valid,
     output liq_idx_t                   o_inc_idx,
     output logic                       o_dec_valid,
@@ -88,11 +89,9 @@ module pip_lsu_wr
 );
 
   localparam int unsigned QD = 4;
-  // The completion queue holds every issued store until its completion (last B), a loop of
-  // issue, data reads, W beats and the memory's write latency (40 to 200 cycles): with QD
-  // entries, stores of a few beats each were limited to QD per loop (vsseg2e32.v at LMUL 2,
-  // 8 beats: 0.545 of the W port bound at Edge-DSP). An executing store holds a scoreboard
-  // entry, so SB_DEPTH entries cover every store that can be issued and never limit the rate.
+  // The completion queue holds every issued store until its completion (last W beat), a loop
+  // of issue, data reads and W beats: an executing store holds a scoreboard entry, so SB_DEPTH
+  // entries cover every store that can be issued and never limit the rate.
   localparam int unsigned CQD = SB_DEPTH;
   localparam int unsigned DD = 4;
   localparam int unsigned N = WR_BURSTS;
@@ -180,7 +179,7 @@ module pip_lsu_wr
 
   assign o_full = bq_full || cq_full;
 
-  assign o_cpl_valid = cq_valid && i_mem_done[cq_head.idx];
+  assign o_cpl_valid = cq_valid && i_walk_done[cq_head.idx];
   assign o_cpl_sb    = cq_head.sb_id;
   assign o_cpl_idx   = cq_head.idx;
 

@@ -71,6 +71,10 @@ class lsu_axi;
   longint unsigned r_first;
   longint unsigned r_last;
   int unsigned     max_rd;
+  // Reads outstanding (AR handshake to last beat) summed over the cycles from the first read
+  // beat to the last one (benchmarks: bursts in flight)
+  longint unsigned rd_sum;
+  longint unsigned rd_sum_last;
   int unsigned     max_wr;
   int unsigned     max_rd_beats;
   int unsigned     n_b_reorder;
@@ -130,6 +134,7 @@ class lsu_axi;
     if (v.awvalid && v.awready) take_aw(longint'(v.awaddr), int'(v.awlen), int'(v.awsize), v.awid);
     if (v.wvalid && v.wready) take_w(v.wdata, v.wstrb, v.wlast);
     if (v.bvalid && v.bready) take_b(v.bid, v.bresp);
+    if (r_beats != 0) rd_sum += longint'(rd_out.size());
   endfunction
 
   // Last byte of a transfer at a with len + 1 beats of 2^size bytes (INCR).
@@ -398,6 +403,7 @@ class lsu_axi;
     if (r_beats == 0) r_first = ctx.cyc;
     r_beats++;
     r_last = ctx.cyc;
+    rd_sum_last = rd_sum;
     foreach (rd_out[i]) begin
       if (rd_out[i].id == id) begin
         rd_out[i].beats--;
@@ -657,7 +663,10 @@ class lsu_axi;
     end else if (d.elem) begin
       elem_beat(d, data, strb, last);
     end
-    if (--w_due[0].beats == 0) void'(w_due.pop_front());
+    if (--w_due[0].beats == 0) begin
+      d.owner.n_wlast++;
+      void'(w_due.pop_front());
+    end
   endfunction
 
   // W beat of an element store's write d: WSTRB on whole elements that the AW took and that

@@ -174,6 +174,7 @@ class lsu_ent;
   burst_t                    bursts                                                            [$];
   int unsigned               n_addr;  // AR or AW handshakes attributed so far
   int unsigned               n_resp;  // RLAST or B received
+  int unsigned               n_wlast;  // writes whose last W beat was sent
   bit                        no_more;  // killed: no further burst may start (except a held AR)
   int unsigned               w_beats;
 

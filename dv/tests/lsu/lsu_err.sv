@@ -3,13 +3,14 @@
 // and response of one of its bursts that the slave answered with an error, for a load the
 // physical address of one of its errored beats and that beat's response. At most one event
 // per instruction. The event may follow the instruction's last token: a store's comes two
-// cycles after its B response (three with a read event in the same cycle), which precedes the
-// store's completion; a load check ends at most DB + 2 cycles after v0 is final (an unmasked
-// load: the errored beat's aligner cycle, which precedes its last token; a masked load: also
-// not before the load is the scoreboard head), and o_buserr shows it one cycle later. So the
-// final check of a store is due 4 cycles after its last token, of an unmasked load DB + 3,
-// and of a masked load DB + 3 after the later of its last token and its first cycle as head
-// (its retirement, if the head was not seen). An event is matched, by PC, to a memory
+// cycles after its B response (three with a read event in the same cycle), and a store
+// completes after its last W beat, before its write responses; a load check ends at most
+// DB + 2 cycles after v0 is final (an unmasked load: the errored beat's aligner cycle, which
+// precedes its last token; a masked load: also not before the load is the scoreboard head),
+// and o_buserr shows it one cycle later. So the final check of a store is due 4 cycles after
+// the later of its last token and its last B response, of an unmasked load DB + 3, and of a
+// masked load DB + 3 after the later of its last token and its first cycle as head (its
+// retirement, if the head was not seen). An event is matched, by PC, to a memory
 // instruction still in the bench or to one whose final check is pending. At that check: if
 // the reference model reports a bus error (an active element's byte hit an error range) the
 // event must have come; an unmasked load reports the model's first errored beat (an element
@@ -28,6 +29,7 @@ class lsu_err;
     lsu_ent          x;
     longint unsigned due;
     bit              wait_head;  // masked load: due counts from its first cycle as head
+    bit              wait_b;     // store: due counts from its last B response
   } chk_t;
 
   lsu_ctx ctx;
@@ -45,6 +47,7 @@ class lsu_err;
     chk_t c;
     c.x         = x;
     c.wait_head = !x.store && !x.vm;
+    c.wait_b    = x.store;
     c.due       = ctx.cyc + (x.store ? ST_EVT_BOUND : LD_EVT_BOUND);
     chk.push_back(c);
   endfunction
@@ -61,12 +64,22 @@ class lsu_err;
     end
   endfunction
 
+  // A store's bound starts when all its write responses are in.
+  local function void track_b();
+    foreach (chk[i]) begin
+      if (!chk[i].wait_b || chk[i].x.mem_pending()) continue;
+      chk[i].wait_b = 0;
+      if (ctx.cyc + ST_EVT_BOUND > chk[i].due) chk[i].due = ctx.cyc + ST_EVT_BOUND;
+    end
+  endfunction
+
   function void sample ();
     pip_pkg::pip_buserr_t b = ctx.vif.buserr;
     if (b.valid) event_seen(b);
     track_head();
+    track_b();
     for (int i = 0; i < chk.size(); i++) begin
-      if (!chk[i].wait_head && chk[i].due <= ctx.cyc) begin
+      if (!chk[i].wait_head && !chk[i].wait_b && chk[i].due <= ctx.cyc) begin
         final_check(chk[i].x);
         chk.delete(i);
         i--;

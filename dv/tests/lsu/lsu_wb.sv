@@ -8,8 +8,8 @@
 //   new byte, and the old-destination bytes it keeps equal the register file; a completion
 //   token (no lane) may only end it; after its last token the whole register file equals
 //   the model's; and it finishes only after all its reads have returned;
-// - a store sends exactly one completion token, in store order, after its last write
-//   response; loads finish in load order;
+// - a store sends exactly one completion token, in store order, after the last W beat of its
+//   last write (its write responses may be outstanding); loads finish in load order;
 // - no flags, vxsat or scalar result.
 // The merged words are written into the bench's register file (ctx.vrf).
 class lsu_wb;
@@ -114,11 +114,11 @@ class lsu_wb;
                     "token)"
                     ));
     end
-    if (x.mem_pending()) begin
+    if (x.xfer_left() || x.n_wlast < x.n_addr) begin
       tb_log::error($sformatf(
-                    "lsu: store %s completed with %0d of %0d writes acknowledged%s",
+                    "lsu: store %s completed with the W beats of %0d of %0d writes sent%s",
                     x.name(),
-                    x.n_resp,
+                    x.n_wlast,
                     x.n_addr,
                     x.xfer_left() ? ", writes still to do" : ""
                     ));
