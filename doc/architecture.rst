@@ -32,9 +32,13 @@ read bursts in flight           24              8
 write bursts in flight          8               8
 instruction buffer entries      16              8
 scoreboard entries              8               8
-read data buffer                64 beats        16 beats
+read data buffer                256 beats       128 beats
 physical address width          56              56
 =============================== =============== =================
+
+The read data buffer deviates from the architect's table (64 and 16 beats): it is sized for
+full R rate at the requirements' longest memory latency at Edge-DSP and for the read table's 8
+bursts of 16 beats at Sensor-Hub (LSU specification, "Queue and buffer sizes").
 
 An element group (EG) is DLEN bits: one 64-bit word in every lane. It is the unit of work of
 micro-ops, VRF access, chaining and writeback. VRF words are addressed by their absolute EG

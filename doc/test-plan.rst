@@ -374,9 +374,11 @@ bench_vadd       Edge-DSP only: back-to-back independent vadd.vv, SEW 32, LMUL 4
 bench_vle        Edge-DSP only: back-to-back vle32.v at LMUL 8, fixed 40-cycle memory: R busy
                  cycles / cycles in steady state, target >= 0.85
 bench_chain,     Edge-DSP only: chained vle32.v/<consumer>/vse32.v loop at LMUL 8, 40-cycle
-bench_chain_vadd memory, the consumer in each arithmetic channel: vfmul.vf (ARITH2, bench_chain),
-bench_chain_vmul vadd.vx (ARITH0), vmul.vx (ARITH1): loaded EGs per cycle over the port bound (one
-                 EG per cycle and direction, from the stores' completions), target >= 0.75; the
+bench_chain_vadd memory (write responses 40 cycles after the last W beat, loads and stores on
+bench_chain_vmul pages that do not overlap), the consumer in each arithmetic channel: vfmul.vf
+                 (ARITH2, bench_chain), vadd.vx (ARITH0), vmul.vx (ARITH1): loaded EGs per cycle
+                 over the port bound (one EG per cycle and direction, from the stores'
+                 completions), target >= 0.75; the
                  dependent start over every steady-state iteration (4 .. 27 of 32), whenever the
                  consumer was issued: largest number of cycles from the load's first EG VRF write
                  to the consumer's first operand read request of that EG (writeback and VRF
@@ -429,7 +431,12 @@ bench_bank       Edge-DSP only: back-to-back vmacc.vv (ARITH1), then vfmacc.vv (
 ================ ==================================================================================
 
 Benchmarks print ``BENCH <name> <figure> target <target>``; a missed target fails the test and
-is listed in :doc:`known-issues`.
+is listed in :doc:`known-issues`. The benchmark memory (``test_bench``) has a fixed 40-cycle
+latency and no backpressure: read data 40 cycles after each AR handshake, and each write
+response 40 cycles after its burst's last W beat (the slave agent's ``b_after_wlast``; the
+other tests count the write response time from the AW handshake, or from the last W beat when
+that comes later). The LSU issues a store's AW before its data exists, so a write latency
+counted from AW would be hidden behind the data reads and W beats.
 
 Segment accesses
 ~~~~~~~~~~~~~~~~
@@ -2398,13 +2405,32 @@ partial     directed traps (``lsu_partial_test``): vlm.v, vle8.v, vse8.v, vsm.v 
             the first element of an EG; partial commit, repair, restart at vstart = k
 perf        throughput (``lsu_perf_test``): back-to-back vle32.v, LMUL = 8, fixed 40-cycle
             memory, every responder at full rate
+perf200     the same against a fixed 200-cycle memory, the requirements' longest latency: R
+            busy at least 85 % at Edge-DSP (the read data buffer covers the round trip), at
+            Sensor-Hub ``RT_ENTRIES`` (8) read bursts in flight at once (AR handshake to last
+            beat, at the LSU's AXI port)
 =========== ===============================================================================
 
-Throughput (``perf``, measured): R busy from the first to the last read beat, 48 back-to-back
-vle32.v at LMUL = 8 against a fixed 40-cycle memory. Edge-DSP: 100.0 % (768 beats in 768
-cycles; target 85 %). Sensor-Hub: 32.9 % (384 beats in 1166 cycles), printed only: its 16-beat
-read data buffer holds at most 16 beats per 40-cycle round trip (at most about 39 %), and the
-target is defined at Edge-DSP.
+Throughput (``perf`` and ``perf200``, measured with ``python3 dv/run_tests.py --bench lsu
+--test '*/lsu/perf*'`` at both configurations): R busy from the first to the last read beat and
+the read bursts in flight (AR handshake to last beat, at most and on average over that window),
+48 back-to-back vle32.v at LMUL = 8 against a fixed 40-cycle (``perf``) or 200-cycle
+(``perf200``) memory.
+
+=========== ======= ===================================== ===================================
+config      latency R busy                                read bursts in flight (most, mean)
+=========== ======= ===================================== ===================================
+Edge-DSP    40      100.0 % (768 beats in 768 cycles)     16, 12.95
+Edge-DSP    200     100.0 % (768 beats in 768 cycles)     16, 12.95
+Sensor-Hub  40      100.0 % (384 beats in 384 cycles)     8, 6.06
+Sensor-Hub  200     33.0 % (384 beats in 1,164 cycles)    8, 7.36
+=========== ======= ===================================== ===================================
+
+Targets: R busy at least 85 % at Edge-DSP; 8 read bursts in flight at once at Sensor-Hub (its
+R rate at 200 cycles is bound by 8 bursts of 8 beats per round trip). On the read data buffers
+of the architecture's table (64 and 16 beats, run on that RTL with these tests) they gave:
+Edge-DSP 100.0 % at 40 cycles, 31.1 % at 200 (768 beats in 2,473 cycles), 4 bursts in flight
+at most (``perf200`` failed); Sensor-Hub 32.3 % and 7.9 %, 2 bursts at most (both failed).
 
 Fault planting. Each checker was shown to catch a fault once: 22 one-line faults were planted
 in a copy of ``rtl/lsu`` (never in ``rtl/``), each enabled by its own plusarg so that one build

@@ -438,8 +438,8 @@ RAM (instance)                          Sensor-Hub    Edge-DSP   built from
 ======================================= ============= ========== ==========================
 VRF bank (``pip_vrf_slice``), per bank  8 x 72        16 x 72    macros: 2 x 32x46
                                         (19.6 %)      (39 %)     (both)
-LSU read data buffer (``pip_lsu_rdb``)  16 x 128      64 x 256   SH 3 x 32x46 (46 %), ED 4 x
-                                                                 64x64 (100 %)
+LSU read data buffer (``pip_lsu_rdb``)  128 x 128     2 banks of SH 2 x 128x64 (100 %), ED
+                                                      128 x 256  2 x 4 x 128x64 (100 %)
 result queue body ARITH0                6 x 140       6 x 271    flops (14 %, 18.4 %)
 result queue body ARITH1                7 x 145       7 x 276    SH flops (17 %), ED 6 x
                                                                  32x46 (22 %)

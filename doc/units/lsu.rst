@@ -247,8 +247,9 @@ LSU instruction queue (LIQ)
 
 A circular buffer of ``LIQ_DEPTH`` entries, allocated in program order at the tail by the front
 end (``i_mfe`` handshake) and freed in order at the head when the back end has finished the
-instruction. Killed entries (always a suffix of uncommitted entries) are removed in the kill
-cycle: the tail moves back to the oldest killed entry. ``o_mfe_ready`` = LIQ not full
+instruction and it is memory done (a store completes before its write responses and stays until
+its last one is counted). Killed entries (always a suffix of uncommitted entries) are removed
+in the kill cycle: the tail moves back to the oldest killed entry. ``o_mfe_ready`` = LIQ not full
 (registered). Each entry holds the snapshot fields (tag, base, vstart, evl, EEW, vm, store, mask
 access, fault-only-first, element access, stride, indexed access, index register and EEW,
 privilege), the span (below), both page
@@ -271,8 +272,9 @@ Pointers walk the LIQ in order: span, translation request, resolution, AR (loads
 A pointer left on a killed entry moves to the new tail (the AR walk and the resolution step test
 that from the kill vector: it is at or past the oldest killed entry when its own entry is killed or it is at the
 tail, since killed entries are a suffix). The head entry is freed when its back
-end is done and its AR walk has passed it (a load with no accessed page can finish before the
-walk reaches it).
+end is done, its walk has passed it (a load with no accessed page can finish before the
+walk reaches it) and none of its transfers is outstanding (a completed store waiting for its
+write responses).
 
 Issue: ``o_iss_ready`` is high while the seven back-end queues (two load, four store and the
 element-store queue, 4 entries each) all have room; it does not depend on ``i_iss_valid`` or the
@@ -694,7 +696,10 @@ Read table and read data buffer
   of each entry in the first cycle in which its walk is at the entry (not while the walk waits at
   the tail of a full LIQ, whose index is that of the head entry), and a kill of the entry the walk
   has only just reached keeps the current tail.
-- Read data buffer: ``RDB_BEATS`` slots in a ``pip_ram_1r1w`` (``AXI_DATA_W`` bits), and per slot
+- Read data buffer: ``RDB_BEATS`` slots in ``pip_ram_1r1w`` banks of ``AXI_DATA_W`` bits and at
+  most 128 rows, the deepest 1R1W macro (slot = bank, row; one bank at Sensor-Hub, two at
+  Edge-DSP; the bank of a release, registered, selects the read data; the MBIST port owns every
+  bank, writes the addressed one and reads back the bank of its last read), and per slot
   in flops a valid bit, the 2-bit response, a zero bit, a group bit (a beat of a dense group
   burst; shown for the head slot in the cycle of its release decision) and the element's byte
   offset in the beat (``log2 DB`` bits; 0 for bursts). Slots are reserved in AR order (valid bits of reserved slots
@@ -709,19 +714,51 @@ Queue and buffer sizes
 Each depth covers the loop named here (``L`` = ``VRF_RD_LAT`` = 3; M = memory latency from the
 AR handshake to the first R beat).
 
-- **Read data buffer** (``RDB_BEATS``, 64 / 16, from the configuration): a slot is reserved when
-  its AR is loaded (cycle a), the AR handshake is a+1 at the earliest, the beat arrives in
+- **Read data buffer** (``RDB_BEATS``, 256 / 128, from the configuration): a slot is reserved
+  when its AR is loaded (cycle a), the AR handshake is a+1 at the earliest, the beat arrives in
   a+1+M, is registered at the port and written at the end of a+2+M, and is released at the head
-  in a+3+M at the earliest: a slot is held M + 4 cycles, so full R rate needs M + 4 slots. At the
-  benchmark's M = 40 that is 44 beats: Edge-DSP's 64 cover it (full rate up to M = 60); the
-  port register adds one cycle to this loop and stays within the buffer. Sensor-Hub's 16 slots
-  sustain 16 / (M + 4) beats per cycle (0.36 at M = 40); its buffer is the configuration's.
+  in a+3+M at the earliest: a slot is held M + 4 cycles, so full R rate needs M + 4 slots, and
+  B bursts of 16 beats in flight need 16 * B slots. The requirements ask for memory latencies of
+  40 to 200 cycles with 24 read bursts in flight at Edge-DSP and 8 outstanding at Sensor-Hub.
+
+  - Edge-DSP: full rate at M = 200 needs 204 slots; 256 (a power of two: the slot pointers wrap)
+    give full rate up to M = 252. 24 bursts of 16 beats (384 slots) would add nothing: at full
+    rate a 16-beat burst is in flight for M + 16 cycles, so only (M + 16) / 16, 13.5 at M = 200,
+    are in flight in steady state, and the R channel, not the buffer, is the limit; the read
+    table's 24 entries serve shorter transfers (single-element reads, short bursts).
+  - Sensor-Hub: its read table holds 8 bursts, so no buffer gives full rate at M = 200 (it would
+    need 13 bursts of 16 beats); 128 slots hold the 8 bursts of 16 beats of the longest burst
+    (a dense strided load; a unit-stride access is at most 8 beats there, 8 registers of 128
+    bits). A stream of 8-beat unit-stride bursts then reads at most 8 * 8 beats per round trip
+    of M + 8 cycles and more, about 0.3 beats per cycle at M = 200: the requirements' read bursts
+    outstanding bound it, not the buffer.
+  - Measured by the LSU bench (tests ``perf`` and ``perf200``, 48 vle32.v at LMUL 8, fixed
+    latency; test plan, "Vector LSU"): Edge-DSP R busy 100 % at M = 40 and M = 200;
+    Sensor-Hub 100 % at M = 40 and 33.0 % at M = 200, with 8 read bursts in flight at once
+    (7.4 on average).
+
+  The architecture gives 64 and 16 beats; they covered M up to 60 at Edge-DSP (R rate
+  min(1, 64 / (M + 4)): 0.31 at M = 200) and one 16-beat burst at Sensor-Hub (two 8-beat
+  unit-stride bursts in flight, 16 / (M + 4) beats per cycle). This sizing is a deviation from
+  the architecture's table, listed in the known-issues list. Cost (common-cells specification,
+  "Flop or macro"): the RAM is split into banks of at most 128 rows, the deepest 1R1W macro;
+  Edge-DSP 2 banks of 128 x 256 bits, 8 fakeregfile_128x64 (3,718 um^2 of footprint, against
+  1,582 for 4 fakeregfile_64x64), Sensor-Hub 128 x 128 bits, 2 fakeregfile_128x64 (929 um^2,
+  against 629 for 3 fakeregfile_32x46). The per-slot flops (valid, response, zero, group bit,
+  offset: 10 bits at Edge-DSP, 9 at Sensor-Hub) grow by 1,920 and 1,008 bits, about 1,480 and
+  780 um^2 at the flop array's 0.77 um^2 per bit; the reservation compare (one per slot) and
+  the head selects grow in proportion. In all about 3,600 um^2 more at Edge-DSP and 1,100 um^2
+  at Sensor-Hub, estimated from the RAM rule's figures, not synthesized. The bank of a release
+  is registered with it and selects the read data (one 2:1 multiplexer after the macros at
+  Edge-DSP, none at Sensor-Hub).
 - **Read table** (``RT_ENTRIES``, 24 / 8): the bursts in flight, from the configuration; the
   table also bounds single-element reads to ``RT_ENTRIES / M`` per cycle (group bursts of a
   dense load count as bursts).
 - **LIQ** (``LIQ_DEPTH`` = ``IB_DEPTH``): every memory instruction from acceptance to back-end
-  done; at most ``IB_DEPTH`` instructions are in the IB, so run-ahead never waits for a LIQ
-  entry before it would wait for the IB.
+  done and memory done; at most ``IB_DEPTH`` instructions are in the IB, so run-ahead never
+  waits for a LIQ entry before it would wait for the IB. A stream of loads has at most
+  ``LIQ_DEPTH`` loads' reads in flight: 16 loads of 16 beats at Edge-DSP (the buffer's 256
+  beats), 8 of 8 beats at Sensor-Hub.
 - **Store data and its descriptions, old destination** (``VRF_RD_LAT + 3`` = 6): a slot is
   reserved when the request register is loaded (t), the request is granted in t+1 at the
   earliest, its data arrives in t+1+L and is consumed by the aligner or merge in t+2+L at the
@@ -882,14 +919,22 @@ enter the element queue of ``pip_lsu_ste`` (below).
   bus error (the address of the store's first active element in the burst, write; see
   "Errors"). The store is *memory done* when all its bursts are walked
   and acknowledged.
-- **Completion**: stores complete in order: when the oldest store is memory done, a completion
-  token (no lane, ``last``, word 0) is sent; it has priority over a load token in the same cycle.
-  The completion queue of ``pip_lsu_wr`` holds each issued store from its issue to its
-  completion, a loop of the data reads, the W beats and the memory's write latency (40 to 200
-  cycles). It has ``SB_DEPTH`` entries: an executing store holds a scoreboard entry, so the queue
-  never limits the stores in flight below the scheduler's limit. (With four entries, stores of
-  a few beats were held to four per loop: ``vsseg2e32.v`` at LMUL 2, eight beats per store,
-  reached 0.545 of the W port bound in ``bench_seg`` at Edge-DSP.)
+- **Completion**: stores complete in order: when the oldest store's walk is done (its last
+  descriptor popped: every AW issued and every W beat sent, or dropped for a skipped burst), a
+  completion token (no lane, ``last``, word 0) is sent; it has priority over a load token in the
+  same cycle. The write responses may still be outstanding (host interface, "Completion": a
+  completed store has read all its data and issued its writes). Everything that must wait for
+  them waits on the LIQ entry, which stays until the store is memory done (its last B response
+  counted): the ordering matrix (a younger overlapping load), the tag table of the scalar
+  ordering handshake, the bus-error event and ``o_idle`` (quiesce). So a store holds its
+  scoreboard entry, and with in-order retirement every younger instruction's, for its data reads
+  and W beats only, not for the memory's write latency: with completion at the last B response,
+  the 8 scoreboard entries covered about 2.7 iterations of the chained vle32.v / vfmul.vf /
+  vse32.v loop against a write latency of 40 cycles after the last W beat, one iteration per
+  about 27 cycles, 0.59 of the port bound (``bench_chain``). The completion queue of
+  ``pip_lsu_wr`` holds each issued store from its issue to its completion, a loop of the data
+  reads and the W beats; it has ``SB_DEPTH`` entries: an executing store holds a scoreboard
+  entry, so the queue never limits the stores in flight below the scheduler's limit.
 
 Result port: one ``pip_credit_cnt`` of ``RESQ_DEPTH`` credits; a token is registered into
 ``o_res`` in the cycle after its credit is taken, so with the writeback's credit return (pulse
@@ -948,14 +993,22 @@ Scalar ordering handshake
 
 A tag table of ``2*IB_DEPTH`` entries (pending store, pending load, committed) tracks every
 vector memory instruction from its dispatch (``i_dmem_*``, set at the end of the dispatch cycle)
-until its LIQ entry is memory done (a store: all its B responses received; a load: all its beats
-received) or it is killed. The condition for a request (tag T, store bit) is: no pending store at
-or older than T and, for ``i_ord_store``, no pending load at or older than it.
+until it is killed or, a load, its LIQ entry is memory done (all its beats received), a store,
+it completes. A store completes at its last W beat, before its write responses ("Store back
+end"), and the host may then dispatch a new instruction with its tag, so the table cannot hold
+it by tag any longer: from its completion its LIQ entry stands for it (``o_wr_wait`` of the LIQ:
+valid, a store, done, transfers outstanding), until its last B response is counted. The
+condition for a request (tag T, store bit) is: no completed store waiting for write responses,
+no pending store at or older than T and, for ``i_ord_store``, no pending load at or older than
+it. A completed store is committed, and the host commits in program order, so it is older than
+the scalar access: waiting for every completed store is exact, not only safe (host interface,
+"Ordering handshake").
 
 The answer is pipelined: in cycle t the condition of the request presented in t is evaluated
 over the table as it will be in t+1 (the registered table without the entries that become memory
-done or are killed in t, and with the entry dispatched in t, which is the youngest of t+1 and so
-is at or older than T only when T names it; when T equals ``i_disp_tag`` it names that dispatch,
+done, complete or are killed in t, with the store completing in t as waiting for write
+responses unless it is memory done, and with the entry dispatched in t, which is the youngest
+of t+1 and so is at or older than T only when T names it; when T equals ``i_disp_tag`` it names that dispatch,
 and every other tracked entry is older) with one 5-bit age compare per tag and an OR, and
 registered with the request's tag and store bit. The ages are taken relative to ``i_disp_tag``
 of t; one dispatch shifts every age by one, which keeps their order. In t+1, ``o_ord_ready`` = ``i_ord_valid`` and the registered result and the presented
@@ -978,7 +1031,10 @@ Errors
   drained.
 - SLVERR/DECERR: the instruction completes; bytes of an errored read beat are written as zero;
   errored write bursts are not retried. ``o_buserr`` pulses (registered) with ``addr``,
-  ``resp``, ``write`` and the instruction's ``pc``.
+  ``resp``, ``write`` and the instruction's ``pc``. A store completes at its last W beat, before
+  its write responses ("Store back end", "Completion"), so its event may follow its completion
+  by up to the memory's write response time; its LIQ entry, and so its PC, stays until its last
+  B response is counted.
 - **Errored element.** An element is *errored* when it belongs to the executed body
   ``[vs, vl)`` (vl as issued: the trap element or the trimmed vl of a partial or trimmed
   instruction), is active (``vm = 1`` or its v0 bit set), and its bytes were carried by an

@@ -1,6 +1,7 @@
-// pip_lsu_rdb: read data buffer. RDB_BEATS slots of one beat in a pip_ram_1r1w, with a valid
-// bit, the 2-bit response, a zero bit, a group bit (a beat of a dense group burst, shown for the
-// head slot on o_head_grp) and a byte offset per slot in flops. Slots are reserved
+// pip_lsu_rdb: read data buffer. RDB_BEATS slots of one beat in pip_ram_1r1w banks of at most
+// the deepest 1R1W macro's rows (slot = bank, row), with a valid bit, the 2-bit response, a
+// zero bit, a group bit (a beat of a dense group burst, shown for the head slot on o_head_grp)
+// and a byte offset per slot in flops. Slots are reserved
 // in AR order by the AR generator (which owns the tail; i_rsv_* clears the valid bits of the
 // reserved slots, or, for a zero slot of an element that is not read, sets valid and zero),
 // written in any order by the read table, and released in order at the head (o_head_valid =
@@ -49,6 +50,16 @@ module pip_lsu_rdb
 );
 
   localparam int unsigned N = RDB_BEATS;
+  // Banks: no 1R1W macro is deeper than RAM_MACRO_DEPTH[RAM_NUM_MACROS - 1] rows.
+  localparam int unsigned BANK_MAX = pip_ram_pkg::RAM_MACRO_DEPTH[pip_ram_pkg::RAM_NUM_MACROS-1];
+  localparam int unsigned RROWS = (N > BANK_MAX) ? BANK_MAX : N;
+  localparam int unsigned RBANKS = N / RROWS;
+  localparam int unsigned RROW_W = $clog2(RROWS);
+  localparam int unsigned RBANK_W = (RBANKS > 1) ? $clog2(RBANKS) : 1;
+
+  if (RROWS * RBANKS != N) begin : gen_bank_check
+    $error("pip_lsu_rdb: RDB_BEATS must be a multiple of the bank rows");
+  end
 
   rdb_ptr_t             head_r;
   logic     [    N-1:0] valid_r;
@@ -109,25 +120,65 @@ module pip_lsu_rdb
   assign o_rzero = rzero_r;
   assign o_rofs  = rofs_r;
 
-  pip_ram_1r1w #(
-      .WORDS(N),
-      .WIDTH(AXI_DATA_W)
-  ) u_ram (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_re         (i_pop),
-      .i_raddr      (head_idx),
-      .o_rdata      (o_rdata),
-      .i_we         (i_wr_valid),
-      .i_waddr      (i_wr_slot),
-      .i_wdata      (i_wr_data),
-      .i_scan_en    (i_scan_en),
-      .i_mbist_en   (i_mbist_en),
-      .i_mbist_we   (i_mbist_we),
-      .i_mbist_addr (i_mbist_addr),
-      .i_mbist_wdata(i_mbist_wdata),
-      .o_mbist_rdata(o_mbist_rdata)
-  );
+  // Banks. A release reads the head slot's bank; the read data stay on that bank's output
+  // until its next read, so the bank of the last release selects o_rdata. The MBIST port owns
+  // every bank (i_mbist_en), writes only the addressed bank and returns the bank of its last
+  // read.
+  logic [AXI_DATA_W-1:0] bank_rdata      [RBANKS];
+  logic [AXI_DATA_W-1:0] bank_mbist_rdata[RBANKS];
+  logic [   RBANK_W-1:0] head_bank;
+  logic [   RBANK_W-1:0] wr_bank;
+  logic [   RBANK_W-1:0] mbist_bank;
+
+  if (RBANKS > 1) begin : gen_bank_sel
+    logic [RBANK_W-1:0] rd_bank_r;
+    logic [RBANK_W-1:0] mbist_bank_r;
+
+    assign head_bank  = head_idx[RDB_W-1-:RBANK_W];
+    assign wr_bank    = i_wr_slot[RDB_W-1-:RBANK_W];
+    assign mbist_bank = i_mbist_addr[RDB_W-1-:RBANK_W];
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        rd_bank_r    <= '0;
+        mbist_bank_r <= '0;
+      end else begin
+        if (i_pop) rd_bank_r <= head_bank;
+        if (!i_scan_en && i_mbist_en && !i_mbist_we) mbist_bank_r <= mbist_bank;
+      end
+    end
+
+    assign o_rdata       = bank_rdata[rd_bank_r];
+    assign o_mbist_rdata = bank_mbist_rdata[mbist_bank_r];
+  end else begin : gen_one_bank
+    assign head_bank     = '0;
+    assign wr_bank       = '0;
+    assign mbist_bank    = '0;
+    assign o_rdata       = bank_rdata[0];
+    assign o_mbist_rdata = bank_mbist_rdata[0];
+  end
+
+  for (genvar b = 0; b < RBANKS; b++) begin : gen_bank
+    pip_ram_1r1w #(
+        .WORDS(RROWS),
+        .WIDTH(AXI_DATA_W)
+    ) u_ram (
+        .i_clk        (i_clk),
+        .i_rst_n      (i_rst_n),
+        .i_re         (i_pop && (head_bank == RBANK_W'(b))),
+        .i_raddr      (head_idx[RROW_W-1:0]),
+        .o_rdata      (bank_rdata[b]),
+        .i_we         (i_wr_valid && (wr_bank == RBANK_W'(b))),
+        .i_waddr      (i_wr_slot[RROW_W-1:0]),
+        .i_wdata      (i_wr_data),
+        .i_scan_en    (i_scan_en),
+        .i_mbist_en   (i_mbist_en),
+        .i_mbist_we   (i_mbist_we && (mbist_bank == RBANK_W'(b))),
+        .i_mbist_addr (i_mbist_addr[RROW_W-1:0]),
+        .i_mbist_wdata(i_mbist_wdata),
+        .o_mbist_rdata(bank_mbist_rdata[b])
+    );
+  end
 
   // ---------------------------------------------------------------------------------------
   // Assertions

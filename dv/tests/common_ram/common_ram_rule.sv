@@ -94,8 +94,8 @@ class common_ram_rule;
     // Where the rule puts the RAMs (Sensor-Hub, Edge-DSP)
     bad += check_table(8, 72, 1'b1, 0, 2, "VRF bank SH");
     bad += check_table(16, 72, 1'b1, 0, 2, "VRF bank ED");
-    bad += check_table(16, 128, 1'b1, 0, 3, "read data buffer SH");
-    bad += check_table(64, 256, 1'b1, 1, 4, "read data buffer ED");
+    bad += check_table(128, 128, 1'b1, 2, 2, "read data buffer SH");
+    bad += check_table(128, 256, 1'b1, 2, 4, "read data buffer ED bank");
     bad += check_table(6, 140, 1'b0, 0, 0, "ARITH0 body SH");
     bad += check_table(6, 271, 1'b0, 0, 0, "ARITH0 body ED");
     bad += check_table(7, 145, 1'b0, 0, 0, "ARITH1 body SH");

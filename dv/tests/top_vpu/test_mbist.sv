@@ -65,7 +65,7 @@ class test_mbist extends test_base;
       width[s] = 72;
       sbit[s]  = 0;
     end
-    rows[SEL_RDB]  = ed ? 64 : 16;
+    rows[SEL_RDB]  = pip_cfg_pkg::RDB_BEATS;
     width[SEL_RDB] = ed ? 256 : 128;
     sbit[SEL_RDB]  = 0;
     for (int q = 0; q < 5; q++) begin

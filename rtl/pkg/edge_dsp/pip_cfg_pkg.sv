@@ -18,7 +18,9 @@ package pip_cfg_pkg;
   localparam int unsigned PADDR_W = 56;  // physical address width
   localparam int unsigned RT_ENTRIES = 24;  // read table entries = read bursts in flight
   localparam int unsigned WR_BURSTS = 8;  // write bursts in flight
-  localparam int unsigned RDB_BEATS = 64;  // read data buffer beats
+  // Read data buffer beats: full R rate up to 252 cycles of read latency (LSU specification,
+  // "Queue and buffer sizes")
+  localparam int unsigned RDB_BEATS = 256;
 
   // Instruction flow
   localparam int unsigned IB_DEPTH = 16;  // instruction buffer entries

@@ -18,7 +18,9 @@ package pip_cfg_pkg;
   localparam int unsigned PADDR_W = 56;  // physical address width
   localparam int unsigned RT_ENTRIES = 8;  // read table entries = read bursts in flight
   localparam int unsigned WR_BURSTS = 8;  // write bursts in flight
-  localparam int unsigned RDB_BEATS = 16;  // read data buffer beats
+  // Read data buffer beats: RT_ENTRIES bursts of 16 beats (LSU specification, "Queue and buffer
+  // sizes")
+  localparam int unsigned RDB_BEATS = 128;
 
   // Instruction flow
   localparam int unsigned IB_DEPTH = 8;  // instruction buffer entries
