@@ -1,22 +1,20 @@
-// pip_lsu_ord: scalar memory ordering handshake. A table of the 2*IB_DEPTH tags keeps, for
-// every vector memory instruction from its dispatch (i_dmem_*, in the dispatch handshake
-// cycle) until it is killed or, a load, its LIQ entry is memory done, a store, it completes
-// (i_cpl_*), a pending-store or pending-load bit and a committed bit. A store completes before
-// its write responses and its tag may then be dispatched again, so from its completion its
-// LIQ entry (i_wr_wait) stands for it: every request waits for the write responses of every
-// completed store (a completed store is committed, so older than the scalar access). A kill
-// (i_kill_*, shown one cycle after the host flush) applies to the table as registered, not to
-// a notification of its own cycle (that dispatch followed the flush). Condition: no completed
-// store waiting for write responses, no pending store at or older than i_ord_tag and, for a
-// scalar store, no pending load at or older than it. It is evaluated in cycle t for the
-// request presented in t
-// over the table as it will be in t+1 (without the entries done or killed in t, with the
-// dispatch of t, which is at or older than T only if T names it) and registered with the
-// request. In t+1, o_ord_ready = i_ord_valid, the registered result, and the presented request
-// equal to the registered one (a tag and a store-bit compare, the only input-to-output path).
-// So a held request gets the condition over the table of t+1, as a combinational answer from
-// the table would give, a table change of cycle t is seen in t+1, and a new request waits one
-// cycle.
+// pip_lsu_ord: scalar memory ordering handshake. A table of the 2*IB_DEPTH tags keeps, for every
+// vector memory instruction from its dispatch (i_dmem_*, in the dispatch handshake cycle) until it
+// is killed or, a load, its LIQ entry is memory done, a store, it completes (i_cpl_*), a
+// pending-store or pending-load bit and a committed bit. A store completes before its write
+// responses and its tag may then be dispatched again, so from its completion its LIQ entry
+// (i_wr_wait) stands for it: every request waits for the write responses of every completed store
+// (a completed store is committed, so older than the scalar access). A kill (i_kill_*, shown one
+// cycle after the host flush) applies to the table as registered, not to a notification of its own
+// cycle (that dispatch followed the flush). Condition: no completed store waiting for write
+// responses, no pending store at or older than i_ord_tag and, for a scalar store, no pending load
+// at or older than it. It is evaluated in cycle t for the request presented in t over the table as
+// it will be in t+1 (without the entries done or killed in t, with the dispatch of t, which is at
+// or older than T only if T names it) and registered with the request. In t+1, o_ord_ready =
+// i_ord_valid, the registered result, and the presented request equal to the registered one (a tag
+// and a store-bit compare, the only input-to-output path). So a held request gets the condition
+// over the table of t+1, as a combinational answer from the table would give, a table change of
+// cycle t is seen in t+1, and a new request waits one cycle.
 module pip_lsu_ord
   import pip_cfg_pkg::*;
   import pip_pkg::*;

@@ -15,10 +15,9 @@
 //   burst of blen + 1 full beats; an inactive element makes no transfer (an inactive last
 //   element makes a descriptor without beats that ends the store's walk).
 // B (o_axi_bready = 1): completes the oldest outstanding burst of that ID; SLVERR/DECERR raise a
-//   bus-error event (first error of a store only). Completion: in store order, when the
-//   oldest store's walk is done (its last W beat sent; its write responses may be outstanding,
-//   the LIQ tracks them), a completion request (o_cpl_*) goes to the top, which always grants
-//   it.
+//   bus-error event (first error of a store only). Completion: in store order, once the
+//   oldest store's walk is done (last W beat sent; the LIQ tracks its write responses), a
+//   completion request (o_cpl_*) goes to the top, which always grants it.
 module pip_lsu_wr
   import pip_cfg_pkg::*;
   import pip_pkg::*;
