@@ -931,7 +931,7 @@ enter the element queue of ``pip_lsu_ste`` (below).
   and W beats only, not for the memory's write latency: with completion at the last B response,
   the 8 scoreboard entries covered about 2.7 iterations of the chained vle32.v / vfmul.vf /
   vse32.v loop against a write latency of 40 cycles after the last W beat, one iteration per
-  about 27 cycles, 0.59 of the port bound (``bench_chain``). The completion queue of
+  about 29 cycles, 0.554 of the port bound (``bench_chain``; 0.941 with this rule). The completion queue of
   ``pip_lsu_wr`` holds each issued store from its issue to its completion, a loop of the data
   reads and the W beats; it has ``SB_DEPTH`` entries: an executing store holds a scoreboard
   entry, so the queue never limits the stores in flight below the scheduler's limit.
