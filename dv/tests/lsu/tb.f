@@ -62,6 +62,7 @@ dv/tests/lsu/lsu_seg_test.sv
 dv/tests/lsu/lsu_eseg_seq.sv
 dv/tests/lsu/lsu_eseg_test.sv
 dv/tests/lsu/lsu_esegdir_test.sv
+dv/tests/lsu/lsu_esegzero_test.sv
 dv/tests/lsu/tb_lsu.sv
 dv/model/pip_model.cpp
 dv/model/pip_model_decode.cpp

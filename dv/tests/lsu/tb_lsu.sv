@@ -5,7 +5,8 @@
 // (lsu_env). +test=<name> selects the test (lsu_test, lsu_elem_test, lsu_perf_test,
 // lsu_partial_test, lsu_stride_test for sdirect, strap0, skill, kback and kstale, lsu_fof_test
 // for fofdirect, lsu_index_test for the random indexed tests, lsu_idx_test for idirect, idup and
-// ilate, lsu_seg_test for the segment tests segilv, segtrap and segfof); +seed=<n> seeds it.
+// ilate, lsu_seg_test for the segment tests segilv, segtrap and segfof, lsu_esegzero_test for
+// esegzero); +seed=<n> seeds it.
 `include "tb_mem_ports.svh"
 
 module tb_lsu;
@@ -109,6 +110,7 @@ module tb_lsu;
     lsu_seg_test sg;
     lsu_eseg_test es;
     lsu_esegdir_test ed;
+    lsu_esegzero_test ez;
     if (!$value$plusargs("test=%s", test)) test = "unit";
     u_clk_if.rst_n = 1'b0;
     if (lsu_elem_test::handles(test)) begin
@@ -132,6 +134,9 @@ module tb_lsu;
     end else if (lsu_eseg_test::handles(test)) begin
       es = new(u_lsu_if, u_clk_if, u_axi_if, u_xlate_if);
       t  = es;
+    end else if (lsu_esegzero_test::handles(test)) begin
+      ez = new(u_lsu_if, u_clk_if, u_axi_if, u_xlate_if);
+      t  = ez;
     end else if (lsu_esegdir_test::handles(test)) begin
       ed = new(u_lsu_if, u_clk_if, u_axi_if, u_xlate_if);
       t  = ed;
