@@ -92,6 +92,11 @@ dv/tests/top_vpu/test_bench_index.sv
 dv/tests/top_vpu/test_bench_seg.sv
 dv/tests/top_vpu/test_seg_chain.sv
 dv/tests/top_vpu/test_mbist.sv
+dv/tests/top_vpu/test_lsu_dir.sv
+dv/tests/top_vpu/test_lsu_idle.sv
+dv/tests/top_vpu/test_lsu_stcpl.sv
+dv/tests/top_vpu/test_lsu_stop.sv
+dv/tests/top_vpu/test_lsu_lerr.sv
 dv/tests/top_vpu/test_factory.sv
 dv/tests/top_vpu/tb_top_vpu.sv
 dv/model/pip_model.cpp

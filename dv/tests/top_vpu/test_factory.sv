@@ -29,6 +29,10 @@ class test_factory;
     test_bench_seg    t_bseg;
     test_seg_chain    t_segch;
     test_mbist        t_mbist;
+    test_lsu_idle     t_lidle;
+    test_lsu_stcpl    t_lstcpl;
+    test_lsu_stop     t_lstop;
+    test_lsu_lerr     t_llerr;
     case (name)
       "directed": begin
         t_dir = new();
@@ -121,6 +125,22 @@ class test_factory;
       "seg_chain": begin
         t_segch = new();
         return t_segch;
+      end
+      "lsu_idle": begin
+        t_lidle = new();
+        return t_lidle;
+      end
+      "lsu_stcpl": begin
+        t_lstcpl = new();
+        return t_lstcpl;
+      end
+      "lsu_stop": begin
+        t_lstop = new();
+        return t_lstop;
+      end
+      "lsu_lerr": begin
+        t_llerr = new();
+        return t_llerr;
       end
       default: return null;
     endcase
