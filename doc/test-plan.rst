@@ -426,10 +426,67 @@ bench_bank       Edge-DSP only: back-to-back vmacc.vv (ARITH1), then vfmacc.vv (
                  at Edge-DSP; EG micro-ops per cycle in
                  steady state, target 1.0; the counter must equal the VRF read-request probe's
                  own count of requests lost to a same-bank grant
+lsu_idle         memory idle and quiesce after a masked strided segment store without an active
+                 segment (``test_lsu_idle``; :doc:`host-interface`, "Memory idle", "Quiesce"):
+                 eight rounds, each 0 .. 7 unit-stride loads (they shift the LSU queue entries)
+                 and then three times, back to back, a masked ``vssseg8e64.v`` of two inactive
+                 segments, a masked ``vlseg2e32ff.v`` with vstart = vl, masked ``vluxei16.v`` and
+                 ``vle64.v``, ``vle32ff.v``, ``vsm.v``, ``vlse8.v`` at stride -2, all at one
+                 address, and a page-crossing ``vle64ff.v`` (memory latency 2 .. 30, commits at
+                 once); after each
+                 round, with nothing outstanding, ``o_mem_idle`` high within 64 cycles and a
+                 quiesce request acknowledged within 64 cycles (the test's liveness bound; the
+                 specification gives only the earliest cycle)
+lsu_stcpl        stores complete only after their data reads and writes (``test_lsu_stcpl``;
+                 :doc:`host-interface`, "Completion"): eight rounds, each 0 .. 7 unit-stride loads
+                 and then twice, back to back, a masked ``vssseg8e64.v`` without an active
+                 segment followed by a dense ``vsse64.v`` and loads, and ``vmandn.mm``, a masked
+                 ``vssseg7e64.v`` without an active segment, a stride-0 ``vsse16.v``,
+                 ``vlseg3e8.v``, ``vle16.v``, ``vluxei16.v``, ``vs1r.v``, ``vle32.v v0`` and a
+                 masked ``vle8ff.v``, the loads and segment stores at one address, then masked
+                 ``vssseg8e64.v`` (vl 1 and 2, stride 64 and 0x100) each followed at once by a
+                 ``vsse64.v`` (memory latency 2 .. 30); the test's own AW/W monitor and
+                 store-data grant monitor
+                 (``RQ_LSU_ST``) check at every store completion that every byte of the model's
+                 active elements was strobed between commit and completion and that an unmasked
+                 store was granted every VRF word of its body
+lsu_stop         a check walk stopped in its second pass against a translation response
+                 (``test_lsu_stop``; :doc:`host-interface`, "Resolution", "Commit";
+                 :doc:`units/lsu`, "Check walk", "Element address generator"): ``vmv.v.i v0, 15``,
+                 then a masked ``vsse8.v``, ``vssseg8e8.v``, ``vlse8.v`` or ``vsuxei32.v`` (SEW 32,
+                 vl 4, stride 0x52000) whose elements 1 and 2 lie on faulting pages; the host
+                 commits each trap, repairs the page and restarts the access with vstart = k;
+                 swept over 0 .. 3 VALU instructions before and 0 .. 1 after the v0 write and MMU
+                 latencies 1 .. 4 (128 cases, memory latency 10); each case must end within 2,000
+                 cycles (every resolution, commit and completion) and must trap; a hung case is
+                 reported and the VPU reset; the test prints its first-trap resolutions by cycles
+                 after the last translation response
+lsu_lerr         the bus-error log of masked strided loads with element 0 inactive
+                 (``test_lsu_lerr``; :doc:`units/lsu`, "Errors"; :doc:`registers`): every read of
+                 one page answers SLVERR; ``vmv.v.x v0`` with the mask byte m, ``vlse8.v v8`` (e8,
+                 vl 8) at page offset o and stride s, then ``vle8.v`` on another page; m of 02 04
+                 0a 10 20 40 80 aa, s of 1 2 4 8 16 32 (the dense class up to DLEN/8 bytes) and 3,
+                 o of 64 65 69 (168 cases, memory latency 20, the log re-armed through
+                 ERR_CTRL.BUS_LOG_CLR before each); each case must end within 3,000 cycles, then
+                 BUS_LOG.VALID 1, WRITE 0, RESP 2 and BUS_ADDR the physical address of the first
+                 active element, computed from the specification (the scoreboard also checks the
+                 event against the model)
 ================ ==================================================================================
 
 Benchmarks print ``BENCH <name> <figure> target <target>``; a missed target fails the test and
 is listed in :doc:`known-issues`.
+
+The ``lsu_*`` tests on the RTL before the mends of the segment store's end, the stopped element
+walker's drain and the load bus-error check (``python3 dv/run_tests.py
+--bench top_vpu --test '*/top_vpu/lsu_*'``, both configurations): ``lsu_stop`` fails (31 of 128
+cases hang at Sensor-Hub: ``vsse8.v`` and ``vlse8.v`` at MMU latency 1, ``vssseg8e8.v`` and
+``vsuxei32.v`` at latency 4; 15 of 128 at Edge-DSP; the first trap resolutions came 0 .. 5 and
+0 .. 7 cycles after the last translation response), ``lsu_lerr`` fails (50 of 168 cases hang at
+Sensor-Hub, strides 1, 2, 4 and 8; 76 of 168 at Edge-DSP; every case that ended logged the
+expected BUS_LOG and BUS_ADDR), ``lsu_idle`` and ``lsu_stcpl`` pass: at the top level these
+sequences do not show the segment store defect (also not with separate addresses, one or two
+copies, other seeds and memory and MMU latencies), which ``esegzero`` of the LSU bench shows.
+With the three mends merged on a scratch tree (not committed), all four pass at Sensor-Hub.
 
 Segment accesses
 ~~~~~~~~~~~~~~~~
@@ -2558,6 +2615,22 @@ Sensor-Hub, with and without the RTL's assertions: a piece burst one beat too lo
 at a beat boundary (``pip_lsu_eag``): fails ("AW ... len 1 ...; its next piece 6 (segment 3) is
 2 bytes at ...: burst ... len 0"); a segment piece's beat strobing one field more
 (``pip_lsu_ste``): fails ("WSTRB 0700 ...: WSTRB 0300"). The same test passes without them.
+
+Segment stores without an active segment (``lsu_esegzero_test``, ``esegzero``; written from
+:doc:`units/lsu`, "Strided and indexed segments", "Store back end", and :doc:`host-interface`,
+"Completion"): per EEW 8 .. 64 and NF 2, 3, 5 and 8 at LMUL 1, a masked strided segment store
+of 1, 2 and VLMAX segments at stride NF x EEW and NF x EEW + DLEN/8 and a masked unordered and
+ordered indexed segment store of 1 and 3 segments, v0 = 0, each followed at once by an unmasked
+dense strided (stride EEW), sparse strided (3 x EEW) or indexed store; the IB offers, the
+scheduler issues and the host commits without gaps, memory latency 2 .. 30 (160 pairs). A
+segment of more than one beat is stepped piece by piece without a transfer; the element store
+behind it must still send its completion token only after all its writes are acknowledged
+(``lsu_wb``), its W beats must be its own elements' (``lsu_axi``), the LSU must become idle at
+the end (else the watchdog fails the test), and the memory image must equal the model's. On the
+RTL before the mend it fails at Sensor-Hub (a ``vsse64`` behind a ``vssseg8e64`` of two inactive
+segments completes with its writes still to do, its W beats then come without their AW) and
+passes at Edge-DSP (160 pairs, 307 element writes checked); with the mend merged on a scratch
+tree it passes at both.
 
 Element transfers by shape (``lsu_axi``, ``lsu_coal_chk``; written from :doc:`units/lsu`,
 "Element address generator" to "Element writes"): strided and indexed transfers are checked by

@@ -9,9 +9,13 @@
 //      vsse16.v v24, (a2), 0 (stride 0, vl 1); vlseg3e8.v v16 (the same vtype); vle16.v v8
 //      (e64 m8 vl 4, the loaded indices multiples of 8); vluxei16.v v16, (a3), v8; vs1r.v v24;
 //      vle32.v v0 (e32 m1 vl 2); vle8ff.v v16, v0.t
+//   C: per vl 1 and 2 and stride 64 and 0x100, a masked vssseg8e64.v (e64 m1) without an
+//      active segment followed at once by vsse64.v at stride 24 (e64 m4 vl 4), and again by
+//      vsse64.v at stride 8 (vl 3)
 //   where a0, a3 and the index table are one address (+same_base=1, the default: the accesses
 //   overlap and wait for each other; 0 gives each its own range)
-// in ROUNDS rounds (A then B; from the second round on each program starts with vmv.v.i v0, 0).
+// in ROUNDS rounds (0 .. 7 unit-stride loads, A, B, A, B, C back to back; each A from the second
+// on starts with vmv.v.i v0, 0).
 // Besides the scoreboard's checks, the test's own monitors record every strobed W byte (from
 // the AW and W handshakes) and every granted store-data read of the VRF (RQ_LSU_ST, by the
 // instruction's scoreboard entry) and check, for every committed store at its completion:
@@ -164,6 +168,67 @@ class test_lsu_stcpl extends test_lsu_dir;
     void'(mem_op(
         s, "vle8ff.v", unit_insn(0, pip_isa_pkg::UMOP_FOF, 0, 1, 1, 16), ad(b, 'h1800), 4, 0, 2
     ));
+  endfunction
+
+  // C: v0 = 0; per vl of 1 and 2 and stride 64 and 0x100, a masked vssseg8e64.v (e64 m1)
+  // without an active segment, followed at once by vsse64.v v8 at stride 24 (vl 4), and the
+  // same followed by vsse64.v v12 at stride 8 (vl 3).
+  function void prog_c(host_seq s, longint unsigned b);
+    longint unsigned strides[2] = '{64, 'h100};
+    void'(op(s, "vmv.v.i", vmv_vi(0, 0), 0, 1, 0, vlenb()));
+    foreach (strides[i]) begin
+      for (int unsigned vl = 1; vl <= 2; vl++) begin
+        longint unsigned o = 'h400 * (longint'(2 * i) + longint'(vl) - 1);
+        void'(mem_op(
+            s,
+            "vssseg8e64.v",
+            elem_insn(
+                1, pip_isa_pkg::MOP_STRIDED, 0, 8, 8, 16
+            ),
+            b + o,
+            8,
+            0,
+            vl,
+            strides[i]
+        ));
+        void'(mem_op(
+            s,
+            "vsse64.v",
+            elem_insn(
+                1, pip_isa_pkg::MOP_STRIDED, 1, 1, 8, 8
+            ),
+            b + o + 'h200,
+            8,
+            2,
+            4,
+            24
+        ));
+        void'(mem_op(
+            s,
+            "vssseg8e64.v",
+            elem_insn(
+                1, pip_isa_pkg::MOP_STRIDED, 0, 8, 8, 16
+            ),
+            b + o + 'h100,
+            8,
+            0,
+            vl,
+            strides[i]
+        ));
+        void'(mem_op(
+            s,
+            "vsse64.v",
+            elem_insn(
+                1, pip_isa_pkg::MOP_STRIDED, 1, 1, 8, 12
+            ),
+            b + o + 'h300,
+            8,
+            2,
+            3,
+            8
+        ));
+      end
+    end
   endfunction
 
   static function int unsigned vlenb();
@@ -360,6 +425,7 @@ class test_lsu_stcpl extends test_lsu_dir;
       prog_b(s, b + 'h4000, 0);
       prog_a(s, b + 'h8000, 1);
       prog_b(s, b + 'hC000, 0);
+      prog_c(s, b + 'hE000);
       run_case($sformatf("round %0d", r), s, 40000, ok);
     end
     e.wait_idle();
