@@ -486,7 +486,8 @@ Sensor-Hub, strides 1, 2, 4 and 8; 76 of 168 at Edge-DSP; every case that ended 
 expected BUS_LOG and BUS_ADDR), ``lsu_idle`` and ``lsu_stcpl`` pass: at the top level these
 sequences do not show the segment store defect (also not with separate addresses, one or two
 copies, other seeds and memory and MMU latencies), which ``esegzero`` of the LSU bench shows.
-With the three mends merged on a scratch tree (not committed), all four pass at Sensor-Hub.
+With the three mends merged on a scratch tree (not committed), all four pass at both
+configurations.
 
 Segment accesses
 ~~~~~~~~~~~~~~~~
