@@ -95,6 +95,11 @@ dv/tests/top_vpu/test_mbist.sv
 dv/tests/top_vpu/test_scan.sv
 dv/tests/top_vpu/test_fred_noact.sv
 dv/tests/top_vpu/test_cg_flush.sv
+dv/tests/top_vpu/test_lsu_dir.sv
+dv/tests/top_vpu/test_lsu_idle.sv
+dv/tests/top_vpu/test_lsu_stcpl.sv
+dv/tests/top_vpu/test_lsu_stop.sv
+dv/tests/top_vpu/test_lsu_lerr.sv
 dv/tests/top_vpu/test_factory.sv
 dv/tests/top_vpu/tb_top_vpu.sv
 dv/model/pip_model.cpp
