@@ -161,9 +161,10 @@ i_v0                  in    logic [VLEN-1:0]       flop copy of v0
 o_res                 out   pip_res_t              token (registered), no ready
 i_res_credit          in    logic                  one credit returned
 i_sb_head             in    pip_sbid_t             oldest scoreboard entry: v0 is final for a
-                                                   masked element load of a device page (age
-                                                   order comes from the LIQ); the sb_id of
-                                                   index reads
+                                                   masked element load of a device page and
+                                                   for the bus-error check of a masked load
+                                                   (age order comes from the LIQ); the sb_id
+                                                   of index reads
 *Translation port*
 ------------------------------------------------------------------------------------------------
 o_xreq_valid          out   logic                  request (registered, held until ready)
@@ -769,7 +770,8 @@ Issued loads enter two queues (beat stream, EG stepper). Per load:
   ``data`` = aligned EG
   (zero for errored beats). The v0 bits are read here, after the hazard check passed, so they
   are final. The token (``o_res``, registered) goes out in the next cycle. The last op carries
-  ``last``; a drain-only last op becomes a completion token (no lane). One token per cycle.
+  ``last``; a drain-only last op becomes a completion token (no lane). The last op also waits
+  while a bus-error check of its load is in progress (see "Errors"). One token per cycle.
   Prestart bytes and undisturbed bytes come from the old destination; a lane without a written
   byte is not enabled.
 
@@ -804,10 +806,10 @@ the second EG is pushed in the following cycle and the stream waits one cycle. S
 makes exactly ``n_eg`` EGs and a dense load one EG per ``2^(ls - e)`` beats; bytes of elements
 outside ``[vs, evl)`` in the first and last EG are undefined (the merge does not use them). A
 zero slot or an errored beat gives zero bytes. An errored single element reports a bus error
-with its physical address (see "Read table and read data buffer"). An errored group slot offers
-its body elements to the bus-error check one by one, in element order (element ``i + m`` at the
-beat's physical address plus ``p + (m << ls)``), one per cycle while the check is idle; the beat
-stream waits until they are offered. Elements at or past the issued vl of a partial load are
+with its physical address (see "Read table and read data buffer"). An errored group slot is one
+candidate of the bus-error check: its body elements ``i .. min(i + c, vl) - 1`` (vl as issued),
+element ``i + m`` at the beat's physical address plus ``p + (m << ls)``, all in that beat; the
+check scans them in element order. Elements at or past the issued vl of a partial load are
 drained like the beats of a span load, and their bus errors are not reported.
 
 Store back end
@@ -1004,21 +1006,47 @@ Errors
   response after the store's commit whose burst byte range holds an active body element of the
   store (the reference model's element addresses) gives the expected response and, as the
   address, the first such element in element order.
-- **Load check** (``pip_lsu_lerr``): every errored beat or element read of the body is a
-  candidate, taken at the aligner (the cycle after its release) while no check is in progress;
-  the beat stream waits while a check runs. A masked load's candidate waits until v0 is final
-  (the load is the oldest executing instruction, ``i_sb_head``). Then the element range of the
-  beat is formed (span beat at window beat r: window bytes ``[r*DB, r*DB + DB)`` intersected
-  with the body bytes ``[s_lo, s_lo + ((vl - vs) << e))``; element of window byte w:
-  ``vs + ((w - s_lo) >> e)``) and scanned one element per cycle for the first active one; its
-  address is ``{ppn of page w[12], w[11:0]}`` with ``w = s_lo + ((i - vs) << e)``, or the
-  element read's physical address (carried in the errored slot, see "Read table and read data
-  buffer"). The check's event register is loaded at the end of the cycle in which the element
-  is found and ``o_buserr`` shows the event one cycle later; a check takes at most ``DB + 4``
-  cycles after v0 is final (one cycle to form the range, two for the segment index of its first
-  element, whose v0 bit is the mask bit, see "Segment accesses", one per element scanned).
-  While a check of a load is in progress its LIQ entry is not freed.
-  Errors are rare; the beat stream's wait costs throughput only on errored beats.
+- **Load check** (``pip_lsu_lerr``): every errored slot of the body is one candidate: a span
+  beat, an element read, a group slot of a dense load (its body elements, see "Element loads")
+  or a slot of a strided or indexed segment load (its segment). A candidate is taken at the
+  aligner (the cycle after its release); the beat stream releases a slot only while no check is
+  in progress and waits while one runs, so the check is idle when the candidate comes. A masked
+  load's candidate waits until v0 is final (the load is the oldest executing instruction,
+  ``i_sb_head``). Then the element range is formed (span beat at window beat r: window bytes
+  ``[r*DB, r*DB + DB)`` intersected with the body bytes ``[s_lo, s_lo + ((vl - vs) << e))``;
+  element of window byte w: ``vs + ((w - s_lo) >> e)``; an element candidate names its range)
+  and scanned one element per cycle for the first active one; its address is ``{ppn of page
+  w[12], w[11:0]}`` with ``w = s_lo + ((i - vs) << e)``, or the element's physical address (an
+  element read's is carried in the errored slot, see "Read table and read data buffer"; element
+  ``i + m`` of a group slot is at its first element's address plus ``m << ls``). The check's
+  event register is loaded at the end of the cycle in which the element is found and
+  ``o_buserr`` shows the event one cycle later; a check takes at most ``DB + 4`` cycles after v0
+  is final (the cycle in which the wait ends, one cycle to form the range, two for the segment
+  index of its first element, whose v0 bit is the mask bit, see "Segment accesses", and one per
+  element scanned: at most DB, the elements of one beat).
+- **Completion after the check.** The load's last op waits in the merge while a check of that
+  load is in progress (``pip_lsu_lerr``'s busy flag and LIQ index, registered). A candidate is
+  taken in the aligner cycle of its slot, and the load's last EG is pushed into the aligned
+  queue in the aligner cycle of its last slot or later and reaches the merge one cycle after
+  its push at the earliest, so every candidate of a load is in the check before the load's last
+  op can fire. Hence:
+
+  - the event comes first: found in cycle t, ``o_buserr`` in t+1, the last op at t+1 at the
+    earliest and its token on ``o_res`` in t+2, so the load's completion follows its event;
+  - the wait for v0 ends: the load has not sent its last token, so it is still in the
+    scoreboard (which retires an instruction after its last write), and the older instructions
+    never wait for it (their waits point at older instructions or at the memory system, and the
+    merge, the result credits and the oldest-first arbiters serve them first), so they retire
+    and the load becomes the head; it has not written its last EG, so its v0 read is live and
+    no younger instruction writes v0 (scheduler specification, the v0 write rule) before the
+    check ends. The wait points at an older instruction, never at a younger one or at an event
+    that may have passed;
+  - the LIQ entry is not freed while a check of its load is in progress (the LIQ frees an entry
+    after its completion, and the check's LIQ index also holds it), so the snapshot, span,
+    pages and PC the check and the event read stay valid.
+
+  Errors are rare; the beat stream's wait and the held completion cost throughput only on loads
+  with errored beats.
 - **Store check** (``pip_lsu_wr``): each write-table entry records, from the W beats of its
   burst or element write, whether a strobe was set and the page offset of the first strobed
   byte (the first strobed beat's offset plus the trailing-zero count of its WSTRB); all W beats
@@ -1077,8 +1105,11 @@ on the burst's last beat; outstanding translations within ``XLATE_OUTSTANDING``;
 walker has at most one translation request outstanding and takes a response only while it waits
 for one; read-table, write-table and buffer occupancy within their sizes; VRF requests held until
 granted; issue payload matches the LIQ entry at the issue pointer; an active element store is on
-an ok page; the beat stream never releases more slots than the load's beats or elements; result
-credits never underflow; every FIFO with overflow/underflow checks. Index reader: a stream started
+an ok page; the beat stream never releases more slots than the load's beats or elements; a load's
+last op never fires while a bus-error check of it is in progress, and a check runs only for a
+load that has not sent its last op (so its scoreboard entry is allocated); an element candidate
+of the check lies in one beat and inside the body; result credits never underflow; every FIFO
+with overflow/underflow checks. Index reader: a stream started
 only while idle; at most one stream loads the port request per cycle; the check stream reads a
 word only with a positive query answer; credits within ``IXQ_DEPTH`` per stream; request (word
 and ``sb_id``) stable until granted; an index taken only while shown; every index EG arrives

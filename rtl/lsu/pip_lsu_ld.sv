@@ -8,8 +8,11 @@
 //   free.
 // Merge: fires when the op, its aligned EG, its old destination and, for a token, a result
 //   credit (i_credit_ok) are available; the v0 bits are read here, after the hazard check, so
-//   they are final. o_tok is combinational and registered by the top; the last op of a load
-//   reports done (o_done_*).
+//   they are final. The last op of a load also waits while a bus-error check of that load is in
+//   progress (i_chk_*): its errored slots were offered to the check before its last EG was
+//   aligned, so the event precedes the last token, and the load stays in the scoreboard with v0
+//   final until the check ends. o_tok is combinational and registered by the top; the last op
+//   of a load reports done (o_done_*).
 module pip_lsu_ld
   import pip_cfg_pkg::*;
   import pip_pkg::*;
@@ -40,6 +43,9 @@ module pip_lsu_ld
     input  logic                     i_eg_valid,
     output logic                     o_eg_pop,
     input  pip_eg_t                  i_eg_data,
+    // Bus-error check of the load of LIQ entry i_chk_idx in progress (pip_lsu_lerr)
+    input  logic                     i_chk_valid,
+    input  liq_idx_t                 i_chk_idx,
     // Result token
     input  logic                     i_credit_ok,
     output pip_res_t                 o_tok,
@@ -400,11 +406,14 @@ module pip_lsu_ld
   logic [DB-1:0] m_v0;
   logic [DB-1:0] m_act;
   logic [DB-1:0] m_one;
+  logic          m_chk;
 
   assign m_data = opq_head.kind != OP_NONE;
   assign m_tok = (opq_head.kind == OP_WRITE) || opq_head.last;
+  // The load's completion waits for the bus-error check of its errored slots.
+  assign m_chk = opq_head.last && i_chk_valid && (i_chk_idx == opq_head.idx);
   assign m_fire = opq_valid && (!m_data || i_eg_valid) &&
-                  (!opq_head.needs_old || old_valid) && (!m_tok || i_credit_ok);
+                  (!opq_head.needs_old || old_valid) && (!m_tok || i_credit_ok) && !m_chk;
 
   assign opq_pop = m_fire;
   assign o_eg_pop = m_fire && m_data;
@@ -481,9 +490,14 @@ module pip_lsu_ld
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_push |-> !o_full)
   else $error("pip_lsu_ld: load queue overflow");
 
+  a_done_no_chk :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_done_valid |-> !(i_chk_valid && (i_chk_idx == o_done_idx)))
+  else $error("pip_lsu_ld: a load completed while a bus-error check of it is in progress");
+
   a_ctrl_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
-      {act_r, cand_valid_r, opq_valid, i_credit_ok}
+      {act_r, cand_valid_r, opq_valid, i_credit_ok, i_chk_valid}
   ))
   else $error("pip_lsu_ld: control state unknown");
 `endif

@@ -4,8 +4,10 @@
 // that is not ok, or the trailing beat a misaligned span may need, is a zero beat. In the next
 // cycle the aligner forms EGs: with o = base mod DB, EG j is bytes [o, DB) of one beat followed
 // by bytes [0, o) of the next; with o = 0 each beat is one EG. Errored beats are zero; each
-// errored beat or element read in the body is offered to the bus-error check (pip_lsu_lerr;
-// the stream waits while a check runs). Aligned EGs enter a 4-entry queue, then the segment
+// errored beat, group slot or element read in the body is offered to the bus-error check
+// (pip_lsu_lerr) in its aligner cycle, which precedes the push of the load's last EG (the
+// stream waits while a check runs; o_hold_* name the checked load, whose last op waits in
+// pip_lsu_ld until the check is over). Aligned EGs enter a 4-entry queue, then the segment
 // deinterleaver (pip_lsu_sdi, o_eg_*); a beat is released only when the queue has room.
 // An element load releases one slot per element of [vstart, evl) (zero slots included); the
 // aligner rotates the element's bytes from its beat offset to its EG offset, merges them into
@@ -45,7 +47,8 @@ module pip_lsu_lda
     output logic                       o_eg_valid,
     input  logic                       i_eg_pop,
     output pip_eg_t                    o_eg_data,
-    // Bus-error check: scoreboard entries, scoreboard head and mask (pip_lsu_lerr)
+    // Bus-error check: scoreboard entries, scoreboard head and mask (pip_lsu_lerr); a check
+    // of the load of LIQ entry o_hold_idx is in progress
     input  pip_sbid_t                  i_sb        [LIQ_DEPTH],
     input  pip_sbid_t                  i_sb_head,
     input  logic      [      VLEN-1:0] i_v0,
@@ -194,7 +197,6 @@ module pip_lsu_lda
   logic                      b0_two;
   logic                      hold_r;  // B1 pushes two EGs: the stream waits one cycle
   logic                      ext_r;  // the second EG of a two-EG group slot is pushed now
-  logic                      rp_act;
 
   logic                      b0_real;
   logic                      b0_psel;
@@ -231,7 +233,7 @@ module pip_lsu_lda
   // read with the slots' data: the stream releases its next slot only when the aligner's slot
   // does not end the load (sel_end), and B0 never ends such a load itself.
   assign b0_fire  = act_r && b0_space && (!b0_rdb || i_head_valid) && !lerr_busy && !cand_push &&
-                    !hold_r && !rp_act && !sel_end;
+                    !hold_r && !sel_end;
   assign b0_last = !sel_r && ((k_r + b0_cnt) == ntotal_r);
   assign o_pop = b0_fire && b0_rdb;
 
@@ -492,68 +494,35 @@ module pip_lsu_lda
   end
 
   // ---------------------------------------------------------------------------------------
-  // Bus-error check: every errored beat or body element read is a candidate; pip_lsu_lerr
-  // finds its first active body element (the address of an errored narrow read is in its
-  // data bits, read table).
+  // Bus-error check: every errored beat, group slot or body element read is a candidate;
+  // pip_lsu_lerr finds its first active body element (the address of an errored narrow read is
+  // in its data bits, read table). A group slot is one candidate: its body elements b1_ei_r ..
+  // min(b1_ei_r + c, vl) - 1 at the beat's address plus p + (m << ls). The check is idle in
+  // the aligner cycle (the stream released the slot only while it was idle and nothing was
+  // offered), so the candidate is taken at once.
   // ---------------------------------------------------------------------------------------
-  // An errored group slot: its first body element is offered at once, the others one per
-  // cycle while the check is idle (rp_*), at the beat's address plus p + (m << ls).
-  lsu_lcand_t                  cand;
-  lsu_lcand_t                  rp_cand_r;
-  pip_vl_t                     rp_end_r;  // end of the slot's body elements
-  logic                        rp_act_r;
-  logic                        b1_cand;
-  logic                        rp_push;
-  logic       [      LS_W-1:0] rp_ls_r;
-  pip_vl_t                     g_end;
-  logic       [AXI_ADDR_W-1:0] g_pa;
+  lsu_lcand_t cand;
+  logic       b1_cand;
+  pip_vl_t    g_end;
 
   // A segment slot's candidate is its segment at the address of its first field in the beat
   // (the read table gives the beat address).
   assign b1_cand   = b1_valid_r && b1_err && (b1_sel_r ? (sl_seg < b1_vl_r) : b1_inbody_r);
-  assign rp_push   = rp_act_r && !lerr_busy;
-  assign cand_push = b1_cand || rp_push;
-  assign rp_act    = rp_act_r;
+  assign cand_push = b1_cand;
   assign g_end     = ((b1_ei_r + b1_cnt_r) < b1_vl_r) ? (b1_ei_r + b1_cnt_r) : b1_vl_r;
-  assign g_pa      = {i_rdata[AXI_ADDR_W-1:LG_DB], b1_gpos_r};
 
   always_comb begin
-    if (rp_act_r) begin
-      cand = rp_cand_r;
-    end else begin
-      cand.idx  = b1_idx_r;
-      cand.elem = b1_elem_r;
-      cand.r    = b1_r_r;
-      cand.i    = b1_sel_r ? sl_seg : b1_ei_r;
-      cand.vl   = b1_vl_r;
-      if (b1_sel_r) cand.pa = {i_rdata[AXI_ADDR_W-1:LG_DB], sl_p};
-      else if (b1_grp_r) cand.pa = g_pa;
-      else cand.pa = i_rdata[AXI_ADDR_W-1:0];
-      cand.resp = i_rresp;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      rp_act_r <= 1'b0;
-    end else if (b1_cand && b1_grp_r) begin
-      rp_act_r <= (b1_ei_r + 1'b1) < g_end;
-    end else if (rp_push) begin
-      rp_act_r <= (rp_cand_r.i + 1'b1) < rp_end_r;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (b1_cand && b1_grp_r) begin
-      rp_cand_r    <= cand;
-      rp_cand_r.i  <= b1_ei_r + 1'b1;
-      rp_cand_r.pa <= g_pa + AXI_ADDR_W'(1 << b1_ls_r);
-      rp_end_r     <= g_end;
-      rp_ls_r      <= b1_ls_r;
-    end else if (rp_push) begin
-      rp_cand_r.i  <= rp_cand_r.i + 1'b1;
-      rp_cand_r.pa <= rp_cand_r.pa + AXI_ADDR_W'(1 << rp_ls_r);
-    end
+    cand.idx   = b1_idx_r;
+    cand.elem  = b1_elem_r;
+    cand.r     = b1_r_r;
+    cand.i     = b1_sel_r ? sl_seg : b1_ei_r;
+    cand.ilast = b1_grp_r ? (g_end - 1'b1) : cand.i;
+    cand.vl    = b1_vl_r;
+    cand.ls    = b1_ls_r;
+    if (b1_sel_r) cand.pa = {i_rdata[AXI_ADDR_W-1:LG_DB], sl_p};
+    else if (b1_grp_r) cand.pa = {i_rdata[AXI_ADDR_W-1:LG_DB], b1_gpos_r};
+    else cand.pa = i_rdata[AXI_ADDR_W-1:0];
+    cand.resp = i_rresp;
   end
 
   pip_lsu_lerr u_lerr (
@@ -658,7 +627,7 @@ module pip_lsu_lda
 
   a_ctrl_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
-      {act_r, b1_valid_r, i_head_valid, hold_r, ext_r, rp_act_r}
+      {act_r, b1_valid_r, i_head_valid, hold_r, ext_r}
   ))
   else $error("pip_lsu_lda: control state unknown");
 `endif

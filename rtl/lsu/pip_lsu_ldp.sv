@@ -4,6 +4,8 @@
 // stream and load aligner (pip_lsu_lda) and the EG stepper and merge (pip_lsu_ld). Issued loads
 // (i_push) enter pip_lsu_lda and pip_lsu_ld; o_full is their queues' state. o_tok is the load
 // result token (combinational; pip_lsu_res registers it); bus errors of loads leave on o_err_*.
+// While the bus-error check of a load is in progress (o_hold_*), that load's last op waits in
+// pip_lsu_ld, so a load never completes before its check.
 // LIQ events: AR bursts issued (o_inc_*), bursts completed (o_dec_*), AR walk done (o_walk_*),
 // load finished (o_done_*). Latencies and handshakes are those of the instantiated units.
 module pip_lsu_ldp
@@ -309,6 +311,8 @@ module pip_lsu_ldp
       .i_eg_valid  (eg_valid),
       .o_eg_pop    (eg_pop),
       .i_eg_data   (eg_data),
+      .i_chk_valid (o_hold_valid),
+      .i_chk_idx   (o_hold_idx),
       .i_credit_ok (i_credit_ok),
       .o_tok       (o_tok),
       .o_done_valid(o_done_valid),
@@ -329,6 +333,23 @@ module pip_lsu_ldp
   a_push_load :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_push |-> !i_snap[i_push_idx].store)
   else $error("pip_lsu_ldp: a store issued to the load path");
+
+  // A bus-error check runs only for a load that has not completed: its last token is not sent,
+  // so its scoreboard entry (which names the head the check may wait for) is still allocated.
+  logic [LIQ_DEPTH-1:0] a_cpl_r;  // the issued load of the entry has sent its last op
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      a_cpl_r <= '0;
+    end else begin
+      if (o_done_valid) a_cpl_r[o_done_idx] <= 1'b1;
+      if (i_push) a_cpl_r[i_push_idx] <= 1'b0;
+    end
+  end
+
+  a_chk_live :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_hold_valid |-> !a_cpl_r[o_hold_idx])
+  else $error("pip_lsu_ldp: a bus-error check of a load that has completed");
 `endif
 
 endmodule

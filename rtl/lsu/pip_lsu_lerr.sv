@@ -1,18 +1,20 @@
 // pip_lsu_lerr: bus-error check of loads. Finds the first errored element of an errored read
-// beat or element read: the lowest body element (vstart <= i < issued vl) that the transfer
-// carried and that is active (vm = 1 or its v0 bit set), and reports its physical byte
-// address. One candidate at a time: the load aligner offers an errored beat (i_cand_*) only
-// while o_busy is low and stops its beat stream while o_busy is high. A candidate of a masked
-// load waits until v0 is final (the load is the oldest executing instruction, i_sb_head); then
-// the element range of the beat is formed (one cycle), then the segment and field of its first
-// element (two cycles: a segment load counts fields, and a field's mask bit is its segment's),
-// and the range is scanned one element per cycle, so a check takes at most DLEN_BYTES + 4
-// cycles after v0 is final. The first active element found
-// is the event (o_err_*, in the cycle it is found, from the check registers); a beat without
-// an active body element reports nothing. Only the first reported error of a load is reported
-// (a flag per LIQ entry, cleared when the aligner takes the next load of that entry).
-// o_hold_idx names the LIQ entry of the candidate while o_busy is high: the LIQ keeps it
-// allocated until the check is over.
+// beat, group slot or element read: the lowest body element (vstart <= i < issued vl) that the
+// transfer carried and that is active (vm = 1 or its v0 bit set), and reports its physical
+// byte address. One candidate at a time: the load aligner offers an errored slot (i_cand_*)
+// only while o_busy is low and stops its beat stream while o_busy is high. A candidate of a
+// masked load waits until v0 is final (the load is the oldest executing instruction,
+// i_sb_head); then the element range is formed (one cycle), then the segment and field of its
+// first element (two cycles: a segment load counts fields, and a field's mask bit is its
+// segment's), and the range is scanned one element per cycle, so a check takes at most
+// DLEN_BYTES + 4 cycles after v0 is final. The wait ends: o_busy and o_hold_idx hold the
+// load's last op in the merge (pip_lsu_ld), so the load is still in the scoreboard, becomes its
+// head once the older instructions (which never wait for it) retire, and its v0 read stays
+// live (no younger instruction writes v0) until the check is over. The first active element
+// found is the event (o_err_*, in the cycle it is found, from the check registers), before the
+// load's last token; a candidate without an active body element reports nothing. Only the
+// first reported error of a load is reported (a flag per LIQ entry, cleared when the aligner
+// takes the next load of that entry). The LIQ also keeps the entry of o_hold_idx allocated.
 module pip_lsu_lerr
   import pip_cfg_pkg::*;
   import pip_pkg::*;
@@ -46,7 +48,7 @@ module pip_lsu_lerr
   typedef enum logic [2:0] {
     C_IDLE,   // no candidate
     C_WAIT,   // candidate held until v0 is final (masked load) or dropped (already reported)
-    C_RANGE,  // element range of the beat
+    C_RANGE,  // element range of the candidate
     C_DIV,    // segments from vstart to the range's first field
     C_SEG,    // segment index and field of the range's first element
     C_SCAN    // one element per cycle from lo to hi
@@ -56,6 +58,7 @@ module pip_lsu_lerr
   lsu_lcand_t                 c_r;
   pip_vl_t                    lo_r;
   pip_vl_t                    hi_r;
+  logic       [    LG_DB-1:0] eofs_r;  // beat offset of element lo (element candidates)
   pip_vl_t                    t_r;  // fields from vstart's first field to lo
   pip_vl_t                    q_r;  // segments from vstart to the segment of field lo
   pip_vl_t                    seg_r;  // segment (element) of field lo: its mask bit
@@ -93,7 +96,7 @@ module pip_lsu_lerr
   // ---------------------------------------------------------------------------------------
   // Element range of a span beat: window bytes [r*DB, r*DB + DB) intersected with the body
   // bytes [s_lo, s_lo + ((vl - vs) << e)); the element of window byte w is vs + ((w - s_lo)
-  // >> e). An element read carries one element.
+  // >> e). An element candidate names its range (i .. ilast, inside the body).
   // ---------------------------------------------------------------------------------------
   logic    [WIN_W:0] r_lo_w;
   logic    [WIN_W:0] r_hi_w;
@@ -117,7 +120,7 @@ module pip_lsu_lerr
     if (c_r.elem) begin
       r_ne = 1'b1;
       r_lo = c_r.i;
-      r_hi = c_r.i;
+      r_hi = c_r.ilast;
     end else begin
       r_ne = has_body && (lo_w <= hi_w);
       r_lo = f_vs + pip_vl_t'((lo_w - b_lo_w) >> sn.eew);
@@ -126,14 +129,16 @@ module pip_lsu_lerr
   end
 
   // ---------------------------------------------------------------------------------------
-  // Address of the element found: a span element's window offset picks the page.
+  // Address of the element found: a span element's window offset picks the page; an element
+  // candidate's elements lie in the beat of pa, at the offset eofs_r counted with lo_r.
   // ---------------------------------------------------------------------------------------
   logic [     WIN_W-1:0] f_win;
   logic [AXI_ADDR_W-1:0] f_addr;
 
   always_comb begin
-    f_win  = WIN_W'(sp.s_lo) + WIN_W'(IMG_W'(lo_r - f_vs) << sn.eew);
-    f_addr = c_r.elem ? c_r.pa : {i_page[c_r.idx][f_win[WIN_W-1]].ppn, f_win[PAGE_OFS_W-1:0]};
+    f_win = WIN_W'(sp.s_lo) + WIN_W'(IMG_W'(lo_r - f_vs) << sn.eew);
+    if (c_r.elem) f_addr = {c_r.pa[AXI_ADDR_W-1:LG_DB], eofs_r};
+    else f_addr = {i_page[c_r.idx][f_win[WIN_W-1]].ppn, f_win[PAGE_OFS_W-1:0]};
   end
 
   // ---------------------------------------------------------------------------------------
@@ -161,11 +166,13 @@ module pip_lsu_lerr
   always_ff @(posedge i_clk) begin
     if ((st_r == C_IDLE) && i_cand_valid) c_r <= i_cand;
     if (st_r == C_RANGE) begin
-      lo_r <= r_lo;
-      hi_r <= r_hi;
-      t_r  <= r_lo - f_vs;
+      lo_r   <= r_lo;
+      hi_r   <= r_hi;
+      t_r    <= r_lo - f_vs;
+      eofs_r <= c_r.pa[LG_DB-1:0];
     end else if ((st_r == C_SCAN) && !scan_end) begin
-      lo_r <= lo_r + 1'b1;
+      lo_r   <= lo_r + 1'b1;
+      eofs_r <= eofs_r + LG_DB'(1 << c_r.ls);
     end
   end
 
@@ -228,8 +235,17 @@ module pip_lsu_lerr
 
   a_scan_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (st_r == C_SCAN) |-> (lo_r <= hi_r) && (c_r.elem || ((hi_r < f_vl) && (lo_r >= f_vs))))
+    (st_r == C_SCAN) |->
+      (lo_r <= hi_r) && (c_r.elem ? (hi_r < c_r.vl) : ((hi_r < f_vl) && (lo_r >= f_vs))))
   else $error("pip_lsu_lerr: scan outside the body of the load");
+
+  // An element candidate's elements lie in one beat: the last one's offset is below DB.
+  a_cand_beat :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_cand_valid && i_cand.elem) |-> (i_cand.i <= i_cand.ilast) &&
+      ((VL_W + LG_DB)'(i_cand.pa[LG_DB-1:0]) +
+       ((VL_W + LG_DB)'(i_cand.ilast - i_cand.i) << i_cand.ls) < (VL_W + LG_DB)'(DB)))
+  else $error("pip_lsu_lerr: element candidate not inside one beat");
 
   a_scan_segment :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -96,8 +96,9 @@ module pip_lsu_res
   // PC table. The PC is needed only for a bus-error event, so it is stored once per LIQ entry
   // (written when the instruction is issued) instead of travelling with every load and store
   // through the back-end queues and the write table. An entry is read while its instruction is
-  // in the LIQ: a load's check holds its entry, and a store's entry stays until its completion,
-  // which follows its last B response by more than the one cycle a held event waits.
+  // in the LIQ: a load's check ends before its completion (its last op waits for it), and a
+  // store's entry stays until its completion, which follows its last B response by more than
+  // the one cycle a held event waits.
   logic [XLEN-1:0] pc_tab_r[LIQ_DEPTH];
 
   always_ff @(posedge i_clk) begin

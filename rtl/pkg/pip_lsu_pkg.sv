@@ -106,15 +106,19 @@ package pip_lsu_pkg;
   } lsu_ewr_t;
 
   // Errored read beat or element read of a load, offered to the load error check
-  // (pip_lsu_lerr): a span beat by its window beat index, an element read by its element
-  // index and physical address.
+  // (pip_lsu_lerr): a span beat by its window beat index; an element read, or a group slot of
+  // a dense load, by its body elements i .. ilast and the physical address of element i
+  // (element i + m at pa + (m << ls), all in pa's beat).
   typedef struct packed {
     liq_idx_t              idx;
-    logic                  elem;  // element read (i, pa); else a span beat (r)
-    logic [BEAT_W-1:0]     r;     // beat index in the two-page window
-    pip_vl_t               i;     // element index
-    pip_vl_t               vl;    // issued vl of the load
-    logic [AXI_ADDR_W-1:0] pa;    // physical address of the element
+    logic                  elem;   // element read or group slot (i, ilast, pa, ls); else a
+                                   // span beat (r)
+    logic [BEAT_W-1:0]     r;      // beat index in the two-page window
+    pip_vl_t               i;      // first element index
+    pip_vl_t               ilast;  // last element index (i for one element)
+    pip_vl_t               vl;     // issued vl of the load
+    logic [AXI_ADDR_W-1:0] pa;     // physical address of element i
+    logic [LS_W-1:0]       ls;     // log2 of the byte distance of consecutive elements
     logic [1:0]            resp;
   } lsu_lcand_t;
 
