@@ -89,7 +89,7 @@ module pip_lsu_lda_m24_miter
       (u_gold.dense_r == u_gate.dense_r) && (u_gold.ls_r == u_gate.ls_r) &&
       (u_gold.gpos_r == u_gate.gpos_r) && (u_gold.hold_r == u_gate.hold_r) &&
       (u_gold.ext_r == u_gate.ext_r);
-  // Aligner and error-candidate replay
+  // Aligner
   assign b1_eq = (u_gold.b1_valid_r == u_gate.b1_valid_r) &&
       (u_gold.b1_virtual_r == u_gate.b1_virtual_r) && (u_gold.b1_emit_r == u_gate.b1_emit_r) &&
       (u_gold.b1_first_r == u_gate.b1_first_r) && (u_gold.b1_o_r == u_gate.b1_o_r) &&
@@ -102,9 +102,7 @@ module pip_lsu_lda_m24_miter
       (u_gold.b1_grp_r == u_gate.b1_grp_r) && (u_gold.b1_gpos_r == u_gate.b1_gpos_r) &&
       (u_gold.b1_cnt_r == u_gate.b1_cnt_r) && (u_gold.b1_ls_r == u_gate.b1_ls_r) &&
       (u_gold.pos_r == u_gate.pos_r) && (u_gold.pfresh_r == u_gate.pfresh_r) &&
-      (u_gold.acc_r == u_gate.acc_r) && (u_gold.prev_r == u_gate.prev_r) &&
-      (u_gold.rp_act_r == u_gate.rp_act_r) && (u_gold.rp_cand_r == u_gate.rp_cand_r) &&
-      (u_gold.rp_end_r == u_gate.rp_end_r) && (u_gold.rp_ls_r == u_gate.rp_ls_r);
+      (u_gold.acc_r == u_gate.acc_r) && (u_gold.prev_r == u_gate.prev_r);
   // Submodules: the two queues, the bus-error check and the segment deinterleaver
   assign sub_eq = (u_gold.u_q.wr_ptr_r == u_gate.u_q.wr_ptr_r) &&
       (u_gold.u_q.rd_ptr_r == u_gate.u_q.rd_ptr_r) &&
@@ -121,6 +119,7 @@ module pip_lsu_lda_m24_miter
       (u_gold.u_lerr.seg_r == u_gate.u_lerr.seg_r) &&
       (u_gold.u_lerr.fld_r == u_gate.u_lerr.fld_r) &&
       (u_gold.u_lerr.rep_r == u_gate.u_lerr.rep_r) &&
+      (u_gold.u_lerr.eofs_r == u_gate.u_lerr.eofs_r) &&
       (u_gold.u_sdi.full_r == u_gate.u_sdi.full_r) && (u_gold.u_sdi.fp_r == u_gate.u_sdi.fp_r) &&
       (u_gold.u_sdi.ep_r == u_gate.u_sdi.ep_r) && (u_gold.u_sdi.ef_r == u_gate.u_sdi.ef_r);
   always_comb begin
