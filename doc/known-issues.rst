@@ -19,21 +19,25 @@ continuations of a reason, is an error.
 Failing tests
 -------------
 
-- ``edge_dsp/top_vpu/bench_index`` -- vsuxei32 0.186 elements per cycle against 0.5: every
-  indexed store element is its own write burst, and 8 write bursts against the 40-cycle B latency
-  allow at most 0.2; vluxei32 (0.540) and the index chaining latency (2 cycles) meet their
-  targets.
-- ``*/lsu/esegorder`` -- a re-dispatched ``vsuxseg2ei16`` (after a flush, reusing the tag of a
-  killed ``vle16``) completes before any write and then writes its fields as narrow one-field
-  transfers at Sensor-Hub; at Edge-DSP a read of the test "belongs to no load". Likely an RTL
-  fault of the element store path after a kill; root cause not found.
+- ``edge_dsp/top_vpu/bench_index`` -- vsuxei32 0.182 elements per cycle against 0.5: every
+  indexed store element is its own write burst, and 8 write bursts against write responses 40
+  cycles after the last W beat allow at most 0.2; vluxei32 (0.540) and the index chaining
+  latency (2 cycles) meet their targets.
+- ``edge_dsp/lsu/esegorder`` -- the test's first full-beat reads "belong to no load" for the
+  bench, later ones are taken for a younger ``vle16``'s; not analysed (the Sensor-Hub failure was
+  the end of an element store at an inactive segment piece, now mended).
 - ``edge_dsp/lsu/esegs`` -- full-beat reads of an older indexed segment load are attributed by
   the bench to a younger strided segment load; whether the bench's attribution (it does not
   know the older load's indices at that point) or the RTL's read order is wrong is not settled.
 - ``edge_dsp/lsu/esegmis`` -- the same attribution of a full-beat read as ``esegs``.
-- ``edge_dsp/lsu/esegfault`` -- a full-beat read is taken by the bench for a younger ``vle16``'s
-  next read; not analysed.
+- ``*/lsu/esegfault`` -- at Edge-DSP a full-beat read is taken by the bench for a younger
+  ``vle16``'s next read; at Sensor-Hub an AR to the address of a load killed by a flush two
+  cycles earlier "belongs to no load" for the bench (seed-dependent); not analysed.
 - ``edge_dsp/lsu/esegmix`` -- a read "belongs to no load"; not analysed.
+- ``edge_dsp/lsu/esegflush`` -- a two-beat read after the 14 piece reads of an older
+  ``vlsseg3e32`` is attributed to a younger ``vlsseg4e16`` and is none of its pieces, as in
+  ``esegmis``; seen since the 256-beat read data buffer lets the AR walk run further ahead (the
+  same RTL with 64 beats passes); bench attribution or RTL read order not settled.
 - ``*/top_vpu/rand_seg_faults`` -- with strided and indexed segments built, the seed's program
   trims no fault-only-first segment load (the test's "one trim" goal; every resolution equals
   the model's): a stimulus weakness.
@@ -41,12 +45,11 @@ Failing tests
   a ``vssseg2e16`` whose own pieces are single beats and expects another address than the LSU's
   first errored piece; probably the scoreboard's by-address attribution of errored write bursts
   (see "Weaknesses"); not fully analysed.
-- ``sensor_hub/mutants/M24`` -- survives (70 LSU tests pass); its equivalence miter
-  (``dv/mutants/proofs/M24.sby.in``), proved by k-induction on the load aligner before this
-  round's strided and indexed segment changes of ``pip_lsu_lda``, now fails its induction step
-  (the miter does not yet relate the new segment field state of the two copies); the fault
-  (an empty span load's beat count all ones) is still believed equivalent, neither a proof nor a
-  killing test exists on the current RTL.
+- ``sensor_hub/mutants/M24`` -- survives (the LSU tests pass); its equivalence miter
+  (``dv/mutants/proofs/M24.sby.in``) fails its induction step: it does not yet relate the
+  segment field state of the load aligner's two copies. The fault (an empty span load's beat
+  count all ones) is still believed equivalent; neither a proof nor a killing test exists on the
+  current RTL.
 - ``*/lsu/ssparse`` -- strided accesses outside the dense stride class (a stride that is zero,
   negative, not a power of two or above DLEN/8 bytes) move one element per narrow transfer also
   where elements share a beat (LSU specification, "Not built yet").
@@ -59,7 +62,20 @@ Missed targets
 - Indexed stores at memory rate (``bench_index``, vsuxei32): see its item above. Dense strided accesses
   meet their figures (``make test``, ``bench_stride`` at Edge-DSP: vlse32 4.000 and vsse32 3.368
   elements per cycle against 3), and so do segment accesses (``bench_seg``: vlseg4e32 R busy
-  1.000, vsseg2e32 0.900 of the write port bound).
+  1.000, vsseg2e32 1.000 of the write port bound).
+- Read bursts in flight at Edge-DSP: a unit-stride stream of 16-beat bursts has at most 16 in
+  flight (one burst per LSU queue entry; the 256-beat read data buffer), 12.95 on average, not
+  the requirements' 24; 24 are in flight only with bursts of at most 10 beats. The read rate is
+  not limited by it: R busy 100% against 40- and 200-cycle memories (``make test``,
+  ``lsu/perf`` and ``lsu/perf200``). Sensor-Hub has its 8 read bursts in flight; its
+  unit-stride read rate against a 200-cycle memory is 33.0% of the R channel (``lsu/perf200``),
+  bound by those 8 bursts of at most 8 beats per access (100% at 40 cycles).
+- The read data buffer deviates from the architecture's table: 256 beats at Edge-DSP and 128 at
+  Sensor-Hub instead of 64 and 16 (LSU specification, "Queue and buffer sizes", where the
+  deviation is argued: full read rate up to 252 cycles at Edge-DSP, 8 bursts of 16 beats at
+  Sensor-Hub). Its area (eight fakeregfile_128x64 at Edge-DSP, two at Sensor-Hub) is estimated
+  from the RAM wrapper's rule, about 3,600 and 1,100 um^2 more; the synthesis figures below
+  predate it.
 - vcompress.vm at LMUL 8 below 0.5 EG per cycle when few elements are selected (0.47 with none
   selected, measured by the permute unit's designer on the unit alone).
 - Area: Sensor-Hub ``pip_top`` has 689,026 cells, 27 macros, 74,254 flops, 91,165 um^2 (``make
@@ -107,10 +123,9 @@ Features not yet built
   segment) and strided and indexed segment loads read whole beats of a device page, inactive
   elements and the bytes beside the elements included, and a partial span load whose first page
   faults still reads its device second page after commit (LSU specification, "Not built yet").
-- Scan opening the lane and unit clock gates, and MBIST opening the unit clock gates, are checked
-  by the ICG bench and by construction only (the top-level harness ties scan off; its ``mbist``
-  test needs only the lane gates open). What an unmapped MBIST select reads (zero) is not
-  checked.
+- MBIST opening the unit clock gates is checked by the ICG bench and by construction only (the
+  ``mbist`` test needs only the lane gates open); scan opening the lane and unit gates is checked
+  by ``top_vpu/scan``. What an unmapped MBIST select reads (zero) is not checked.
 - The scheduler's two LSU hazard ports are same-cycle ports until ``pip_lsu_ld`` and
   ``pip_lsu_st`` present their next request (doc/units/sched.rst, "Same-cycle and look-ahead
   ports"); the arithmetic and PERM ports are look-ahead ports.
@@ -143,8 +158,9 @@ Waived or skipped checks
 - Spike does not log scalar fflags, so the model-versus-Spike comparison checks vector FP flags
   only where Spike reports them.
 - Model versus Spike: the result element and the flags of vfredusum, vfwredusum, vfredmin and
-  vfredmax are not compared: the model follows the permute unit's documented tree order, Spike
-  its own order (``spike_model`` prints a waiver line per result).
+  vfredmax are not compared when an element is active: the model follows the permute unit's
+  documented tree order, Spike its own order (``spike_model`` prints a waiver line per result);
+  without an active element they are compared.
 - The model's FP arithmetic was compared with the host FPU in four rounding modes; the RMM mode,
   which the host lacks, has directed checks only.
 - The ``pip_wb`` proof of ``make formal`` is bounded (depth 16), not k-induction: it needs the
@@ -206,3 +222,12 @@ Weaknesses found by review, not yet fixed
   blocks of 8 EGs each (derived in the LSU specification, "Segment accesses").
 - ``sensor_hub/seq_cluster/a1_scalar``'s coverage check (fflags bit 2 raised) depends on the
   instruction mix of its seed's timing.
+- Lane clock gates stay open while the LSU drains the read bursts of flushed accesses (the
+  gate's idle condition takes the LSU's ``o_idle``), up to the memory latency after a flush; a
+  flag from the LSU for "no VRF access pending" would gate earlier.
+- The LIQ's ``i_hold_*`` inputs (a load's entry held for its bus-error check) can no longer take
+  effect, since a check now ends before its load completes; they are still wired.
+- The LSU bench's bus-error check (``lsu_err``) still accepts a load's event after its last
+  token, which the LSU specification no longer allows.
+- The top-level scoreboard's "no bus-error event" message prints the model's address after the
+  result was released (zero) instead of the address kept at commit.
