@@ -12,34 +12,46 @@
 //   vle64ff.v v20, (a0)               e8 mf2 vl 3, elements 1 and 2 on the next page
 // with one a0 for all but the last (+same_base=1, the default; 0 gives each its own range),
 // COPIES times back to back (+copies) after 0 .. 7 unit-stride loads that shift the LSU queue
-// entries the round takes.
+// entries the round takes. Every address but the page-crossing one lies OFFS[i] bytes past a
+// 32-byte boundary (0, 8, 16 and 24: every 8-byte offset within a data beat of either
+// configuration, so the inactive segments' pieces start at each position within a beat and
+// span a varying number of beats); RUNS rounds per offset.
 // Each round must end (everything completed, no transaction outstanding); then, with nothing
 // outstanding on any port, o_mem_idle must rise within IDLE_BOUND cycles (the specification
 // gives its earliest cycle, one after the last transaction; the bound is this test's liveness
 // limit), and a quiesce request raised then must be acknowledged within IDLE_BOUND cycles (the
-// IB is empty, nothing executes, the LSU holds nothing). ROUNDS rounds run on distinct pages;
-// a round that fails is reported and the VPU reset before the next one. Every result is also
-// checked by the scoreboard (reference model).
+// IB is empty, nothing executes, the LSU holds nothing). The rounds run on four regions in
+// turn; a round that fails is reported and the VPU reset before the next one. Every result is
+// also checked by the scoreboard (reference model). The test prints, per offset, the rounds
+// with any error (their own or the scoreboard's).
 // The linter's usage analysis does not follow class members that are read or written through
 // object handles, nor arguments of pure virtual methods: its unused/undriven warnings are
 // waived for this class.
 /* verilator lint_off UNUSEDSIGNAL */
 /* verilator lint_off UNDRIVEN */
 class test_lsu_idle extends test_lsu_dir;
-  localparam int unsigned ROUNDS = 8;
+  localparam int unsigned NOFFS = 4;
+  localparam int unsigned RUNS = 3;
+  localparam int unsigned ROUNDS = NOFFS * RUNS;
   localparam int unsigned COPIES = 3;
   localparam int unsigned IDLE_BOUND = 64;
-  bit          same_base    = 1;
-  int unsigned copies       = COPIES;
+  localparam longint unsigned OFFS[NOFFS] = '{0, 8, 16, 24};
+
+  bit          same_base            = 1;
+  int unsigned copies               = COPIES;
   int unsigned n_idle_fail;
   int unsigned n_q_fail;
+
+  // rounds with any error, per offset
+  int unsigned n_bad_round [NOFFS];
 
   function new();
     super.new();
     name = "lsu_idle";
   endfunction
 
-  // The round's program on the 16 KiB at b.
+  // The round's program on the 16 KiB from the page of b, at b's offset within its page but
+  // for the page-crossing load.
   // Address of an instruction of a round at offset o of its region b; with same_base every
   // instruction of the round but the page-crossing one uses the same address (their accesses
   // overlap, so they wait for each other as the ordering rules require).
@@ -48,6 +60,7 @@ class test_lsu_idle extends test_lsu_dir;
   endfunction
 
   function void add_round(host_seq s, longint unsigned b);
+    longint unsigned pg = b & ~64'hFFF;
     void'(mem_op(
         s,
         "vssseg8e64.v",
@@ -114,7 +127,7 @@ class test_lsu_idle extends test_lsu_dir;
         -2
     ));
     void'(mem_op(
-        s, "vle64ff.v", unit_insn(0, pip_isa_pkg::UMOP_FOF, 1, 1, 8, 20), b + 'h3000 - 8, 1, -1, 3
+        s, "vle64ff.v", unit_insn(0, pip_isa_pkg::UMOP_FOF, 1, 1, 8, 20), pg + 'h3000 - 8, 1, -1, 3
     ));
   endfunction
 
@@ -153,14 +166,19 @@ class test_lsu_idle extends test_lsu_dir;
       bit ok;
       int unsigned n_idle;
       int unsigned n_ack;
-      string what = $sformatf("round %0d", r);
+      int unsigned oi = r / RUNS;
+      int unsigned err0 = tb_log::errors;
+      string what = $sformatf("round %0d (offset %0d)", r, OFFS[oi]);
       host_seq s = new();
       int unsigned slot = r % 4;
       longint unsigned b = cfg.data_base + 64'h4000 * longint'(slot);
-      lead(s, r % 8, b + 'h3800);
-      for (int unsigned c = 0; c < copies; c++) add_round(s, b);
+      lead(s, (r * 3) % 8, b + 'h3800);
+      for (int unsigned c = 0; c < copies; c++) add_round(s, b + OFFS[oi]);
       run_case(what, s, 20000, ok);
-      if (!ok) continue;
+      if (!ok) begin
+        n_bad_round[oi]++;
+        continue;
+      end
       wait_mem_idle(n_idle);
       if (n_idle > IDLE_BOUND) begin
         n_idle_fail++;
@@ -185,8 +203,15 @@ class test_lsu_idle extends test_lsu_dir;
           $sformatf(
           "%s: o_mem_idle after %0d cycles, quiesce acknowledged after %0d", what, n_idle, n_ack));
       if (n_idle > IDLE_BOUND || n_ack > IDLE_BOUND) recover();
+      e.wait_cycles(1);
+      if (tb_log::errors != err0) n_bad_round[oi]++;
     end
     e.wait_idle();
+    foreach (OFFS[i]) begin
+      tb_log::info(
+          $sformatf(
+          "lsu_idle: offset %0d: %0d of %0d rounds with errors", OFFS[i], n_bad_round[i], RUNS));
+    end
   endtask
 
   virtual function string check();

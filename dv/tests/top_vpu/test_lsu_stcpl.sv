@@ -4,7 +4,8 @@
 // back end"). Two programs, dispatched back to back and committed as soon as resolved, memory
 // latencies of 2 to 30 cycles, v0 = 0 at the start of each:
 //   A: vssseg8e64.v v3, (a0), 0x40, v0.t (e8 mf8 vl 2); vsse64.v v0, (a1), 16 (e32 m4 vl 3,
-//      the dense stride class); vle32.v v8 (e32 m4 vl 8); vle8.v v16 (e8 m1 vl 16)
+//      the dense stride class); vle32.v v8 (e32 m4 vl 8); vle8.v v16 (e8 m1 vl 16); in the
+//      second A of a round also vle64.v v20 (e64 m1 vl 2) and vle16.v v12 (e16 m1 vl 8)
 //   B: vmandn.mm v24, v24, v8 (e32 m2 vl 1); vssseg7e64.v v24, (a0), 0x38, v0.t (e16 mf4 vl 1);
 //      vsse16.v v24, (a2), 0 (stride 0, vl 1); vlseg3e8.v v16 (the same vtype); vle16.v v8
 //      (e64 m8 vl 4, the loaded indices multiples of 8); vluxei16.v v16, (a3), v8; vs1r.v v24;
@@ -15,7 +16,10 @@
 //   where a0, a3 and the index table are one address (+same_base=1, the default: the accesses
 //   overlap and wait for each other; 0 gives each its own range)
 // in ROUNDS rounds (0 .. 7 unit-stride loads, A, B, A, B, C back to back; each A from the second
-// on starts with vmv.v.i v0, 0).
+// on starts with vmv.v.i v0, 0), RUNS rounds per base offset: every address of a round lies
+// OFFS[i] bytes past a 32-byte boundary (0, 8, 16 and 24: every 8-byte offset within a data beat
+// of either configuration, so the inactive segments' pieces start at each position within a
+// beat and span a varying number of beats).
 // Besides the scoreboard's checks, the test's own monitors record every strobed W byte (from
 // the AW and W handshakes) and every granted store-data read of the VRF (RQ_LSU_ST, by the
 // instruction's scoreboard entry) and check, for every committed store at its completion:
@@ -23,13 +27,18 @@
 //   W beat between the store's commit and its completion;
 // - an unmasked store has been granted the read of every VRF word of its body (every field
 //   group's EGs of [vstart, vl); whole-register and mask stores: their registers' words).
+// The test prints, per offset, the rounds with any error (their own or the scoreboard's) and
+// the stores that completed early.
 // The linter's usage analysis does not follow class members that are read or written through
 // object handles, nor arguments of pure virtual methods: its unused/undriven warnings are
 // waived for this class.
 /* verilator lint_off UNUSEDSIGNAL */
 /* verilator lint_off UNDRIVEN */
 class test_lsu_stcpl extends test_lsu_dir;
-  localparam int unsigned ROUNDS = 8;
+  localparam int unsigned NOFFS = 4;
+  localparam int unsigned RUNS = 2;
+  localparam int unsigned ROUNDS = NOFFS * RUNS;
+  localparam longint unsigned OFFS[NOFFS] = '{0, 8, 16, 24};
   localparam int unsigned EGS = pip_pkg::EGS_PER_REG;
   localparam int unsigned DB = pip_pkg::DLEN_BYTES;
   localparam longint unsigned STRB = longint'(pip_pkg::AXI_STRB_W);
@@ -59,6 +68,8 @@ class test_lsu_stcpl extends test_lsu_dir;
   bit same_base = 1;
   int unsigned n_st_chk;
   int unsigned n_st_bad;
+  int unsigned n_bad_round[NOFFS];  // rounds with any error, per offset
+  int unsigned n_st_bad_off[NOFFS];  // stores completed early, per offset
 
   function new();
     super.new();
@@ -81,7 +92,7 @@ class test_lsu_stcpl extends test_lsu_dir;
     return same_base ? b + 'h400 : b + o;
   endfunction
 
-  function void prog_a(host_seq s, longint unsigned b, bit clear_v0);
+  function void prog_a(host_seq s, longint unsigned b, bit clear_v0, bit more_loads);
     if (clear_v0) void'(op(s, "vmv.v.i", vmv_vi(0, 0), 0, 1, 0, vlenb()));
     void'(mem_op(
         s,
@@ -105,6 +116,13 @@ class test_lsu_stcpl extends test_lsu_dir;
     ));
     void'(mem_op(
         s, "vle8.v", unit_insn(0, pip_isa_pkg::UMOP_UNIT, 1, 1, 1, 16), ad(b, 'hE00), 1, 0, 16
+    ));
+    if (!more_loads) return;
+    void'(mem_op(
+        s, "vle64.v", unit_insn(0, pip_isa_pkg::UMOP_UNIT, 1, 1, 8, 20), ad(b, 'hF00), 8, 0, 2
+    ));
+    void'(mem_op(
+        s, "vle16.v", unit_insn(0, pip_isa_pkg::UMOP_UNIT, 1, 1, 2, 12), ad(b, 'hF80), 2, 0, 8
     ));
   endfunction
 
@@ -417,19 +435,35 @@ class test_lsu_stcpl extends test_lsu_dir;
     join_none
     for (int unsigned r = 0; r < ROUNDS; r++) begin
       bit ok;
+      int unsigned oi = r / RUNS;
+      int unsigned err0 = tb_log::errors;
+      int unsigned bad0 = n_st_bad;
       int unsigned slot = r % 2;
-      longint unsigned b = cfg.data_base + 64'h10000 * longint'(slot);
+      longint unsigned b = cfg.data_base + 64'h10000 * longint'(slot) + OFFS[oi];
       host_seq s = new();
-      lead(s, r % 8, b + 'hF000);
-      prog_a(s, b, r != 0);
+      lead(s, (r * 3) % 8, b + 'hF000);
+      prog_a(s, b, r != 0, 0);
       prog_b(s, b + 'h4000, 0);
-      prog_a(s, b + 'h8000, 1);
+      prog_a(s, b + 'h8000, 1, 1);
       prog_b(s, b + 'hC000, 0);
       prog_c(s, b + 'hE000);
-      run_case($sformatf("round %0d", r), s, 40000, ok);
+      run_case($sformatf("round %0d (offset %0d)", r, OFFS[oi]), s, 40000, ok);
+      e.wait_cycles(1);
+      check_done();
+      n_st_bad_off[oi] += n_st_bad - bad0;
+      if (tb_log::errors != err0) n_bad_round[oi]++;
     end
     e.wait_idle();
     check_done();
+    foreach (OFFS[i]) begin
+      tb_log::info($sformatf(
+                   "lsu_stcpl: offset %0d: %0d of %0d rounds with errors, %0d stores early",
+                   OFFS[i],
+                   n_bad_round[i],
+                   RUNS,
+                   n_st_bad_off[i]
+                   ));
+    end
   endtask
 
   virtual function string check();
