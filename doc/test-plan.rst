@@ -469,28 +469,34 @@ bench_bank       Edge-DSP only: back-to-back vmacc.vv (ARITH1), then vfmacc.vv (
                  own count of requests lost to a same-bank grant
 lsu_idle         memory idle and quiesce after a masked strided segment store without an active
                  segment (``test_lsu_idle``; :doc:`host-interface`, "Memory idle", "Quiesce"):
-                 eight rounds, each 0 .. 7 unit-stride loads (they shift the LSU queue entries)
-                 and then three times, back to back, a masked ``vssseg8e64.v`` of two inactive
-                 segments, a masked ``vlseg2e32ff.v`` with vstart = vl, masked ``vluxei16.v`` and
-                 ``vle64.v``, ``vle32ff.v``, ``vsm.v``, ``vlse8.v`` at stride -2, all at one
-                 address, and a page-crossing ``vle64ff.v`` (memory latency 2 .. 30, commits at
-                 once); after each
-                 round, with nothing outstanding, ``o_mem_idle`` high within 64 cycles and a
-                 quiesce request acknowledged within 64 cycles (the test's liveness bound; the
-                 specification gives only the earliest cycle)
+                 sixteen rounds, each 0 .. 7 unit-stride loads (they shift the LSU queue entries)
+                 and then once (three times back to back in every fourth round, where a later
+                 copy's store can hide the defect of the one before) a masked ``vssseg8e64.v`` of
+                 two inactive segments, a masked ``vlseg2e32ff.v`` with vstart = vl, masked
+                 ``vluxei16.v`` and ``vle64.v``, ``vle32ff.v``, ``vsm.v``, ``vlse8.v`` at
+                 stride -2, all at one address, and a page-crossing ``vle64ff.v`` (memory latency 2
+                 .. 30, commits at once); four rounds at each base offset of 0, 8, 16 and 24 bytes
+                 past a 32-byte boundary (every 8-byte offset within a data beat of either
+                 configuration; the page-crossing load keeps its place); after each round, with
+                 nothing outstanding, ``o_mem_idle`` high within 64 cycles and a quiesce request
+                 acknowledged within 64 cycles (the test's liveness bound; the specification gives
+                 only the earliest cycle); the test prints per offset the rounds with any error
 lsu_stcpl        stores complete only after their data reads and writes (``test_lsu_stcpl``;
                  :doc:`host-interface`, "Completion"): eight rounds, each 0 .. 7 unit-stride loads
-                 and then twice, back to back, a masked ``vssseg8e64.v`` without an active
-                 segment followed by a dense ``vsse64.v`` and loads, and ``vmandn.mm``, a masked
-                 ``vssseg7e64.v`` without an active segment, a stride-0 ``vsse16.v``,
-                 ``vlseg3e8.v``, ``vle16.v``, ``vluxei16.v``, ``vs1r.v``, ``vle32.v v0`` and a
-                 masked ``vle8ff.v``, the loads and segment stores at one address, then masked
-                 ``vssseg8e64.v`` (vl 1 and 2, stride 64 and 0x100) each followed at once by a
-                 ``vsse64.v`` (memory latency 2 .. 30); the test's own AW/W monitor and
-                 store-data grant monitor
-                 (``RQ_LSU_ST``) check at every store completion that every byte of the model's
-                 active elements was strobed between commit and completion and that an unmasked
-                 store was granted every VRF word of its body
+                 and then twice, back to back, a masked ``vssseg8e64.v`` without an active segment
+                 followed by a dense ``vsse64.v`` and two loads (four the second time), and
+                 ``vmandn.mm``, a masked ``vssseg7e64.v`` without an active segment, a stride-0
+                 ``vsse16.v``, ``vlseg3e8.v``, ``vle16.v``, ``vluxei16.v``, ``vs1r.v``,
+                 ``vle32.v v0`` and a masked ``vle8ff.v``, the loads and segment stores at one
+                 address, then masked ``vssseg8e64.v`` (vl 1 and 2, stride 64 and 0x100) each
+                 followed at once by a ``vsse64.v`` (memory latency 2 .. 30); two rounds at each
+                 base offset of 0, 8, 16 and 24 bytes past a 32-byte boundary (every 8-byte offset
+                 within a data beat of either configuration); the test's own AW/W monitor and
+                 store-data grant monitor (``RQ_LSU_ST``) check at every store completion that
+                 every byte of the model's active elements was strobed between commit and
+                 completion and that an unmasked store was granted every VRF word of its body; the
+                 test prints per offset the rounds with any error and the stores that completed
+                 early
 lsu_stop         a check walk stopped in its second pass against a translation response
                  (``test_lsu_stop``; :doc:`host-interface`, "Resolution", "Commit";
                  :doc:`units/lsu`, "Check walk", "Element address generator"): ``vmv.v.i v0, 15``,

@@ -11,11 +11,13 @@
 //   vlse8.v v23, (a0), a1             e8 mf2 vl 3, a1 = -2
 //   vle64ff.v v20, (a0)               e8 mf2 vl 3, elements 1 and 2 on the next page
 // with one a0 for all but the last (+same_base=1, the default; 0 gives each its own range),
-// COPIES times back to back (+copies) after 0 .. 7 unit-stride loads that shift the LSU queue
-// entries the round takes. Every address but the page-crossing one lies OFFS[i] bytes past a
-// 32-byte boundary (0, 8, 16 and 24: every 8-byte offset within a data beat of either
-// configuration, so the inactive segments' pieces start at each position within a beat and
-// span a varying number of beats); RUNS rounds per offset.
+// after 0 .. 7 unit-stride loads that shift the LSU queue entries the round takes. Every
+// address but the page-crossing one lies OFFS[i] bytes past a 32-byte boundary (0, 8, 16 and
+// 24: every 8-byte offset within a data beat of either configuration, so the inactive
+// segments' pieces start at each position within a beat and span a varying number of beats);
+// RUNS rounds per offset, the program once in all but the last and COPIES times back to back
+// in the last (+copies=n: n times in every round). A later copy's store can hide a stray
+// element record of the one before, so the single copy is the sharper check.
 // Each round must end (everything completed, no transaction outstanding); then, with nothing
 // outstanding on any port, o_mem_idle must rise within IDLE_BOUND cycles (the specification
 // gives its earliest cycle, one after the last transaction; the bound is this test's liveness
@@ -31,14 +33,14 @@
 /* verilator lint_off UNDRIVEN */
 class test_lsu_idle extends test_lsu_dir;
   localparam int unsigned NOFFS = 4;
-  localparam int unsigned RUNS = 3;
+  localparam int unsigned RUNS = 4;
   localparam int unsigned ROUNDS = NOFFS * RUNS;
   localparam int unsigned COPIES = 3;
   localparam int unsigned IDLE_BOUND = 64;
   localparam longint unsigned OFFS[NOFFS] = '{0, 8, 16, 24};
 
   bit          same_base            = 1;
-  int unsigned copies               = COPIES;
+  int unsigned copies               = 0;
   int unsigned n_idle_fail;
   int unsigned n_q_fail;
 
@@ -172,8 +174,9 @@ class test_lsu_idle extends test_lsu_dir;
       host_seq s = new();
       int unsigned slot = r % 4;
       longint unsigned b = cfg.data_base + 64'h4000 * longint'(slot);
+      int unsigned nc = (copies != 0) ? copies : (r % RUNS == RUNS - 1) ? COPIES : 1;
       lead(s, (r * 3) % 8, b + 'h3800);
-      for (int unsigned c = 0; c < copies; c++) add_round(s, b + OFFS[oi]);
+      for (int unsigned c = 0; c < nc; c++) add_round(s, b + OFFS[oi]);
       run_case(what, s, 20000, ok);
       if (!ok) begin
         n_bad_round[oi]++;
