@@ -535,11 +535,17 @@ cases hang at Sensor-Hub: ``vsse8.v`` and ``vlse8.v`` at MMU latency 1, ``vssseg
 ``vsuxei32.v`` at latency 4; 15 of 128 at Edge-DSP; the first trap resolutions came 0 .. 5 and
 0 .. 7 cycles after the last translation response), ``lsu_lerr`` fails (50 of 168 cases hang at
 Sensor-Hub, strides 1, 2, 4 and 8; 76 of 168 at Edge-DSP; every case that ended logged the
-expected BUS_LOG and BUS_ADDR), ``lsu_idle`` and ``lsu_stcpl`` pass: at the top level these
-sequences do not show the segment store defect (also not with separate addresses, one or two
-copies, other seeds and memory and MMU latencies), which ``esegzero`` of the LSU bench shows.
-With the three mends merged on a scratch tree (not committed), all four pass at both
-configurations.
+expected BUS_LOG and BUS_ADDR). ``lsu_idle`` and ``lsu_stcpl`` with their base offset sweep,
+run at Sensor-Hub only on that RTL (Edge-DSP not run): ``lsu_idle`` fails (``o_mem_idle``
+low past the bound and no quiesce acknowledge in 3 of 4 rounds at offsets 8 and 24, the three
+one-copy rounds; 0 of 4 at offsets 0 and 16), ``lsu_stcpl`` fails in its first round at offset
+8 (``pip_lsu_ste``'s assertion ``a_grp_dense``; past it, the test reports stores completed with
+none of their element bytes written, and ``a_sd_eg``, ``a_sd_eg_grp`` and ``pip_sched_sb``'s
+``a_rprog_entry`` fire); the rounds at offset 0 passed. Unswept (every address at a 32-byte
+boundary, three copies per round) neither showed the defect. With the three mends merged,
+all four passed at both configurations before the sweep; the swept ``lsu_idle`` and
+``lsu_stcpl`` pass at Sensor-Hub (16 and 8 rounds, 208 store completions checked; Edge-DSP not
+run).
 
 Segment accesses
 ~~~~~~~~~~~~~~~~
