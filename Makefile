@@ -92,7 +92,8 @@ include dv/mutants/mutants.mk
 #   make smoke [CONFIG=<config>] [NETLIST=<netlist.v>]
 #        default sensor_hub; NETLIST: a netlist of pip_top or of one unit, whose modules take
 #        the place of the RTL modules of the same names (Verilator keeps the first declaration),
-#        with the kit's cell models where they lie ($(SMOKE_CELLS)); output in
+#        with the kit's cell models where they lie ($(SMOKE_CELLS)) and the project's models of
+#        the RAM macros under the macros' names ($(SMOKE_MACROS)); output in
 #        $(BUILD)/smoke/<config>/<rtl|netlist_<top>>/, wall time and peak memory in its summary
 SMOKE_CONFIG := $(if $(filter command line environment,$(origin CONFIG)),$(CONFIG),sensor_hub)
 NETLIST ?=
@@ -104,6 +105,9 @@ SMOKE_CELLS = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 SMOKE_CELL_FILES = $(addprefix $(SMOKE_CELLS)/,asap7sc7p5t_SEQ_RVT_TT_220101.v \
   asap7sc7p5t_INVBUF_RVT_TT_201020.v asap7sc7p5t_SIMPLE_RVT_TT_201020.v \
   asap7sc7p5t_AO_RVT_TT_201020.v asap7sc7p5t_OA_RVT_TT_201020.v empty.v)
+# A netlist instantiates the RAM macros by name; the kit's own Verilog of them does not hold its
+# read data (common-cells specification, "Flop or macro"), so the project's models stand in.
+SMOKE_MACROS := dv/macros/macros.f
 # Files of the top_vpu bench that bind into the design or read inside it
 SMOKE_DROP := -e '_probe\.sv$$' -e 'pip_top_checker\.f$$' -e 'tb_harness\.sv$$' \
   -e 'tb_top_vpu\.sv$$' -e '^--top-module'
@@ -131,7 +135,7 @@ smoke: traces
 	@echo "smoke $(SMOKE_CONFIG): $(or $(NETLIST),RTL), log $(SMOKE_DIR)/build.log"
 	@$(TIME) -o $(SMOKE_DIR)/verilator.time verilator $(SMOKE_VFLAGS) \
 	  $(if $(NETLIST),$(SMOKE_NL_FLAGS)) --Mdir $(SMOKE_DIR)/obj -o sim \
-	  --top-module tb_top_smoke $(NETLIST) $(if $(NETLIST),$(SMOKE_CELL_FILES)) \
+	  --top-module tb_top_smoke $(NETLIST) $(if $(NETLIST),$(SMOKE_CELL_FILES) -f $(SMOKE_MACROS)) \
 	  -f rtl/$(SMOKE_CONFIG).f -f $(SMOKE_DIR)/smoke.f > $(SMOKE_DIR)/build.log 2>&1 || \
 	  { grep -E '%Error' $(SMOKE_DIR)/build.log | head -20; exit 1; }
 	@$(TIME) -o $(SMOKE_DIR)/compile.time $(MAKE) --no-print-directory -C $(SMOKE_DIR)/obj \
