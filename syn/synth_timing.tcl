@@ -1,9 +1,10 @@
 # Post-synthesis timing of the flow's netlist at the slow (WC) and fast (BC) corners, run by the
 # flow's "run" target (make synth). Prints the cell and flop counts and, per corner, the worst
-# setup and hold slack, the total negative setup slack, the worst path of each path class and
-# the worst setup paths (start, end, slack) as lines starting with "synth:"; writes the full
-# paths to $REPORTS_DIR/synth_timing_<corner>.rpt and the register-to-register ones to
-# $REPORTS_DIR/synth_timing_<corner>_reg.rpt.
+# setup and hold slack, the total negative setup slack, the worst setup and the worst hold path
+# of each path class and the worst setup paths (start, end, slack) as lines starting with
+# "synth:"; writes the full setup paths to $REPORTS_DIR/synth_timing_<corner>.rpt, the
+# register-to-register ones to $REPORTS_DIR/synth_timing_<corner>_reg.rpt and the worst hold
+# paths of each class to $REPORTS_DIR/synth_timing_<corner>_hold.rpt.
 # Nothing is placed yet: delays are cell delays into pin loads, without wire parasitics.
 source $::env(SCRIPTS_DIR)/load.tcl
 load_design 1_synth.odb 1_synth.sdc
@@ -49,21 +50,24 @@ foreach k [lsort [array names u_cells]] {
     $::env(DESIGN_NAME) $k $u_cells($k) $u_flops($k) $u_area($k) $u_macros($k)]
 }
 
-# Path classes: port paths carry the SDC's 40% external budget at each port, so a unit
-# synthesized as its own top sees them tighter than inside pip_top.
+# Path classes: port paths carry the SDC's 40% external budget at each port for setup, so a unit
+# synthesized as its own top sees them tighter than inside pip_top; for hold they carry the
+# SDC's minimum delays (an input changing 20 ps after the edge, an output held 30 ps after it),
+# which are those of pip_top's own ports and tighter than a unit's ports inside pip_top.
 set regs [all_registers]
 group_path -name in2out -from [all_inputs -no_clocks] -to [all_outputs]
 group_path -name in2reg -from [all_inputs -no_clocks] -to $regs
 group_path -name reg2out -from $regs -to [all_outputs]
-proc class_slack { scene group } {
-  set pe [lindex [find_timing_paths -path_delay max -scenes $scene -path_group $group] 0]
+# delay: max (setup) or min (hold)
+proc class_slack { scene group {delay max} } {
+  set pe [lindex [find_timing_paths -path_delay $delay -scenes $scene -path_group $group] 0]
   if { $pe == "" } { return "none" }
   return [format "%.0f" [sta::time_sta_ui [$pe slack]]]
 }
 # The worst path of a class, start and end point, for the findings (port paths of a unit are
 # judged in pip_top, register-to-register paths are real).
-proc class_worst { scene group } {
-  set pe [lindex [find_timing_paths -path_delay max -scenes $scene -path_group $group] 0]
+proc class_worst { scene group {delay max} } {
+  set pe [lindex [find_timing_paths -path_delay $delay -scenes $scene -path_group $group] 0]
   if { $pe == "" } { return "none" }
   set start [get_full_name [get_property $pe startpoint]]
   return [format "%.0f ps: %s -> %s" [sta::time_sta_ui [$pe slack]] $start \
@@ -74,14 +78,23 @@ foreach scene $::env(CORNERS) {
   set wns [sta::worst_slack -max -scene $scene]
   set whs [sta::worst_slack -min -scene $scene]
   set tns [sta::time_sta_ui [sta::total_negative_slack_scene_cmd [sta::find_scene $scene] max]]
-  puts [format "synth: %s %s worst setup slack %.0f ps, TNS %.0f ps, worst hold slack %.0f ps" \
-    $::env(DESIGN_NAME) $scene $wns $tns $whs]
+  set thns [sta::time_sta_ui [sta::total_negative_slack_scene_cmd [sta::find_scene $scene] min]]
+  puts [format "synth: %s %s worst setup slack %.0f ps, TNS %.0f ps, worst hold slack %.0f ps,\
+ hold TNS %.0f ps" $::env(DESIGN_NAME) $scene $wns $tns $whs $thns]
   puts [format "synth: %s %s by class: reg-reg %s, in-reg %s, reg-out %s, in-out %s" \
     $::env(DESIGN_NAME) $scene [class_slack $scene clk] [class_slack $scene in2reg] \
     [class_slack $scene reg2out] [class_slack $scene in2out]]
   foreach {class group} { reg-reg clk in-reg in2reg reg-out reg2out in-out in2out } {
     puts [format "synth: %s %s worst %s path slack %s" $::env(DESIGN_NAME) $scene $class \
       [class_worst $scene $group]]
+  }
+  # Hold per class: the port classes check the SDC's minimum input and output delays.
+  puts [format "synth: %s %s hold by class: reg-reg %s, in-reg %s, reg-out %s, in-out %s" \
+    $::env(DESIGN_NAME) $scene [class_slack $scene clk min] [class_slack $scene in2reg min] \
+    [class_slack $scene reg2out min] [class_slack $scene in2out min]]
+  foreach {class group} { reg-reg clk in-reg in2reg reg-out reg2out in-out in2out } {
+    puts [format "synth: %s %s worst %s hold path slack %s" $::env(DESIGN_NAME) $scene $class \
+      [class_worst $scene $group min]]
   }
   set ends [find_timing_paths -path_delay max -scenes $scene -sort_by_slack \
     -group_path_count $npaths -endpoint_path_count 1 -unique_paths_to_endpoint]
@@ -99,4 +112,6 @@ foreach scene $::env(CORNERS) {
   report_checks -path_delay max -scenes $scene -path_group clk -group_path_count $npaths \
     -endpoint_path_count 1 -unique_paths_to_endpoint -fields {fanout} -format full \
     > $::env(REPORTS_DIR)/synth_timing_${scene}_reg.rpt
+  report_checks -path_delay min -scenes $scene -group_path_count 3 -endpoint_path_count 1 \
+    -fields {fanout} -format full > $::env(REPORTS_DIR)/synth_timing_${scene}_hold.rpt
 }
