@@ -54,9 +54,16 @@ foreach k [lsort [array names u_cells]] {
 # synthesized as its own top sees them tighter than inside pip_top; for hold they carry the
 # SDC's minimum delays (an input changing 20 ps after the edge, an output held 30 ps after it),
 # which are those of pip_top's own ports and tighter than a unit's ports inside pip_top.
+# The enable pins (ENA, SE) of the clock-gate cells end input paths as registers do: without them
+# an input-to-enable path would count as register to register.
 set regs [all_registers]
+set gate_pins {}
+foreach pin [get_pins -quiet -of_objects [get_cells -quiet -hierarchical \
+  -filter "ref_name =~ ICG*"] -filter "direction == input"] {
+  if { [get_property $pin lib_pin_name] != "CLK" } { lappend gate_pins $pin }
+}
 group_path -name in2out -from [all_inputs -no_clocks] -to [all_outputs]
-group_path -name in2reg -from [all_inputs -no_clocks] -to $regs
+group_path -name in2reg -from [all_inputs -no_clocks] -to [concat $regs $gate_pins]
 group_path -name reg2out -from $regs -to [all_outputs]
 # delay: max (setup) or min (hold)
 proc class_slack { scene group {delay max} } {
