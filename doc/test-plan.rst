@@ -957,9 +957,13 @@ the units the probes bind into, so the smoke test needs only pip_top's ports.
   netlist's modules take the place of the RTL modules of the same names (pip_top for a chip
   netlist, one unit for a block's netlist in the RTL of the rest), with the kit's cell models
   from ``$FLOW_HOME/platforms/asap7/verilog/stdcell`` (read where they lie; Verilator 5.052
-  runs their primitives, and ignores their specify blocks). The netlist's datapath flops have
-  no reset; they start from the bench's random initial state (``--x-initial unique``,
-  ``+verilator+rand+reset+2``), as on the RTL. The summary
+  runs their primitives, and ignores their specify blocks) and the project's models of the RAM
+  macros under the macros' names (``dv/macros/macros.f``: fakeregfile_32x46, fakeregfile_64x64,
+  fakeregfile_128x64, each an instance of ``pip_fakeregfile_model`` with the macro's size; the
+  common-cells specification, "Flop or macro"), so a netlist that holds macros elaborates and
+  its RAMs behave as in the RTL; the RTL build does not read them. The netlist's datapath
+  flops have no reset; they start from the bench's random initial state (``--x-initial
+  unique``, ``+verilator+rand+reset+2``), as on the RTL. The summary
   (``build/smoke/<config>/<rtl|netlist>/summary``) gives the wall time and peak memory of
   the Verilator run, the C++ compile and each test. ``make pnr`` runs it on the routed
   netlist it has just made (the smoke step, not in CI).
@@ -987,6 +991,45 @@ CONFIG=sensor_hub`` run (778,409 cells, 83,789 flops; doc/units/syn.rst, "What w
 what was not"). On the loaded machine (load 12 to 24 on the shared cores) its Verilator run had not
 finished when it was stopped at the deadline; the C++ compile and the two tests were not
 reached, so their time and memory on a netlist are not known.
+
+Runs with the macro models (8 shared cores at a load of 16 to 23; ``make -j2 smoke``, the
+``pip_dec`` run ``-j1``; the time of the whole target from ``/usr/bin/time``). The netlists are
+``build/syn/sensor_hub/results/asap7/<unit>/base/1_2_yosys.v`` of ``make synth CONFIG=sensor_hub
+SYN_TOP=<unit>`` (the flow writes no ``1_synth.v``), each in place of its RTL module in
+Sensor-Hub pip_top:
+
+=================================== ================== ================ ============================
+``make smoke CONFIG=sensor_hub``    Verilator          C++ compile      tests
+=================================== ================== ================ ============================
+RTL                                 317 s, 481 MB      902 s, 737 MB    both pass (0.5 s, 1.3 s);
+                                                                        target 1,222 s
+``NETLIST=`` ``pip_dec``            159 s, 525 MB      1,113 s, 802 MB  both pass (0.3 s, 0.8 s);
+(2,174 cells, no macro)                                                 target 1,275 s
+``NETLIST=`` ``pip_vrf_slice``      68 s, 720 MB       799 s, 998 MB    both fail (see below);
+(9,863 cells, 8                                                         target 871 s, 998 MB peak
+fakeregfile_32x46)
+the same netlist, without the       6 s: stops at      --               not run
+macro models                        elaboration,
+                                    8 x MODMISSING
+                                    fakeregfile_32x46
+=================================== ================== ================ ============================
+
+On the ``pip_vrf_slice`` netlist both tests run to their end and fail on data:
+``smoke_directed`` with 5 errors (the final memory image differs in 4 words and one stored sum),
+``smoke_fir`` with 18 (the first, the completion of tag 0, ``vnclip.wi``, reports vxsat 1
+where the model has 0). The cause is not found. What was established: the same netlist with the
+same cell and macro models passes the VRF unit bench (``tb_vrf``, ``+mode=random``, 20,000
+cycles, a Verilator build by hand from that bench's file list with the netlist in front) with
+the slices' clock straight or behind ``pip_icg``, at ``-O1`` and at the smoke build's ``-O3``;
+built beside the RTL slice in each lane of pip_top (a copy of the tree under ``/tmp``, the RTL
+slice driving the lane, both on the same inputs), its ECC flags equal the RTL slice's in every
+cycle of both tests, its first RAM writes and addresses equal the RTL's, and its read data
+register output, sampled at the clock, differs from the RTL's in 269 of 5,727 cycles of
+``smoke_fir`` and 321 of 789 of ``smoke_directed``, some or all of them in cycles where a decode
+register that was never loaded is selected (its random initial state differs between the two);
+the cycles that matter were not isolated. The ``pip_dec`` netlist, on the root clock and without
+a macro, passes both tests. So the macro models make a netlist with macros build and run, but
+no netlist with macros has passed the smoke tests.
 
 Planted faults. One copy of the tree under ``/tmp`` (never committed) held two faults behind
 plusargs (fault 1: bit 8 of every W beat inverted in ``pip_lsu_wr``; fault 2: vxsat of every

@@ -428,8 +428,21 @@ know how a body is built call them. The figures behind it:
   writeback specification), the read data buffer feeds the load aligner's first register.
 - Read data hold: the wrapper's read data holds while no read is made. The project's model
   holds it; the kit's behavioural Verilog of the macros drives ``rdata_out`` unknown while
-  ``ren_in`` is low, so a netlist simulation must use the project's model
-  (``pip_fakeregfile_model``) for the macros.
+  ``ren_in`` is low; besides, its fakeregfile_32x46 does not parse (Verilator 5.052: syntax
+  error at its read process) and ORs the write data into the word, ignoring ``wmask_in``, and
+  its fakeregfile_64x64 and fakeregfile_128x64 have the one-port pins of the fakeram family,
+  not the 1R1W pins of their LEF and Liberty files. A netlist simulation therefore uses the
+  project's model for the macros.
+- Netlist simulation: a synthesized or routed netlist instantiates the macros by name, where
+  the RTL instantiates ``pip_fakeregfile_model`` with the macro's geometry. The simulation
+  models ``dv/macros/fakeregfile_32x46.sv``, ``fakeregfile_64x64.sv`` and
+  ``fakeregfile_128x64.sv`` (file list ``dv/macros/macros.f``) are modules of the macros'
+  names and pins, each one instance of ``pip_fakeregfile_model`` with its macro's depth and
+  width, so the netlist's RAMs behave exactly as the RTL's. Only the netlist smoke build reads
+  them (:doc:`../test-plan`, "Netlist smoke test"); a synthesis, lint or RTL simulation file
+  list never does, since there the names are the kit's macros. No RAM of either configuration
+  is built from the one-port fakeram macros (``pip_ram_1rw`` has no instance), so they have no
+  netlist model.
 
 Where the rule puts the RAMs (elaborated at both configurations):
 

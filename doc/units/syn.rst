@@ -12,13 +12,17 @@ Files
 file                            content
 =============================== =============================================================
 ``syn/pip_top.sdc``             one 500 MHz clock (2,000 ps), 50 ps uncertainty, input and
-                                output delay of 40% of the period on every port, 2 fF load
+                                output delay of 40% of the period on every port (setup),
+                                minimum input delay 20 ps and minimum output delay -30 ps
+                                (hold, section "Hold at the ports"), 2 fF load
 ``syn/block.sdc``               the same clock with the partition budget of one block laid
-                                out on its own (section "Block budget")
+                                out on its own (section "Block budget"), the same minimum
+                                delays
 ``syn/common.mk``               settings shared by both configurations (below)
-``syn/edge_dsp/config.mk``      Edge-DSP: file list ``rtl/edge_dsp.f``, macro
-                                fakeregfile_64x64 (LSU read data buffer, 64 x 256 bits)
-``syn/sensor_hub/config.mk``    Sensor-Hub: file list ``rtl/sensor_hub.f``, no macro
+``syn/edge_dsp/config.mk``      Edge-DSP: file list ``rtl/edge_dsp.f``, macros
+                                fakeregfile_32x46 and fakeregfile_64x64
+``syn/sensor_hub/config.mk``    Sensor-Hub: file list ``rtl/sensor_hub.f``, macro
+                                fakeregfile_32x46
 ``syn/synth_timing.tcl``        post-synthesis timing at both corners (``make synth``)
 ``syn/pnr_check.tcl``           checks of the routed design (``make pnr``)
 =============================== =============================================================
@@ -48,9 +52,11 @@ How to run
 ``make synth [CONFIG=<config>]``
   Synthesizes pip_top of the configuration (default ``edge_dsp``), then times the netlist at
   the slow and fast corners. It prints the cell and flop counts (and macros), per corner the
-  worst setup slack, TNS and worst hold slack, the worst setup slack of each path class
-  (register to register, input to register, register to output, input to output), and the ten
-  worst setup paths (start and end point). Full paths are in
+  worst setup slack, TNS and worst hold slack, the worst setup and the worst hold slack of each
+  path class (register to register, input to register, register to output, input to output)
+  with the start and end point of its worst path, and the ten worst setup paths (start and
+  end point). The worst hold paths of each class are in
+  ``build/syn/<config>/reports/asap7/<top>/base/synth_timing_{WC,BC}_hold.rpt``. Full paths are in
   ``build/syn/<config>/reports/asap7/<top>/base/synth_timing_{WC,BC}.rpt``, logs in
   ``build/syn/<config>/<top>.{synth,timing}.log``. The target fails when yosys, openroad or the
   flow is missing, when synthesis fails, or when the summary lacks a corner or the cell count.
@@ -86,7 +92,10 @@ Method and limits of the post-synthesis numbers
 Nothing is placed after synthesis: delays are cell delays into pin loads without wire
 parasitics, clocks are ideal, and the resizer has not yet buffered or sized anything, so slack
 shrinks after placement. Hold slack before clock-tree synthesis is informative only; hold is
-repaired after CTS by the flow. Register names survive flattening (``u_sb.o_wr_ptr[25]``);
+repaired after CTS by the flow. Hold figures of runs before the SDCs had minimum port delays
+(every run below that does not say otherwise) check register-to-register paths only: with the
+maximum delay also taken as the minimum, no port path could fail hold (section "Hold at the
+ports"). Register names survive flattening (``u_sb.o_wr_ptr[25]``);
 cells between them do not, so each path below names its start and end point and the logic the
 RTL puts between them.
 
@@ -595,8 +604,9 @@ reductions on one private
 8 result credits
 after: tree-ordered FP          101,565  11,161      -8     603     461      -8     -12
 reductions (NLANES adder-only
-``pip_fma``, ``pip_perm_fcmp``),
-12 credits, v0 bits a cycle
+``pip_fma``,
+``pip_perm_fcmp``), 12
+credits, v0 bits a cycle
 early, vcompress packed count
 =============================== ======= ======= ======= ======= ======= ======= =======
 
@@ -815,7 +825,140 @@ ps under the 800 ps output delay of ``pip_top.sdc``), and their input-to-registe
 to about 1,080 ps (``pip_valu_lane``, +74 ps under the 800 ps input delay). A block that holds
 pip_top ports (``pip_hif`` on the host side, ``pip_lsu`` on AXI) keeps ``pip_top.sdc``'s 800 ps
 input delay on those ports, 50 ps stricter than the block budget; no such block has been laid
-out.
+out. The minimum delays (hold) of ``syn/block.sdc`` are those of ``pip_top.sdc``, 20 ps at the
+inputs and -30 ps at the outputs; the block-to-block case behind them is in section "Hold at
+the ports".
+
+Hold at the ports
+-----------------
+
+Both SDCs give every input (the clock excepted; the synchronous reset is timed as data) and
+every output a minimum delay beside the maximum one. Without it the maximum delay is also the
+minimum, so a hold check from an input assumed the input to change 800 ps (750 ps under
+``syn/block.sdc``) after the edge and no port path could fail hold.
+
+====== ========= ==============================================================================
+port   minimum   reason
+====== ========= ==============================================================================
+input  20 ps     the driving flop (the host's, on the shared clock) changes its output one
+                 clock-to-output after the edge at the earliest; 20 ps is below the fastest
+                 clock-to-Q of the kit's flops at the fast corner; no route delay outside the
+                 block is credited
+output -30 ps    the receiving flop needs its data held for its hold time after the edge, so the
+                 minimum output delay is minus that hold: 30 ps, more than the largest D hold of
+                 the kit's flops at either corner; no delay outside the block is credited
+====== ========= ==============================================================================
+
+The figures come from the sequential Liberty files of the kit's logic libraries, read where they
+lie (``$FLOW_HOME/platforms/asap7/lib/NLDM/asap7sc7p5t_SEQ_<VT>_<FF|SS>_nldm_220123.lib``):
+for each rising-edge flop (``DFFH*``, ``SDFH*``, ``DFFASRH*``) the smallest entry of the clock
+to Q tables (``cell_rise``, ``cell_fall`` of the ``rising_edge`` arcs) at the lightest load of
+the tables (0.72 fF) and a clock slew of 5 ps and 20 ps (the SDC's clock transition), and the
+largest entry of the D pin's ``hold_rising`` tables (rise and fall constraint) at a 20 ps
+clock slew and data slews of 5 to 80 ps:
+
+======= ======== ================================== ===========================================
+VT      corner   fastest clock to Q (ps),           largest D hold (ps)
+                 5 / 20 ps clock slew
+======= ======== ================================== ===========================================
+RVT     fast     32.2 / 36.5 (DFFHQNx1, QN falling) 14.5 (DFFHQNx3)
+LVT     fast     26.0 / 28.9 (DFFHQNx1)             13.1 (DFFASRHQNx1)
+SLVT    fast     22.3 / 24.4 (DFFHQNx1)             18.5 (DFFASRHQNx1)
+RVT     slow     67.7 / 73.3 (SDFHx4)               25.2 (DFFHQNx3)
+LVT     slow     50.1 / 54.3 (DFFHQNx1)             20.8 (DFFHQNx3)
+SLVT    slow     39.4 / 42.6 (DFFHQNx1)             26.6 (DFFASRHQNx1)
+======= ======== ================================== ===========================================
+
+The flow maps to RVT; the host may use any of the logic VTs, so the input figure lies below the
+fastest of them (SLVT at the fast corner) and the output figure above the largest hold of them
+(SLVT at the slow corner); one figure serves both corners, as each SDC is read at both. The
+clock uncertainty of 50 ps applies to hold as well, so a port path meets hold when
+20 ps + its shortest path reaches the capturing flop's hold + 50 ps (input), and when its
+launching flop's clock to Q + its shortest path reaches 30 + 50 ps (output).
+
+Block to block (``syn/block.sdc``): the minimum input delay of a block is the driving block's
+minimum clock-to-output plus the minimum route. The driving block's output leaves a register
+(RVT, at least 32.2 ps at the fast corner) and the route is taken as zero (abutting blocks), so
+at least 32.2 ps; the SDC uses the 20 ps of ``pip_top.sdc``, which also holds for a block that
+carries host or AXI ports. The minimum output delay is minus the receiving register's hold, with
+the receiving block's path from its port and the route taken as zero: -30 ps. Each block then
+meets hold at its ports on its own, whichever block it meets. The partition plan's assembled
+layout is not used: no hierarchical block configuration exists and no assembly of laid-out
+blocks was made (sections "Cell counts and Sensor-Hub partitions" and "First partition layout:
+pip_div"), so no hold path between two blocks has been timed in an assembly; the budget above is
+all that covers them.
+
+Ideal and propagated clocks. The port delays are relative to the ideal clock edge at the port.
+Before clock-tree synthesis every flop is clocked at that edge too. In ``make pnr``'s check
+(propagated clocks) the block's flops are clocked one clock-tree insertion delay later while the
+port delays stay at the ideal edge, so an input path must also cover the insertion delay
+(pessimistic: the host's flops have an insertion delay of their own) and an output path gains it
+(optimistic by as much as the host's insertion delay exceeds the block's). The integrator's
+constraints, which time the host and the block on one clock tree, replace both with the real
+clock arrivals.
+
+Post-synthesis hold, Sensor-Hub, units as their own tops under ``syn/pip_top.sdc`` (``make synth
+CONFIG=sensor_hub SYN_TOP=<unit>`` with ``NUM_CORES=2`` in the environment, on the RTL of this
+branch, ideal clocks, no placement): worst hold slack (ps) per path class, with the worst path of
+the port classes; "before" is the same unit with the SDCs without minimum delays.
+
+========================= ========== ====== ====== ====== ====== ==========================
+unit (cells)              corner     reg-   in-    reg-   in-    worst port paths
+                                     reg    reg    out    out
+========================= ========== ====== ====== ====== ====== ==========================
+``pip_vrf_slice``         WC         +54    -35    +19    +40    in-reg ``i_re[2]`` ->
+(9,863, 8 macros)                                                ``rd_chk_r[2]``
+\                         BC         +3     -57    -29    -11    in-reg ``i_wdata[0]`` ->
+                                                                 macro ``wdata_in[0]``;
+                                                                 reg-out ``o_ecc_double[0]``;
+                                                                 in-out ``i_rq_bank[25]`` ->
+                                                                 ``o_rq_data[771]``
+``pip_wb``                WC         +49    -29    +19    --     in-reg ``i_res[805]`` ->
+(31,015, 8 macros)                                               macro ``wdata_in[0]``
+\                         BC         0      -57    -29    --     the same; reg-out
+                                                                 ``u_retire`` ``o_cpl_valid``
+``pip_div``               WC         +24    -55    +19    --     in-reg ``i_sreq[157]`` ->
+(15,379, 10 clock gates)                                         ``u_seq`` ``s_a_r[0]``
+\                         BC         -12    -42    -29    --     the same; reg-out
+                                                                 ``u_seq`` ``s_flags_r[0]``
+``pip_dec``               WC         +50    -10    +19    --     in-reg ``i_disp[247]``
+(2,174)                                                          into the first stage
+\                         BC         +1     -21    -29    --     the same; reg-out
+                                                                 ``o_valid``
+========================= ========== ====== ====== ====== ====== ==========================
+
+What the timing script reports: per corner, besides the worst hold slack and the hold TNS, the
+line ``hold by class: reg-reg, in-reg, reg-out, in-out`` and the worst hold path of each class
+with its start and end point (``worst <class> hold path slack``); the three worst hold paths of
+each class are written to ``synth_timing_{WC,BC}_hold.rpt``. Every port class now has negative
+hold slack before placement at the fast corner, and the register paths keep what they had (the
+minimum delays touch only paths from or to a port).
+
+Before the minimum delays the same ``pip_vrf_slice`` netlist had a worst hold slack of +54 ps
+(WC) and +3 ps (BC), all of it register to register; the register-to-register column above is
+unchanged, as it must be. Hold TNS (all classes): ``pip_vrf_slice`` -8,678 ps (WC) and -22,452 ps (BC), ``pip_wb``
+-5,487 and -45,754 ps, ``pip_div`` -16,016 and -17,940 ps, ``pip_dec`` -131 and -3,220 ps. Run
+times (``/usr/bin/time``, the whole target, on the shared machine at a load of about 20): 107 s
+and 337 MB (``pip_vrf_slice``), 121 s and 471 MB (``pip_wb``), 60 s and 360 MB (``pip_div``),
+66 s and 298 MB (``pip_dec``). The netlists are those of the runs without minimum delays, byte
+for byte (``pip_vrf_slice``, ``pip_dec`` compared): the minimum delays change the timing, not
+the mapping.
+
+What the failing port paths are. Every path from an input to a register with little logic
+fails by the 50 ps uncertainty less the 20 ps input delay and its logic delay, plus the
+capturing pin's hold: the flops' D hold is about 11 ps at the fast corner (``pip_dec``
+``i_disp[247]``, -21 ps), the macros' 50 ps (the kit's single-corner Liberty, read at both
+corners), so an input that enters a macro through one gate fails by about 57 ps (``pip_wb``,
+``pip_vrf_slice``). Every register that drives an output directly fails by about 29 ps at the
+fast corner: its clock to Q into the port's 2 fF (DFFHQx4, 51 ps) against the 30 ps hold plus
+50 ps uncertainty. Input-to-output paths with three or four gates fail by about 11 ps. The one
+register-to-register failure (``pip_div``, -12 ps at BC, a register of ``u_unpack`` straight
+into one of ``u_rec``) is not a port path and was there before the change. These are the
+paths the flow's hold repair after clock-tree synthesis buffers (``repair_timing`` to
+``HOLD_SLACK_MARGIN``, 20 ps); none was laid out in this round, so no repaired figure exists.
+A path from an input to a clock-gate enable counts as input to register (the clock gates'
+``ENA`` and ``SE`` pins are endpoints of that class); ``pip_div``'s worst, ``i_req[233]`` into
+a gate's ``ENA``, is -18 ps at BC, within the class's -42 ps.
 
 First partition layout: pip_div
 -------------------------------
@@ -871,6 +1014,14 @@ whole-chip layout does not fit the budget.
 What was run and what was not
 -----------------------------
 
+- Hold at the ports (section "Hold at the ports"): ``NUM_CORES=2 make synth CONFIG=sensor_hub
+  SYN_TOP=<unit>`` for ``pip_vrf_slice``, ``pip_dec``, ``pip_div`` and ``pip_wb`` with the
+  minimum delays and the per-class hold report, and ``pip_vrf_slice`` once before the minimum
+  delays (same netlist). No layout was run, so no hold figure after clock-tree synthesis,
+  hold repair or routing exists for the minimum delays; ``syn/pnr_check.tcl`` reports the
+  worst hold slack of the routed design as a whole, not per class. ``syn/block.sdc`` was not
+  run in this round (it is read only by ``make pnr SYN_TOP=<block>``). No assembled layout of
+  partitions exists, so no block-to-block hold path was timed.
 - ``make synth SYN_TOP=<unit>`` (Edge-DSP) on the current RTL for every unit of the first
   units table, with the flow's default memory limit (``pip_wb`` now synthesizes without
   ``SYNTH_MEMORY_MAX_BITS``: its queues are per-entry registers). The RTL of the other units
@@ -915,6 +1066,13 @@ What was run and what was not
 - ``flock /tmp/pip-synth.lock make synth CONFIG=sensor_hub SYN_TOP=pip_lsu`` on the front-end
   change (section "pip_lsu front end at Sensor-Hub") was queued behind the Edge-DSP pip_top run
   and had not started when this was written.
+- ``make smoke CONFIG=sensor_hub NETLIST=<netlist>`` with the project's macro models
+  (:doc:`../test-plan`, "Netlist smoke test"; :doc:`common`, "Flop or macro") on the
+  ``1_2_yosys.v`` netlists of this round's ``make synth CONFIG=sensor_hub SYN_TOP=<unit>`` runs:
+  ``pip_dec`` (no macro) passes both smoke tests; ``pip_vrf_slice`` (8 fakeregfile_32x46)
+  now elaborates and runs (it stopped at elaboration without the models) but fails both tests
+  (5 and 18 errors on data; cause not found, see the test plan). The RTL smoke build passes both on the same tree. No routed netlist and no
+  netlist of pip_top was run.
 - ``make smoke`` (:doc:`../test-plan`, "Netlist smoke test"): on the RTL at both configurations
   (both smoke tests pass, and fail on planted faults). On the hierarchical Sensor-Hub pip_top
   netlist of the whole-chip ``make synth CONFIG=sensor_hub`` run of this round (778,409 cells,
