@@ -900,7 +900,7 @@ clock arrivals.
 Post-synthesis hold, Sensor-Hub, units as their own tops under ``syn/pip_top.sdc`` (``make synth
 CONFIG=sensor_hub SYN_TOP=<unit>`` with ``NUM_CORES=2`` in the environment, on the RTL of this
 branch, ideal clocks, no placement): worst hold slack (ps) per path class, with the worst path of
-the port classes; "before" is the same unit with the SDCs without minimum delays.
+the port classes.
 
 ========================= ========== ====== ====== ====== ====== ==========================
 unit (cells)              corner     reg-   in-    reg-   in-    worst port paths
@@ -936,29 +936,31 @@ minimum delays touch only paths from or to a port).
 
 Before the minimum delays the same ``pip_vrf_slice`` netlist had a worst hold slack of +54 ps
 (WC) and +3 ps (BC), all of it register to register; the register-to-register column above is
-unchanged, as it must be. Hold TNS (all classes): ``pip_vrf_slice`` -8,678 ps (WC) and -22,452 ps (BC), ``pip_wb``
--5,487 and -45,754 ps, ``pip_div`` -16,016 and -17,940 ps, ``pip_dec`` -131 and -3,220 ps. Run
+unchanged, as it must be. Hold TNS (all classes): ``pip_vrf_slice`` -8,678 ps (WC) and
+-22,452 ps (BC), ``pip_wb`` -5,487 and -45,754 ps, ``pip_div`` -16,016 and -17,940 ps,
+``pip_dec`` -131 and -3,220 ps. Run
 times (``/usr/bin/time``, the whole target, on the shared machine at a load of about 20): 107 s
 and 337 MB (``pip_vrf_slice``), 121 s and 471 MB (``pip_wb``), 60 s and 360 MB (``pip_div``),
 66 s and 298 MB (``pip_dec``). The netlists are those of the runs without minimum delays, byte
 for byte (``pip_vrf_slice``, ``pip_dec`` compared): the minimum delays change the timing, not
 the mapping.
 
-What the failing port paths are. Every path from an input to a register with little logic
-fails by the 50 ps uncertainty less the 20 ps input delay and its logic delay, plus the
-capturing pin's hold: the flops' D hold is about 11 ps at the fast corner (``pip_dec``
+What the failing port paths are. A path from an input to a register through little logic
+fails by the capturing pin's hold plus the 50 ps uncertainty, less the 20 ps input delay and
+its own logic delay: the flops' D hold is about 11 ps at the fast corner (``pip_dec``
 ``i_disp[247]``, -21 ps), the macros' 50 ps (the kit's single-corner Liberty, read at both
 corners), so an input that enters a macro through one gate fails by about 57 ps (``pip_wb``,
 ``pip_vrf_slice``). Every register that drives an output directly fails by about 29 ps at the
 fast corner: its clock to Q into the port's 2 fF (DFFHQx4, 51 ps) against the 30 ps hold plus
 50 ps uncertainty. Input-to-output paths with three or four gates fail by about 11 ps. The one
 register-to-register failure (``pip_div``, -12 ps at BC, a register of ``u_unpack`` straight
-into one of ``u_rec``) is not a port path and was there before the change. These are the
+into one of ``u_rec``) is not a port path; the minimum delays do not touch it. These are the
 paths the flow's hold repair after clock-tree synthesis buffers (``repair_timing`` to
 ``HOLD_SLACK_MARGIN``, 20 ps); none was laid out in this round, so no repaired figure exists.
 A path from an input to a clock-gate enable counts as input to register (the clock gates'
 ``ENA`` and ``SE`` pins are endpoints of that class); ``pip_div``'s worst, ``i_req[233]`` into
-a gate's ``ENA``, is -18 ps at BC, within the class's -42 ps.
+a gate's ``ENA``, was -18 ps at BC in the run before that grouping, where it counted as register
+to register, within the class's -42 ps.
 
 First partition layout: pip_div
 -------------------------------
@@ -1071,8 +1073,8 @@ What was run and what was not
   ``1_2_yosys.v`` netlists of this round's ``make synth CONFIG=sensor_hub SYN_TOP=<unit>`` runs:
   ``pip_dec`` (no macro) passes both smoke tests; ``pip_vrf_slice`` (8 fakeregfile_32x46)
   now elaborates and runs (it stopped at elaboration without the models) but fails both tests
-  (5 and 18 errors on data; cause not found, see the test plan). The RTL smoke build passes both on the same tree. No routed netlist and no
-  netlist of pip_top was run.
+  (5 and 18 errors on data; cause not found, see the test plan). The RTL smoke build passes
+  both on the same tree. No routed netlist and no netlist of pip_top was run.
 - ``make smoke`` (:doc:`../test-plan`, "Netlist smoke test"): on the RTL at both configurations
   (both smoke tests pass, and fail on planted faults). On the hierarchical Sensor-Hub pip_top
   netlist of the whole-chip ``make synth CONFIG=sensor_hub`` run of this round (778,409 cells,
