@@ -92,8 +92,8 @@ include dv/mutants/mutants.mk
 #   make smoke [CONFIG=<config>] [NETLIST=<netlist.v>]
 #        default sensor_hub; NETLIST: a netlist of pip_top or of one unit, whose modules take
 #        the place of the RTL modules of the same names (Verilator keeps the first declaration),
-#        with the kit's cell models where they lie ($(SMOKE_CELLS)) and the project's models of
-#        the RAM macros under the macros' names ($(SMOKE_MACROS)); output in
+#        with the kit's combinational cell models where they lie ($(SMOKE_CELLS)), the project's
+#        models of its sequential cells and of the RAM macros under their names; output in
 #        $(BUILD)/smoke/<config>/<rtl|netlist_<top>>/, wall time and peak memory in its summary
 SMOKE_CONFIG := $(if $(filter command line environment,$(origin CONFIG)),$(CONFIG),sensor_hub)
 NETLIST ?=
@@ -102,7 +102,10 @@ NETLIST_TOP := $(if $(NETLIST),$(shell grep -m1 -oE '^module [A-Za-z_][A-Za-z0-9
   $(NETLIST) 2>/dev/null | cut -d' ' -f2))
 SMOKE_DIR = $(BUILD)/smoke/$(SMOKE_CONFIG)/$(if $(NETLIST),netlist_$(NETLIST_TOP),rtl)
 SMOKE_CELLS = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
-SMOKE_CELL_FILES = $(addprefix $(SMOKE_CELLS)/,asap7sc7p5t_SEQ_RVT_TT_220101.v \
+# The kit's combinational cells where they lie; its sequential cells from the project's models
+# (dv/cells/asap7_seq.sv: the kit's primitive-based flops do not sample in Verilator as the RTL's
+# flops on the same clock do)
+SMOKE_CELL_FILES = dv/cells/asap7_seq.sv $(addprefix $(SMOKE_CELLS)/, \
   asap7sc7p5t_INVBUF_RVT_TT_201020.v asap7sc7p5t_SIMPLE_RVT_TT_201020.v \
   asap7sc7p5t_AO_RVT_TT_201020.v asap7sc7p5t_OA_RVT_TT_201020.v empty.v)
 # A netlist instantiates the RAM macros by name; the kit's own Verilog of them does not hold its

@@ -955,9 +955,14 @@ the units the probes bind into, so the smoke test needs only pip_top's ports.
   passed with ``--config edge_dsp``).
 - ``make smoke [CONFIG=<config>] [NETLIST=<file>]``: default Sensor-Hub; with ``NETLIST`` the
   netlist's modules take the place of the RTL modules of the same names (pip_top for a chip
-  netlist, one unit for a block's netlist in the RTL of the rest), with the kit's cell models
-  from ``$FLOW_HOME/platforms/asap7/verilog/stdcell`` (read where they lie; Verilator 5.052
-  runs their primitives, and ignores their specify blocks) and the project's models of the RAM
+  netlist, one unit for a block's netlist in the RTL of the rest), with the kit's
+  combinational cell models from ``$FLOW_HOME/platforms/asap7/verilog/stdcell`` (read where
+  they lie; Verilator 5.052 runs their primitives, and ignores their specify blocks), the
+  project's models of the kit's sequential cells (``dv/cells/asap7_seq.sv``: each flop an
+  ``always_ff`` on its clock edge, each latch and clock gate as in the kit's function, under the
+  cells' names, in place of the kit's flops built from user-defined primitives, which in
+  Sensor-Hub pip_top do not sample as the RTL's flops on the same lane clock do; see the
+  ``pip_vrf_slice`` runs below) and the project's models of the RAM
   macros under the macros' names (``dv/macros/macros.f``: fakeregfile_32x46, fakeregfile_64x64,
   fakeregfile_128x64, each an instance of ``pip_fakeregfile_model`` with the macro's size; the
   common-cells specification, "Flop or macro"), so a netlist that holds macros elaborates and
@@ -992,11 +997,12 @@ what was not"). On the loaded machine (load 12 to 24 on the shared cores) its Ve
 finished when it was stopped at the deadline; the C++ compile and the two tests were not
 reached, so their time and memory on a netlist are not known.
 
-Runs with the macro models (8 shared cores at a load of 16 to 23; ``make -j2 smoke``, the
-``pip_dec`` run ``-j1``; the time of the whole target from ``/usr/bin/time``). The netlists are
-``build/syn/sensor_hub/results/asap7/<unit>/base/1_2_yosys.v`` of ``make synth CONFIG=sensor_hub
-SYN_TOP=<unit>`` (the flow writes no ``1_synth.v``), each in place of its RTL module in
-Sensor-Hub pip_top:
+Runs with the macro models (8 shared cores at a load of 16 to 23, ``make -j2 smoke``, the
+``pip_dec`` run ``-j1``, except the rows marked ``make -j3``; the time of the whole target from
+``/usr/bin/time``; the kit's sequential cell models except where a row says otherwise). The
+netlists are ``build/syn/sensor_hub/results/asap7/<unit>/base/1_2_yosys.v`` of ``make synth
+CONFIG=sensor_hub SYN_TOP=<unit>`` (the flow writes no ``1_synth.v``), each in place of its RTL
+module in Sensor-Hub pip_top:
 
 =================================== ================== ================ ============================
 ``make smoke CONFIG=sensor_hub``    Verilator          C++ compile      tests
@@ -1012,24 +1018,40 @@ the same netlist, without the       6 s: stops at      --               not run
 macro models                        elaboration,
                                     8 x MODMISSING
                                     fakeregfile_32x46
+the same netlist, with the          74 s, 697 MB       135 s, 976 MB    both pass (0.4 s, 1.1 s);
+project's sequential cell models                                        target 211 s
+(``make -j3``, load 3 to 12)
+``NETLIST=`` ``pip_wb`` (holds      12 s: stops at     --               not run; target 12 s,
+fakeregfile_32x46; ``make -j3``,    elaboration, 4                      525 MB peak
+load 3 to 12)                       port connections
 =================================== ================== ================ ============================
 
-On the ``pip_vrf_slice`` netlist both tests run to their end and fail on data:
-``smoke_directed`` with 5 errors (the final memory image differs in 4 words and one stored sum),
-``smoke_fir`` with 18 (the first, the completion of tag 0, ``vnclip.wi``, reports vxsat 1
-where the model has 0). The cause is not found. What was established: the same netlist with the
-same cell and macro models passes the VRF unit bench (``tb_vrf``, ``+mode=random``, 20,000
-cycles, a Verilator build by hand from that bench's file list with the netlist in front) with
-the slices' clock straight or behind ``pip_icg``, at ``-O1`` and at the smoke build's ``-O3``;
-built beside the RTL slice in each lane of pip_top (a copy of the tree under ``/tmp``, the RTL
-slice driving the lane, both on the same inputs), its ECC flags equal the RTL slice's in every
-cycle of both tests, its first RAM writes and addresses equal the RTL's, and its read data
-register output, sampled at the clock, differs from the RTL's in 269 of 5,727 cycles of
-``smoke_fir`` and 321 of 789 of ``smoke_directed``, some or all of them in cycles where a decode
-register that was never loaded is selected (its random initial state differs between the two);
-the cycles that matter were not isolated. The ``pip_dec`` netlist, on the root clock and without
-a macro, passes both tests. So the macro models make a netlist with macros build and run, but
-no netlist with macros has passed the smoke tests.
+The ``pip_wb`` netlist stops at elaboration before any macro is reached: pip_top connects
+unpacked arrays to ``pip_wb``'s ports ``i_res``, ``o_res_credit``, ``o_vrf_wr`` and ``o_wprog``
+(each ``[NRES]`` or ``[NWCH]``), and in the netlist each of these ports is one flat vector
+(``input [1849:0] i_res``, ``output [4:0] o_res_credit``, ``output [607:0] o_vrf_wr``,
+``output [43:0] o_wprog``), which Verilator refuses ("Illegal input port connection ...
+mismatch between port which is not an array, and expression which is an array"). A unit
+netlist takes the place of its RTL module only where every port of the module is a packed type;
+a netlist of pip_top, whose ports are all packed, is not affected.
+
+With the kit's sequential cell models, on the ``pip_vrf_slice`` netlist both tests run to their
+end and fail on data: ``smoke_directed`` with 5 errors (the final memory image differs in 4 words
+and one stored sum), ``smoke_fir`` with 18 (the first, the completion of tag 0, ``vnclip.wi``,
+reports vxsat 1 where the model has 0). The failure is the same with ``+verilator+rand+reset``
+0, 1 and 2 (seeds 1, 2, 3), so it does not come from the random initial state. The netlist
+itself is right: beside the RTL slice in a bench of its own (both on one clock behind
+``pip_icg`` whose enable is random, SECDED-coded random writes, random reads and requester bank
+selects, 20,000 cycles, three seeds), its read data, wherever a read is consumed, and its ECC
+outputs equal the RTL slice's; it also passes the VRF unit bench. In Sensor-Hub pip_top, where
+the lane's RTL flops and the netlist's flops share the lane clock, the same netlist passes both
+smoke tests when only the flop cell (``DFFHQx4_ASAP7_75t_R``, its only sequential cell) is
+modelled as an ``always_ff``, the macro and combinational models unchanged (a build by hand in
+``/tmp``); so the kit's primitive-based flop model does not sample as an RTL flop does there in
+Verilator, although a small bench of one such flop beside RTL flops on a gated clock samples
+right (the exact scheduling was not isolated). ``make smoke`` therefore reads the project's
+sequential cell models, and with them ``make -j3 smoke`` passes both tests on the
+``pip_vrf_slice`` netlist: a netlist that holds macros passes the smoke tests.
 
 Planted faults. One copy of the tree under ``/tmp`` (never committed) held two faults behind
 plusargs (fault 1: bit 8 of every W beat inverted in ``pip_lsu_wr``; fault 2: vxsat of every

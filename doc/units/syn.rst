@@ -1072,9 +1072,16 @@ What was run and what was not
   (:doc:`../test-plan`, "Netlist smoke test"; :doc:`common`, "Flop or macro") on the
   ``1_2_yosys.v`` netlists of this round's ``make synth CONFIG=sensor_hub SYN_TOP=<unit>`` runs:
   ``pip_dec`` (no macro) passes both smoke tests; ``pip_vrf_slice`` (8 fakeregfile_32x46)
-  now elaborates and runs (it stopped at elaboration without the models) but fails both tests
-  (5 and 18 errors on data; cause not found, see the test plan). The RTL smoke build passes
-  both on the same tree. No routed netlist and no netlist of pip_top was run.
+  elaborates and runs (it stopped at elaboration without the models); with the kit's sequential
+  cell models it fails both tests (5 and 18 errors on data), because the kit's primitive-based
+  flop models do not sample in Verilator as the RTL's flops on the same lane clock do (see the
+  test plan); with the project's models (``dv/cells/asap7_seq.sv``) ``make -j3 smoke`` on it
+  passes both (target 211 s, 976 MB peak). The RTL smoke build passes both on the same tree.
+  ``make -j3 smoke CONFIG=sensor_hub NETLIST=<pip_wb netlist>`` (fakeregfile_32x46 in its result
+  queues) stops at elaboration after 12 s (525 MB): its ports ``i_res``, ``o_res_credit``,
+  ``o_vrf_wr`` and ``o_wprog`` are unpacked arrays in the RTL and flat vectors in the netlist,
+  so pip_top's connections to them are illegal; no test ran. No routed netlist and no netlist of
+  pip_top was run.
 - ``make smoke`` (:doc:`../test-plan`, "Netlist smoke test"): on the RTL at both configurations
   (both smoke tests pass, and fail on planted faults). On the hierarchical Sensor-Hub pip_top
   netlist of the whole-chip ``make synth CONFIG=sensor_hub`` run of this round (778,409 cells,
