@@ -23,17 +23,12 @@ Failing tests
   indexed store element is its own write burst, and 8 write bursts against write responses 40
   cycles after the last W beat allow at most 0.2; vluxei32 (0.540) and the index chaining
   latency (2 cycles) meet their targets.
-- ``edge_dsp/lsu/esegorder`` -- the test's first full-beat reads "belong to no load" for the
-  bench, later ones are taken for a younger ``vle16``'s; not analysed (the Sensor-Hub failure was
-  the end of an element store at an inactive segment piece, now mended).
 - ``edge_dsp/lsu/esegs`` -- full-beat reads of an older indexed segment load are attributed by
   the bench to a younger strided segment load; whether the bench's attribution (it does not
   know the older load's indices at that point) or the RTL's read order is wrong is not settled.
 - ``edge_dsp/lsu/esegmis`` -- the same attribution of a full-beat read as ``esegs``.
-- ``*/lsu/esegfault`` -- at Edge-DSP a full-beat read is taken by the bench for a younger
-  ``vle16``'s next read; at Sensor-Hub an AR to the address of a load killed by a flush two
-  cycles earlier "belongs to no load" for the bench (seed-dependent); not analysed.
-- ``edge_dsp/lsu/esegmix`` -- a read "belongs to no load"; not analysed.
+- ``edge_dsp/lsu/esegfault`` -- a full-beat read is taken by the bench for a younger
+  ``vle16``'s next read; not analysed.
 - ``edge_dsp/lsu/esegflush`` -- a two-beat read after the 14 piece reads of an older
   ``vlsseg3e32`` is attributed to a younger ``vlsseg4e16`` and is none of its pieces, as in
   ``esegmis``; seen since the 256-beat read data buffer lets the AR walk run further ahead (the
@@ -231,3 +226,9 @@ Weaknesses found by review, not yet fixed
   token, which the LSU specification no longer allows.
 - The top-level scoreboard's "no bus-error event" message prints the model's address after the
   result was released (zero) instead of the address kept at commit.
+- The LSU bench's ``esegfault`` at Sensor-Hub passes at its listed seed but fails at other seeds
+  (200 and 201 of a sweep of 200 to 215): an AR to the address of a load killed by a flush two
+  cycles earlier "belongs to no load" for the bench, and its R beat then has no read
+  outstanding; bench or RTL not settled. ``esegorder`` and ``esegmix`` at Edge-DSP, which failed
+  with the same class of message, pass since the element store and store completion changes;
+  their cause was not analysed.

@@ -1370,14 +1370,6 @@ the reason they are not reached.
 Cover-point bins not hit
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-- ``*/cg_seg.cp_kind.k[{2..7}]`` -- strided and indexed segment accesses are not built (they
-  resolve as illegal instructions): none commits.
-- ``*/cg_seg.x_nf_eew_kind.n[*]_x_e[*]_x_k[{2..7}]`` -- as above.
-- ``*/cg_seg.x_kind_masked.k[{2..7}]_x_auto_*`` -- as above.
-- ``*/cg_seg.x_kind_vstart.k[{2..7}]_x_auto_*`` -- as above.
-- ``sensor_hub/cg_seg.x_nf_eew_kind.n[6]_x_e[2]_x_k[8]`` -- stimulus gap: no fault-only-first
-  segment load with NF 8 and EEW 32 commits at Sensor-Hub in the tests' seeds (EMUL x NF <= 8
-  leaves few vtype choices there).
 - ``*/cg_seg.cp_emul.m[6]`` -- EMUL 8 with NF >= 2 needs more than 8 registers: illegal.
 - ``*/cg_seg.x_nf_emul.n[{3..6}]_x_m[4]`` -- NF 5 .. 8 at EMUL 2: illegal (NF x EMUL > 8).
 - ``*/cg_seg.x_nf_emul.n[{1..6}]_x_m[5]`` -- NF 3 .. 8 at EMUL 4: illegal.
