@@ -1021,6 +1021,9 @@ macro models                        elaboration,
 the same netlist, with the          74 s, 697 MB       135 s, 976 MB    both pass (0.4 s, 1.1 s);
 project's sequential cell models                                        target 211 s
 (``make -j3``, load 3 to 12)
+``NETLIST=`` ``pip_dec``, with the  58 s, 519 MB       155 s, 737 MB    both pass (0.5 s, 1.1 s);
+project's sequential cell models                                        target 215 s
+(``make -j3``, load 3 to 12)
 ``NETLIST=`` ``pip_wb`` (holds      12 s: stops at     --               not run; target 12 s,
 fakeregfile_32x46; ``make -j3``,    elaboration, 4                      525 MB peak
 load 3 to 12)                       port connections
