@@ -1076,7 +1076,8 @@ What was run and what was not
   cell models it fails both tests (5 and 18 errors on data), because the kit's primitive-based
   flop models do not sample in Verilator as the RTL's flops on the same lane clock do (see the
   test plan); with the project's models (``dv/cells/asap7_seq.sv``) ``make -j3 smoke`` on it
-  passes both (target 211 s, 976 MB peak), and so does ``pip_dec`` with them (215 s). The RTL smoke build passes both on the same tree.
+  passes both (target 211 s, 976 MB peak), and so does ``pip_dec`` with them (215 s). The RTL
+  smoke build passes both on the same tree.
   ``make -j3 smoke CONFIG=sensor_hub NETLIST=<pip_wb netlist>`` (fakeregfile_32x46 in its result
   queues) stops at elaboration after 12 s (525 MB): its ports ``i_res``, ``o_res_credit``,
   ``o_vrf_wr`` and ``o_wprog`` are unpacked arrays in the RTL and flat vectors in the netlist,
