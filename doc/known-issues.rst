@@ -100,11 +100,21 @@ Missed targets
   measured rate of about 15,000 cells per hour on one core the 632,000 distinct cells of
   Sensor-Hub need about 42 hours of layout, ten times the 4-hour budget; the hierarchical block
   configurations of the partition plan (doc/units/syn.rst) are not built.
-- The netlist smoke test (``make smoke NETLIST=...``, port-only bench) has not run on a netlist:
-  Verilator had not finished elaborating the 778,409-cell Sensor-Hub ``pip_top`` netlist after
-  1 h 42 min (7.7 GB) on the loaded machine. Its two tests use neither the divider, the FMA, the
-  FP miscellaneous unit nor the permute unit, and port-only mode checks no VRF write, final VRF,
-  issue order or bus-error event.
+- The netlist smoke test (``make smoke NETLIST=...``, port-only bench) has run on unit netlists
+  only: the Sensor-Hub ``pip_dec`` and ``pip_vrf_slice`` (8 fakeregfile_32x46) synthesis
+  netlists pass both tests (doc/test-plan.rst, "Netlist smoke test"); Verilator had not
+  finished elaborating the 778,409-cell Sensor-Hub ``pip_top`` netlist after 1 h 42 min
+  (7.7 GB); no routed netlist has run. A unit netlist whose RTL ports are unpacked arrays
+  (``pip_wb``: ``i_res``, ``o_res_credit``, ``o_vrf_wr``, ``o_wprog``) cannot take its RTL
+  module's place: the netlist's ports are flat vectors and elaboration stops. Its two tests use
+  neither the divider, the FMA, the FP miscellaneous unit nor the permute unit, and port-only
+  mode checks no VRF write, final VRF, issue order or bus-error event.
+- Hold at the ports is constrained (minimum input delay 20 ps, minimum output delay -30 ps in
+  ``syn/pip_top.sdc`` and ``syn/block.sdc``) but not signed off: before placement every port
+  class has negative hold at the fast corner (``make synth CONFIG=sensor_hub
+  SYN_TOP=pip_vrf_slice``: -57 ps into macro inputs, -29 ps from output flops); no layout has
+  run hold repair on them. The partition plan's assembly is not built, so no block-to-block hold
+  path has been timed.
 
 Features not yet built
 ----------------------
@@ -187,9 +197,16 @@ Weaknesses found by review, not yet fixed
 - Tags in flight are unique only while ``SB_DEPTH <= IB_DEPTH``; Sensor-Hub sits at that limit.
 - The sequencers' metadata queue bodies are flop arrays with MBIST tied off; elaboration stops
   if the RAM wrapper's flop/macro rule would give one macros.
-- A netlist simulation must use the project's ``pip_fakeregfile_model`` for the macros: the
-  kit's behavioural model drives read data unknown while ``ren_in`` is low, which breaks the
-  held queue heads (common-cells specification, "Flop or macro").
+- The kit's Verilog of the fakeregfile macros is unusable in netlist simulation (32x46 does not
+  parse in Verilator and ignores the write mask; 64x64 and 128x64 have one-port pins), and the
+  kit's sequential cell models (built from user-defined primitives) do not sample in Verilator
+  as the RTL flops on the same lane clock do inside pip_top (exact scheduling not isolated):
+  ``make smoke`` uses the project's models in ``dv/macros`` and ``dv/cells/asap7_seq.sv``, which
+  have no timing; its ``DFFASRHQNx1`` takes a released asynchronous set or reset only at the
+  next clock or asserting edge (no netlist uses that cell).
+- The ``duplicates`` tool finds the three macro models of ``dv/macros`` (one instance of the
+  project's model each, under a fixed module name and port list) and the cell models of
+  ``dv/cells/asap7_seq.sv`` (cells that differ by drive strength only) alike.
 - ``pip_top_checker``'s X rules (``R_AXI_X``, ``R_HOST_X``, ``R_APB_X``) cannot fire in the
   two-state simulator and have not been exercised.
 - The ``duplicates`` tool finds, in the RTL, the EG stepping of ``pip_lsu_ld`` and ``pip_lsu_st``

@@ -172,8 +172,11 @@ SYN_TOP=pip_perm`): 84,827 cells (94,362 inside that pip_top). Edge-DSP
 pip_top (`make synth`, on the RTL of the previous release step): 1,490,654 cells against
 700,000, -481 ps at the slow corner. Layout: one partition (`make pnr CONFIG=sensor_hub
 SYN_TOP=pip_div`, 17,612 cells) ran through global route (setup +141 ps) and was stopped in
-detailed route; the netlist smoke test (`make smoke`) passes on the RTL and has not yet run on
-a netlist.
+detailed route. The netlist smoke test (`make smoke`) passes on the RTL and on the Sensor-Hub
+`pip_dec` and `pip_vrf_slice` synthesis netlists (the latter with its 8 RAM macros); no routed
+or pip_top netlist has run. Every port has a minimum input and output delay, so hold at the
+ports is checked; before placement it is negative at the fast corner (listed). The synthesis
+figures above predate the larger read data buffer and this round's LSU changes.
 
 ## Documents
 
