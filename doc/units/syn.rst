@@ -957,7 +957,7 @@ fast corner: its clock to Q into the port's 2 fF (DFFHQx4, 51 ps) against the 30
 register-to-register failure (``pip_div``, -12 ps at BC, a register of ``u_unpack`` straight
 into one of ``u_rec``) is not a port path; the minimum delays do not touch it. These are the
 paths the flow's hold repair after clock-tree synthesis buffers (``repair_timing`` to
-``HOLD_SLACK_MARGIN``, 20 ps); none was laid out in this round, so no repaired figure exists.
+``HOLD_SLACK_MARGIN``, 20 ps); none has been laid out, so no repaired figure exists.
 A path from an input to a clock-gate enable counts as input to register (the clock gates'
 ``ENA`` and ``SE`` pins are endpoints of that class); ``pip_div``'s worst, ``i_req[233]`` into
 a gate's ``ENA``, was -18 ps at BC in the run before that grouping, where it counted as register
@@ -1022,8 +1022,8 @@ What was run and what was not
   minimum delays and the per-class hold report, and ``pip_vrf_slice`` once before the minimum
   delays (same netlist). No layout was run, so no hold figure after clock-tree synthesis,
   hold repair or routing exists for the minimum delays; ``syn/pnr_check.tcl`` reports the
-  worst hold slack of the routed design as a whole, not per class. ``syn/block.sdc`` was not
-  run in this round (it is read only by ``make pnr SYN_TOP=<block>``). No assembled layout of
+  worst hold slack of the routed design as a whole, not per class. ``syn/block.sdc`` with the
+  minimum delays has not been run (it is read only by ``make pnr SYN_TOP=<block>``). No assembled layout of
   partitions exists, so no block-to-block hold path was timed.
 - ``make synth SYN_TOP=<unit>`` (Edge-DSP) on the current RTL for every unit of the first
   units table, with the flow's default memory limit (``pip_wb`` now synthesizes without
@@ -1071,7 +1071,7 @@ What was run and what was not
   and had not started when this was written.
 - ``make smoke CONFIG=sensor_hub NETLIST=<netlist>`` with the project's macro models
   (:doc:`../test-plan`, "Netlist smoke test"; :doc:`common`, "Flop or macro") on the
-  ``1_2_yosys.v`` netlists of this round's ``make synth CONFIG=sensor_hub SYN_TOP=<unit>`` runs:
+  ``1_2_yosys.v`` netlists of the ``make synth CONFIG=sensor_hub SYN_TOP=<unit>`` runs above:
   ``pip_dec`` (no macro) passes both smoke tests; ``pip_vrf_slice`` (8 fakeregfile_32x46)
   elaborates and runs (it stopped at elaboration without the models); with the kit's sequential
   cell models it fails both tests (5 and 18 errors on data), because the kit's primitive-based

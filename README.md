@@ -176,7 +176,7 @@ detailed route. The netlist smoke test (`make smoke`) passes on the RTL and on t
 `pip_dec` and `pip_vrf_slice` synthesis netlists (the latter with its 8 RAM macros); no routed
 or pip_top netlist has run. Every port has a minimum input and output delay, so hold at the
 ports is checked; before placement it is negative at the fast corner (listed). The synthesis
-figures above predate the larger read data buffer and this round's LSU changes.
+figures above predate the larger read data buffer and the LSU changes that came with it.
 
 ## Documents
 
