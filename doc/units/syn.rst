@@ -1023,8 +1023,8 @@ What was run and what was not
   delays (same netlist). No layout was run, so no hold figure after clock-tree synthesis,
   hold repair or routing exists for the minimum delays; ``syn/pnr_check.tcl`` reports the
   worst hold slack of the routed design as a whole, not per class. ``syn/block.sdc`` with the
-  minimum delays has not been run (it is read only by ``make pnr SYN_TOP=<block>``). No assembled layout of
-  partitions exists, so no block-to-block hold path was timed.
+  minimum delays has not been run (it is read only by ``make pnr SYN_TOP=<block>``). No
+  assembled layout of partitions exists, so no block-to-block hold path was timed.
 - ``make synth SYN_TOP=<unit>`` (Edge-DSP) on the current RTL for every unit of the first
   units table, with the flow's default memory limit (``pip_wb`` now synthesizes without
   ``SYNTH_MEMORY_MAX_BITS``: its queues are per-entry registers). The RTL of the other units
@@ -1071,7 +1071,8 @@ What was run and what was not
   and had not started when this was written.
 - ``make smoke CONFIG=sensor_hub NETLIST=<netlist>`` with the project's macro models
   (:doc:`../test-plan`, "Netlist smoke test"; :doc:`common`, "Flop or macro") on the
-  ``1_2_yosys.v`` netlists of the ``make synth CONFIG=sensor_hub SYN_TOP=<unit>`` runs above:
+  ``1_2_yosys.v`` netlists of ``make synth CONFIG=sensor_hub SYN_TOP=<unit>`` (section "Hold
+  at the ports"):
   ``pip_dec`` (no macro) passes both smoke tests; ``pip_vrf_slice`` (8 fakeregfile_32x46)
   elaborates and runs (it stopped at elaboration without the models); with the kit's sequential
   cell models it fails both tests (5 and 18 errors on data), because the kit's primitive-based
