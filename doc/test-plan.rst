@@ -1565,7 +1565,17 @@ passed, 0 failed``, exit status 0; lint 1/1, test 466/466, elab 1/1, coverage 30
 listed), formal 17/17, mutants 29/29 (M24 the listed survivor). The estimate made before it
 follows.
 
-Latest, on the tree with this round's RAM wrapper rule, register bank clock gates, index
+Latest: ``/usr/bin/time -v bash .ci/run`` in a fresh clone of the tree with the store
+completion at the last W beat, the 256-beat read data buffer, the mended store walk end,
+element address generator drain and load bus-error check, and the lane clock-gate, scan and FP
+reduction changes (``env -i`` with PATH, FLOW_HOME and PDK_ROOT, an empty HOME, ``CI=true``, 8
+cores with the machine otherwise idle): 17 min 50 s wall, 7,810 CPU seconds (7,450 user, 360
+system), 2.7 GB peak, exit status 0, ``607 passed, 0 failed``; lint 1/1, test 527/527 (the
+listed failing tests ran as expected failures), elab 1/1, coverage 32/32, formal 17/17, mutants
+29/29 (26 killed, M06 equivalent, M13 and M27 waived, M24 the listed survivor). An earlier run of
+the same tree less its last test and document changes, beside other builds, took 38 min 7 s.
+
+Before that, on the tree with the RAM wrapper rule, register bank clock gates, index
 chaining, strided and indexed segments and their tests: ``/usr/bin/time -v bash .ci/run`` in a
 fresh clone (``env -i`` with PATH, an empty HOME, ``CI=true``; ``taskset`` to 6 cores, the
 seventh held by a synthesis): 24 min 55 s wall, 8,300 CPU seconds (7,917 user, 383 system),

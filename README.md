@@ -146,19 +146,19 @@ LSU alone against a fixed 40- and 200-cycle memory: R busy 100% at both latencie
 200 cycles. A stream of 16-beat bursts has at most 16 read bursts in flight at Edge-DSP, not 24
 (listed).
 
-Coverage (`make coverage`, both configurations, in the latest `.ci/run`): lines 98.8% and
-branches 99.5% at Edge-DSP and at Sensor-Hub, every unit above 90% (rtl/pkg included, with
-the elaboration-only segment tables and the return arms that Verilator never counts left out,
-each with its reason in `dv/coverage/coverage.vlt`); cover-point bins 3,205 of 3,633 hit at
-each configuration, every bin not hit listed with its reason in doc/test-plan.rst. `make formal`: 17
-SymbiYosys proofs pass (common cells and the VRF arbiter by k-induction, the writeback's
-allocation and credits bounded at depth 16). `make mutants`: 30 planted faults behind run-time
-guards in one copy of the RTL (one build per bench): 26 killed, M06 proved equivalent by
-k-induction, M13 and M27 waived, M24 survives (listed: its equivalence proof no longer closes
-after the segment changes of the load aligner; doc/test-plan.rst, "Mutants"). `.ci/run` ends
-with one `N passed, N failed` line over the six targets; the latest took 24 min 55 s and 8,300
-CPU seconds on 6 cores, and an earlier tree 79 min 46 s and 8,411 CPU seconds on 2 cores
-(doc/test-plan.rst, "CI run time").
+Coverage (`make coverage`, both configurations, in the latest `.ci/run`): lines 98.8% at both
+configurations, branches 99.6% at Edge-DSP and 99.5% at Sensor-Hub, every unit above 90% (rtl/pkg
+included, with the elaboration-only segment tables and the return arms that Verilator never
+counts left out, each with its reason in `dv/coverage/coverage.vlt`); cover-point bins 3,205 of
+3,633 hit at each configuration, every bin not hit listed with its reason in doc/test-plan.rst.
+`make formal`: 17 SymbiYosys proofs pass (common cells and the VRF arbiter by k-induction, the
+writeback's allocation and credits bounded at depth 16). `make mutants`: 30 planted faults
+behind run-time guards in one copy of the RTL (one build per bench): 26 killed, M06 proved
+equivalent by k-induction, M13 and M27 waived, M24 survives (listed: its equivalence proof does
+not close on the load aligner's segment state; doc/test-plan.rst, "Mutants"). `.ci/run` ends
+with one `N passed, N failed` line over the six targets; the latest took 17 min 50 s and 7,810
+CPU seconds on 8 cores (`607 passed, 0 failed`), and an earlier tree 79 min 46 s and 8,411 CPU
+seconds on 2 cores (doc/test-plan.rst, "CI run time").
 
 Area and timing on ASAP7 are not signed off (doc/units/syn.rst, doc/known-issues.rst).
 Sensor-Hub pip_top (`make synth CONFIG=sensor_hub`, hierarchical, before placement, on the RTL
