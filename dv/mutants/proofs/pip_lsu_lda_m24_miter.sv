@@ -1,14 +1,18 @@
-// pip_lsu_lda_m24_miter: equivalence proof of mutant M24 (doc/test-plan.rst, "Mutants"):
-// pip_lsu_lda and its copy with the fault (an empty span load's real-beat count nreal_r taken
-// as all ones instead of zero, module pip_lsu_lda_mutant, made by dv/mutants/run.py) run side by
-// side on the same inputs, resets included, from the same initial state (every flop zero).
-// Asserted in every cycle, as one expression: every output of the two equal, every register
-// and memory word of the two equal (the submodules' included), except nreal_r while the beat
-// stream is idle (act_r clear). This is 1-inductive: nreal_r is read only through b0_real,
-// which matters only while act_r is set (b0_fire and o_pop need it, b1_virtual_r is written
-// only on b0_fire), and a load that sets act_r has beats, so it is not empty and writes the
-// same nreal_r in both; an empty load leaves act_r clear. The k-induction of
-// dv/mutants/proofs/M24.sby.in therefore ends: the proof holds for every cycle, not a bound.
+// pip_lsu_lda_m24_miter: equivalence proof of mutant M24 (the test plan, "Mutants"):
+// pip_lsu_lda and its copy with the fault (an empty span load's real-beat count h_nreal all
+// ones instead of zero; module pip_lsu_lda_mutant, made by dv/mutants/run.py) run side by side
+// on the same inputs, resets included, from the same initial state (every flop zero).
+// Asserted in every cycle: a_state, every register and memory word of the two copies equal
+// (pip_lsu_lda's and those of the modules it instantiates: both queues, the segment field
+// stepper, the bus-error check, the segment deinterleaver), except nreal_r while the beat
+// stream is idle (act_r clear); a_out, every output equal. Why this is 1-inductive: the copies
+// differ only in h_nreal, which only nreal_r loads, and only for an empty span load (an element
+// load overrides h_nreal with the same value in both); an empty load's total count is zero, so
+// it leaves act_r clear, and act_r is set only by a load with a nonzero total, whose h_nreal is
+// the same in both. nreal_r is read only through b0_real, in b0_rdb, which is used only under
+// act_r (b0_fire and o_pop need it; b1_virtual_r is written only on b0_fire). So with equal
+// state, apart from nreal_r under a clear act_r, and equal inputs, both copies compute the same
+// outputs and next state. M24.sby.in checks that a_state names every register of both copies.
 module pip_lsu_lda_m24_miter
   import pip_cfg_pkg::*;
   import pip_pkg::*;
@@ -76,7 +80,8 @@ module pip_lsu_lda_m24_miter
   assign out_eq = (o_full == m_full) && (o_pop == m_pop) && (o_eg_valid == m_eg_valid) &&
       (o_eg_data == m_eg_data) && (o_hold_valid == m_hold_valid) &&
       (o_hold_idx == m_hold_idx) && (o_err_valid == m_err_valid) && (o_err == m_err);
-  // Beat stream: the fault's register nreal_r only while the stream is active
+  // Beat stream, the segment load's segment range included: the fault's register nreal_r only
+  // while the stream is active
   assign b0_eq = (u_gold.act_r == u_gate.act_r) &&
       (!u_gold.act_r || (u_gold.nreal_r == u_gate.nreal_r)) &&
       (u_gold.k_r == u_gate.k_r) && (u_gold.ntotal_r == u_gate.ntotal_r) &&
@@ -88,8 +93,9 @@ module pip_lsu_lda_m24_miter
       (u_gold.nf_r == u_gate.nf_r) && (u_gold.p0_r == u_gate.p0_r) &&
       (u_gold.dense_r == u_gate.dense_r) && (u_gold.ls_r == u_gate.ls_r) &&
       (u_gold.gpos_r == u_gate.gpos_r) && (u_gold.hold_r == u_gate.hold_r) &&
-      (u_gold.ext_r == u_gate.ext_r);
-  // Aligner
+      (u_gold.ext_r == u_gate.ext_r) && (u_gold.sel_r == u_gate.sel_r) &&
+      (u_gold.svs_r == u_gate.svs_r) && (u_gold.sevl_r == u_gate.sevl_r);
+  // Aligner, its copy of the segment load's state included
   assign b1_eq = (u_gold.b1_valid_r == u_gate.b1_valid_r) &&
       (u_gold.b1_virtual_r == u_gate.b1_virtual_r) && (u_gold.b1_emit_r == u_gate.b1_emit_r) &&
       (u_gold.b1_first_r == u_gate.b1_first_r) && (u_gold.b1_o_r == u_gate.b1_o_r) &&
@@ -101,9 +107,12 @@ module pip_lsu_lda_m24_miter
       (u_gold.b1_nf_r == u_gate.b1_nf_r) && (u_gold.b1_p0_r == u_gate.b1_p0_r) &&
       (u_gold.b1_grp_r == u_gate.b1_grp_r) && (u_gold.b1_gpos_r == u_gate.b1_gpos_r) &&
       (u_gold.b1_cnt_r == u_gate.b1_cnt_r) && (u_gold.b1_ls_r == u_gate.b1_ls_r) &&
+      (u_gold.b1_sel_r == u_gate.b1_sel_r) && (u_gold.b1_svs_r == u_gate.b1_svs_r) &&
+      (u_gold.b1_sevl_r == u_gate.b1_sevl_r) &&
       (u_gold.pos_r == u_gate.pos_r) && (u_gold.pfresh_r == u_gate.pfresh_r) &&
       (u_gold.acc_r == u_gate.acc_r) && (u_gold.prev_r == u_gate.prev_r);
-  // Submodules: the two queues, the bus-error check and the segment deinterleaver
+  // Submodules: the two queues, the bus-error check, the segment deinterleaver and the segment
+  // field stepper
   assign sub_eq = (u_gold.u_q.wr_ptr_r == u_gate.u_q.wr_ptr_r) &&
       (u_gold.u_q.rd_ptr_r == u_gate.u_q.rd_ptr_r) &&
       (u_gold.u_q.count_r == u_gate.u_q.count_r) &&
@@ -121,7 +130,9 @@ module pip_lsu_lda_m24_miter
       (u_gold.u_lerr.rep_r == u_gate.u_lerr.rep_r) &&
       (u_gold.u_lerr.eofs_r == u_gate.u_lerr.eofs_r) &&
       (u_gold.u_sdi.full_r == u_gate.u_sdi.full_r) && (u_gold.u_sdi.fp_r == u_gate.u_sdi.fp_r) &&
-      (u_gold.u_sdi.ep_r == u_gate.u_sdi.ep_r) && (u_gold.u_sdi.ef_r == u_gate.u_sdi.ef_r);
+      (u_gold.u_sdi.ep_r == u_gate.u_sdi.ep_r) && (u_gold.u_sdi.ef_r == u_gate.u_sdi.ef_r) &&
+      (u_gold.u_lsf.seg_r == u_gate.u_lsf.seg_r) &&
+      (u_gold.u_lsf.rem_r == u_gate.u_lsf.rem_r) && (u_gold.u_lsf.t_r == u_gate.u_lsf.t_r);
   always_comb begin
     mem_eq = 1'b1;
     for (int unsigned e = 0; e < QD; e++) begin
@@ -137,5 +148,6 @@ module pip_lsu_lda_m24_miter
     end
   end
 
-  always_comb a_equiv : assert (out_eq && b0_eq && b1_eq && sub_eq && mem_eq);
+  always_comb a_state : assert (b0_eq && b1_eq && sub_eq && mem_eq);
+  always_comb a_out : assert (out_eq);
 endmodule : pip_lsu_lda_m24_miter
