@@ -1,27 +1,26 @@
-# pip_wb allocation and credits: bounded proof (the test plan, "Formal"). k-induction does not
-# close without the result queues' occupancy, which pip_wb_resq does not show. Depth 16: the
-# reset cycle, RESQ_DEPTH_MAX = 12 pushes (the PERM queue, VRF_RD_LAT + 9) that fill the deepest
-# queue, then its pop, the credit pulse and the source's next push (the deepest state of the
-# credit loop). The design is read as
-# synthesized (SYNTHESIS defined, so the queue and retirement checks are left out) with pip_wb's
-# checks enabled by FORMAL.
+# pip_wb allocation and credits: k-induction (the test plan, "Formal"). The harness's invariants
+# per source (dv/formal/fv_wb.sv: occupancy, body pointers, credit conservation, the watched
+# token's record in its queue slot) make pip_wb's assertions inductive: depth 2, smtbmc. The
+# design is read as synthesized (SYNTHESIS defined, so the queue and retirement checks are left
+# out) with pip_wb's checks enabled by FORMAL.
 [tasks]
 edge_dsp
 sensor_hub
 
 [options]
-mode bmc
-depth 16
+mode prove
+depth 2
 timeout 900
 
 [engines]
-abc bmc3
+smtbmc yices
 
 [script]
 read_slang -D FORMAL -f fv_wb.f --top fv_wb
 prep -top fv_wb
-# Guard: every assertion of pip_wb reached the model (8 per source, 3 per write channel).
-select -assert-count 52 t:$check r:FLAVOR=assert %i
+# Guard: every assertion reached the model (pip_wb's: 8 per source, 3 per write channel; the
+# harness's invariants: 4 per source).
+select -assert-count 72 t:$check r:FLAVOR=assert %i
 
 [files]
 edge_dsp: pip_cfg_pkg.sv ../../rtl/pkg/edge_dsp/pip_cfg_pkg.sv
