@@ -373,6 +373,12 @@ Rules and timing:
 - T may name an instruction that has already completed. The VPU waits for the write responses
   of every completed vector store (a completed store is committed, so with in-order commit it
   is older than the scalar access), never for an uncompleted instruction younger than T.
+- A tag names the instruction most recently dispatched with it. The host may dispatch a tag
+  again once its instruction has completed (see "Instruction tags"), also while the VPU still
+  waits for that instruction's write responses; nothing left of the completed instruction ends
+  the wait for the new one: a new vector store with that tag, at or older than T, holds the
+  access until the host has committed it and it has received all its write responses, and a new
+  vector load with that tag holds a scalar store until it has received all its data.
 - While a request is pending, the host dispatches at most ``IB_DEPTH`` further vector
   instructions after T, so that T is not given to a younger instruction.
 - The host may skip the handshake in a cycle where ``o_mem_idle`` is high, provided it has

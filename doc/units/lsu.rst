@@ -255,11 +255,25 @@ in the kill cycle: the tail moves back to the oldest killed entry. ``o_mfe_ready
 access, fault-only-first, element access, stride, indexed access, index register and EEW,
 privilege), the span (below), both page
 translations, the resolved vl, the scoreboard entry it was issued with, status bits (spanned,
-translated, ordered, resolved, committed, issued, AR walk done, memory done, done), a count of its
-outstanding AXI transfers, and one row of the ordering matrix. The count takes up to two
+translated, ordered, resolved, committed, issued, AR walk done, memory done, done, ordering
+ended), a count of its outstanding AXI transfers, and one row of the ordering matrix. The count takes up to two
 increments (AR, AW) and two decrements (last R beat, B response) per cycle; the counts plus and
 minus one and two are formed from the register and the cycle's net change selects one, so the
 AR issue of the cycle, which depends on the kill decision, passes one select.
+
+An entry outlives its instruction's completion: a completed store stays until its last B
+response is counted, and a completed load stays behind an older entry that is not freed yet
+(entries are freed in order at the head). From its completion the host may dispatch the
+instruction's tag again, so no state of an entry is applied by tag to the tag table of the
+scalar ordering handshake after the entry's own ending event (section "Scalar ordering
+handshake"). For a load, that event is *ordering end*: the first cycle in which the entry is
+memory done or done (a load whose remaining pages are not accessed can complete before its AR
+walk has passed it, so either may come first). ``o_ld_end`` marks the loads whose ordering end
+is in this cycle: valid, a load, memory done or done, and its ordering-ended bit (cleared at
+allocation) not yet set; the bit is set at the end of that cycle, so each load ends once.
+``o_ld_end`` is one level of logic on the entry's registers. ``o_ord_open`` (assertions only)
+marks the entries whose end is still to come: a valid load whose ordering-ended bit is clear,
+or a valid store that is not done.
 
 The snapshot of the entry offered on ``i_mfe`` is written into the free slot at the tail in every
 cycle in which the LIQ is not full; the slot becomes an entry when the accept sets its valid bit.
@@ -1051,35 +1065,53 @@ Scalar ordering handshake
 
 A tag table of ``2*IB_DEPTH`` entries (pending store, pending load, committed) tracks every
 vector memory instruction from its dispatch (``i_dmem_*``, set at the end of the dispatch cycle)
-until it is killed or, a load, its LIQ entry is memory done (all its beats received), a store,
-it completes. A store completes at its last W beat, before its write responses ("Store back
-end"), and the host may then dispatch a new instruction with its tag, so the table cannot hold
-it by tag any longer: from its completion its LIQ entry stands for it (``o_wr_wait`` of the LIQ:
-valid, a store, done, transfers outstanding), until its last B response is counted. The
-condition for a request (tag T, store bit) is: no completed store waiting for write responses,
-no pending store at or older than T and, for ``i_ord_store``, no pending load at or older than
-it. A completed store is committed, and the host commits in program order, so it is older than
-the scalar access: waiting for every completed store is exact, not only safe (host interface,
-"Ordering handshake").
+until the one event that ends it, applied in the cycle in which it happens: its kill; for a
+load, its ordering end (the first cycle in which its LIQ entry is memory done, all its beats
+received, or the load is done; see "LSU instruction queue (LIQ)"); for a store, its completion
+(``i_cpl_*``). The event is applied by the instruction's tag, which names no other instruction
+then: the instruction has not completed before its event, and tags of instructions in flight
+are unique (host interface, "Instruction tags"). A load done in cycle t ends in t+1 (the LIQ's
+done bit) at the latest; its token is on ``o_res`` in t+1 and its tag is dispatched again only
+after the writeback has retired it, so never before t+2. After the event nothing of the
+instruction is read or applied by tag any longer: its LIQ entry can outlive its completion, the
+host may dispatch a new instruction with its tag, and that instruction's table entry is its
+own. A completed store stands in the table through its LIQ entry (``o_wr_wait`` of the LIQ:
+valid, a store, done, transfers outstanding), not by tag, until its last B response is counted;
+a completed load needs nothing further (it has all its data). The condition for a request (tag
+T, store bit) is: no completed store waiting for write responses, no pending store at or older
+than T and, for ``i_ord_store``, no pending load at or older than it. A completed store is
+committed, and the host commits in program order, so it is older than the scalar access:
+waiting for every completed store is exact, not only safe (host interface, "Ordering
+handshake").
+
+Assertions: every ending event finds its instruction pending in the table (a load's ordering
+end its pending-load bit, a store's completion its pending-store bit), so no event clears a bit
+twice or clears the bit of an instruction of the other kind; and a dispatch never shares its
+tag with a LIQ entry whose end is still to come (``o_ord_open``), so no later event of an older
+instruction can clear the new instruction's bit. Together with the dispatch check (a dispatched
+tag is not pending), every bit is cleared by the event of the instruction that set it.
 
 The answer is pipelined: in cycle t the condition of the request presented in t is evaluated
-over the table as it will be in t+1 (the registered table without the entries that become memory
-done, complete or are killed in t, with the store completing in t as waiting for write
-responses unless it is memory done, and with the entry dispatched in t, which is the youngest
-of t+1 and so is at or older than T only when T names it; when T equals ``i_disp_tag`` it names that dispatch,
-and every other tracked entry is older) with one 5-bit age compare per tag and an OR, and
-registered with the request's tag and store bit. The ages are taken relative to ``i_disp_tag``
-of t; one dispatch shifts every age by one, which keeps their order. In t+1, ``o_ord_ready`` = ``i_ord_valid`` and the registered result and the presented
-tag and store bit equal the registered ones (a 5-bit compare: the only path from ``i_ord_*`` to
-``o_ord_ready``). So for a request held since t the answer in t+1 is the condition over the
-table of t+1, exactly as a combinational answer from the registered table would be; a request
-presented for the first time (or changed) is answered from its second cycle. Timing: a last B response on the AXI port in cycle b is registered, matched in b+1, makes
-the store memory done in b+2 and clears its table bit at the end of b+2, so ``o_ord_ready``
+over the table as it will be in t+1 (the registered table without the entries that end or are
+killed in t, with the store completing in t as waiting for write responses unless it is memory
+done, and with the entry dispatched in t, which is the youngest of t+1 and so is at or older
+than T only when T names it; when T equals ``i_disp_tag`` it names that dispatch, and every
+other tracked entry is older) with one 5-bit age compare per tag and an OR, and registered with
+the request's tag and store bit. The ages are taken relative to ``i_disp_tag`` of t; one
+dispatch shifts every age by one, which keeps their order. In t+1, ``o_ord_ready`` =
+``i_ord_valid`` and the registered result and the presented tag and store bit equal the
+registered ones (a 5-bit compare: the only path from ``i_ord_*`` to ``o_ord_ready``). So for a
+request held since t the answer in t+1 is the condition over the table of t+1, exactly as a
+combinational answer from the registered table would be; a request presented for the first time
+(or changed) is answered from its second cycle.
+
+Timing: a last B response on the AXI port in cycle b is registered, matched in b+1, makes the
+store memory done in b+2 (its entry no longer waits for write responses), so ``o_ord_ready``
 rises in b+3 (the condition holds from b+2: two cycles after the response, one of them the port
-register; the host interface allows the delay); a last R beat of a load in cycle t likewise
-lets a waiting scalar store proceed from t+3; a new request whose condition already holds is
-answered in its second cycle. A store dispatched in cycle t is in the table from t+1, the first
-cycle in which the host can name it. The condition never falls for a held request.
+register; the host interface allows the delay); a last R beat of a load in cycle t likewise lets
+a waiting scalar store proceed from t+3; a new request whose condition already holds is answered
+in its second cycle. A store dispatched in cycle t is in the table from t+1, the first cycle in
+which the host can name it. The condition never falls for a held request.
 
 Errors
 ------

@@ -196,6 +196,8 @@ module pip_lsu
   logic      [LIQ_DEPTH-1:0] q_walk_done;
   logic      [LIQ_DEPTH-1:0] q_mem_done;
   logic      [LIQ_DEPTH-1:0] q_wr_wait;
+  logic      [LIQ_DEPTH-1:0] q_ld_end;
+  logic      [LIQ_DEPTH-1:0] q_ord_open;
   logic      [LIQ_DEPTH-1:0] q_dep_clear;
   pip_vl_t                   res_vl        [LIQ_DEPTH];
   pip_sbid_t                 q_sb          [LIQ_DEPTH];
@@ -288,6 +290,8 @@ module pip_lsu
       .o_walk_done   (q_walk_done),
       .o_mem_done    (q_mem_done),
       .o_wr_wait     (q_wr_wait),
+      .o_ld_end      (q_ld_end),
+      .o_ord_open    (q_ord_open),
       .o_dep_clear   (q_dep_clear),
       .o_head        (head),
       .o_tail        (tail),
@@ -625,9 +629,10 @@ module pip_lsu
       .i_kill_tag    (i_kill_tag),
       .i_disp_tag    (i_disp_tag),
       .i_snap        (snap),
-      .i_valid       (q_valid),
       .i_mem_done    (q_mem_done),
       .i_wr_wait     (q_wr_wait),
+      .i_ld_end      (q_ld_end),
+      .i_ord_open    (q_ord_open),
       .i_cpl_idx     (cpl_idx),
       .i_liq_empty   (q_empty),
       .i_alloc_valid (alloc_valid),

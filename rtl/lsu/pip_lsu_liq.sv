@@ -7,8 +7,9 @@
 // access overlaps every access). Commit (i_commit_*) marks entries committed and advances the
 // next-commit tag; a kill (i_kill_*) removes the killed suffix of uncommitted entries in its
 // own cycle (o_kill_vec, o_new_tail are combinational in that cycle). All other outputs are
-// registered state, except o_walk_done, o_mem_done, o_wr_wait, o_dep_clear and o_issued (one
-// level of logic on registers).
+// registered state, except o_walk_done, o_mem_done, o_wr_wait, o_ld_end, o_ord_open,
+// o_dep_clear and o_issued (one level of logic on registers). o_ld_end marks each load once, in
+// its ordering end: the first cycle in which it is memory done or done.
 // Events of cycle t (span, translation, ordering, walks, burst counts, done) are visible from
 // t+1. One entry is freed per cycle at most.
 module pip_lsu_liq
@@ -74,6 +75,8 @@ module pip_lsu_liq
     output logic [LIQ_DEPTH-1:0] o_walk_done,
     output logic [LIQ_DEPTH-1:0] o_mem_done,
     output logic [LIQ_DEPTH-1:0] o_wr_wait,  // completed store, write responses outstanding
+    output logic [LIQ_DEPTH-1:0] o_ld_end,  // load whose ordering end is in this cycle
+    output logic [LIQ_DEPTH-1:0] o_ord_open,  // ordering end or completion still to come
     output logic [LIQ_DEPTH-1:0] o_dep_clear,
     // Pointers and kill
     output liq_ptr_t o_head,
@@ -109,6 +112,7 @@ module pip_lsu_liq
   logic      [    D-1:0]        committed_r;
   logic      [    D-1:0]        walk_r;
   logic      [    D-1:0]        done_r;
+  logic      [    D-1:0]        ord_end_r;
   logic      [OUT_W-1:0]        out_r         [D];
   logic      [    D-1:0][D-1:0] dep_r;
   liq_ptr_t                     head_r;
@@ -249,6 +253,7 @@ module pip_lsu_liq
       committed_r <= '0;
       walk_r      <= '0;
       done_r      <= '0;
+      ord_end_r   <= '0;
       for (int unsigned i = 0; i < D; i++) out_r[i] <= '0;
     end else begin
       for (int unsigned i = 0; i < D; i++) begin
@@ -265,6 +270,7 @@ module pip_lsu_liq
           committed_r[i] <= 1'b0;
           walk_r[i]      <= 1'b0;
           done_r[i]      <= 1'b0;
+          ord_end_r[i]   <= 1'b0;
           out_r[i]       <= '0;
         end else if (kill_vec[i] || (free_head && (head_idx == liq_idx_t'(i)))) begin
           valid_r[i] <= 1'b0;
@@ -276,6 +282,7 @@ module pip_lsu_liq
           if (i_pg_valid && (i_pg_idx == liq_idx_t'(i))) pg_done_r[i][i_pg_sel] <= 1'b1;
           if (i_chk_valid && (i_chk_idx == liq_idx_t'(i))) ordered_r[i] <= 1'b1;
           if (i_rvl_valid && (i_rvl_idx == liq_idx_t'(i))) resolved_r[i] <= 1'b1;
+          if (o_ld_end[i]) ord_end_r[i] <= 1'b1;
           for (int unsigned s = 0; s < 2; s++) begin
             if (i_walk_valid[s] && (i_walk_idx[s] == liq_idx_t'(i))) walk_r[i] <= 1'b1;
             if (i_done_valid[s] && (i_done_idx[s] == liq_idx_t'(i))) done_r[i] <= 1'b1;
@@ -297,6 +304,20 @@ module pip_lsu_liq
       o_walk_done[i] = valid_r[i] && walk_r[i];
       o_mem_done[i] = valid_r[i] && walk_r[i] && (out_r[i] == '0);
       o_wr_wait[i] = valid_r[i] && snap_r[i].store && done_r[i] && (out_r[i] != '0);
+    end
+  end
+
+  // Ordering end of a load: the tag table of the scalar ordering handshake takes the load's tag
+  // out in this cycle, once, while the tag still names this load. The entry can stay after the
+  // load's completion (behind an older entry), when the host may dispatch the tag again, so a
+  // level (memory done) would clear the new instruction's bit. A load can be done before it is
+  // memory done (remaining pages not accessed, the AR walk not yet past it): the first of the
+  // two ends it. o_ord_open (for the assertions of the tag table): the entry's ordering end, or
+  // a store's completion, is still to come.
+  always_comb begin
+    for (int unsigned i = 0; i < D; i++) begin
+      o_ld_end[i] = valid_r[i] && !snap_r[i].store && (o_mem_done[i] || done_r[i]) && !ord_end_r[i];
+      o_ord_open[i] = valid_r[i] && (snap_r[i].store ? !done_r[i] : !ord_end_r[i]);
     end
   end
 
@@ -462,6 +483,23 @@ module pip_lsu_liq
        (i_done_valid[1] && (i_done_idx[1] == liq_idx_t'(i)))) |-> valid_r[i] && committed_r[i])
     else $error("pip_lsu_liq: done event for an entry that is not committed");
   end
+
+  // An entry outlives its instruction only once it is done, and it is done only once committed:
+  // commit and kill, which match entries by tag, never touch it as uncommitted.
+  a_done_committed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (valid_r & done_r & ~committed_r) == '0)
+  else $error("pip_lsu_liq: a done entry that is not committed");
+
+  a_commit_one :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_commit_valid |-> $onehot0(
+      committed_eff & ~committed_r
+  ))
+  else $error("pip_lsu_liq: a commit matches more than one uncommitted entry");
+
+  a_ord_end_load :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (ord_end_r & valid_r & ~o_mem_done & ~done_r) == '0)
+  else $error("pip_lsu_liq: ordering end of a load that is neither memory done nor done");
 
   a_chk_sel :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

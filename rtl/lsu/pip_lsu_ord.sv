@@ -1,20 +1,21 @@
 // pip_lsu_ord: scalar memory ordering handshake. A table of the 2*IB_DEPTH tags keeps, for every
-// vector memory instruction from its dispatch (i_dmem_*, in the dispatch handshake cycle) until it
-// is killed or, a load, its LIQ entry is memory done, a store, it completes (i_cpl_*), a
-// pending-store or pending-load bit and a committed bit. A store completes before its write
-// responses and its tag may then be dispatched again, so from its completion its LIQ entry
-// (i_wr_wait) stands for it: every request waits for the write responses of every completed store
-// (a completed store is committed, so older than the scalar access). A kill (i_kill_*, shown one
-// cycle after the host flush) applies to the table as registered, not to a notification of its own
-// cycle (that dispatch followed the flush). Condition: no completed store waiting for write
-// responses, no pending store at or older than i_ord_tag and, for a scalar store, no pending load
-// at or older than it. It is evaluated in cycle t for the request presented in t over the table as
-// it will be in t+1 (without the entries done or killed in t, with the dispatch of t, which is at
-// or older than T only if T names it) and registered with the request. In t+1, o_ord_ready =
-// i_ord_valid, the registered result, and the presented request equal to the registered one (a tag
-// and a store-bit compare, the only input-to-output path). So a held request gets the condition
-// over the table of t+1, as a combinational answer from the table would give, a table change of
-// cycle t is seen in t+1, and a new request waits one cycle.
+// vector memory instruction from its dispatch (i_dmem_*, in the dispatch handshake cycle) until
+// the one event that ends it, its kill, a load's ordering end (i_ld_end) or a store's completion
+// (i_cpl_*), a pending-store or pending-load bit and a committed bit. A LIQ entry can outlive its
+// instruction's completion, when the tag may be dispatched again, so nothing of an entry is
+// applied by tag after its event; a completed store's LIQ entry (i_wr_wait) holds every request
+// until its write responses are in (it is committed, so older than the scalar access). A kill
+// (i_kill_*, one cycle after the host flush) applies to the table as registered, not to a
+// notification of its own cycle (that dispatch followed the flush). Condition: no completed
+// store waiting for write responses, no pending store at or older than i_ord_tag and, for a
+// scalar store, no pending load at or older than it. It is evaluated in cycle t for the request
+// presented in t over the table as it will be in t+1 (without the entries ended or killed in t,
+// with the dispatch of t, which is at or older than T only if T names it) and registered with
+// the request. In t+1, o_ord_ready = i_ord_valid, the registered result, and the presented
+// request equal to the registered one (a tag and a store-bit compare, the only input-to-output
+// path). So a held request gets the condition over the table of t+1, as a combinational answer
+// from the table would give, a table change of cycle t is seen in t+1, and a new request waits
+// one cycle.
 module pip_lsu_ord
   import pip_cfg_pkg::*;
   import pip_pkg::*;
@@ -32,11 +33,12 @@ module pip_lsu_ord
     input  logic                      i_kill_valid,
     input  pip_tag_t                  i_kill_tag,
     input  pip_tag_t                  i_disp_tag,
-    // LIQ state
+    // LIQ state (i_ord_open: for the assertions only)
     input  lsu_snap_t                 i_snap        [LIQ_DEPTH],
-    input  logic      [LIQ_DEPTH-1:0] i_valid,
     input  logic      [LIQ_DEPTH-1:0] i_mem_done,
     input  logic      [LIQ_DEPTH-1:0] i_wr_wait,
+    input  logic      [LIQ_DEPTH-1:0] i_ld_end,
+    input  logic      [LIQ_DEPTH-1:0] i_ord_open,
     // Store completion (LIQ index)
     input  logic                      i_cpl_take,
     input  liq_idx_t                  i_cpl_idx,
@@ -58,13 +60,15 @@ module pip_lsu_ord
   logic [N-1:0] kill_vec;
   logic [N-1:0] cm_eff;
 
-  // Tags that leave the table: loads whose LIQ entry is memory done, the store completing in
-  // this cycle. A completed store's entry stays in the LIQ until its write responses are in,
-  // while its tag may already name a new instruction, so its state is never read by tag.
+  // Tags that leave the table: the loads whose ordering end is in this cycle, the store
+  // completing in this cycle. Each is an event of a live instruction, so its tag names it.
+  // A LIQ entry's state after its event (a completed load behind an older entry, a completed
+  // store waiting for its write responses) is never applied by tag: the tag may already name a
+  // new instruction.
   always_comb begin
     done_vec = '0;
     for (int unsigned e = 0; e < LIQ_DEPTH; e++) begin
-      if (i_valid[e] && i_mem_done[e] && !i_snap[e].store) done_vec[i_snap[e].tag] = 1'b1;
+      if (i_ld_end[e]) done_vec[i_snap[e].tag] = 1'b1;
     end
     if (i_cpl_take) done_vec[i_snap[i_cpl_idx].tag] = 1'b1;
   end
@@ -160,6 +164,36 @@ module pip_lsu_ord
     i_dmem_valid |-> !(st_r[i_dmem_tag] || ld_r[i_dmem_tag]) || kill_vec[i_dmem_tag] ||
                      done_vec[i_dmem_tag])
   else $error("pip_lsu_ord: dispatch of a tag that is still pending");
+
+  // Every bit is cleared by the event of the instruction that set it: an ending event finds its
+  // own kind pending under its tag (so no event clears a bit twice, or the bit of a younger
+  // instruction of the other kind), and no dispatch shares its tag with a LIQ entry whose event
+  // is still to come after this cycle (so no later event of an older instruction meets a
+  // younger one's bit; a dispatch in the event's own cycle overrides the clear).
+  logic [LIQ_DEPTH-1:0] open_later;
+
+  always_comb begin
+    for (int unsigned e = 0; e < LIQ_DEPTH; e++) begin
+      open_later[e] = i_ord_open[e] && !i_ld_end[e] &&
+          !(i_cpl_take && (i_cpl_idx == liq_idx_t'(e)));
+    end
+  end
+
+  a_cpl_pending :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_cpl_take |-> st_r[i_snap[i_cpl_idx].tag])
+  else $error("pip_lsu_ord: store completion without its pending-store bit");
+
+  for (genvar e = 0; e < LIQ_DEPTH; e++) begin : gen_a
+    a_ld_end_pending :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_ld_end[e] |-> ld_r[i_snap[e].tag])
+    else $error("pip_lsu_ord: ordering end of a load without its pending-load bit");
+
+    a_dmem_open :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_dmem_valid && open_later[e] && (i_snap[e].tag == i_dmem_tag)) |-> kill_vec[i_dmem_tag])
+    else $error("pip_lsu_ord: dispatch of the tag of a LIQ entry whose ordering end is to come");
+  end
 
   a_ctrl_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
