@@ -1261,7 +1261,12 @@ the beat stream never releases more slots than the load's beats or elements; a l
 never fires while a bus-error check of it is in progress, and a check runs only for a load that
 has not sent its last op (so its scoreboard entry is allocated); an element candidate of the
 check lies in one beat and inside the body; result credits never underflow; every FIFO with
-overflow/underflow checks. Index reader: a stream started
+overflow/underflow checks. LIQ and tag table: a done entry is committed and a commit matches at
+most one uncommitted entry (commit and kill by tag never reach an entry that outlives its
+instruction); a load's ordering end comes only once it is memory done or done; a load's ordering
+end finds its pending-load bit and a store's completion its pending-store bit; a dispatch is not
+of a pending tag nor of the tag of a LIQ entry whose ordering end or completion is still to
+come. Index reader: a stream started
 only while idle; at most one stream loads the port request per cycle; the check stream reads a
 word only with a positive query answer; credits within ``IXQ_DEPTH`` per stream; request (word
 and ``sb_id``) stable until granted; an index taken only while shown; every index EG arrives
