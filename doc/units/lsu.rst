@@ -1186,7 +1186,8 @@ Errors
     check ends. The wait points at an older instruction, never at a younger one or at an event
     that may have passed;
   - the LIQ entry is not freed while a check of its load is in progress (the LIQ frees an entry
-    after its completion, and the check's LIQ index also holds it), so the snapshot, span,
+    only after its completion, which follows every check of the load: assertion in
+    ``pip_lsu_ldp``, no check of a load that has sent its last op), so the snapshot, span,
     pages and PC the check and the event read stay valid.
 
   Errors are rare; the beat stream's wait and the held completion cost throughput only on loads

@@ -184,9 +184,9 @@ module pip_lsu
   // ---------------------------------------------------------------------------------------
   // LSU instruction queue
   // ---------------------------------------------------------------------------------------
-  lsu_snap_t                 snap          [LIQ_DEPTH];
-  lsu_span_t                 span          [LIQ_DEPTH];
-  lsu_page_t                 page          [LIQ_DEPTH] [2];
+  lsu_snap_t                 snap        [LIQ_DEPTH];
+  lsu_span_t                 span        [LIQ_DEPTH];
+  lsu_page_t                 page        [LIQ_DEPTH] [2];
   logic      [LIQ_DEPTH-1:0] q_valid;
   logic      [LIQ_DEPTH-1:0] q_spanned;
   logic      [LIQ_DEPTH-1:0] q_xlated;
@@ -199,8 +199,8 @@ module pip_lsu
   logic      [LIQ_DEPTH-1:0] q_ld_end;
   logic      [LIQ_DEPTH-1:0] q_ord_open;
   logic      [LIQ_DEPTH-1:0] q_dep_clear;
-  pip_vl_t                   res_vl        [LIQ_DEPTH];
-  pip_sbid_t                 q_sb          [LIQ_DEPTH];
+  pip_vl_t                   res_vl      [LIQ_DEPTH];
+  pip_sbid_t                 q_sb        [LIQ_DEPTH];
   logic      [LIQ_DEPTH-1:0] q_issued;
   logic      [LIQ_DEPTH-1:0] kill_vec;
   liq_ptr_t                  head;
@@ -211,8 +211,6 @@ module pip_lsu
   logic                      kill;
   pip_tag_t                  cn;
   liq_idx_t                  iss_idx;
-  logic                      ld_hold_valid;
-  liq_idx_t                  ld_hold_idx;
 
   logic                      alloc_valid;
   lsu_snap_t                 alloc_snap;
@@ -230,14 +228,14 @@ module pip_lsu
   liq_idx_t                  rvl_idx;
   pip_vl_t                   rvl;
   logic                      iss_fire;
-  logic                      walk_valid    [        2];
-  liq_idx_t                  walk_idx      [        2];
-  logic                      inc_valid     [        2];
-  liq_idx_t                  inc_idx       [        2];
-  logic                      dec_valid     [        2];
-  liq_idx_t                  dec_idx       [        2];
-  logic                      done_valid    [        2];
-  liq_idx_t                  done_idx      [        2];
+  logic                      walk_valid  [        2];
+  liq_idx_t                  walk_idx    [        2];
+  logic                      inc_valid   [        2];
+  liq_idx_t                  inc_idx     [        2];
+  logic                      dec_valid   [        2];
+  liq_idx_t                  dec_idx     [        2];
+  logic                      done_valid  [        2];
+  liq_idx_t                  done_idx    [        2];
 
   pip_lsu_liq u_liq (
       .i_clk         (i_clk),
@@ -273,8 +271,6 @@ module pip_lsu
       .i_dec_idx     (dec_idx),
       .i_done_valid  (done_valid),
       .i_done_idx    (done_idx),
-      .i_hold_valid  (ld_hold_valid),
-      .i_hold_idx    (ld_hold_idx),
       .o_snap        (snap),
       .o_span        (span),
       .o_page        (page),
@@ -471,8 +467,6 @@ module pip_lsu
       .o_tok        (ld_tok),
       .o_err_valid  (lerr_valid),
       .o_err        (lerr),
-      .o_hold_valid (ld_hold_valid),
-      .o_hold_idx   (ld_hold_idx),
       .o_xreq_valid (ew_req_valid[XW_LD]),
       .o_xreq_vpn   (ew_req_vpn[XW_LD]),
       .o_xreq_store (ew_req_store[XW_LD]),

@@ -4,8 +4,8 @@
 // stream and load aligner (pip_lsu_lda) and the EG stepper and merge (pip_lsu_ld). Issued loads
 // (i_push) enter pip_lsu_lda and pip_lsu_ld; o_full is their queues' state. o_tok is the load
 // result token (combinational; pip_lsu_res registers it); bus errors of loads leave on o_err_*.
-// While the bus-error check of a load is in progress (o_hold_*), that load's last op waits in
-// pip_lsu_ld, so a load never completes before its check.
+// While the bus-error check of a load is in progress (pip_lsu_lda's o_hold_*), that load's last
+// op waits in pip_lsu_ld, so a load never completes before its check.
 // LIQ events: AR bursts issued (o_inc_*), bursts completed (o_dec_*), AR walk done (o_walk_*),
 // load finished (o_done_*). Latencies and handshakes are those of the instantiated units.
 module pip_lsu_ldp
@@ -60,8 +60,6 @@ module pip_lsu_ldp
     output pip_res_t                       o_tok,
     output logic                           o_err_valid,
     output lsu_berr_t                      o_err,
-    output logic                           o_hold_valid,
-    output liq_idx_t                       o_hold_idx,
     // Index reader (owner XW_LD)
     output lsu_ixreq_t                     o_ix,
     input  lsu_ixrsp_t                     i_ix,
@@ -138,6 +136,8 @@ module pip_lsu_ldp
   logic                      eg_valid;
   logic                      eg_pop;
   pip_eg_t                   eg_data;
+  logic                      chk_valid;  // a bus-error check of the load of chk_idx runs
+  liq_idx_t                  chk_idx;
 
   pip_lsu_ar u_ar (
       .i_clk            (i_clk),
@@ -287,8 +287,8 @@ module pip_lsu_ldp
       .i_sb        (i_sb),
       .i_sb_head   (i_sb_head),
       .i_v0        (i_v0),
-      .o_hold_valid(o_hold_valid),
-      .o_hold_idx  (o_hold_idx),
+      .o_hold_valid(chk_valid),
+      .o_hold_idx  (chk_idx),
       .o_err_valid (o_err_valid),
       .o_err       (o_err)
   );
@@ -311,8 +311,8 @@ module pip_lsu_ldp
       .i_eg_valid  (eg_valid),
       .o_eg_pop    (eg_pop),
       .i_eg_data   (eg_data),
-      .i_chk_valid (o_hold_valid),
-      .i_chk_idx   (o_hold_idx),
+      .i_chk_valid (chk_valid),
+      .i_chk_idx   (chk_idx),
       .i_credit_ok (i_credit_ok),
       .o_tok       (o_tok),
       .o_done_valid(o_done_valid),
@@ -348,7 +348,7 @@ module pip_lsu_ldp
   end
 
   a_chk_live :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_hold_valid |-> !a_cpl_r[o_hold_idx])
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) chk_valid |-> !a_cpl_r[chk_idx])
   else $error("pip_lsu_ldp: a bus-error check of a load that has completed");
 `endif
 

@@ -14,7 +14,8 @@
 // found is the event (o_err_*, in the cycle it is found, from the check registers), before the
 // load's last token; a candidate without an active body element reports nothing. Only the
 // first reported error of a load is reported (a flag per LIQ entry, cleared when the aligner
-// takes the next load of that entry). The LIQ also keeps the entry of o_hold_idx allocated.
+// takes the next load of that entry). The LIQ frees an entry only after its load is done,
+// which follows the check, so the entry of o_hold_idx stays allocated.
 module pip_lsu_lerr
   import pip_cfg_pkg::*;
   import pip_pkg::*;

@@ -56,9 +56,6 @@ module pip_lsu_liq
     input liq_idx_t i_dec_idx[2],
     input logic i_done_valid[2],
     input liq_idx_t i_done_idx[2],
-    // A bus-error check of this entry is in progress: the entry is not freed
-    input logic i_hold_valid,
-    input liq_idx_t i_hold_idx,
     // Entry state
     output lsu_snap_t o_snap[LIQ_DEPTH],
     output lsu_span_t o_span[LIQ_DEPTH],
@@ -173,10 +170,11 @@ module pip_lsu_liq
   // AR walk has passed it; it is freed only after its walk, so the walk never meets a freed
   // entry. A store completes when its last W beat is sent, before its write responses: it is
   // freed only when none of its transfers is outstanding, so its column of the ordering
-  // matrix, its tag in the tag table and the write table's LIQ index stay valid until its
-  // last B response is counted.
+  // matrix and the write table's LIQ index stay valid until its last B response is counted.
+  // A load's bus-error check ends before the load is done (its last op waits for the check),
+  // so the entry a check reads is never freed under it.
   assign free_head  = valid_r[head_idx] && done_r[head_idx] && walk_r[head_idx] &&
-                      (out_r[head_idx] == '0) && !(i_hold_valid && (i_hold_idx == head_idx));
+                      (out_r[head_idx] == '0);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
