@@ -14,10 +14,14 @@ FV_RUNS = $(FV_COMMON:%=formal-%) $(CONFIG:%=formal-vrf_arb-%) $(CONFIG:%=formal
 # $(1): proof file in dv/formal without .sby, $(2): task (empty: every task of the file).
 # sby runs in dv/formal (the proof files name their sources from there); its exit status is
 # non-zero for FAIL, UNKNOWN, TIMEOUT and ERROR.
-FV_RUN = mkdir -p $(FV_DIR) && log=$(abspath $(FV_DIR))/$(1)$(if $(2),_$(2)).log && \
+# Each run has a folder of its own: the tasks of one proof file run as separate make jobs, and
+# sby keeps one status database per prefix folder, which concurrent runs must not share.
+FV_RUN = mkdir -p $(FV_DIR)/$(1)$(if $(2),_$(2)) && \
+  log=$(abspath $(FV_DIR))/$(1)$(if $(2),_$(2)).log && \
   tmp=$$(mktemp -d /tmp/pip.XXXXXX) && trap 'rm -rf "$$tmp"' EXIT && \
   if (cd dv/formal && TMPDIR=$$tmp TERM=xterm \
-    sby -f --prefix $(abspath $(FV_DIR))/$(1) $(1).sby $(2)) > $$log 2>&1; then \
+    sby -f --prefix $(abspath $(FV_DIR))/$(1)$(if $(2),_$(2))/$(1) $(1).sby $(2)) > $$log \
+    2>&1; then \
     awk '{ n = $$3; sub(/.*\//, "", n); sub(/\]$$/, "", n) } \
       /Elapsed clock time/ { t[n] = $$NF; gsub(/[()]/, "", t[n]) } \
       /successful proof by k-induction/ { m[n] = "k-induction" } \
