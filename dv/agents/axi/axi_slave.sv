@@ -3,7 +3,8 @@
 // or to the write response (with b_after_wlast: from the cycle in which the write burst has
 // its address and its last W beat, to the write response); bursts of different IDs return in random order (same ID in
 // order), read beats of different IDs interleave when enabled; AR, AW and W ready are
-// random (backpressure). Address ranges answer SLVERR or DECERR: an errored read beat (one
+// random (backpressure). A test may give write responses their own latency range
+// (wlat_min, wlat_max; 0 in wlat_max: the common range). Address ranges answer SLVERR or DECERR: an errored read beat (one
 // that intersects a range) returns random data with the error response, an errored write
 // byte is not written and the burst's response is the error. It checks what it receives:
 // WSTRB inside the beat's byte lanes, WLAST on the last beat of its burst. W beats may
@@ -50,6 +51,9 @@ class axi_slave;
   longint unsigned n_b_reorder;  // write responses that overtook an older burst's response
   longint unsigned r_cycles[$];  // cycles with a read beat (for the benchmarks)
   bit record_r = 0;
+  // Write response latency range, when wlat_max is not 0 (set by a test)
+  int unsigned wlat_min = 0;
+  int unsigned wlat_max = 0;
 
   function new(virtual tb_axi_if v, virtual tb_clk_if c, env_cfg cf, axi_mem m);
     vif  = v;
@@ -103,6 +107,11 @@ class axi_slave;
     return longint'(host_rand_seq::urange(cfg.lat_min, cfg.lat_max));
   endfunction
 
+  local function longint unsigned wr_latency();
+    if (wlat_max == 0) return latency();
+    return longint'(host_rand_seq::urange(wlat_min, wlat_max));
+  endfunction
+
   // Writes one W beat into burst b.
   local function void write_beat(axi_burst b, wbeat_t w, longint unsigned cyc);
     longint unsigned a = b.beat_addr(b.beat);
@@ -139,7 +148,7 @@ class axi_slave;
     w_beats++;
     if (b.beat > b.len) begin
       b.data_done = 1;
-      if (cfg.b_after_wlast) b.due = cyc + latency();
+      if (cfg.b_after_wlast) b.due = cyc + wr_latency();
       if (b.due < cyc + 1) b.due = cyc + 1;
     end
   endfunction
@@ -223,7 +232,7 @@ class axi_slave;
       b.len = int'(vif.awlen);
       b.size = int'(vif.awsize);
       b.accepted = cyc;
-      b.due = cyc + latency();
+      b.due = cyc + wr_latency();
       b.resp = 2'b00;
       wr.push_back(b);
       n_wr++;

@@ -1,6 +1,6 @@
 // host_driver: the host core's side of the host interface (doc/host-interface.rst). It
 // dispatches the program in order, commits each instruction after its resolution with a
-// random delay, and acts as the host's trap handling does:
+// random delay (or the item's own commit_hold), and acts as the host's trap handling does:
 // - illegal-instruction trap: the entry and every younger one are flushed; the younger ones
 //   are dispatched again, the illegal one is dropped;
 // - memory trap at element k: committed as partial, the younger entries are flushed; a page
@@ -221,9 +221,11 @@ class host_driver;
     if (vif.resol_valid) begin
       int i = find(vif.resol.tag);
       if (i >= 0 && !infl[i].resolved) begin
+        int unsigned dly = infl[i].it.commit_hold;
         infl[i].resolved = 1;
         infl[i].res = vif.resol;
-        infl[i].commit_at = cyc + longint'(host_rand_seq::urange(cfg.cdly_min, cfg.cdly_max));
+        if (dly == 0) dly = host_rand_seq::urange(cfg.cdly_min, cfg.cdly_max);
+        infl[i].commit_at = cyc + longint'(dly);
       end
       if (df_armed && vif.resol.tag == df_tag && !df_resolved) begin
         df_resolved = 1;

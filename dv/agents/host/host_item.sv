@@ -27,6 +27,9 @@ class host_item;
   // scalar port's driver draws a random request when the host reaches the item.
   pip_pkg::pip_sreq_t sreq;
   bit sreq_rand;
+  // Cycles the host leaves the instruction uncommitted after its resolution (0: the configured
+  // commit delay), as a host does while an older branch is unresolved.
+  int unsigned commit_hold;
 
   function host_item copy();
     host_item c = new();
@@ -39,6 +42,7 @@ class host_item;
     c.st_data = st_data;
     c.sreq = sreq;
     c.sreq_rand = sreq_rand;
+    c.commit_hold = commit_hold;
     return c;
   endfunction
 
