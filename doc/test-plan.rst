@@ -518,6 +518,33 @@ lsu_lerr         the bus-error log of masked strided loads with element 0 inacti
                  BUS_LOG.VALID 1, WRITE 0, RESP 2 and BUS_ADDR the physical address of the first
                  active element, computed from the specification (the scoreboard also checks the
                  event against the model)
+lsu_tagreuse     the ordering handshake for an instruction that reuses the tag of a completed load
+                 whose LSU queue entry is still held behind a store waiting for its write
+                 responses (``test_lsu_tagreuse``; :doc:`host-interface`, "Instruction tags",
+                 "Ordering handshake"; :doc:`units/lsu`, "Scalar ordering handshake"): read data
+                 40 cycles after each AR handshake, each write response 120 cycles (``_w200``:
+                 200) after its burst's last W beat, translation answered in one cycle; e32 m1
+                 at VLMAX, ``vse32.v`` S1, ``vle32.v`` L (it completes while S1 waits for its
+                 write response), 2 * IB_DEPTH - 1 ``vadd.vv``, then the new instruction with
+                 L's tag, a ``vse32.v`` (``st_*``) or a ``vle32.v`` of a device page (``ld_*``,
+                 read only after its commit), left uncommitted for 270 cycles after its
+                 resolution, and a scalar load (``*_ld``) or store (``*_st``) with its tag, held
+                 until ready; the test's own AXI and host-port monitor gives the cycle of the B
+                 response that acknowledged each store's last byte and of the R beat that brought
+                 each load's last byte: the handshake must come after S1's and a new store's last
+                 B and, for a scalar store, after L's and a new load's last R, and at most 3
+                 cycles after the last of them (:doc:`units/lsu`'s timing); the test checks and
+                 prints that its sequence made the case (the new instruction has L's tag, L
+                 completed and the new instruction was dispatched before S1's last B, the request
+                 was presented while the new instruction was uncommitted). ``lsu_tagreuse_cmt``:
+                 the new store committed at once, before S1's last B. ``lsu_tagreuse_kill_*``
+                 (``test_lsu_tagreuse_kill``; :doc:`units/lsu`, "Tags"): the new instruction is
+                 killed 8 cycles after its dispatch, before S1's last B, and the next one
+                 (another page) dispatched 2 cycles later with the same tag; the killed one
+                 writes nothing, and the handshake is checked as above for the next one.
+                 ``lsu_tagreuse_s1_*``: one ``vadd.vv`` fewer, so that the new instruction (store
+                 with a scalar load; load with a scalar store) reuses the tag of S1 itself,
+                 completed and waiting for its write response
 ================ ==================================================================================
 
 Benchmarks print ``BENCH <name> <figure> target <target>``; a missed target fails the test and

@@ -100,6 +100,9 @@ dv/tests/top_vpu/test_lsu_idle.sv
 dv/tests/top_vpu/test_lsu_stcpl.sv
 dv/tests/top_vpu/test_lsu_stop.sv
 dv/tests/top_vpu/test_lsu_lerr.sv
+dv/tests/top_vpu/test_lsu_tagreuse_mon.sv
+dv/tests/top_vpu/test_lsu_tagreuse.sv
+dv/tests/top_vpu/test_lsu_tagreuse_kill.sv
 dv/tests/top_vpu/test_factory.sv
 dv/tests/top_vpu/tb_top_vpu.sv
 dv/model/pip_model.cpp

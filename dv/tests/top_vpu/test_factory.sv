@@ -157,6 +157,14 @@ class test_factory;
         t_llerr = new();
         return t_llerr;
       end
+      "lsu_tagreuse": begin
+        test_lsu_tagreuse t = new();
+        return t;
+      end
+      "lsu_tagreuse_kill": begin
+        test_lsu_tagreuse_kill t = new();
+        return t;
+      end
       default: return null;
     endcase
   endfunction
