@@ -541,7 +541,10 @@ lsu_tagreuse     the ordering handshake for an instruction that reuses the tag o
                  (``test_lsu_tagreuse_kill``; :doc:`units/lsu`, "Tags"): the new instruction is
                  killed 8 cycles after its dispatch, before S1's last B, and the next one
                  (another page) dispatched 2 cycles later with the same tag; the killed one
-                 writes nothing, and the handshake is checked as above for the next one.
+                 writes nothing, and the handshake is checked as above for the next one;
+                 ``lsu_tagreuse_kill0_*``: no next one, the scalar access comes after the flush
+                 with the tag of the last ``vadd.vv`` and waits for S1's last B (and, a scalar
+                 store, L's last R) only.
                  ``lsu_tagreuse_s1_*``: one ``vadd.vv`` fewer, so that the new instruction (store
                  with a scalar load; load with a scalar store) reuses the tag of S1 itself,
                  completed and waiting for its write response

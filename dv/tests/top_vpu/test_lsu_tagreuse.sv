@@ -58,7 +58,9 @@ class test_lsu_tagreuse extends test_lsu_dir;
   test_lsu_tagreuse_mon mon;
   host_item i_s1;
   host_item i_l;
-  host_item i_new;
+  host_item i_new;  // null: no new instruction (a kill probe)
+  host_item i_last;  // the last vadd.vv
+  host_item i_sc;  // the scalar access
   bit ended;
 
   function new();
@@ -158,7 +160,7 @@ class test_lsu_tagreuse extends test_lsu_dir;
     i_s1 = mem_op(s, "vse32.v", unit_insn(1, pip_isa_pkg::UMOP_UNIT, 1, 1, 4, 1), pa[0], 4, 0, VL);
     i_l  = mem_op(s, "vle32.v", unit_insn(0, pip_isa_pkg::UMOP_UNIT, 1, 1, 4, 2), pa[1], 4, 0, VL);
     for (int unsigned i = 0; i < 2 * N - 1 - int'(reuse_st); i++) begin
-      void'(op(
+      i_last = op(
           s,
           "vadd.vv",
           host_isa::opv(
@@ -168,11 +170,23 @@ class test_lsu_tagreuse extends test_lsu_dir;
           4,
           0,
           VL
-      ));
+      );
     end
     add_new(s);
-    void'(s.add_scalar(sc_store));
+    if (scalar_late()) begin
+      host_seq t = new();
+      i_sc = t.add_scalar(sc_store);
+    end else begin
+      i_sc = s.add_scalar(sc_store);
+    end
     return s;
+  endfunction
+
+  // The scalar access is handed to the host only after the directed flush (a kill probe
+  // without a next instruction: the host asks at once for an access at the head of its
+  // program, and flushes nothing while it asks).
+  virtual function bit scalar_late();
+    return 0;
   endfunction
 
   // Called after the program is loaded, before its first dispatch.
@@ -201,6 +215,10 @@ class test_lsu_tagreuse extends test_lsu_dir;
     ended = 0;
     while (e.cyc < start + longint'(CASE_BOUND)) begin
       e.wait_cycles(1);
+      if (scalar_late() && i_sc != null && e.host.df_flushed) begin
+        e.host.prog.push_back(i_sc);
+        i_sc = null;
+      end
       if (e.host.idle() && e.axi.rd_outstanding() == 0 && e.axi.wr_outstanding() == 0 &&
           e.xl.outstanding() == 0) begin
         ended = 1;
@@ -248,32 +266,40 @@ class test_lsu_tagreuse extends test_lsu_dir;
                             longint unsigned s1_ack);
     string why = "";
     string on = old_name();
-    if (n.tag != o.tag) add(why, $sformatf("new instruction tag %0d, %s's %0d", n.tag, on, o.tag));
+    bit has_new = i_new != null;
+    pip_pkg::pip_tag_t t = n.tag;
+    if (!has_new) begin
+      test_lsu_tagreuse_mon::ins_t v = get(i_last, why);
+      t = v.tag;
+    end
+    if (has_new && n.tag != o.tag) begin
+      add(why, $sformatf("new instruction tag %0d, %s's %0d", n.tag, on, o.tag));
+    end
     if (o.cpl == 0 || s1_ack == 0 || o.cpl >= s1_ack) begin
       add(why, $sformatf(
           "%s completed in cycle %0d, not before S1's last B (%0d)", on, o.cpl, s1_ack));
     end
-    if (s1_ack == 0 || n.disp >= s1_ack) begin
+    if (has_new && (s1_ack == 0 || n.disp >= s1_ack)) begin
       add(why, $sformatf(
           "new instruction dispatched in cycle %0d, not before S1's last B (%0d)", n.disp, s1_ack));
     end
-    if (!mon.ord_seen || mon.ord_tag != n.tag || mon.ord_store != sc_store) begin
+    if (!mon.ord_seen || mon.ord_tag != t || mon.ord_store != sc_store) begin
       add(why, $sformatf(
           "ordering request seen %0d, tag %0d, store %0d", mon.ord_seen, mon.ord_tag, mon.ord_store
           ));
     end
-    if (hold != 0 && (n.commit == 0 || mon.ord_first >= n.commit)) begin
+    if (has_new && hold != 0 && (n.commit == 0 || mon.ord_first >= n.commit)) begin
       add(why, $sformatf(
           "ordering request from cycle %0d, not before the commit (%0d)", mon.ord_first, n.commit));
     end
-    if (hold != 0 && n.commit != 0 && n.commit < n.resol + longint'(hold)) begin
+    if (has_new && hold != 0 && n.commit != 0 && n.commit < n.resol + longint'(hold)) begin
       add(why, $sformatf(
           "new instruction committed %0d cycles after its resolution, not %0d",
           n.commit - n.resol,
           hold
           ));
     end
-    if (hold == 0 && (n.commit == 0 || n.commit >= s1_ack)) begin
+    if (has_new && hold == 0 && (n.commit == 0 || n.commit >= s1_ack)) begin
       add(why, $sformatf(
           "new instruction committed in cycle %0d, not before S1's last B (%0d)", n.commit, s1_ack
           ));
@@ -288,7 +314,7 @@ class test_lsu_tagreuse extends test_lsu_dir;
     string bad = "";
     test_lsu_tagreuse_mon::ins_t s1 = get(i_s1, miss);
     test_lsu_tagreuse_mon::ins_t l = get(i_l, miss);
-    test_lsu_tagreuse_mon::ins_t n = get(i_new, miss);
+    test_lsu_tagreuse_mon::ins_t n = '{default: 0};
     test_lsu_tagreuse_mon::reg_t r0 = mon.rg[rgi[0]];
     test_lsu_tagreuse_mon::reg_t r1 = mon.rg[rgi[1]];
     test_lsu_tagreuse_mon::reg_t rn = mon.rg[rgi[new_reg]];
@@ -296,6 +322,7 @@ class test_lsu_tagreuse extends test_lsu_dir;
     longint unsigned wait_cyc[$];
     longint unsigned last = 0;
     longint unsigned hs = mon.ord_hs;
+    if (i_new != null) n = get(i_new, miss);
     tb_log::info($sformatf("tagreuse (%s): %s", variant(), pip_cfg_pkg::CFG_NAME));
     tb_log::info($sformatf(
                  {
@@ -316,35 +343,36 @@ class test_lsu_tagreuse extends test_lsu_dir;
                  r1.read,
                  l.cpl
                  ));
-    tb_log::info($sformatf(
-                 {
-                   "tagreuse: new %s tag %0d dispatched %0d, resolved %0d, committed %0d, ",
-                   "completed %0d; its region: first AW %0d, last B %0d, first AR %0d, last R %0d"
-                 },
-                 kind(
-                     new_store
-                 ),
-                 n.tag,
-                 n.disp,
-                 n.resol,
-                 n.commit,
-                 n.cpl,
-                 rn.first_aw,
-                 rn.acked,
-                 rn.first_ar,
-                 rn.read
-                 ));
+    if (i_new != null)
+      tb_log::info($sformatf(
+                   {
+                     "tagreuse: new %s tag %0d dispatched %0d, resolved %0d, committed %0d, ",
+                     "completed %0d; its region: first AW %0d, last B %0d, first AR %0d, last R %0d"
+                   },
+                   kind(
+                       new_store
+                   ),
+                   n.tag,
+                   n.disp,
+                   n.resol,
+                   n.commit,
+                   n.cpl,
+                   rn.first_aw,
+                   rn.acked,
+                   rn.first_ar,
+                   rn.read
+                   ));
     // What the scalar access waits for (host interface, "Ordering handshake")
     wait_names.push_back("S1's last B");
     wait_cyc.push_back(r0.acked);
-    if (new_store) begin
+    if (i_new != null && new_store) begin
       wait_names.push_back("the new store's last B");
       wait_cyc.push_back(rn.acked);
     end
     if (sc_store) begin
       wait_names.push_back("L's last R");
       wait_cyc.push_back(r1.read);
-      if (!new_store) begin
+      if (i_new != null && !new_store) begin
         wait_names.push_back("the new load's last R");
         wait_cyc.push_back(rn.read);
       end

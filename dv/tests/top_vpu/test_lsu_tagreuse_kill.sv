@@ -9,8 +9,10 @@
 // dispatch (+tr_kill_dly, 8), before S1's last B, and never commits; the next dispatch comes
 // GAP cycles after the flush: the new instruction, on P3 (a device page for a load), which
 // gets the same tag again. Expected: K writes nothing; the ordering handshake as in
-// test_lsu_tagreuse, for the new instruction. The test also checks that K had the reused tag
-// and was killed before S1's last B.
+// test_lsu_tagreuse, for the new instruction. With +tr_next=0 no instruction follows K: the
+// scalar access comes after the flush with the tag of the last vadd.vv and waits for S1's
+// write response (and, a scalar store, L's data) only. The test also checks that K had the
+// reused tag and was killed before S1's last B.
 // The linter's usage analysis does not follow class members that are read or written through
 // object handles, nor arguments of pure virtual methods: its unused/undriven warnings are
 // waived for this class.
@@ -19,6 +21,7 @@
 class test_lsu_tagreuse_kill extends test_lsu_tagreuse;
   localparam int unsigned GAP = 2;
   int unsigned kdly = 8;
+  bit next = 1;  // a new instruction after the kill (+tr_next)
   host_item i_kill;
 
   function new();
@@ -29,13 +32,18 @@ class test_lsu_tagreuse_kill extends test_lsu_tagreuse;
 
   virtual function string prepare();
     void'($value$plusargs("tr_kill_dly=%d", kdly));
+    void'($value$plusargs("tr_next=%d", next));
     return super.prepare();
   endfunction
 
   virtual function void add_new(host_seq s);
     i_kill = add_new_insn(s, 2);
     i_kill.commit_hold = 0;
-    i_new = add_new_insn(s, new_reg);
+    i_new = next ? add_new_insn(s, new_reg) : null;
+  endfunction
+
+  virtual function bit scalar_late();
+    return !next;
   endfunction
 
   virtual function void arm();
