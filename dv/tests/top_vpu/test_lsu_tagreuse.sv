@@ -252,6 +252,7 @@ class test_lsu_tagreuse extends test_lsu_dir;
   endfunction
 
   static function void add(ref string why, input string r);
+    if (r == "") return;
     why = {why, (why == "") ? "" : "; ", r};
   endfunction
 
