@@ -577,6 +577,18 @@ all four passed at both configurations before the sweep; the swept ``lsu_idle`` 
 ``lsu_stcpl`` pass at Sensor-Hub (16 and 8 rounds, 208 store completions checked; Edge-DSP not
 run).
 
+The ``lsu_tagreuse`` tests on the RTL before the mend of the ordering tag table (where every
+memory-done load entry of the LSU queue took its tag out of the table in every cycle), both
+configurations (``python3 dv/run_tests.py --build-dir build --bench top_vpu --test
+'*/top_vpu/lsu_tagreuse*' -j3``): ``st_ld``, ``st_ld_w200``, ``st_st``, ``st_st_w200``,
+``ld_st``, ``ld_st_w200``, ``kill_st_ld`` and ``kill_ld_st`` fail at both, every one with the
+case made and ``o_ord_ready`` 3 cycles after S1's last B, before the new store's last B or the
+new load's last R (``st_ld``: handshake in cycle 173, the new store's last B in 518 at
+Edge-DSP; 164 and 492 at Sensor-Hub; ``ld_st``: 173 against the new load's last R in 430 at
+Edge-DSP); ``ld_ld`` and ``ld_ld_w200`` (a scalar load does not wait for loads), ``cmt`` (the
+new store completes before S1's last B, so the term of completed stores holds the access),
+``kill0_*`` and ``s1_*`` pass. With the mend merged, all 15 pass at both configurations.
+
 Segment accesses
 ~~~~~~~~~~~~~~~~
 
