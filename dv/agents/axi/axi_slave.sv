@@ -1,14 +1,15 @@
 // axi_slave: AXI4 slave agent with a sparse memory. Per-burst latency is random in
 // [lat_min, lat_max] (fixed when equal) from the address handshake to the first read beat
 // or to the write response (with b_after_wlast: from the cycle in which the write burst has
-// its address and its last W beat, to the write response); bursts of different IDs return in random order (same ID in
-// order), read beats of different IDs interleave when enabled; AR, AW and W ready are
-// random (backpressure). A test may give write responses their own latency range
-// (wlat_min, wlat_max; 0 in wlat_max: the common range). Address ranges answer SLVERR or DECERR: an errored read beat (one
-// that intersects a range) returns random data with the error response, an errored write
-// byte is not written and the burst's response is the error. It checks what it receives:
-// WSTRB inside the beat's byte lanes, WLAST on the last beat of its burst. W beats may
-// precede their AW. step() is called once per cycle right after the rising edge.
+// its address and its last W beat, to the write response); a test may give write responses
+// their own range (wlat_min, wlat_max; 0 in wlat_max: the common range). Bursts of different
+// IDs return in random order (same ID in order), read beats of different IDs interleave when
+// enabled; AR, AW and W ready are random (backpressure). Address ranges answer SLVERR or
+// DECERR: an errored read beat (one that intersects a range) returns random data with the
+// error response, an errored write byte is not written and the burst's response is the error.
+// It checks what it receives: WSTRB inside the beat's byte lanes, WLAST on the last beat of
+// its burst. W beats may precede their AW. step() is called once per cycle right after the
+// rising edge.
 // The linter's usage analysis does not follow class members that are read or written through
 // object handles, nor arguments of pure virtual methods: its unused/undriven warnings are
 // waived for this class.
