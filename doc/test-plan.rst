@@ -518,6 +518,36 @@ lsu_lerr         the bus-error log of masked strided loads with element 0 inacti
                  BUS_LOG.VALID 1, WRITE 0, RESP 2 and BUS_ADDR the physical address of the first
                  active element, computed from the specification (the scoreboard also checks the
                  event against the model)
+lsu_tagreuse     the ordering handshake for an instruction that reuses the tag of a completed load
+                 whose LSU queue entry is still held behind a store waiting for its write
+                 responses (``test_lsu_tagreuse``; :doc:`host-interface`, "Instruction tags",
+                 "Ordering handshake"; :doc:`units/lsu`, "Scalar ordering handshake"): read data
+                 40 cycles after each AR handshake, each write response 120 cycles (``_w200``:
+                 200) after its burst's last W beat, translation answered in one cycle; e32 m1
+                 at VLMAX, ``vse32.v`` S1, ``vle32.v`` L (it completes while S1 waits for its
+                 write response), 2 * IB_DEPTH - 1 ``vadd.vv``, then the new instruction with
+                 L's tag, a ``vse32.v`` (``st_*``) or a ``vle32.v`` of a device page (``ld_*``,
+                 read only after its commit), left uncommitted for 270 cycles after its
+                 resolution, and a scalar load (``*_ld``) or store (``*_st``) with its tag, held
+                 until ready; the test's own AXI and host-port monitor gives the cycle of the B
+                 response that acknowledged each store's last byte and of the R beat that brought
+                 each load's last byte: the handshake must come after S1's and a new store's last
+                 B and, for a scalar store, after L's and a new load's last R, and at most 3
+                 cycles after the last of them (:doc:`units/lsu`'s timing); the test checks and
+                 prints that its sequence made the case (the new instruction has L's tag, L
+                 completed and the new instruction was dispatched before S1's last B, the request
+                 was presented while the new instruction was uncommitted). ``lsu_tagreuse_cmt``:
+                 the new store committed at once, before S1's last B. ``lsu_tagreuse_kill_*``
+                 (``test_lsu_tagreuse_kill``; :doc:`units/lsu`, "Tags"): the new instruction is
+                 killed 8 cycles after its dispatch, before S1's last B, and the next one
+                 (another page) dispatched 2 cycles later with the same tag; the killed one
+                 writes nothing, and the handshake is checked as above for the next one;
+                 ``lsu_tagreuse_kill0_*``: no next one, the scalar access comes after the flush
+                 with the tag of the last ``vadd.vv`` and waits for S1's last B (and, a scalar
+                 store, L's last R) only.
+                 ``lsu_tagreuse_s1_*``: one ``vadd.vv`` fewer, so that the new instruction (store
+                 with a scalar load; load with a scalar store) reuses the tag of S1 itself,
+                 completed and waiting for its write response
 ================ ==================================================================================
 
 Benchmarks print ``BENCH <name> <figure> target <target>``; a missed target fails the test and
@@ -546,6 +576,18 @@ boundary, three copies per round) neither showed the defect. With the three mend
 all four passed at both configurations before the sweep; the swept ``lsu_idle`` and
 ``lsu_stcpl`` pass at Sensor-Hub (16 and 8 rounds, 208 store completions checked; Edge-DSP not
 run).
+
+The ``lsu_tagreuse`` tests on the RTL before the mend of the ordering tag table (where every
+memory-done load entry of the LSU queue took its tag out of the table in every cycle), both
+configurations (``python3 dv/run_tests.py --build-dir build --bench top_vpu --test
+'*/top_vpu/lsu_tagreuse*' -j3``): ``st_ld``, ``st_ld_w200``, ``st_st``, ``st_st_w200``,
+``ld_st``, ``ld_st_w200``, ``kill_st_ld`` and ``kill_ld_st`` fail at both, every one with the
+case made and ``o_ord_ready`` 3 cycles after S1's last B, before the new store's last B or the
+new load's last R (``st_ld``: handshake in cycle 173, the new store's last B in 518 at
+Edge-DSP; 164 and 492 at Sensor-Hub; ``ld_st``: 173 against the new load's last R in 430 at
+Edge-DSP); ``ld_ld`` and ``ld_ld_w200`` (a scalar load does not wait for loads), ``cmt`` (the
+new store completes before S1's last B, so the term of completed stores holds the access),
+``kill0_*`` and ``s1_*`` pass. With the mend merged, all 15 pass at both configurations.
 
 Segment accesses
 ~~~~~~~~~~~~~~~~
