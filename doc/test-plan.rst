@@ -180,9 +180,18 @@ re-synchronized from the AXI memory). Checked:
   element is one of an errored burst (a B response covers the whole burst,
   :doc:`units/lsu`, "Errors"), which the model does not know: the AXI monitor
   keeps every errored B response of a burst with a strobed byte (W beats to AWs in order, B to
-  the oldest write of its ID), and the expected response and address are those of the first
-  such response after the store's commit whose burst byte range holds an active body element
-  of the store (the model's element addresses): that response, and the first such element;
+  the oldest write of its ID), and the expected response and address are those of the store's
+  own first errored response (arrival order): that response, and the store's first active body
+  element (the model's element addresses, element order) with a byte strobed in that burst;
+- write attribution: every write burst, once its W beats are sent, is given in AW order to the
+  oldest committed store whose active body element bytes (the model's) are not all strobed yet;
+  each of its strobed bytes must be one of those bytes still to be written (counted per
+  element, so elements that overlap are each written once), and a store's bursts end when all
+  its element bytes are strobed. The LSU writes stores in program order and strobes exactly
+  their active elements (:doc:`units/lsu`, "Store back end"), so this gives each burst to the
+  store that issued it from what the ports show, not from address overlap; a strobed byte of
+  no such element, a burst with no store left to take it, and a store whose element bytes were
+  never all strobed by the end of the test are errors;
 - ``o_mem_idle`` never high while a vector memory instruction is in flight or an AXI or
   translation transaction is outstanding; ``o_quiesce_ack`` only after a request, with nothing in
   the IB, executing or outstanding; ``o_disp_ready`` low during a quiesce request;

@@ -81,6 +81,7 @@ class env;
     sb = new(h, cfg, cov);
     sb.axi = axi;
     sb.axi_mon = axi_mon;
+    axi_mon.keep_wfull = 1;
     sb.xl = xl;
     sb.hooks = hooks;
     sreq_drv = new(hvif, cvif, cfg);
@@ -229,6 +230,7 @@ class env;
                        host.n_disp,
                        host.n_cpl,
                        host.inflight()
+      sb.write_tick();
                        ));
       end
     end

@@ -30,6 +30,10 @@ class sb_ent;
   // wrote (element order) and the element bytes, kept for its bus-error address check
   longint unsigned st_elem[$];
   int unsigned st_eb;
+  // Store: how often each byte of its active body elements is still to be strobed by a write
+  // burst attributed to it, and their sum (the scoreboard's write attribution)
+  int unsigned st_left[longint unsigned];
+  longint unsigned st_nleft;
   // The model's bus error of the instruction (address, response, write), kept at commit: the
   // LSU may report a load's event after its completion, when the model's result is released
   longint unsigned berr_addr;

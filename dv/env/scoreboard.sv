@@ -10,8 +10,11 @@
 //   word the model wrote;
 // - the LSU's bus-error events (probe into pip_ctrl): one per instruction that the model
 //   reports with a bus error, with its response, direction, address and PC; a store's
-//   address and response from the errored burst that the AXI monitor saw (a response covers
-//   the whole burst) and the model's active elements of that burst;
+//   address and response from its own first errored burst that the AXI monitor saw (a
+//   response covers the whole burst) and the model's active elements of that burst;
+// - every write burst's strobed bytes: the bursts, in AW order, are the stores' writes in
+//   program order, each store's strobing every byte of its active body elements (the model's)
+//   once per element and no other byte; so each burst is given to the store that issued it;
 // - dispatch tags, resolution order, memory idle, quiesce and the ordering handshake;
 // - at the end, the whole VRF and the final memory image against the model.
 // In port-only mode (cfg.ports_only: no probe is bound, as on a gate-level netlist) the checks
@@ -73,6 +76,9 @@ class scoreboard extends host_listener;
   // not the burst's start address, so the check tells the two apart
   int unsigned n_bus_st_ofs;
   sb_ent bus_exp[$];  // committed, the model reports a bus error, no event yet
+  sb_ent st_q[$];  // committed stores with active element bytes not yet strobed, in order
+  bit wr_attr_off;  // a burst did not fit the oldest store: no further attribution
+  int unsigned n_wr_burst;  // write bursts given to their store
   localparam int unsigned BUS_GRACE = 8;
   int unsigned n_ord;
   int unsigned n_quiesce_ack;
@@ -108,6 +114,8 @@ class scoreboard extends host_listener;
     shadow.delete();
     ord_pend = 0;
     bus_exp.delete();
+    st_q.delete();
+    wr_attr_off = 0;
     fence_wr = 0;
     fence_rd = 0;
     n_reset++;
@@ -231,16 +239,23 @@ class scoreboard extends host_listener;
       end else begin
         bus_exp.push_back(e);
       end
-      if (e.is_store) begin
-        int unsigned n = int'(pip_model_dpi_pkg::pip_model_res(
-            h, seq, pip_model_dpi_pkg::RES_NUM_STORE_ELEMS
-        ));
-        e.st_eb =
-            int'(pip_model_dpi_pkg::pip_model_res(h, seq, pip_model_dpi_pkg::RES_STORE_ELEM_BYTES));
-        for (int unsigned i = 0; i < n; i++) begin
-          e.st_elem.push_back(pip_model_dpi_pkg::pip_model_res_store_elem(h, seq, int'(i)));
+    end
+    if (e.is_store) begin
+      int unsigned n = int'(pip_model_dpi_pkg::pip_model_res(
+          h, seq, pip_model_dpi_pkg::RES_NUM_STORE_ELEMS
+      ));
+      e.st_eb =
+          int'(pip_model_dpi_pkg::pip_model_res(h, seq, pip_model_dpi_pkg::RES_STORE_ELEM_BYTES));
+      for (int unsigned i = 0; i < n; i++) begin
+        longint unsigned pa = pip_model_dpi_pkg::pip_model_res_store_elem(h, seq, int'(i));
+        if (e.berr_write != 0) e.st_elem.push_back(pa);
+        for (int unsigned b = 0; b < e.st_eb; b++) begin
+          e.st_left[pa+longint'(b)] =
+              e.st_left.exists(pa + longint'(b)) ? e.st_left[pa+longint'(b)] + 1 : 1;
         end
+        e.st_nleft += longint'(e.st_eb);
       end
+      if (e.st_nleft != 0) st_q.push_back(e);
     end
     nw = int'(pip_model_dpi_pkg::pip_model_res(h, seq, pip_model_dpi_pkg::RES_NUM_WRITES));
     for (int i = 0; i < nw; i++) begin
@@ -579,33 +594,119 @@ class scoreboard extends host_listener;
   // address (the physical byte address of its first errored element, register map, BUS_ADDR)
   // and its PC; no other event may come. Events are matched by PC to the oldest such
   // instruction still waiting. A store's event (LSU specification, "Errors": the first errored
-  // B response, in arrival order, of a burst that carries an errored element) is compared with
-  // the AXI monitor's errored write responses that came after the store's commit: the first
-  // whose burst byte range holds one of the store's active body elements (the model's) gives
-  // the response and, as the address, that first element in element order.
-  local function longint unsigned first_elem_in(sb_ent e, longint unsigned lo, longint unsigned hi);
+  // B response, in arrival order, of a burst of the store that carries an errored element) is
+  // compared with the errored write responses of the store's own bursts (write_tick): the
+  // first in arrival order gives the response and, as the address, the store's first active
+  // body element (the model's, element order) with a byte strobed in that burst.
+
+  // Once per cycle, after the AXI monitor: gives each write burst whose W beats are all sent,
+  // in AW order, to the oldest committed store with element bytes not yet strobed. The LSU
+  // sends the writes of stores in program order (AW and W in order; a store's walk ends with
+  // its last record before the next store's first), and the write strobes of a store are
+  // exactly its active body elements' bytes ("WSTRB from mask and bounds"; every element is
+  // written once, overlapping ones by their own element writes), so the byte counts tell where
+  // one store's bursts end and the next store's begin, whatever the addresses. A strobed byte
+  // that is no unwritten element byte of that store is an error (after it, bursts cannot be
+  // attributed and are not). A burst without a strobed byte writes nothing and reports no bus
+  // error.
+  function void write_tick();
+    while (axi_mon.wfull.size() != 0) begin
+      axi_wr_rec r = axi_mon.wfull.pop_front();
+      sb_ent e;
+      if (wr_attr_off || r.strb_byte.size() == 0) continue;
+      if (st_q.size() == 0) begin
+        tb_log::error($sformatf(
+                      "write burst %0d (AW %h..%h, ID %0d) strobes %0d bytes: no committed %s",
+                      r.n,
+                      r.lo,
+                      r.hi,
+                      r.id,
+                      r.strb_byte.size(),
+                      "store has element bytes left to write"
+                      ));
+        wr_attr_off = 1;
+        continue;
+      end
+      e = st_q[0];
+      foreach (r.strb_byte[i]) begin
+        longint unsigned a = r.strb_byte[i];
+        if (!e.st_left.exists(a)) begin
+          tb_log::error($sformatf(
+                        {
+                          "write burst %0d (AW %h..%h, ID %0d) strobes byte %h, which is no ",
+                          "active element byte left to write of the oldest store with writes ",
+                          "left, %s (%0d of its bytes left)"
+                        },
+                        r.n,
+                        r.lo,
+                        r.hi,
+                        r.id,
+                        a,
+                        e.sprint(),
+                        e.st_nleft
+                        ));
+          wr_attr_off = 1;
+          break;
+        end
+        if (e.st_left[a] == 1) e.st_left.delete(a);
+        else e.st_left[a]--;
+        e.st_nleft--;
+      end
+      if (wr_attr_off) continue;
+      r.owner = longint'(e.seq);
+      n_wr_burst++;
+      tb_log::debug($sformatf(
+                    "write burst %0d (AW %h..%h, ID %0d, %0d strobed bytes from %h) of %s",
+                    r.n,
+                    r.lo,
+                    r.hi,
+                    r.id,
+                    r.strb_byte.size(),
+                    r.strb_byte[0],
+                    e.sprint()
+                    ));
+      if (e.st_nleft == 0) void'(st_q.pop_front());
+    end
+    prune_werr();
+  endfunction
+
+  // The store's first active body element, in element order, with a byte strobed in burst r.
+  local function longint unsigned first_elem_in(sb_ent e, axi_wr_rec r);
+    bit strobed[longint unsigned];
+    foreach (r.strb_byte[i]) strobed[r.strb_byte[i]] = 1;
     foreach (e.st_elem[i]) begin
-      if (e.st_elem[i] <= hi && e.st_elem[i] + longint'(e.st_eb) - 1 >= lo) return e.st_elem[i];
+      for (int unsigned b = 0; b < e.st_eb; b++) begin
+        if (strobed.exists(e.st_elem[i] + longint'(b))) return e.st_elem[i];
+      end
     end
     return '1;
   endfunction
 
-  // Errored write responses older than every committed instruction that is not complete, and
-  // than every bus-error event still expected, can belong to no event.
+  // Errored write responses of bursts that no store still waiting for its event issued can
+  // belong to no event (a store reports its first one only); nor can those of bursts that
+  // were not attributed.
   local function void prune_werr();
-    longint unsigned oldest = cyc;
-    foreach (ex[j]) if (ex[j].commit_cyc < oldest) oldest = ex[j].commit_cyc;
-    foreach (bus_exp[j]) if (bus_exp[j].commit_cyc < oldest) oldest = bus_exp[j].commit_cyc;
-    while (axi_mon.werr.size() != 0 && axi_mon.werr[0].cyc < oldest) axi_mon.werr.delete(0);
+    for (int j = 0; j < axi_mon.werr.size(); j++) begin
+      bit keep = 0;
+      if (axi_mon.werr[j].rec.owner >= 0) begin
+        foreach (bus_exp[i]) begin
+          if (bus_exp[i].is_store && longint'(bus_exp[i].seq) == axi_mon.werr[j].rec.owner) begin
+            keep = 1;
+          end
+        end
+      end
+      if (!keep) begin
+        axi_mon.werr.delete(j);
+        j--;
+      end
+    end
   endfunction
 
   local function void check_store_buserr(sb_ent e, pip_pkg::pip_buserr_t b);
     int k = -1;
     longint unsigned a = '1;
     foreach (axi_mon.werr[j]) begin
-      if (axi_mon.werr[j].cyc < e.commit_cyc) continue;
-      a = first_elem_in(e, axi_mon.werr[j].lo, axi_mon.werr[j].hi);
-      if (a != '1) begin
+      if (axi_mon.werr[j].rec.owner == longint'(e.seq)) begin
         k = j;
         break;
       end
@@ -615,18 +716,22 @@ class scoreboard extends host_listener;
                     "bus-error event of %s (address %h): no errored write response seen %s",
                     e.sprint(),
                     b.addr,
-                    "for a burst holding one of its active elements"
+                    wr_attr_off ? "(write bursts not attributed)" : "for a write burst of it"
                     ));
       return;
     end
+    a = first_elem_in(e, axi_mon.werr[k].rec);
     if (longint'(b.addr) != a || b.resp != axi_mon.werr[k].resp || !b.write) begin
       tb_log::error($sformatf(
-                    "bus-error event of %s: address %h response %0d write %0d, %s %h..%h: %h %0d 1",
+                    {
+                      "bus-error event of %s: address %h response %0d write %0d, its first ",
+                      "errored burst %0d (AW %h..%h): %h %0d 1"
+                    },
                     e.sprint(),
                     b.addr,
                     b.resp,
                     b.write,
-                    "errored burst",
+                    axi_mon.werr[k].rec.n,
                     axi_mon.werr[k].lo,
                     axi_mon.werr[k].hi,
                     a,
@@ -699,9 +804,7 @@ class scoreboard extends host_listener;
                       },
                       bus_exp[j].sprint(),
                       grace,
-                      pip_model_dpi_pkg::pip_model_res(
-                          h, bus_exp[j].seq, pip_model_dpi_pkg::RES_BUS_ERROR_ADDR
-                      )
+                      bus_exp[j].berr_addr
                       ));
         bus_exp.delete(j);
         j--;
@@ -822,6 +925,15 @@ class scoreboard extends host_listener;
     foreach (bus_exp[j]) begin
       tb_log::error($sformatf("end of test: no bus-error event for %s", bus_exp[j].sprint()));
     end
+    if (!wr_attr_off) begin
+      foreach (st_q[j]) begin
+        tb_log::error($sformatf(
+                      "end of test: %0d active element bytes of %s were never strobed",
+                      st_q[j].st_nleft,
+                      st_q[j].sprint()
+                      ));
+      end
+    end
     if (cfg.ports_only) tb_log::info("port-only mode: the final VRF is not compared");
     for (int r = 0; r < (cfg.ports_only ? 0 : 32); r++) begin
       for (int g = 0; g < pip_pkg::EGS_PER_REG; g++) begin
@@ -858,7 +970,9 @@ class scoreboard extends host_listener;
                  {
                    "scoreboard: %0d commits, %0d completions, %0d VRF writes, %0d resolutions ",
                    "checked, %0d partial, %0d illegal, %0d bus-error instructions (%0d events, ",
-                   "%0d equal to the model), %0d ordering grants, %0d quiesce acks, %0d resets, ",
+                   "%0d equal to the model, %0d store events not at their burst's start), ",
+                   "%0d write bursts given to their store, ",
+                   "%0d ordering grants, %0d quiesce acks, %0d resets, ",
                    "%0d memory pages compared; corner cases: %0d loads killed with their reads ",
                    "returning, %0d partial completions after VRF writes, %0d indexed stores with ",
                    "duplicate indices (%0d with reordered write responses), %0d scalar FP ",
@@ -873,6 +987,8 @@ class scoreboard extends host_listener;
                  n_buserr,
                  n_bus_evt,
                  n_bus_ok,
+                 n_bus_st_ofs,
+                 n_wr_burst,
                  n_ord,
                  n_quiesce_ack,
                  n_reset,

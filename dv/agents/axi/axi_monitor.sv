@@ -8,9 +8,12 @@
 // Write responses: W beats belong to the AWs in order (a W beat may precede its AW) and a B
 // response of ID x to the oldest outstanding write of ID x whose beats have all been sent
 // (AXI4 specification, A5.3). Every errored response (SLVERR, DECERR) of a burst with a
-// strobed byte is kept in werr, in arrival order, with the burst's byte range and its first
-// strobed byte, for the scoreboard's bus-error address check; a response of no outstanding
-// write is an error.
+// strobed byte is kept in werr, in arrival order, with the burst's byte range, its first
+// strobed byte and its record (axi_wr_rec), for the scoreboard's bus-error check; a response of
+// no outstanding write is an error. With keep_wfull set, the record of every write burst (its
+// AW order number and its strobed byte addresses in W beat order) is also queued in wfull in AW
+// order once its last W beat is sent, so that a listener can give each burst to the access that
+// issued it (the scoreboard: stores in program order) and find it again at its response.
 // The linter's usage analysis does not follow class members that are read or written through
 // object handles, nor arguments of pure virtual methods: its unused/undriven warnings are
 // waived for this class.
@@ -27,6 +30,7 @@ class axi_monitor;
     int unsigned                  beats_left;
     bit                           strb_any;
     longint unsigned              first_strb;  // address of the first strobed byte
+    axi_wr_rec                    rec;
   } wr_burst_t;
   typedef struct {
     longint unsigned lo;
@@ -34,6 +38,7 @@ class axi_monitor;
     longint unsigned first_strb;
     logic [1:0]      resp;
     longint unsigned cyc;         // clock cycle of the B handshake
+    axi_wr_rec       rec;
   } werr_t;
 
   virtual tb_axi_if vif;
@@ -55,6 +60,9 @@ class axi_monitor;
   wr_burst_t wr_q[$];  // accepted AWs until their B response, in AW order
   logic [pip_pkg::AXI_STRB_W-1:0] w_early[$];  // strobes of W beats ahead of their AW
   werr_t werr[$];  // errored write responses with a strobed byte, in arrival order
+  bit keep_wfull;  // queue the record of every burst in wfull (its listener pops them)
+  axi_wr_rec wfull[$];  // bursts whose W beats are all sent, in AW order
+  longint unsigned n_aw;  // AW handshakes since reset
 
   function new(virtual tb_axi_if v, virtual tb_clk_if c, xlate_table t);
     vif  = v;
@@ -95,6 +103,8 @@ class axi_monitor;
     wr_q.delete();
     w_early.delete();
     werr.delete();
+    wfull.delete();
+    n_aw = 0;
   endfunction
 
   // W beat with strobes st into the oldest AW whose beats are not all sent; false if none.
@@ -107,8 +117,16 @@ class axi_monitor;
         wr_q[i].strb_any   = 1;
         wr_q[i].first_strb = (wr_q[i].beat_addr & ~(STRB - 1)) + longint'(j);
       end
+      if (keep_wfull) begin
+        for (int j = 0; j < int'(STRB); j++) begin
+          if (st[j]) begin
+            wr_q[i].rec.strb_byte.push_back((wr_q[i].beat_addr & ~(STRB - 1)) + longint'(j));
+          end
+        end
+      end
       wr_q[i].beat_addr = (wr_q[i].beat_addr & ~(wr_q[i].nbytes - 1)) + wr_q[i].nbytes;
       wr_q[i].beats_left--;
+      if (wr_q[i].beats_left == 0 && keep_wfull) wfull.push_back(wr_q[i].rec);
       return 1;
     end
     return 0;
@@ -124,7 +142,16 @@ class axi_monitor;
         r.first_strb = wr_q[i].first_strb;
         r.resp       = resp;
         r.cyc        = cvif.cycle;
+        r.rec        = wr_q[i].rec;
         werr.push_back(r);
+        tb_log::debug($sformatf(
+                      "axi: B response %0d of ID %0d: write burst %0d (AW %h..%h)",
+                      resp,
+                      id,
+                      wr_q[i].rec.n,
+                      r.lo,
+                      r.hi
+                      ));
       end
       wr_q.delete(i);
       return;
@@ -193,6 +220,12 @@ class axi_monitor;
       b.beats_left = int'(vif.awlen) + 1;
       b.strb_any   = 0;
       b.first_strb = 0;
+      b.rec        = new();
+      b.rec.n      = n_aw;
+      b.rec.id     = b.id;
+      b.rec.lo     = b.lo;
+      b.rec.hi     = b.hi;
+      n_aw++;
       wr_q.push_back(b);
       while (w_early.size() != 0 && attach_w(w_early[0])) void'(w_early.pop_front());
     end

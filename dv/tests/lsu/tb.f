@@ -30,6 +30,7 @@ dv/agents/axi/axi_burst.sv
 dv/agents/axi/axi_err_range.sv
 dv/agents/xlate/xlate_table.sv
 dv/agents/axi/axi_slave.sv
+dv/agents/axi/axi_wr_rec.sv
 dv/agents/axi/axi_monitor.sv
 dv/agents/xlate/xlate_agent.sv
 dv/tests/lsu/lsu_if.sv

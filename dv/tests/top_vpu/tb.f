@@ -56,6 +56,7 @@ dv/agents/axi/axi_burst.sv
 dv/agents/axi/axi_slave.sv
 dv/agents/xlate/xlate_table.sv
 dv/agents/xlate/xlate_agent.sv
+dv/agents/axi/axi_wr_rec.sv
 dv/agents/axi/axi_monitor.sv
 dv/agents/apb/apb_item.sv
 dv/agents/apb/apb_driver.sv
