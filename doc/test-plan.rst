@@ -570,10 +570,18 @@ stores) with NF 2 .. 8 and EEW 8 .. 64 in the current random vtype and vl, maske
 random vstart and policies. Addresses: unit-stride spans from ``pick_addr`` (page crossings,
 misaligned bases); ``p_seg_edge`` percent placed so that field f of a random segment k starts a
 page (f > 0: the segment straddles the boundary), which with faulting pages gives a trap at
-segment k after segments [vstart, k) (fault-only-first: a trim to k whole segments); strided:
-dense, spaced, beat, page-sized, negative, misaligned and (loads only) zero and overlapping
-strides; indexed: index values written right before by VALU instructions (random offsets with
-duplicates, ascending offsets a power of two at least one segment apart, one offset for all).
+segment k after segments [vstart, k) (fault-only-first: a trim to k whole segments). With
+faulting pages, three in four of these placements with vl > vstart + 1 aim at a fault (the
+environment hands the generator the pages with a load fault and with a store fault as it builds
+the translation table): a fault-only-first load puts segment k > vstart on a page with a load
+fault whose previous page has none and its segments [vstart, k) on that previous page, so that
+it trims; a strided access puts segment k > vstart on a page with a fault of its direction and
+its segments [vstart, k) on pages without one, so that it traps at k. A trap repairs its page, so
+an aimed access finds its fault only while no older access trapped there; the log line
+``rand_seg: NF 2..8 ...`` counts the aimed ones. Strided: dense, spaced, beat, page-sized,
+negative, misaligned and (loads only) zero and overlapping strides; indexed: index values
+written right before by VALU instructions (random offsets with duplicates, ascending offsets a
+power of two at least one segment apart, one offset for all).
 ``p_seg_illegal`` percent break the segment rule (NF x EMUL above 8, field groups past v31, an
 indexed load's field groups over its index group); the model's decoder must call them illegal
 and they must trap. Legal draws are emitted only when the built set holds the segment class;
@@ -586,7 +594,7 @@ test              stimulus
 ================= =================================================================================
 rand_seg          500 instructions, half of them segment accesses of every kind, vstart in 25 %
 rand_seg_unit     unit-stride and fault-only-first segments only, 60 % masked, frequent vtype changes
-rand_seg_faults   6 faulting pages (a new one after each repair), 60 % of the segments at a page edge,
+rand_seg_faults   6 faulting pages (a trap repairs its page), 60 % of the segments at a page edge,
                   remapped pages, slow MMU: traps at segment k > vstart and trims must occur
 rand_seg_errors   10 SLVERR/DECERR ranges, AR/AW/W ready 40..50 %, beat interleaving
 rand_seg_flush    random flushes with re-dispatch (commit delays up to 30 cycles), device pages
@@ -653,13 +661,32 @@ Against branch ``lsuseg`` (merged into a scratch worktree, not committed), Senso
 dependent start 2 cycles each), and so do ``rand_seg`` (29 strided and 29 indexed segment
 accesses generated and executed), ``rand_seg_unit``, ``rand_seg_errors``, ``rand_seg_flush``,
 ``rand_seg_reset``, ``rand_seg_illegal``, ``trace_seg_cfir``, ``trace_seg_luma``,
-``trace_ldst_seg`` and ``trace_seg_transpose``; ``rand_seg_faults`` fails: no fault-only-first
-segment load was trimmed (seeds 82, 182, 282 and 382: none, where the tree before the merge
-trims 1 or 2 per seed; every resolution equals the model's). It is the stimulus: with
-``+sw_stride=0 +sw_index=0`` both trees give the same program and the same resolutions (seeds
-82 and 182: no trim on either), and with ``+sw_fof=40`` the merge trims 0 and 1 times; a trim
-needs a fault-only-first segment load placed at a faulting page's edge, which these knobs make
-rare.
+``trace_ldst_seg`` and ``trace_seg_transpose``.
+
+Fault-only-first trims and traps at k. A trim needs a fault-only-first segment load whose
+segment k > vstart meets a load fault that no older access has repaired (a trap repairs its
+page); with page-edge placements at random data pages, the listed seed of ``rand_seg_faults``
+trimmed none at either configuration (0 TRIM among 27 fault-only-first segment loads at Edge-DSP).
+With the aimed placements (see "Stimulus") and the environment's kept load fault above the data
+region: ``python3 dv/run_tests.py --build-dir build --config edge_dsp --config sensor_hub --bench
+top_vpu --test '*/top_vpu/rand_seg_errors' --test '*/top_vpu/rand_seg_faults'``: both tests pass
+at both configurations (``rand_seg_faults``: 11 TRIM and 7 traps at k > vstart at Edge-DSP, 10
+and 5 at Sensor-Hub); over seeds 1082 .. 8082 (steps of 1000) ``rand_seg_faults`` passes 8 of 8 at
+each configuration with 4 to 21 TRIM resolutions per run.
+
+Store bus errors with the write attribution (scoreboard, "write attribution"): ``rand_seg_errors``
+passes at both configurations (Edge-DSP: 22 bus-error instructions, 22 events equal to the
+model, 1220 write bursts given to their store; the by-address rule it replaced took an older
+``vsseg8e16.v``'s errored burst, answered after the commit of a younger ``vssseg2e16.v``, for the
+younger store's and failed there). Seed sweep (the binaries of that run, 8 seeds per test at
+each configuration, each test's listed seed plus 1000 .. 8000): ``rand_seg``, ``rand_seg_unit``,
+``rand_seg_faults``, ``rand_seg_errors``, ``rand_seg_flush``, ``rand_seg_reset``,
+``rand_seg_illegal``, ``rand_mem``, ``rand_stride``, ``rand_fof``, ``rand_index_lmul`` pass 8 of 8
+at both; ``axi_errors`` 7 and 5 of 8 (Edge-DSP, Sensor-Hub: ``store_buserr`` never made),
+``rand_elem_mix`` 5 and 4 (no fault-only-first load trimmed or trapped at element 0),
+``rand_fof_flush`` 7 and 8 (no TRIM with younger instructions in flight), ``rand_index`` 8 and 7
+(``dup_store`` never made): goals of their own stimulus that those seeds do not reach; each of
+these 13 runs fails in the same way with the bench before the write attribution.
 
 Planted fault (a copy of the tree, never committed): ``CLS_BUILT`` with the segment class, so
 the decoder accepts segment encodings that the LSU executes as one-field accesses. Sensor-Hub,

@@ -177,6 +177,24 @@ class env;
       endcase
       hooks.set_model_fault(vpn);
     end
+    cfg.ld_fault_pages.delete();
+    foreach (tbl.fault_ld[vpn]) cfg.ld_fault_pages.push_back(vpn << 12);
+    cfg.st_fault_pages.delete();
+    foreach (tbl.fault_st[vpn]) cfg.st_fault_pages.push_back(vpn << 12);
+    // With faulting pages, two pages above the data region that no access of the region
+    // touches: the first readable (a fixed byte pattern in both memories), the second with a
+    // load page fault. Fault-only-first segment loads placed across their boundary trim there;
+    // nothing traps on the second page, so its fault is never repaired.
+    cfg.fof_trim_page = 0;
+    if (cfg.fault_pages != 0) begin
+      longint unsigned g = data_end() >> 12;
+      for (int unsigned b = 0; b < 4096; b++) begin
+        hooks.init8((tbl.ppn_of(g) << 12) + longint'(b), 8'((b * 37 + 11) & 255));
+      end
+      tbl.fault_ld[g+1] = xlate_table::FAULT_PAGE;
+      hooks.set_model_fault(g + 1);
+      cfg.fof_trim_page = (g + 1) << 12;
+    end
     for (int unsigned k = 0; k < cfg.err_ranges; k++) begin
       // Whole beats, physical, inside the data region as the VPU sees it.
       longint unsigned bytes = longint'(pip_pkg::AXI_STRB_W);
@@ -212,6 +230,7 @@ class env;
       sreq_mon.sample(cyc);
       if (sreq_mon.fp_rsp_now) sb.on_sreq_fp_rsp();
       axi_mon.sample();
+      sb.write_tick();
       host.step(cyc);
       sreq_drv.step(cyc);
       axi.step(cyc);
@@ -230,7 +249,6 @@ class env;
                        host.n_disp,
                        host.n_cpl,
                        host.inflight()
-      sb.write_tick();
                        ));
       end
     end

@@ -6,7 +6,15 @@
 // sw_index and sw_fof of env_cfg share out w_seg; p_seg_store percent of the non-fof draws
 // are stores. p_seg_edge percent are placed so that field f of segment k starts a page of the
 // data region (with f > 0 the segment straddles the page boundary): on a faulting page the
-// access traps at segment k (fault-only-first: trims vl to k when k > 0). Strided segments
+// access traps at segment k (fault-only-first: trims vl to k when k > 0). With faulting pages
+// and vl > vstart + 1, some of these placements aim at a fault: half of the fault-only-first
+// ones put segment k > vstart at the start of env_cfg's fof_trim_page (a load fault above the
+// data region that nothing else touches, so never repaired) and the segments [vstart, k) on
+// the readable page below it, so that the load trims vl (n_fof_aim); three in four of the
+// strided ones put segment k > vstart on a page of the data region with a fault of its
+// direction (env_cfg's ld_fault_pages, st_fault_pages) and the segments [vstart, k) on pages
+// without one, so that the access traps at k (n_stride_aim; a trap repairs its page, so such an
+// access finds the fault only while no older access trapped there). Strided segments
 // take dense, spaced, beat, page, negative, zero and overlapping strides (zero and overlapping
 // ones for loads only); indexed segments get their index values written right before by VALU
 // instructions (host_rand_ctx::idx_item), so every segment lies in the data region.
@@ -38,6 +46,8 @@ class host_seg_gen;
   int unsigned n_kind[NKIND][2];
   int unsigned n_nf[7];
   int unsigned n_edge;
+  int unsigned n_fof_aim;
+  int unsigned n_stride_aim;
   int unsigned n_illegal;
   int unsigned n_unbuilt;
   int unsigned n_unbuilt_kind[NKIND];
@@ -52,6 +62,8 @@ class host_seg_gen;
     foreach (n_kind[k, d]) n_kind[k][d] = 0;
     foreach (n_nf[i]) n_nf[i] = 0;
     n_edge = 0;
+    n_fof_aim = 0;
+    n_stride_aim = 0;
     n_illegal = 0;
     n_unbuilt = 0;
     foreach (n_unbuilt_kind[k]) n_unbuilt_kind[k] = 0;
@@ -128,11 +140,13 @@ class host_seg_gen;
     return r;
   endfunction
 
-  // Base of a unit-stride or fault-only-first access of vl segments of sb bytes: random in the
-  // data region (host_rand_ctx::pick_addr, with its page crossings and misalignment), or with
-  // p_seg_edge percent so that field f of a segment k in [0, vl) starts a page.
-  function logic [63:0] span_base(int unsigned vl, int unsigned sb, int unsigned eew,
-                                  int unsigned nf, output bit at_edge);
+  // Base of a unit-stride or fault-only-first access of vl segments of sb bytes from vstart
+  // vs: random in the data region (host_rand_ctx::pick_addr, with its page crossings and
+  // misalignment), or with p_seg_edge percent so that field f of a segment k in [0, vl)
+  // starts a page; for fault-only-first (fof) half of those aim at the kept load fault
+  // (fof_fault).
+  function logic [63:0] span_base(int unsigned vl, int unsigned vs, int unsigned sb,
+                                  int unsigned eew, int unsigned nf, bit fof, output bit at_edge);
     at_edge = 0;
     if (vl != 0 && cfg.data_pages > 1 && host_rand_ctx::chance(cfg.p_seg_edge)) begin
       longint unsigned pg = cfg.data_base + 4096 * longint'(host_rand_ctx::urange(
@@ -141,9 +155,27 @@ class host_seg_gen;
       int unsigned k = host_rand_ctx::urange(0, vl - 1);
       int unsigned f = host_rand_ctx::urange(0, nf - 1);
       at_edge = 1;
+      if (fof && cfg.fof_trim_page != 0 && vs + 1 < vl && $urandom % 2 == 0) begin
+        fof_fault(vl, vs, sb, eew, f, pg, k);
+        n_fof_aim++;
+      end
       return pg - longint'(k) * longint'(sb) - longint'(f) * longint'(eew);
     end
     return s.pick_addr(vl * sb, eew);
+  endfunction
+
+  // Page pg = fof_trim_page and a segment k in (vs, vl) whose field f starts pg while segment
+  // vs starts on the readable page below it: the segments [vs, k) read only that page, so the
+  // first fault of the load is at segment k or at the first active segment after it (all on
+  // pg: vl segments are at most 8 vector registers of bytes), and a fault-only-first load
+  // trims vl there.
+  function void fof_fault(int unsigned vl, int unsigned vs, int unsigned sb, int unsigned eew,
+                          int unsigned f, output longint unsigned pg, output int unsigned k);
+    // (k - vs) * sb + f * eew bytes of the access lie below pg: at most the page below
+    longint unsigned kmax = longint'(vs) + (4096 - longint'(f) * longint'(eew)) / longint'(sb);
+    if (kmax > longint'(vl) - 1) kmax = longint'(vl) - 1;
+    pg = cfg.fof_trim_page;
+    k  = host_rand_ctx::urange(vs + 1, int'(kmax));
   endfunction
 
   // Stride of a strided segment access (segments of sb bytes, fields of eew bytes).
@@ -169,9 +201,11 @@ class host_seg_gen;
   endfunction
 
   // Base of a strided access whose segments [0, vl) lie in the data region; the stride is
-  // reduced (to a multiple of eew) when they would not fit.
-  function logic [63:0] stride_base(int unsigned vl, int unsigned sb, int unsigned eew,
-                                    inout longint st, output bit at_edge);
+  // reduced (to a multiple of eew) when they would not fit. A page-edge placement may aim at a
+  // fault (stride_fault).
+  function logic [63:0] stride_base(int unsigned vl, int unsigned vs, int unsigned sb,
+                                    int unsigned eew, bit store, inout longint st,
+                                    output bit at_edge);
     longint unsigned lo = cfg.data_base;
     longint unsigned rsz = longint'(cfg.data_pages) * 4096;
     longint unsigned mag = (st < 0) ? longint'(-st) : longint'(st);
@@ -199,9 +233,54 @@ class host_seg_gen;
         a = a + shift;
         at_edge = 1;
       end
+      if (vs + 1 < vl && (store ? cfg.st_fault_pages.size() : cfg.ld_fault_pages.size()) != 0 &&
+          $urandom % 4 != 0 && stride_fault(vl, vs, sb, eew, store, st, a)) begin
+        at_edge = 1;
+        n_stride_aim++;
+      end
     end
     if (eew > 1 && host_rand_ctx::chance(cfg.p_misalign)) a = a + 1;
     return a;
+  endfunction
+
+  // Whether the page of byte address x has a fault of the direction (store or load).
+  function bit faults(longint unsigned x, bit store);
+    if (store) begin
+      foreach (cfg.st_fault_pages[i]) if (cfg.st_fault_pages[i] == (x & ~64'hFFF)) return 1;
+    end else begin
+      foreach (cfg.ld_fault_pages[i]) if (cfg.ld_fault_pages[i] == (x & ~64'hFFF)) return 1;
+    end
+    return 0;
+  endfunction
+
+  // Base a of a strided access (stride st, vl segments of sb bytes, from vstart vs) whose field
+  // f of a segment k in (vs, vl) starts a page with a fault of its direction while the
+  // segments [vs, k) touch no such page, and all segments lie in the data region: up to 8
+  // draws of the page, k and f; false (a unchanged) when none fits.
+  function bit stride_fault(int unsigned vl, int unsigned vs, int unsigned sb, int unsigned eew,
+                            bit store, longint st, inout longint unsigned a);
+    longint unsigned lo = cfg.data_base;
+    longint unsigned hi = cfg.data_base + longint'(cfg.data_pages) * 4096;
+    for (int t = 0; t < 8; t++) begin
+      longint unsigned pg = store ? cfg.st_fault_pages[$urandom%cfg.st_fault_pages.size()] :
+          cfg.ld_fault_pages[$urandom%cfg.ld_fault_pages.size()];
+      int unsigned k = host_rand_ctx::urange(vs + 1, vl - 1);
+      int unsigned f = host_rand_ctx::urange(0, (sb / eew) - 1);
+      longint b = longint'(pg) - longint'(k) * st - longint'(f) * longint'(eew);
+      longint last = b + (longint'(vl) - 1) * st;
+      longint amin = (st < 0) ? last : b;
+      longint amax = (st < 0) ? b : last;
+      bit ok = 1;
+      if (amin < longint'(lo) || amax + longint'(sb) > longint'(hi)) continue;
+      for (int unsigned i = vs; i < k && ok; i++) begin
+        longint unsigned x = longint'(b + longint'(i) * st);
+        if (faults(x, store) || faults(x + longint'(sb) - 1, store)) ok = 0;
+      end
+      if (!ok) continue;
+      a = 64'(b);
+      return 1;
+    end
+    return 0;
   endfunction
 
   // One segment access (with its index preparation for indexed ones), or null.
@@ -291,10 +370,12 @@ class host_seg_gen;
         return null;
       end
       case (k)
-        SG_UNIT, SG_FOF: base = span_base(s.vl, sb, eew, nf, at_edge);
+        SG_UNIT, SG_FOF: begin
+          base = span_base(s.vl, int'(it.disp.vstart), sb, eew, nf, k == SG_FOF, at_edge);
+        end
         SG_STRIDE: begin
           st = pick_stride(sb, eew, store);
-          base = stride_base(s.vl, sb, eew, st, at_edge);
+          base = stride_base(s.vl, int'(it.disp.vstart), sb, eew, store, st, at_edge);
           it.disp.opb = st;
         end
         default: begin

@@ -135,7 +135,8 @@ class test_rand_seg extends test_rand;
     tb_log::info({ks, $sformatf(" (fault-only-first: vlseg..ff)")});
     tb_log::info($sformatf(
                  {
-                   "rand_seg: NF 2..8 %0d/%0d/%0d/%0d/%0d/%0d/%0d; %0d at a page edge, %0d ",
+                   "rand_seg: NF 2..8 %0d/%0d/%0d/%0d/%0d/%0d/%0d; %0d at a page edge (%0d ",
+                   "fault-only-first and %0d strided aimed at a fault past vstart), %0d ",
                    "illegal under the segment rule"
                  },
                  g.n_nf[0],
@@ -146,6 +147,8 @@ class test_rand_seg extends test_rand;
                  g.n_nf[5],
                  g.n_nf[6],
                  g.n_edge,
+                 g.n_fof_aim,
+                 g.n_stride_aim,
                  g.n_illegal
                  ));
     tb_log::info($sformatf(
