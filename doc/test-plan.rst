@@ -143,7 +143,9 @@ AXI4 slave agent
 Translation agent
   Page table: identity by default, a random permutation of the data region's pages
   (``remap``), device pages (``device_pages``), a cacheable attribute, and page or access faults
-  per page and direction (``fault_pages``). Requests accepted with random ready, answered in
+  per page and direction (``fault_pages``; with faults, also a load page fault on the second of
+  two pages above the data region, kept for fault-only-first segment loads to trim at).
+  Requests accepted with random ready, answered in
   order at most once per cycle after a random delay; more than ``XLATE_OUTSTANDING`` accepted
   requests without a response is an error.
 
@@ -571,14 +573,16 @@ random vstart and policies. Addresses: unit-stride spans from ``pick_addr`` (pag
 misaligned bases); ``p_seg_edge`` percent placed so that field f of a random segment k starts a
 page (f > 0: the segment straddles the boundary), which with faulting pages gives a trap at
 segment k after segments [vstart, k) (fault-only-first: a trim to k whole segments). With
-faulting pages, three in four of these placements with vl > vstart + 1 aim at a fault (the
-environment hands the generator the pages with a load fault and with a store fault as it builds
-the translation table): a fault-only-first load puts segment k > vstart on a page with a load
-fault whose previous page has none and its segments [vstart, k) on that previous page, so that
-it trims; a strided access puts segment k > vstart on a page with a fault of its direction and
-its segments [vstart, k) on pages without one, so that it traps at k. A trap repairs its page, so
-an aimed access finds its fault only while no older access trapped there; the log line
-``rand_seg: NF 2..8 ...`` counts the aimed ones. Strided: dense, spaced, beat, page-sized,
+faulting pages, some of these placements with vl > vstart + 1 aim at a fault: half of the
+fault-only-first ones put segment k > vstart at the start of the environment's kept load fault
+(the second of two pages above the data region that no other access touches, the first
+readable; a trim takes no trap, so that fault is never repaired) and the segments [vstart, k) on
+the readable page, so that they trim; three in four of the strided ones put segment k > vstart
+on a data page with a fault of their direction (the environment hands the generator the pages
+with a load fault and with a store fault as it builds the translation table) and the segments
+[vstart, k) on pages without one, so that they trap at k, as long as no older access trapped
+there (a trap repairs its page). The log line ``rand_seg: NF 2..8 ...`` counts the aimed ones.
+Strided: dense, spaced, beat, page-sized,
 negative, misaligned and (loads only) zero and overlapping strides; indexed: index values
 written right before by VALU instructions (random offsets with duplicates, ascending offsets a
 power of two at least one segment apart, one offset for all).
