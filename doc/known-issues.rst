@@ -33,18 +33,6 @@ Failing tests
   ``vlsseg3e32`` is attributed to a younger ``vlsseg4e16`` and is none of its pieces, as in
   ``esegmis``; seen since the 256-beat read data buffer lets the AR walk run further ahead (the
   same RTL with 64 beats passes); bench attribution or RTL read order not settled.
-- ``*/top_vpu/rand_seg_faults`` -- with strided and indexed segments built, the seed's program
-  trims no fault-only-first segment load (the test's "one trim" goal; every resolution equals
-  the model's): a stimulus weakness.
-- ``edge_dsp/top_vpu/rand_seg_errors`` -- the scoreboard takes a 4-beat errored write burst for
-  a ``vssseg2e16`` whose own pieces are single beats and expects another address than the LSU's
-  first errored piece; probably the scoreboard's by-address attribution of errored write bursts
-  (see "Weaknesses"); not fully analysed.
-- ``sensor_hub/mutants/M24`` -- survives (the LSU tests pass); its equivalence miter
-  (``dv/mutants/proofs/M24.sby.in``) fails its induction step: it does not yet relate the
-  segment field state of the load aligner's two copies. The fault (an empty span load's beat
-  count all ones) is still believed equivalent; neither a proof nor a killing test exists on the
-  current RTL.
 - ``*/lsu/ssparse`` -- strided accesses outside the dense stride class (a stride that is zero,
   negative, not a power of two or above DLEN/8 bytes) move one element per narrow transfer also
   where elements share a beat (LSU specification, "Not built yet").
@@ -168,9 +156,7 @@ Waived or skipped checks
   without an active element they are compared.
 - The model's FP arithmetic was compared with the host FPU in four rounding modes; the RMM mode,
   which the host lacks, has directed checks only.
-- The ``pip_wb`` proof of ``make formal`` is bounded (depth 16), not k-induction: it needs the
-  result queues' occupancy, which ``pip_wb_resq`` does not show. ``pip_vrf_ctrl``'s registered
-  grant stage is not proved. ``pip_arb_age`` is proved at N = 5 and N = 8 only. ``make eqy``
+- ``pip_vrf_ctrl``'s registered grant stage is not proved. ``pip_arb_age`` is proved at N = 5 and N = 8 only. ``make eqy``
   (restructured counting cells against their earlier version) needs the repository's history
   and is not part of CI.
 - Line and branch coverage leave out the if/else/case arms whose statement is a ``return`` (the
@@ -222,9 +208,16 @@ Weaknesses found by review, not yet fixed
 - The verification sources (benches, agents, reference model, runner) are larger than the RTL.
 - The FP units check an invalid ``frm`` (5 .. 7) and the FP16 operation shapes only by
   assertions; the decoder keeps both from reaching them.
-- The top-level scoreboard assigns an errored write response to a store by address, so a younger
-  store's errored burst overlapping an older store's elements could be taken for the older one's;
-  the LSU bench accepts any address in a store's errored burst's 16-beat block.
+- The LSU bench accepts any address in a store's errored burst's 16-beat block as its bus-error
+  address (the top-level scoreboard gives each write burst to its store by AW order and strobed
+  bytes).
+- Stimulus goals of ``axi_errors`` (``store_buserr``), ``rand_elem_mix`` (a fault-only-first
+  load trimmed, one trapped at element 0), ``rand_fof_flush`` (a TRIM with younger instructions
+  in flight) and ``rand_index`` (``dup_store``) are met at their listed seeds but not at every
+  seed (8-seed sweep per configuration: 1 and 3, 3 and 4, 1 and 0, 0 and 1 failures at Edge-DSP
+  and Sensor-Hub). The one-field fault-only-first loads of ``host_gen_fof`` meet a load fault
+  only while no older access has repaired its page; they could aim at the environment's kept
+  load fault as the segment ones do.
 - ``pip_lsu_st`` (about 684 lines), ``pip_lsu_lda`` (about 665) and ``pip_perm_fred`` (about
   640) exceed the coding standard's guide of about 600 lines per module.
 - The planted sequencer fault of the register bank clock gates (the hazard-stage step gate
@@ -237,12 +230,8 @@ Weaknesses found by review, not yet fixed
 - Lane clock gates stay open while the LSU drains the read bursts of flushed accesses (the
   gate's idle condition takes the LSU's ``o_idle``), up to the memory latency after a flush; a
   flag from the LSU for "no VRF access pending" would gate earlier.
-- The LIQ's ``i_hold_*`` inputs (a load's entry held for its bus-error check) can no longer take
-  effect, since a check now ends before its load completes; they are still wired.
 - The LSU bench's bus-error check (``lsu_err``) still accepts a load's event after its last
   token, which the LSU specification no longer allows.
-- The top-level scoreboard's "no bus-error event" message prints the model's address after the
-  result was released (zero) instead of the address kept at commit.
 - The LSU bench's ``esegfault`` at Sensor-Hub passes at its listed seed but fails at other seeds
   (200 and 201 of a sweep of 200 to 215): an AR to the address of a load killed by a flush two
   cycles earlier "belongs to no load" for the bench, and its R beat then has no read

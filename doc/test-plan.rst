@@ -1844,31 +1844,31 @@ prints one line per proof with its method and time.
 =================== ======= ====================== ========================================= ==========
 block               asserts engine                 method                                    time (s)
 =================== ======= ====================== ========================================= ==========
-pip_arb_rr          14, 16  smtbmc yices           k-induction, depth 4; N = 4 advancing     17, 23
+pip_arb_rr          14, 16  smtbmc yices           k-induction, depth 4; N = 4 advancing     1, 1
                                                    on every grant, N = 5 on accept
-pip_arb_age         9, 12   smtbmc yices           k-induction, depth 3 (combinational);     18, 91
+pip_arb_age         9, 12   smtbmc yices           k-induction, depth 3 (combinational);     1, 3
                                                    N = 5 and 8, 3-bit ages
-pip_fifo            7 or 8  smtbmc yices           k-induction, depth 6; DEPTH 1, 3, 4,      33 to 56
+pip_fifo            7 or 8  smtbmc yices           k-induction, depth 6; DEPTH 1, 3, 4,      1 to 3
                                                    each with and without fall-through,
                                                    4-bit data (six proofs)
-pip_skid            4       smtbmc yices           k-induction, depth 6; 4-bit data          10
-pip_credit_cnt      5, 4    smtbmc yices           k-induction, depth 4; 5 credits with      13, 17
+pip_skid            4       smtbmc yices           k-induction, depth 6; 4-bit data          below 1
+pip_credit_cnt      5, 4    smtbmc yices           k-induction, depth 4; 5 credits with      below 1
                                                    returns of 0 to 3, 3 credits with
                                                    returns of 0 or 1
-pip_vrf_arb         21      smtbmc bitwuzla        k-induction, depth 1 (combinational);     154, 131
+pip_vrf_arb         21      smtbmc bitwuzla        k-induction, depth 1 (combinational);     9, 8
                                                    the configurations' 13 requesters, 8
                                                    ports, 4 banks, 8 scoreboard entries
-pip_wb              52      abc bmc3               bounded, depth 16 (argued below)          303, 295
+pip_wb              72      smtbmc yices           k-induction, depth 2, with the harness's  21, 10
+                                                   invariants (below)
 =================== ======= ====================== ========================================= ==========
 
 Times: wall seconds from the start of each proof file's run to the end of the proof, as
-``make -j4 formal`` printed them (both configurations; Edge-DSP first where two figures; the
-tasks of one file run in parallel), on an 8-core machine shared with other builds at a load of
-about 25, so about four times those of an idle machine. The whole target took 7 min 35 s wall
-(98 s CPU of the make and sby processes; the solvers' time is in the wall figures); the
-``pip_wb`` proofs set that length. Yices did not decide ``pip_vrf_arb`` within 5 minutes, nor ``pip_arb_age`` at N = 13
-within 10 (the property that some requester is granted needs a transitivity argument over all
-requesters); bitwuzla proves ``pip_arb_age`` at N = 13 in 60 s, which is not in the target
+``make -j3 formal`` printed them (both configurations or tasks; Edge-DSP or the first task first
+where two figures; the tasks of one file run in parallel), on an 8-core machine shared with
+other builds at a load of about 3. The whole target took 27 s wall (63 s user CPU of the make,
+sby and solver processes); the ``pip_wb`` proofs set that length. Yices did not decide
+``pip_vrf_arb`` within 5 minutes, nor ``pip_arb_age`` at N = 13 within 10 (the property that
+some requester is granted needs a transitivity argument over all requesters); bitwuzla proves ``pip_arb_age`` at N = 13 in 60 s, which is not in the target
 (N = 13 occurs only in the reference logic that the VRF arbiter's assertions used before).
 
 Properties, by block:
@@ -1916,17 +1916,19 @@ Properties, by block:
   them; the merge and the encoder are checked by the ``wb`` bench). The proof reads the design
   as synthesized (``SYNTHESIS`` defined) with ``FORMAL`` defined, which keeps ``pip_wb``'s checks
   and leaves out those of ``pip_wb_resq`` and ``pip_wb_retire`` (they use implications).
-  k-induction does not close: the token count is kept in the assertion section, and without the
-  queue's own occupancy, which ``pip_wb_resq`` does not show, an unreachable state with a
-  different count in the queue satisfies every assertion for any number of cycles. Depth 16:
-  a clocked assertion is checked one step after the cycle it samples, so the proof checks the
-  cycles 0 to 14: the reset cycle, twelve pushes of one source that fill the deepest queue
-  (``RESQ_DEPTH_PERM`` = 12) while its bank's channel serves older heads, then a cycle with the
-  full queue, a push attempt and its pop, then the credit pulse; every occupancy of the other
-  queues is reachable within the same cycles, as each queue gains at most one token per cycle.
-  A watched token is followed to its write only when that happens within these cycles. The
-  figures of the table were measured after the result queues got their RAM bodies (times from
-  ``make formal-wb-edge_dsp formal-wb-sensor_hub``, two jobs); depth 17 was not run.
+  The harness (``dv/formal/fv_wb.sv``) adds four invariants per source, read by hierarchical
+  name from ``pip_wb_resq`` and from ``pip_wb``'s assertion section (formal only, no port of
+  the design), which make the assertions inductive: occupancy (the queue's head valid flag plus
+  its body count equal the checks' token count; the body holds words only behind a head and
+  never more than its size), body pointers (the write pointer is the read pointer plus the body
+  count, modulo the body size), credit conservation (the source's credits, the tokens in the
+  queue and the credit pulse on its way back add up to the queue depth) and the watched token's
+  record (its instruction, word, write enable and last flag are in the slot of its position:
+  the head, or the body word after the read pointer, read from the flop array or the macro
+  model's tiles). The invariants are proved with the assertions, not assumed. A guard counts
+  the 72 assertions (52 of ``pip_wb``, 20 of the harness) before the proof. The harness repeats
+  ``pip_wb_resq``'s record width and field order: a change of the queue's record layout makes
+  the proof fail to elaborate or fail, never pass wrongly.
 
 Planted faults. Each proof was shown to fail: one fault per block, put into a private copy of
 the repository under ``/tmp`` and proved with the same proof file (no switch in the product):
@@ -1945,12 +1947,20 @@ pip_credit_cnt      takes not subtracted                                      FA
                                                                               step 3
 pip_vrf_arb         a request loses to every other port's same-bank winner    undecided: induction
                     (the age condition of the bank stage dropped)             fails on ``a_bank_stage``
-pip_wb              a credit pulse for every valid head, popped or not        FAIL ``a_credit_held``,
-                                                                              step 10
-pip_wb              ages reversed (``head - sb_id``): youngest first          FAIL ``a_oldest_taken``, step 3
+pip_wb              a credit pulse for every valid head, popped or not        FAIL ``f_credits``
+                                                                              (induction; bounded
+                                                                              trace at step 4)
+pip_wb              ages reversed (``head - sb_id``): youngest first          FAIL ``a_oldest_taken``
+                                                                              (induction; bounded
+                                                                              trace at step 3)
+pip_wb              the PERM queue's write pointer wraps to word 1            FAIL ``f_pointers``
+                                                                              (bounded trace at
+                                                                              step 14)
 =================== ========================================================= ===========================
 
-The two ``pip_wb`` faults are one each in the credit return and in the allocation. The ages
+The ``pip_wb`` faults are in the credit return, the allocation and a queue body's pointers;
+the bounded proof of depth 16 that the k-induction proof replaced passed with the pointer
+fault. The ages
 fault first passed the proof: the oldest-first check used the allocation's own age signals, so
 the fault changed the check with the design; the check now computes the ages itself, and the
 same fault fails. The ``pip_vrf_arb`` proof has depth 1, whose base case sees only the reset
@@ -3068,26 +3078,25 @@ Survivors of the earlier runs and what was done (each row's resolution column):
   ``'1`` for ``'0``; a first redraw, a condition of ``pip_lsu_fe``, has no run-time guard), M30 ``pip_lsu_ld`` (``'1`` for ``'0``). Their outcomes are in the table.
 - M07, M16, M17 and M23 (top-level tests) had no recorded outcome: killed in this run (table).
 - M24 (``pip_lsu_lda``, the real-beat count ``h_nreal`` of an empty span load ``'1`` instead of
-  ``'0``) survived its 57 LSU tests and is proved equivalent: ``dv/mutants/proofs/M24.sby.in``
+  ``'0``) survives its 73 LSU tests and is proved equivalent: ``dv/mutants/proofs/M24.sby.in``
   with the miter ``pip_lsu_lda_m24_miter.sv`` runs ``pip_lsu_lda`` and the mutated copy side by
   side at Sensor-Hub (every input free, resets included, every flop zero at the start) and
-  asserts in every cycle, as one expression: equal outputs, and equal registers and memory
-  words of the two, the submodules' included (both queues, the bus-error check, the segment
-  deinterleaver), except ``nreal_r`` while the beat stream is idle (``act_r`` clear). The
-  register is read only through ``b0_real``, which matters only while ``act_r`` is set, and an
-  empty load leaves ``act_r`` clear (its total count is 0) while a load that sets it writes the
-  same count in both, so the assertion is 1-inductive: smtbmc k-induction (bitwuzla, depth 2)
-  ends with PASS, 59 s wall for the whole sby run (``run.py``'s proof step, run alone on this
-  tree; ``run.py --dir build/mutants check`` passes). The same proof fails in the base case
-  at step 1 (``a_equiv``) when the copy carries a non-equivalent fault on the same line instead
-  (one real beat fewer, ``h_nbeat - 1``; planted by hand, not kept). Its resolution is now
-  ``equivalent: pip_lsu_lda``. ``run.py``'s build and ``one`` steps run for M24 alone on this
-  tree (the schemata copy with all 30 guards, only the LSU bench built, at Sensor-Hub): the 57
-  tests passed unmutated, and with M24 the outcome is "survived, 57 tests passed", the table's.
-  On the merged tree of the strided and indexed segments, which changed ``pip_lsu_lda``, the
-  same proof fails its induction step (``a_equiv``; ``.ci/run``'s ``make mutants``): the miter's
-  state equalities do not yet cover the new segment field state, so M24 is a listed survivor
-  (70 LSU tests pass) until the miter is extended.
+  asserts in every cycle equal registers and memory words of the two (``a_state``), the
+  submodules' included (both queues, the segment field stepper, the bus-error check, the
+  segment deinterleaver, and the strided and indexed segment state), except ``nreal_r`` while
+  the beat stream is idle (``act_r`` clear), and equal outputs (``a_out``). The register is
+  read only through ``b0_real``, which matters only while ``act_r`` is set, and an empty load
+  leaves ``act_r`` clear (its total count is 0) while a load that sets it writes the same count
+  in both, so the assertions are 1-inductive: smtbmc k-induction (bitwuzla, depth 2) ends with
+  PASS, 99 to 130 s wall for the whole sby run at a machine load of about 15 (``run.py``'s
+  proof step). Before the proof, a guard on a copy of the model whose state is all plain flops
+  checks that ``a_state`` reads every flop of both copies directly, so a register added to the
+  load aligner later stops the proof with its name. The same proof fails in the base case at
+  step 1 when the copy carries a non-equivalent fault on the same line instead (one real beat
+  fewer, ``h_nbeat - 1``; planted by hand in a scratch copy, not kept). Its resolution is
+  ``equivalent: pip_lsu_lda``. ``run.py``'s build and ``one`` steps for M24 alone (the schemata
+  copy with all 30 guards, only the LSU bench built, at Sensor-Hub): the 73 tests pass
+  unmutated, and with M24 the outcome is "survived, 73 tests passed", the table's.
 
 Cost. The same run, measured with ``/usr/bin/time -v make -j3 mutants``: 2,147 CPU seconds
 (1,975 user, 172 system), 40 minutes wall on 3 job slots of the loaded machine. Of these, the 10

@@ -235,17 +235,17 @@ contiguous from the head; a written token's ``sb_id`` is allocated and not done;
 an allocation targets a free entry; at most one write per bank (by construction: channel c is
 bank c); ``i_sb_head`` equals the retire pointer; controls never unknown after reset.
 
-``pip_wb``'s own checks, each one expression, are also the properties of its formal proof (the
-test plan, "Formal": bounded, depth 14, both configurations). Per source: the queue's head valid
-and full flags follow a token count kept in the assertion section (pushes minus pops); tokens
-in the queue plus credits on their way back never exceed ``resq_depth(s)`` (the source's counter
-never goes below zero or above the depth); a head is taken by at most one channel; the oldest
-head of each bank (ages computed again in the assertion section, ties to the lower source) is
-taken; a watched token (the next one whenever none is watched; any one in the proof) stays in
-its queue until it leaves and, in the next cycle, is written on its bank's channel with its
-``sb_id``, word, write enable and last flag, with its credit pulse. Per channel: at most one
-grant, only to a head of its bank; the channel register holds a word of its bank. The section
-is also compiled when ``FORMAL`` is defined, so that the proof can read the design as
+``pip_wb``'s own checks, each one expression, are also the properties of its formal proof (the test
+plan, "Formal": k-induction, depth 2, with the harness's invariants, both configurations). Per
+source: the queue's head valid and full flags follow a token count kept in the assertion section
+(pushes minus pops); tokens in the queue plus credits on their way back never exceed
+``resq_depth(s)`` (the source's counter never goes below zero or above the depth); a head is taken
+by at most one channel; the oldest head of each bank (ages computed again in the assertion section,
+ties to the lower source) is taken; a watched token (the next one whenever none is watched; any one
+in the proof) stays in its queue until it leaves and, in the next cycle, is written on its bank's
+channel with its ``sb_id``, word, write enable and last flag, with its credit pulse. Per channel: at
+most one grant, only to a head of its bank; the channel register holds a word of its bank. The
+section is also compiled when ``FORMAL`` is defined, so that the proof can read the design as
 synthesized.
 
 Status

@@ -151,11 +151,10 @@ configurations, branches 99.6% at Edge-DSP and 99.5% at Sensor-Hub, every unit a
 included, with the elaboration-only segment tables and the return arms that Verilator never
 counts left out, each with its reason in `dv/coverage/coverage.vlt`); cover-point bins 3,205 of
 3,633 hit at each configuration, every bin not hit listed with its reason in doc/test-plan.rst.
-`make formal`: 17 SymbiYosys proofs pass (common cells and the VRF arbiter by k-induction, the
-writeback's allocation and credits bounded at depth 16). `make mutants`: 30 planted faults
-behind run-time guards in one copy of the RTL (one build per bench): 26 killed, M06 proved
-equivalent by k-induction, M13 and M27 waived, M24 survives (listed: its equivalence proof does
-not close on the load aligner's segment state; doc/test-plan.rst, "Mutants"). `.ci/run` ends
+`make formal`: 17 SymbiYosys proofs pass, all by k-induction (common cells, the VRF arbiter and
+the writeback's allocation and credits). `make mutants`: 30 planted faults behind run-time
+guards in one copy of the RTL (one build per bench): 26 killed, M06 and M24 proved equivalent
+by k-induction, M13 and M27 waived (doc/test-plan.rst, "Mutants"). `.ci/run` ends
 with one `N passed, N failed` line over the six targets; the latest took 17 min 50 s and 7,810
 CPU seconds on 8 cores (`607 passed, 0 failed`), and an earlier tree 79 min 46 s and 8,411 CPU
 seconds on 2 cores (doc/test-plan.rst, "CI run time").
