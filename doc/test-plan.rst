@@ -2545,13 +2545,21 @@ and from the rules of the specification (bursts, byte enables, ordering), never 
   ``smisal`` failed on that attribution; the RTL's reads were in program order; with the
   ARSIZE of element reads one above EEW, planted in a scratch copy (fault 16 of "Planted faults
   (top level)"), both fail at Edge-DSP: "AR ... len 0 size 4 belongs to no load" and "AR ... len
-  0 size 1; the next read of [13 tag 6 vle64 ...] is ...");
+  0 size 1; the next read of [13 tag 6 vle64 ...] is ..."); a strided or indexed segment load's
+  reads follow its load access walk: each must be the burst of the next piece of the walk in
+  element order (every ok piece of an idempotent page, active or not and also past the trap
+  segment; an ok device piece after commit and, masked, v0 final, if active and below the
+  resolved vl), and a younger load's read while an older segment load has a piece left, waits
+  at a device piece or has not read its indices is an error (``edge_dsp/lsu/esegs``,
+  ``esegmis``, ``esegfault`` and ``esegflush`` failed on the earlier attribution by new
+  elements carried, which gave an older segment load's read of an inactive segment or of one
+  past its trap segment to a younger load; the RTL's reads were in program order);
 - bus errors: one event per instruction at most, for a committed instruction (PC), with the
   address and response of one of its errored beats or write bursts; a model-reported bus error
   must be reported within the LSU specification's bound ("Errors"): a store's within 4 cycles
-  of its last token, a load's within DB + 3 cycles of the later of its last token and, for a
-  masked load, its first cycle as the scoreboard head (the check may end after the load's
-  completion), with the model's first errored beat for an unmasked load; none for a store
+  of the later of its last token and its last write response, a load's before its last token
+  (the load's completion waits for its check; an event after the load's last token is an
+  error), with the model's first errored beat for an unmasked load; none for a store
   or an unmasked load the model calls clean (a masked load may report a beat that holds only
   inactive elements, as the unit-stride access reads whole beats);
 - ordering handshake: ``o_ord_ready`` only while no memory instruction at or older than T lacks

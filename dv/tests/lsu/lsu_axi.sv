@@ -39,7 +39,14 @@
 // shape ("Segment accesses", "Transfers"): every read and every write of such an access is one
 // piece's INCR burst, AxADDR its first beat, AxLEN its beats - 1, AxSIZE log2(DLEN/8) (so a
 // segment inside one aligned beat is one single-beat transfer), on device pages too; each W beat
-// strobes exactly the piece's bytes in that beat, with their data (lsu_seg_axi).
+// strobes exactly the piece's bytes in that beat, with their data (lsu_seg_axi). A segment
+// load's reads follow its load access walk ("Element loads"), which gives every piece of
+// [vstart, evl) its slots in element order: each ok piece of an idempotent page is read, active
+// or not, also past the trap segment; an ok device piece waits for commit (masked: for v0 final)
+// and is read only if active and below the resolved vl. So each read of a segment load must be
+// the burst of the next piece of its walk (lsu_ent rd_pc), and as AR order is program order, a
+// read of a younger load while an older segment load's walk has a piece left is an error, as is
+// a read while it waits at a device piece or before its indices are known.
 class lsu_axi;
   localparam longint unsigned DB = longint'(pip_pkg::DLEN_BYTES);
   localparam int unsigned LG_DB = $clog2(pip_pkg::DLEN_BYTES);
@@ -129,7 +136,13 @@ class lsu_axi;
     end
     if (v.arvalid && !p_arvalid) ar_valid_since = ctx.cyc;
     p_arvalid = v.arvalid && !v.arready;
-    if (v.arvalid && v.arready) take_ar(longint'(v.araddr), int'(v.arlen), int'(v.arsize), v.arid);
+    if (v.arvalid && v.arready) begin
+      int unsigned n_err = tb_log::errors;
+      take_ar(longint'(v.araddr), int'(v.arlen), int'(v.arsize), v.arid);
+      if (tb_log::errors != n_err) begin
+        dump_loads(longint'(v.araddr), xfer_end(longint'(v.araddr), int'(v.arlen), int'(v.arsize)));
+      end
+    end
     if (v.rvalid && v.rready) take_r(v.rid, v.rlast);
     if (v.awvalid && v.awready) take_aw(longint'(v.awaddr), int'(v.awlen), int'(v.awsize), v.awid);
     if (v.wvalid && v.wready) take_w(v.wdata, v.wstrb, v.wlast);
@@ -158,12 +171,54 @@ class lsu_axi;
       longint unsigned b;
       if (m.el_cov[m.bursts[k].idx]) continue;
       m.el_range(m.bursts[k].idx, a, b);
-      // a segment load's read is the burst of one piece: its first and last beats
-      if (m.seg_elem() && (((a >> LG_DB) != (lo >> LG_DB)) || ((b >> LG_DB) != (hi >> LG_DB))))
-        continue;
       if (a >= lo && b <= hi) return 1;
     end
     return 0;
+  endfunction
+
+  // Debug (+verbose): the state of every load the bench still tracks, and the pieces or
+  // elements whose bytes lie in [lo, hi].
+  function void dump_loads(longint unsigned lo, longint unsigned hi);
+    if (!tb_log::verbose) return;
+    foreach (ctx.mems[i]) begin
+      lsu_ent m = ctx.mems[i];
+      string  s = "";
+      if (m.store || !m.decoded) continue;
+      if (m.elem) begin
+        for (int unsigned p = m.pc(m.vs); p < m.pc(m.evl); p++) begin
+          longint unsigned a;
+          longint unsigned b;
+          if (p >= m.el_pa.size()) break;
+          m.el_range(p, a, b);
+          if (m.el_nb[p] == 0 || b < (lo & ~(DB - 1)) || a > (hi | (DB - 1))) continue;
+          s = {
+            s,
+            $sformatf(
+                " p%0d@%h+%0d ok%0d cov%0d req%0d",
+                p,
+                a,
+                m.el_nb[p],
+                m.el_ok[p],
+                m.el_cov[p],
+                m.required(
+                    p
+                )
+            )
+          };
+        end
+      end
+      tb_log::debug($sformatf(
+                    "  %s elem %0d killed %0d no_more %0d committed %0d left %0d ix %0d%s",
+                    m.name(),
+                    m.elem,
+                    m.killed,
+                    m.no_more,
+                    m.committed,
+                    m.xfer_left(),
+                    m.ix_known,
+                    s
+                    ));
+    end
   endfunction
 
   local function void take_ar(longint unsigned a, int unsigned len, int unsigned size,
@@ -186,6 +241,47 @@ class lsu_axi;
         m.no_more = 1;
         continue;
       end
+      if (m.seg_elem()) begin
+        // a strided or indexed segment load: the next piece of its walk, or nothing (AR order
+        // is program order: a younger load's read cannot pass it while it has pieces left)
+        bit wait_dev;
+        int p;
+        if (m.indexed && !m.empty && !m.ix_known) begin
+          if (cand != null) break;
+          tb_log::error($sformatf(
+                        "lsu: AR %h len %0d size %0d while the older %s %s",
+                        a,
+                        len,
+                        size,
+                        m.name(),
+                        "has not read its indices (its walk follows its resolution)"
+                        ));
+          return;
+        end
+        p = next_piece(m, wait_dev);
+        if (p < 0) continue;
+        if (!wait_dev && lsu_seg_axi::piece_xfer(m, p, a, len, size)) begin
+          x = (cand != null && gap) ? cand : m;
+          break;
+        end
+        if (m.killed) begin
+          m.no_more = 1;
+          continue;
+        end
+        if (cand != null) break;
+        tb_log::error($sformatf(
+                      "lsu: AR %h len %0d size %0d; the next read of %s is %s%s",
+                      a,
+                      len,
+                      size,
+                      m.name(),
+                      wait_dev ? "nothing while it waits at its device piece, " : "",
+                      lsu_seg_axi::piece_str(
+                          m, p
+                      )
+                      ));
+        return;
+      end
       if (m.elem) begin
         // the oldest element load that this read carries a new element for
         // (reads come in program order: a younger load's read cannot pass an unfinished
@@ -200,7 +296,7 @@ class lsu_axi;
           // a read of elements read before (stride 0, equal indices, inactive elements):
           // m's while its walk is not over, else perhaps a younger load's
           if (m.xfer_left()) begin
-            x = m;
+            x = (cand != null && gap) ? cand : m;
             break;
           end
           if (cand == null) cand = m;
@@ -295,6 +391,31 @@ class lsu_axi;
       lsu_ent m = ctx.mems[i];
       if (m.uid >= x.uid) break;
       if (m.store || !m.elem || !m.decoded || m.no_more) continue;
+      if (m.seg_elem() && !m.killed) begin
+        bit wait_dev;
+        int p;
+        m.no_more = 1;
+        if (m.indexed && !m.empty && !m.ix_known) begin
+          tb_log::error(
+              $sformatf(
+              "lsu: read of %s while the older %s has not read its indices", x.name(), m.name()));
+          continue;
+        end
+        p = next_piece(m, wait_dev);
+        if (p >= 0) begin
+          tb_log::error($sformatf(
+                        "lsu: read of %s while the older %s has not read its piece %0d (%s)%s",
+                        x.name(),
+                        m.name(),
+                        p,
+                        lsu_seg_axi::piece_str(
+                            m, p
+                        ),
+                        m.el_idem[p] ? "" : " (device page)"
+                        ));
+        end
+        continue;
+      end
       if (m.killed || !m.xfer_left()) begin
         m.no_more = 1;
         continue;
@@ -350,9 +471,9 @@ class lsu_axi;
                       x.name(),
                       "before it is issued and the oldest executing instruction (v0 not final)"
                       ));
-      end else if (k0 < 0 || (x.seg_elem() ? !lsu_seg_axi::piece_xfer(
-              x, x.bursts[k0].idx, a, len, size
-          ) : (len != 0 || size != x.e || a != x.el_pa[x.bursts[k0].idx]))) begin
+      end else if (x.seg_elem()) begin
+        seg_read(x, a, len, size);
+      end else if (k0 < 0 || len != 0 || size != x.e || a != x.el_pa[x.bursts[k0].idx]) begin
         tb_log::error($sformatf(
                       "lsu: read %h len %0d size %0d of %s to a device page; %s%s",
                       a,
@@ -366,12 +487,14 @@ class lsu_axi;
                       ));
       end else begin
         x.el_cov[x.bursts[k0].idx] = 1;
-        if (x.seg_elem()) lsu_seg_axi::count(x, x.bursts[k0].idx, 0);
       end
       return;
     end
-    if (x.seg_elem() && !lsu_seg_axi::any_piece_xfer(x, a, len, size)) return;
-    for (longint unsigned b = a & ~(bpb - 1); b <= hi && !x.seg_elem(); b += bpb) begin
+    if (x.seg_elem()) begin
+      seg_read(x, a, len, size);
+      return;
+    end
+    for (longint unsigned b = a & ~(bpb - 1); b <= hi; b += bpb) begin
       longint unsigned blo = (b < a) ? a : b;
       if (!x.el_in(blo, b + bpb - 1, 0)) begin
         tb_log::error($sformatf(
@@ -386,17 +509,67 @@ class lsu_axi;
         break;
       end
     end
-    // A segment load reads each piece with a burst of its own (pieces in one beat share none):
-    // the read carries its first piece in element order not read before.
     for (int unsigned i = x.pc(x.vs); i < x.pc(x.evl); i++) begin
       longint unsigned lo_i;
       longint unsigned hi_i;
       if (!x.el_ok[i]) continue;
-      if (x.seg_elem() && (x.el_cov[i] || !lsu_seg_axi::piece_xfer(x, i, a, len, size))) continue;
       x.el_range(i, lo_i, hi_i);
       if (lo_i >= a && hi_i <= hi) x.el_cov[i] = 1;
-      if (x.seg_elem()) break;
     end
+  endfunction
+
+  // The piece a strided or indexed segment load's load access walk reads next, from rd_pc, or
+  // -1 when the walk has none left (LSU specification, "Element loads", "Strided and indexed
+  // segments"): the walk gives every piece of [vstart, evl) its slots in element order, a read
+  // for an ok piece of an idempotent page (run-ahead, whatever the mask and the trap segment),
+  // a zero slot for a piece that is not ok; an ok piece of a device page waits for the load's
+  // commit and gets zero slots at or past the resolved vl; below it, a masked load waits until
+  // it is issued and the oldest executing instruction (v0 final); the piece is read only if
+  // active. wait_dev: the walk waits at that device piece and reads nothing before.
+  local function int next_piece(lsu_ent m, output bit wait_dev);
+    int unsigned p0 = (m.rd_pc > m.pc(m.vs)) ? m.rd_pc : m.pc(m.vs);
+    wait_dev = 0;
+    for (int unsigned p = p0; p < m.pc(m.evl) && p < m.el_ok.size(); p++) begin
+      if (!m.el_ok[p]) continue;
+      if (m.el_idem[p]) return int'(p);
+      if (!m.committed) begin
+        wait_dev = 1;
+        return int'(p);
+      end
+      if (m.seg_of(p) >= m.vl_res()) continue;
+      // v0 is final from the load's first cycle as the oldest executing instruction on, which
+      // lasts until it retires
+      if (!m.vm && !m.retired && (!m.issued || !oldest_executing(m))) begin
+        wait_dev = 1;
+        return int'(p);
+      end
+      if (m.required(p)) return int'(p);
+    end
+    return -1;
+  endfunction
+
+  // A read of segment load x (attributed by take_ar as the next piece of its walk, or by the
+  // device rules): the piece its walk is at must be this read's.
+  local function void seg_read(lsu_ent x, longint unsigned a, int unsigned len, int unsigned size);
+    bit wait_dev;
+    int p = next_piece(x, wait_dev);
+    if (p < 0 || wait_dev || !lsu_seg_axi::piece_xfer(x, p, a, len, size)) begin
+      tb_log::error($sformatf(
+                    "lsu: read %h len %0d size %0d of %s is not the burst of its next piece %s%s",
+                    a,
+                    len,
+                    size,
+                    x.name(),
+                    "(one INCR burst per segment and aligned 16-beat block, in element order)",
+                    (p < 0) ? ": none is left" : $sformatf(
+                        ": %s", lsu_seg_axi::piece_str(x, p)
+                    )
+                    ));
+      return;
+    end
+    x.el_cov[p] = 1;
+    x.rd_pc = p + 1;
+    lsu_seg_axi::count(x, p, 0);
   endfunction
 
   local function void take_r(logic [pip_pkg::AXI_ID_W-1:0] id, bit last);

@@ -159,6 +159,9 @@ class lsu_ent;
   bit                        el_pass                                                           [$];
   int unsigned               n_xfer;
   int unsigned               n_xbeats;
+  // Strided or indexed segment load: the piece its load access walk is at (the pieces below it
+  // have had their slot: a read or a zero slot)
+  int unsigned               rd_pc;
   // Model state before the instruction, taken at commit: v0 and the store's source words
   bit                        have_snap;
   vreg_t                     v0c;

@@ -5,8 +5,8 @@
 // AxSIZE = log2(DLEN/8), whatever the page kind; a segment inside one aligned beat is therefore
 // one single-beat transfer carrying all its fields (the architecture's rule, "Vector LSU"), and
 // a segment crossing beats one burst per block it touches. Every read of such a load is the
-// burst of one of its ok pieces of [vstart, evl); every write of such a store the burst of its
-// next active piece in element order. Each W beat of a piece strobes exactly the piece's bytes
+// burst of the next piece of its load access walk (lsu_axi); every write of such a store the
+// burst of its next active piece in element order. Each W beat of a piece strobes exactly the piece's bytes
 // in that beat, carries their data (the model's source registers before the store: byte o of a
 // segment is byte o mod EEW of element i of field group o / EEW) and WLAST on the last beat.
 // Counts (static): piece reads and writes, W beats checked, pieces of segments crossing beats
@@ -54,27 +54,6 @@ class lsu_seg_axi;
     else n_rd++;
     if (x.pc_blen(p) != 0) n_multi++;
     if (!x.el_idem[p]) n_dev++;
-  endfunction
-
-  // A read (a, len, size) of segment load x is the burst of one of its ok pieces of
-  // [vstart, evl); reports an error otherwise.
-  static function bit any_piece_xfer(lsu_ent x, longint unsigned a, int unsigned len,
-                                     int unsigned size);
-    for (int unsigned p = x.pc(x.vs); p < x.pc(x.evl); p++) begin
-      if (x.el_ok[p] && piece_xfer(x, p, a, len, size)) begin
-        count(x, p, 0);
-        return 1;
-      end
-    end
-    tb_log::error($sformatf(
-                  "lsu: read %h len %0d size %0d of %s is not the burst of one of its pieces %s",
-                  a,
-                  len,
-                  size,
-                  x.name(),
-                  "(one INCR burst per segment and aligned 16-beat block, AxSIZE log2(DLEN/8))"
-                  ));
-    return 0;
   endfunction
 
   // W beat bi of the write (addr, n_beats beats) that took piece p of store x (p < 0: none).
