@@ -2,34 +2,28 @@
 // a committed memory instruction by its PC, with write = store, and for a store the AWADDR
 // and response of one of its bursts that the slave answered with an error, for a load the
 // physical address of one of its errored beats and that beat's response. At most one event
-// per instruction. The event may follow the instruction's last token: a store's comes two
-// cycles after its B response (three with a read event in the same cycle), and a store
-// completes after its last W beat, before its write responses; a load check ends at most
-// DB + 2 cycles after v0 is final (an unmasked load: the errored beat's aligner cycle, which
-// precedes its last token; a masked load: also not before the load is the scoreboard head),
-// and o_buserr shows it one cycle later. So the final check of a store is due 4 cycles after
-// the later of its last token and its last B response, of an unmasked load DB + 3, and of a
-// masked load DB + 3 after the later of its last token and its first cycle as head (its
-// retirement, if the head was not seen). An event is matched, by PC, to a memory
-// instruction still in the bench or to one whose final check is pending. At that check: if
-// the reference model reports a bus error (an active element's byte hit an error range) the
-// event must have come; an unmasked load reports the model's first errored beat (an element
-// load: the physical address of the model's first errored element); a store or an unmasked
-// load without a model error must not report one (a masked load may, for a beat holding only
-// inactive elements, which the unit-stride access still reads, or for an inactive element of
-// an idempotent page, which the strided access still reads). An element load's event names
-// one of its element reads.
+// per instruction. A store's event may follow its last token: it comes two cycles after its B
+// response (three with a read event in the same cycle), and a store completes after its last
+// W beat, before its write responses; so the final check of a store is due 4 cycles after the
+// later of its last token and its last B response. A load's event comes before its last token
+// ("Completion after the check": the last op waits in the merge while a check of the load is
+// in progress, so the event shows at least one cycle before the token): the final check of a
+// load is made at its last token, and an event that names a load after its last token is an
+// error. An event is matched, by PC, to a memory instruction still in the bench or to a store
+// whose final check is pending. At that check: if the reference model reports a bus error (an
+// active element's byte hit an error range) the event must have come; an unmasked load
+// reports the model's first errored beat (an element load: the physical address of the
+// model's first errored element); a store or an unmasked load without a model error must not
+// report one (a masked load may, for a beat holding only inactive elements, which the
+// unit-stride access still reads, or for an inactive element of an idempotent page, which the
+// strided access still reads). An element load's event names one of its element reads.
 class lsu_err;
   localparam longint unsigned DB = longint'(pip_pkg::DLEN_BYTES);
-  // Cycles from the later of the last token and v0 final to the last cycle in which a load's
-  // event may show (DB + 2 for the check, one for the event register).
-  localparam longint unsigned LD_EVT_BOUND = DB + 3;
   localparam longint unsigned ST_EVT_BOUND = 4;
   typedef struct {
     lsu_ent          x;
     longint unsigned due;
-    bit              wait_head;  // masked load: due counts from its first cycle as head
-    bit              wait_b;     // store: due counts from its last B response
+    bit              wait_b;  // due counts from the store's last B response
   } chk_t;
 
   lsu_ctx ctx;
@@ -43,25 +37,18 @@ class lsu_err;
     chk.delete();
   endfunction
 
+  // The instruction's last token: a load's final check now (its event, if any, has come), a
+  // store's once its write responses are in.
   function void at_done(lsu_ent x);
     chk_t c;
-    c.x         = x;
-    c.wait_head = !x.store && !x.vm;
-    c.wait_b    = x.store;
-    c.due       = ctx.cyc + (x.store ? ST_EVT_BOUND : LD_EVT_BOUND);
-    chk.push_back(c);
-  endfunction
-
-  // A masked load's bound starts when it is the oldest executing instruction (i_sb_head names
-  // it) or, at the latest, when it retires.
-  local function void track_head();
-    foreach (chk[i]) begin
-      if (!chk[i].wait_head) continue;
-      if (chk[i].x.retired || ctx.vif.sb_head == chk[i].x.sb_id) begin
-        chk[i].wait_head = 0;
-        if (ctx.cyc + LD_EVT_BOUND > chk[i].due) chk[i].due = ctx.cyc + LD_EVT_BOUND;
-      end
+    if (!x.store) begin
+      final_check(x);
+      return;
     end
+    c.x      = x;
+    c.wait_b = 1;
+    c.due    = ctx.cyc + ST_EVT_BOUND;
+    chk.push_back(c);
   endfunction
 
   // A store's bound starts when all its write responses are in.
@@ -76,10 +63,9 @@ class lsu_err;
   function void sample ();
     pip_pkg::pip_buserr_t b = ctx.vif.buserr;
     if (b.valid) event_seen(b);
-    track_head();
     track_b();
     for (int i = 0; i < chk.size(); i++) begin
-      if (!chk[i].wait_head && !chk[i].wait_b && chk[i].due <= ctx.cyc) begin
+      if (!chk[i].wait_b && chk[i].due <= ctx.cyc) begin
         final_check(chk[i].x);
         chk.delete(i);
         i--;
@@ -94,9 +80,11 @@ class lsu_err;
     tb_log::debug($sformatf(
                   "bus error event pc %h addr %h resp %0d write %0d", b.pc, a, b.resp, b.write));
     // A restarted instruction has the PC of its partial first run: take the instance that
-    // owns the address, else the oldest one without an event.
+    // owns the address, else the oldest one without an event. A load that has sent its last
+    // token takes no event.
     foreach (ctx.mems[i]) begin
       lsu_ent m = ctx.mems[i];
+      if (!m.store && m.got_last) continue;
       if (m.committed && !m.killed && m.it.disp.pc == b.pc && !m.buserr_seen) begin
         if (x == null) x = m;
         if (owns(m, a)) begin
@@ -119,6 +107,19 @@ class lsu_err;
       end
     end
     if (x == null) begin
+      foreach (ctx.mems[i]) begin
+        lsu_ent m = ctx.mems[i];
+        if (!m.store && m.got_last && !m.killed && m.it.disp.pc == b.pc && !m.buserr_seen) begin
+          tb_log::error($sformatf(
+                        "lsu: bus error event (addr %h resp %0d) of %s after its last token %s",
+                        a,
+                        b.resp,
+                        m.name(),
+                        "(the event comes before the load's completion)"
+                        ));
+          return;
+        end
+      end
       tb_log::error($sformatf(
                     "lsu: bus error event (pc %h addr %h) of no committed %s",
                     b.pc,
