@@ -269,17 +269,30 @@ class lsu_axi;
           continue;
         end
         if (cand != null) break;
-        tb_log::error($sformatf(
-                      "lsu: AR %h len %0d size %0d; the next read of %s is %s%s",
-                      a,
-                      len,
-                      size,
-                      m.name(),
-                      wait_dev ? "nothing while it waits at its device piece, " : "",
-                      lsu_seg_axi::piece_str(
-                          m, p
-                      )
-                      ));
+        // (a string per case: a conditional of two literals pads the shorter one)
+        if (wait_dev) begin
+          tb_log::error($sformatf(
+                        "lsu: AR %h len %0d size %0d while %s waits at its device piece %s",
+                        a,
+                        len,
+                        size,
+                        m.name(),
+                        lsu_seg_axi::piece_str(
+                            m, p
+                        )
+                        ));
+        end else begin
+          tb_log::error($sformatf(
+                        "lsu: AR %h len %0d size %0d; the next read of %s is its piece %s",
+                        a,
+                        len,
+                        size,
+                        m.name(),
+                        lsu_seg_axi::piece_str(
+                            m, p
+                        )
+                        ));
+        end
         return;
       end
       if (m.elem) begin
@@ -403,6 +416,8 @@ class lsu_axi;
         end
         p = next_piece(m, wait_dev);
         if (p >= 0) begin
+          string kind = "";
+          if (!m.el_idem[p]) kind = " (device page)";
           tb_log::error($sformatf(
                         "lsu: read of %s while the older %s has not read its piece %0d (%s)%s",
                         x.name(),
@@ -411,7 +426,7 @@ class lsu_axi;
                         lsu_seg_axi::piece_str(
                             m, p
                         ),
-                        m.el_idem[p] ? "" : " (device page)"
+                        kind
                         ));
         end
         continue;
