@@ -2559,9 +2559,9 @@ and from the rules of the specification (bursts, byte enables, ordering), never 
   must be reported within the LSU specification's bound ("Errors"): a store's within 4 cycles
   of the later of its last token and its last write response, a load's before its last token
   (the load's completion waits for its check; an event after the load's last token is an
-  error), with the model's first errored beat for an unmasked load; none for a store
-  or an unmasked load the model calls clean (a masked load may report a beat that holds only
-  inactive elements, as the unit-stride access reads whole beats);
+  error), with the model's first errored beat (element loads: element) for every load, masked
+  or not; none for an instruction the model calls clean (an errored beat or element read that
+  carries only inactive elements reports nothing);
 - ordering handshake: ``o_ord_ready`` only while no memory instruction at or older than T lacks
   write responses (scalar loads) or write responses or read data (scalar stores), and at most two
   cycles after that starts to hold;

@@ -11,12 +11,13 @@
 // load is made at its last token, and an event that names a load after its last token is an
 // error. An event is matched, by PC, to a memory instruction still in the bench or to a store
 // whose final check is pending. At that check: if the reference model reports a bus error (an
-// active element's byte hit an error range) the event must have come; an unmasked load
+// active element's byte hit an error range) the event must have come; a load, masked or not,
 // reports the model's first errored beat (an element load: the physical address of the
-// model's first errored element); a store or an unmasked load without a model error must not
-// report one (a masked load may, for a beat holding only inactive elements, which the
-// unit-stride access still reads, or for an inactive element of an idempotent page, which the
-// strided access still reads). An element load's event names one of its element reads.
+// model's first errored element); an instruction without a model error must not report one
+// (LSU specification, "Errors": a transfer that carries only inactive, prestart or tail
+// elements reports nothing, so a masked load's errored beat of inactive elements, which the
+// access still reads, and an errored read of an inactive element report nothing). An element
+// load's event names one of its element reads.
 class lsu_err;
   localparam longint unsigned DB = longint'(pip_pkg::DLEN_BYTES);
   localparam longint unsigned ST_EVT_BOUND = 4;
@@ -202,11 +203,11 @@ class lsu_err;
                     x.m_buserr_addr,
                     "resp)"
                     ));
-    end else if (!x.m_buserr && x.buserr_seen && (x.store || x.vm)) begin
+    end else if (!x.m_buserr && x.buserr_seen) begin
       tb_log::error(
           $sformatf(
           "lsu: %s reported a bus error at %h, the model has none", x.name(), x.buserr_addr));
-    end else if (x.m_buserr && !x.store && x.vm &&
+    end else if (x.m_buserr && !x.store &&
                  ((x.elem && x.buserr_addr != x.m_buserr_addr) ||
                   (x.buserr_addr & ~(DB - 1)) != (x.m_buserr_addr & ~(DB - 1)) ||
                   x.buserr_resp != x.m_buserr_resp)) begin
