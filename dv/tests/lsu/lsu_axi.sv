@@ -10,9 +10,13 @@
 // WR_BURSTS writes are outstanding, and no more read beats than the read data buffer holds.
 // Bursts have AxSIZE = log2(DLEN/8).
 // Element (strided and indexed) accesses: their ordering range is everything (any older live
-// access of the other kind orders against them). Their transfers are not one per element
-// (architecture "Vector LSU": the elements of one aligned beat in one transfer, consecutive
-// beats of a page in one burst), so each transfer is checked for its shape and attributed by
+// access of the other kind orders against them). A load outside the dense stride class (an
+// indexed load, a strided load of any other stride) reads each element by one narrow
+// transfer along its load access walk, and a segment load each piece by one burst (below):
+// those reads are attributed by the walk (the next piece in element order, see the segment
+// part). The transfers of a dense strided load are not one per element (architecture "Vector
+// LSU": the elements of one aligned beat in one transfer, consecutive beats of a page in one
+// burst), so each is checked for its shape and attributed by
 // the elements it carries (a transfer of AxSIZE other than the load's element size or a whole
 // beat is not that load's: an older load's run-ahead read past its trap element may fall on a
 // younger load's bytes): no transfer crosses 4 KiB (end from AxADDR, AxLEN, AxSIZE); a read
@@ -46,7 +50,9 @@
 // and is read only if active and below the resolved vl. So each read of a segment load must be
 // the burst of the next piece of its walk (lsu_ent rd_pc), and as AR order is program order, a
 // read of a younger load while an older segment load's walk has a piece left is an error, as is
-// a read while it waits at a device piece or before its indices are known.
+// a read while it waits at a device piece or before its indices are known. The same walk
+// model, with an element as the piece and its narrow read as the burst, attributes the reads
+// of sparse one-field element loads.
 class lsu_axi;
   localparam longint unsigned DB = longint'(pip_pkg::DLEN_BYTES);
   localparam int unsigned LG_DB = $clog2(pip_pkg::DLEN_BYTES);
@@ -241,9 +247,10 @@ class lsu_axi;
         m.no_more = 1;
         continue;
       end
-      if (m.seg_elem()) begin
-        // a strided or indexed segment load: the next piece of its walk, or nothing (AR order
-        // is program order: a younger load's read cannot pass it while it has pieces left)
+      if (walked(m)) begin
+        // a segment load or a sparse one-field element load: the next piece of its walk, or
+        // nothing (AR order is program order: a younger load's read cannot pass it while it
+        // has pieces left)
         bit wait_dev;
         int p;
         if (m.indexed && !m.empty && !m.ix_known) begin
@@ -260,7 +267,7 @@ class lsu_axi;
         end
         p = next_piece(m, wait_dev);
         if (p < 0) continue;
-        if (!wait_dev && lsu_seg_axi::piece_xfer(m, p, a, len, size)) begin
+        if (!wait_dev && walk_xfer(m, p, a, len, size)) begin
           x = (cand != null && gap) ? cand : m;
           break;
         end
@@ -277,7 +284,7 @@ class lsu_axi;
                         len,
                         size,
                         m.name(),
-                        lsu_seg_axi::piece_str(
+                        walk_str(
                             m, p
                         )
                         ));
@@ -288,7 +295,7 @@ class lsu_axi;
                         len,
                         size,
                         m.name(),
-                        lsu_seg_axi::piece_str(
+                        walk_str(
                             m, p
                         )
                         ));
@@ -404,7 +411,7 @@ class lsu_axi;
       lsu_ent m = ctx.mems[i];
       if (m.uid >= x.uid) break;
       if (m.store || !m.elem || !m.decoded || m.no_more) continue;
-      if (m.seg_elem() && !m.killed) begin
+      if (walked(m) && !m.killed) begin
         bit wait_dev;
         int p;
         m.no_more = 1;
@@ -423,7 +430,7 @@ class lsu_axi;
                         x.name(),
                         m.name(),
                         p,
-                        lsu_seg_axi::piece_str(
+                        walk_str(
                             m, p
                         ),
                         kind
@@ -486,8 +493,8 @@ class lsu_axi;
                       x.name(),
                       "before it is issued and the oldest executing instruction (v0 not final)"
                       ));
-      end else if (x.seg_elem()) begin
-        seg_read(x, a, len, size);
+      end else if (walked(x)) begin
+        walk_read(x, a, len, size);
       end else if (k0 < 0 || len != 0 || size != x.e || a != x.el_pa[x.bursts[k0].idx]) begin
         tb_log::error($sformatf(
                       "lsu: read %h len %0d size %0d of %s to a device page; %s%s",
@@ -505,8 +512,8 @@ class lsu_axi;
       end
       return;
     end
-    if (x.seg_elem()) begin
-      seg_read(x, a, len, size);
+    if (walked(x)) begin
+      walk_read(x, a, len, size);
       return;
     end
     for (longint unsigned b = a & ~(bpb - 1); b <= hi; b += bpb) begin
@@ -533,8 +540,29 @@ class lsu_axi;
     end
   endfunction
 
-  // The piece a strided or indexed segment load's load access walk reads next, from rd_pc, or
-  // -1 when the walk has none left (LSU specification, "Element loads", "Strided and indexed
+  // Loads whose reads the bench follows piece by piece along their load access walk: strided
+  // and indexed segment loads, and one-field strided loads outside the dense stride class and
+  // indexed loads, whose elements are single narrow reads (a piece is an element). Dense
+  // strided loads move groups and are attributed by the elements they carry.
+  static function bit walked(lsu_ent m);
+    return m.elem && (m.seg_elem() || !m.dense_class());
+  endfunction
+
+  // The transfer (a, len, size) is the read of piece p of walked load m: a segment piece's
+  // burst, or the element's narrow single-beat transfer (ARADDR its address, ARSIZE EEW).
+  static function bit walk_xfer(lsu_ent m, int p, longint unsigned a, int unsigned len,
+                                int unsigned size);
+    if (m.seg_elem()) return lsu_seg_axi::piece_xfer(m, p, a, len, size);
+    return a == m.el_pa[p] && len == 0 && size == m.e;
+  endfunction
+
+  static function string walk_str(lsu_ent m, int p);
+    if (m.seg_elem()) return lsu_seg_axi::piece_str(m, p);
+    return $sformatf("element %0d at %h size %0d", p, m.el_pa[p], m.e);
+  endfunction
+
+  // The piece a walked load's load access walk reads next, from rd_pc, or -1 when the walk
+  // has none left (LSU specification, "Element loads", "Strided and indexed
   // segments"): the walk gives every piece of [vstart, evl) its slots in element order, a read
   // for an ok piece of an idempotent page (run-ahead, whatever the mask and the trap segment),
   // a zero slot for a piece that is not ok; an ok piece of a device page waits for the load's
@@ -563,28 +591,28 @@ class lsu_axi;
     return -1;
   endfunction
 
-  // A read of segment load x (attributed by take_ar as the next piece of its walk, or by the
+  // A read of walked load x (attributed by take_ar as the next piece of its walk, or by the
   // device rules): the piece its walk is at must be this read's.
-  local function void seg_read(lsu_ent x, longint unsigned a, int unsigned len, int unsigned size);
+  local function void walk_read(lsu_ent x, longint unsigned a, int unsigned len, int unsigned size);
     bit wait_dev;
     int p = next_piece(x, wait_dev);
-    if (p < 0 || wait_dev || !lsu_seg_axi::piece_xfer(x, p, a, len, size)) begin
+    if (p < 0 || wait_dev || !walk_xfer(x, p, a, len, size)) begin
       tb_log::error($sformatf(
-                    "lsu: read %h len %0d size %0d of %s is not the burst of its next piece %s%s",
+                    "lsu: read %h len %0d size %0d of %s is not the read of its next piece %s%s",
                     a,
                     len,
                     size,
                     x.name(),
-                    "(one INCR burst per segment and aligned 16-beat block, in element order)",
+                    "(in element order: a segment piece's INCR burst, an element's narrow read)",
                     (p < 0) ? ": none is left" : $sformatf(
-                        ": %s", lsu_seg_axi::piece_str(x, p)
+                        ": %s", walk_str(x, p)
                     )
                     ));
       return;
     end
     x.el_cov[p] = 1;
     x.rd_pc = p + 1;
-    lsu_seg_axi::count(x, p, 0);
+    if (x.seg_elem()) lsu_seg_axi::count(x, p, 0);
   endfunction
 
   local function void take_r(logic [pip_pkg::AXI_ID_W-1:0] id, bit last);

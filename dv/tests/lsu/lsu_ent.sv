@@ -159,8 +159,8 @@ class lsu_ent;
   bit                        el_pass                                                           [$];
   int unsigned               n_xfer;
   int unsigned               n_xbeats;
-  // Strided or indexed segment load: the piece its load access walk is at (the pieces below it
-  // have had their slot: a read or a zero slot)
+  // Element load outside the dense stride class (segment loads included): the piece its load
+  // access walk is at (the pieces below it have had their slots: a read or zero slots)
   int unsigned               rd_pc;
   // Model state before the instruction, taken at commit: v0 and the store's source words
   bit                        have_snap;
