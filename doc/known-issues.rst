@@ -23,16 +23,6 @@ Failing tests
   indexed store element is its own write burst, and 8 write bursts against write responses 40
   cycles after the last W beat allow at most 0.2; vluxei32 (0.540) and the index chaining
   latency (2 cycles) meet their targets.
-- ``edge_dsp/lsu/esegs`` -- full-beat reads of an older indexed segment load are attributed by
-  the bench to a younger strided segment load; whether the bench's attribution (it does not
-  know the older load's indices at that point) or the RTL's read order is wrong is not settled.
-- ``edge_dsp/lsu/esegmis`` -- the same attribution of a full-beat read as ``esegs``.
-- ``edge_dsp/lsu/esegfault`` -- a full-beat read is taken by the bench for a younger
-  ``vle16``'s next read; not analysed.
-- ``edge_dsp/lsu/esegflush`` -- a two-beat read after the 14 piece reads of an older
-  ``vlsseg3e32`` is attributed to a younger ``vlsseg4e16`` and is none of its pieces, as in
-  ``esegmis``; seen since the 256-beat read data buffer lets the AR walk run further ahead (the
-  same RTL with 64 beats passes); bench attribution or RTL read order not settled.
 - ``*/lsu/ssparse`` -- strided accesses outside the dense stride class (a stride that is zero,
   negative, not a power of two or above DLEN/8 bytes) move one element per narrow transfer also
   where elements share a beat (LSU specification, "Not built yet").
@@ -230,11 +220,11 @@ Weaknesses found by review, not yet fixed
 - Lane clock gates stay open while the LSU drains the read bursts of flushed accesses (the
   gate's idle condition takes the LSU's ``o_idle``), up to the memory latency after a flush; a
   flag from the LSU for "no VRF access pending" would gate earlier.
-- The LSU bench's bus-error check (``lsu_err``) still accepts a load's event after its last
-  token, which the LSU specification no longer allows.
-- The LSU bench's ``esegfault`` at Sensor-Hub passes at its listed seed but fails at other seeds
-  (200 and 201 of a sweep of 200 to 215): an AR to the address of a load killed by a flush two
-  cycles earlier "belongs to no load" for the bench, and its R beat then has no read
-  outstanding; bench or RTL not settled. ``esegorder`` and ``esegmix`` at Edge-DSP, which failed
-  with the same class of message, pass since the element store and store completion changes;
-  their cause was not analysed.
+- ``edge_dsp/lsu/esegreset`` fails at seeds 207 and 209 of a sweep of 200 to 215: the first
+  program's segment loads read no segment piece of more than one beat (207) or none at all (209)
+  before the resets, so the test's stimulus check fails; a stimulus weakness (its listed seed
+  passes).
+- The LSU bench attributes the group bursts of dense strided loads by the elements they carry,
+  not by a model of the load access walk (as it does for sparse and segment loads): a skipped or
+  repeated group burst over elements that are not required (inactive, or at or past the trap
+  element) is not caught.
