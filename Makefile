@@ -3,7 +3,8 @@
 #   make test    dv/run_tests.py: builds and runs every bench in dv/tests (BENCH=glob selects);
 #                with -jN it shares make's N job slots (.ci/run: make -k -j$(nproc))
 #   make elab    Yosys (read_slang): no unintended latch, combinational loop, undriven or
-#                multiply driven net, no asynchronous set or reset
+#                multiply driven net, no asynchronous set or reset; the RAM macros of the
+#                synthesis view are the PIP_MACROS of syn/<config>/config.mk
 #   make format  rewrites rtl/ and dv/ SystemVerilog files with the project's Verible settings
 # A check whose tool is missing fails. BUILD=<dir> moves all output (default build).
 
@@ -29,12 +30,20 @@ SV_FILES = $(filter-out $(FORMAT_SKIP),$(shell find rtl dv -name '*.sv' -o -name
 LATCH_CELLS := t:$$dlatch t:$$adlatch %u t:$$dlatchsr %u t:$$sr %u
 ASYNC_CELLS := t:$$adff t:$$adffe %u t:$$aldff %u t:$$aldffe %u t:$$dffsr %u t:$$dffsre %u
 ICG_CELLS := pip_icg/* pip_icg$$*/* %u
+# Macro check: the synthesis view (SYNTHESIS, PIP_ASAP7_CELLS) read again with the kit's clock
+# gate and RAM macros as black boxes; the macros it instantiates must be exactly the PIP_MACROS
+# of syn/<config>/config.mk, whose Liberty and LEF files synthesis and layout read.
+KIT_NLDM := $(FLOW_HOME)/platforms/asap7/lib/NLDM
+KIT_LIBS = $(KIT_NLDM)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib $(wildcard $(KIT_NLDM)/fake*.lib)
 ELAB_SCRIPT = read_slang --best-effort-hierarchy --ignore-assertions -f rtl/$*.f --top $(TOP); \
   hierarchy -check -top $(TOP); proc; \
   select -assert-none $(LATCH_CELLS) $(ICG_CELLS) %d; \
   select -assert-none $(ASYNC_CELLS); \
   flatten; check -assert; opt_clean; \
-  write_rtlil $(BUILD)/$*/elab.il
+  write_rtlil $(BUILD)/$*/elab.il; \
+  design -reset; read_liberty -lib $(KIT_LIBS); \
+  read_slang -D SYNTHESIS -D PIP_ASAP7_CELLS --ignore-assertions -f rtl/$*.f --top $(TOP); \
+  hierarchy -top $(TOP) -purge_lib; tee -q -o $(BUILD)/$*/macros.txt ls =*
 
 LINT_VERILATOR := $(CONFIG:%=lint-verilator-%)
 LINT_SLANG := $(CONFIG:%=lint-slang-%)
@@ -67,13 +76,21 @@ test: traces
 # A wire left undriven is read as 'x by read_slang; after flatten it shows as a module-level
 # connection to an x constant.
 $(ELAB): elab-%:
-	@mkdir -p $(BUILD)/$* && rm -f $(BUILD)/$*/elab.il
+	@mkdir -p $(BUILD)/$* && rm -f $(BUILD)/$*/elab.il $(BUILD)/$*/macros.txt
 	tmp=$$(mktemp -d /tmp/pip.XXXXXX) && trap 'rm -rf "$$tmp"' EXIT && \
 	  TMPDIR=$$tmp TERM=xterm yosys -q -l $(BUILD)/$*/elab.log -p '$(ELAB_SCRIPT)' || \
 	  { grep -iE '^(error|warning)|: (error|warning):' $(BUILD)/$*/elab.log | head -20; exit 1; }
 	@if grep -nE "^  connect .*[0-9]+'[01z]*x" $(BUILD)/$*/elab.il; then \
 	  echo "elab $*: undriven nets above ($(BUILD)/$*/elab.il)"; exit 1; fi
-	@echo "elab $*: no latch, loop, undriven or multiply driven net"
+	@want=$$({ sed -n 's/^export PIP_MACROS *= *//p' syn/$*/config.mk || true; } | xargs -n1 | \
+	    sort | xargs); \
+	  got=$$({ grep -oE '^ *fake(ram|regfile)[0-9A-Za-z_]*$$' $(BUILD)/$*/macros.txt || true; } | \
+	    sort | xargs); \
+	  test -n "$$want" || { echo "elab $*: no PIP_MACROS in syn/$*/config.mk"; exit 1; }; \
+	  test -n "$$got" || { echo "elab $*: no macro in $(BUILD)/$*/macros.txt"; exit 1; }; \
+	  test "$$got" = "$$want" || { echo "elab $*: the design instantiates $$got;" \
+	    "syn/$*/config.mk has PIP_MACROS = $$want"; exit 1; }
+	@echo "elab $*: no latch, loop, undriven or multiply driven net; macros as PIP_MACROS"
 
 elab: $(ELAB)
 
