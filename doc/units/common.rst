@@ -366,9 +366,10 @@ simulation model in the kit; the project's models are ``pip_fakeram_model`` and
   fakeregfile_64x64, fakeregfile_128x64.
 
 pip_ram_1rw uses the one-port family, pip_ram_1r1w the 1R1W family. Selection: among the
-macros of the family with depth >= ``WORDS``, the one that needs the fewest bits in total
-when ``ceil(WIDTH / macro width)`` copies are placed side by side (first in the order listed
-above on a tie). Unused high address bits are tied to zero, unused data bits to zero,
+macros of the family with depth >= ``WORDS``, with ``ceil(WIDTH / macro width)`` copies placed
+side by side, pip_ram_1rw takes the one that needs the fewest bits in total and pip_ram_1r1w
+the one whose copies take the least footprint (section "Flop or macro"), first in the order
+listed above on a tie. Unused high address bits are tied to zero, unused data bits to zero,
 ``wmask_in`` to all ones, both clocks of a register file to ``i_clk``. If no macro of the
 family is deep enough, elaboration stops with an ``$error`` that names the cell, ``WORDS``
 and ``WIDTH``. The macros' read-during-write behaviour is not specified by the kit; the
@@ -420,7 +421,8 @@ know how a body is built call them. The figures behind it:
   input 50 ps; minimum period 157 ps (the file's one corner is typical; the flow applies it
   at the slow corner too). A flop array's read data comes from its read register (70 to
   110 ps clock to output at the slow corner: DFFHQNx1 of the SS sequential library at loads
-  of 1 to 6 fF), so a macro hands its reader about 110 to 150 ps less of the cycle; its inputs need 50 ps setup instead of the flop array's write-decode and
+  of 1 to 6 fF), so a macro hands its reader about 110 to 150 ps less of the cycle; its
+  inputs need 50 ps setup instead of the flop array's write-decode and
   read-multiplexer paths, and a hold of 50 ps that the layout's hold repair covers. Every
   reader below registers the read data after at most one stage of logic: the VRF decodes and
   corrects (SECDED) in the stage after the RAM read and registers the word, the result queue
@@ -462,10 +464,13 @@ result queue body LSU                   3 x 139       3 x 270    flops (7 %, 9 %
 sequencer metadata queue bodies         2..5 x 196    2..5 x 360 flops (at most 5 %, 15 %)
 ======================================= ============= ========== ==========================
 
-Macros per configuration: Sensor-Hub 16 (VRF) + 3 (read data buffer) + 8 (result queues) = 27
-fakeregfile_32x46; Edge-DSP 32 (VRF) + 18 (result queues) fakeregfile_32x46 and 4
-fakeregfile_64x64. ``syn/<config>/config.mk`` lists the macros in ``PIP_MACROS`` (the flow's
-``ADDITIONAL_LEFS`` and ``ADDITIONAL_LIBS``).
+Macros per configuration: Sensor-Hub 16 (VRF) + 8 (result queues) = 24 fakeregfile_32x46 and
+2 fakeregfile_128x64 (read data buffer); Edge-DSP 32 (VRF) + 18 (result queues) = 50
+fakeregfile_32x46 and 8 fakeregfile_128x64 (read data buffer). No RAM of either configuration
+maps to fakeregfile_64x64. ``syn/<config>/config.mk`` lists the macro types in ``PIP_MACROS``
+(fakeregfile_32x46 and fakeregfile_128x64 at both; the flow's ``ADDITIONAL_LEFS`` and
+``ADDITIONAL_LIBS``), and ``make elab`` fails when the types the synthesis view instantiates
+differ from that list.
 
 Queue bodies kept in ``pip_fifo`` flops, checked against the rule. In the wrapper such a queue
 would keep a one-word flop head (its readers take the head in its arrival cycle or through

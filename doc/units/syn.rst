@@ -20,10 +20,11 @@ file                            content
                                 delays
 ``syn/common.mk``               settings shared by both configurations (below)
 ``syn/edge_dsp/config.mk``      Edge-DSP: file list ``rtl/edge_dsp.f``, macros
-                                fakeregfile_32x46 and fakeregfile_64x64, as the RAM wrapper's
+                                fakeregfile_32x46 and fakeregfile_128x64, as the RAM wrapper's
                                 rule maps the RAMs (common-cells specification, "Flop or macro")
-``syn/sensor_hub/config.mk``    Sensor-Hub: file list ``rtl/sensor_hub.f``, macro
-                                fakeregfile_32x46, as the same rule maps the RAMs
+``syn/sensor_hub/config.mk``    Sensor-Hub: file list ``rtl/sensor_hub.f``, macros
+                                fakeregfile_32x46 and fakeregfile_128x64, as the same rule maps
+                                the RAMs; ``make elab`` checks both lists against the design
 ``syn/synth_timing.tcl``        post-synthesis timing at both corners (``make synth``)
 ``syn/pnr_check.tcl``           checks of the routed design (``make pnr``)
 =============================== =============================================================
@@ -167,7 +168,8 @@ pip_hif after     30,801   4,168     394     791   1,082     394     620  --
 The worst ``pip_lsu`` paths of that run start at ``i_commit_valid`` and end in the AR
 generator's read-buffer tail (-244 ps), the LIQ's outstanding counters (-220 ps) and the AR
 pointer (-211 ps): the commit of the same cycle entered the kill decision. The worst
-``pip_hif`` path runs from ``i_flush_tag`` into the resolution pointer (+306 ps). After the change no ``i_commit_*`` or AXI input is among the ten worst ``pip_lsu`` paths; the
+``pip_hif`` path runs from ``i_flush_tag`` into the resolution pointer (+306 ps). After the
+change no ``i_commit_*`` or AXI input is among the ten worst ``pip_lsu`` paths; the
 worst (-133 ps at the unit's ports, TNS -2,371 ps, was -30,413 ps) runs from ``i_kill_tag``
 through the kill decision into the LIQ's outstanding counters. In pip_top ``i_kill_tag`` is
 ``pip_hif``'s kill register, so the path has the whole cycle instead of the port budget (about
@@ -184,7 +186,8 @@ own entry instead of comparing its distance with the survivor count. Not synthes
 change: ``make synth CONFIG=sensor_hub SYN_TOP=pip_lsu`` was queued behind the machine's
 synthesis lock and had not run when this was written; the -133 ps above is the figure before it.
 
-``pip_lsu`` holds the four fakeregfile_64x64 macros of the read data buffer. ``pip_lane`` was
+In the Edge-DSP units tables above ``pip_lsu`` held the read data buffer of that RTL (64 x
+256) in four fakeregfile_64x64 macros. ``pip_lane`` was
 measured before it held ``pip_cluster_lane``. The cluster's units alone, on the same earlier
 RTL: ``pip_fma`` about 34,000 cells, +53 ps on its request inputs (in-reg), ``pip_imul`` about
 24,000 cells, +186 ps, ``pip_div`` about 16,500 cells, +524 ps, ``pip_fpmisc`` about 10,000
@@ -361,7 +364,8 @@ clock-tree synthesis. Per unit: each ``u_cluster_lane`` about 112,650 (``u_imul`
 Units at Sensor-Hub after this round's area changes (``make synth CONFIG=sensor_hub
 SYN_TOP=<unit>``, one reserved core; "inside pip_top" is the run above): ``pip_vrf_slice``
 9,863 cells, 308 flops and 8 fakeregfile_32x46 (22,399 cells inside pip_top; the RAM wrapper's
-rule, doc/units/common.rst); ``pip_wb`` 31,015 cells, 4,847 flops and 8 macros (44,655);
+rule, common-cells specification, "Flop or macro"); ``pip_wb`` 31,015 cells, 4,847 flops and 8
+macros (44,655);
 ``pip_cluster_lane`` 86,558 cells, 5,400 flops (112,026 alone before the changes of the cluster
 specification's "Area of the lane"; worst -91 ps, ``i_s_sel`` into ``u_imul``, register to
 register +455 ps); ``pip_perm`` 84,827 cells, 9,575 flops with its register bank clock gates
@@ -580,7 +584,8 @@ RTL. Slack is at the slow corner before placement.
     stage ``u_imul.s1_rows_r``; register to register +410 ps (the new select flop into the
     same stage). The run kept the unit modules apart (``SYNTH_HIERARCHICAL``, now the default),
     unlike the -108 ps run, so the two do not compare exactly; the change did not meet the
-    budget either way and was withdrawn: the RTL is the one measured at -108 ps. The failing cone is the units' first stages behind an input: the fix
+    budget either way and was withdrawn: the RTL is the one measured at -108 ps. The failing
+    cone is the units' first stages behind an input: the fix
     belongs in ``pip_imul`` and ``pip_fma`` (less logic in stage 1) or in a registered request
     boundary, not in the lane's multiplexer.
     Register to register: +292 ps, ``u_div.u_round.r1_r`` ->
