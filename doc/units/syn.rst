@@ -329,6 +329,31 @@ fast corner +267 ps, hold +44 ps (WC) and -2 ps (BC). The front end's resolution
 of the pip_top runs below (-366 ps and -481 ps) are no longer among the failing paths. Units:
 ``u_ldp`` 66,910 cells, ``u_stp`` 59,689, ``u_liq`` 16,827, ``u_fe`` 14,769, ``u_ixr`` 4,878.
 
+``pip_lsu`` alone at Sensor-Hub with the 128-beat read data buffer in two fakeregfile_128x64
+(``NUM_CORES=3 flock /work/synth.lock make synth CONFIG=sensor_hub SYN_TOP=pip_lsu``,
+hierarchical, on the RTL of commit cc4ebc9 with ``PIP_MACROS = fakeregfile_32x46
+fakeregfile_128x64``; Yosys 22 minutes and 1.3 GB peak on a machine shared with test runs).
+With the earlier list (fakeregfile_32x46 alone) Yosys's ``read_slang`` of the same files and
+defines stops at elaboration on the unknown module fakeregfile_128x64; with this one the target
+elaborates and completes. 184,060 cells
+(of them 2 macros, fakeregfile_128x64), 22,464 flops, 24,267 um^2 (``report_design_area``:
+23,705 of standard cells and the macros' 562 of LEF area); slow corner worst -336 ps, TNS
+-199,132 ps, input to register from ``i_kill_tag[1]`` into the index reader's stream queue
+(``u_ixr`` ``gen_stream[1].u_q`` ``o_full``, ``o_count``, ``rd_ptr_r`` and ``cred_r``: the kill
+decode reaches the queue's pointers and credits in one cycle); register to register -92 ps,
+from the store splitter ``u_stp.u_ste`` into ``u_ixr`` ``gen_stream[2].u_q`` ``o_count``, the
+store-stream path of the pip_top runs below; register to out +716 ps (``u_stp.u_wr`` to
+``o_axi_wvalid``), in to out +161 ps (``i_ord_tag`` to ``o_ord_ready``); fast corner +259 ps
+(``i_ord_tag`` to ``o_ord_ready``). Hold before clock-tree synthesis: -55 ps at the slow
+corner (``i_ord_store`` into ``u_cpl.u_ord`` ``store_r``, input to register; register to
+register +28 ps) and -53 ps at the fast corner (``i_scan_en`` to a macro's ``wen_in``; register
+to register -15 ps, the read data register ``r_data_r`` to a macro's ``wdata_in``, whose 50 ps
+hold the layout's hold repair is to cover). Units: ``u_stp`` 61,741 cells (``u_st`` 36,760,
+``u_ste`` 18,050, ``u_wr`` 6,888), ``u_ldp.u_lda`` 34,832, ``u_liq`` 16,833, ``u_fe`` 16,235,
+``u_ixr`` 15,437, ``u_ldp.u_ar`` 11,793, ``u_ldp.u_rdb`` 7,873 cells, 1,167 flops, 1,029 um^2
+and the 2 macros, ``u_ldp.u_ld`` 7,492, ``u_xlate`` 1,838, ``u_cpl.u_ord`` 869, the top level
+9,115.
+
 Sensor-Hub ``pip_top`` with this round's RAM wrapper rule, the cluster lane's area changes,
 index chaining and strided and indexed segments (``make synth CONFIG=sensor_hub``,
 hierarchical, commit fc529f7: before the register bank clock gates of the sequencers and the
