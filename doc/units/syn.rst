@@ -354,6 +354,54 @@ hold the layout's hold repair is to cover). Units: ``u_stp`` 61,741 cells (``u_s
 and the 2 macros, ``u_ldp.u_ld`` 7,492, ``u_xlate`` 1,838, ``u_cpl.u_ord`` 869, the top level
 9,115.
 
+Sensor-Hub ``pip_top`` with the RAM wrapper's rule and the 128-beat read data buffer
+(``NUM_CORES=4 flock /work/synth.lock make synth CONFIG=sensor_hub``, hierarchical, the same
+RTL and ``PIP_MACROS`` as the ``pip_lsu`` run above; Yosys 52 minutes and 2.9 GB peak, the
+whole target 56 minutes and 3.4 GB peak, on a machine shared with test runs): 684,738 cells
+against the 350,000-cell target, of them 26 macros (24 fakeregfile_32x46: 16 VRF, 8 result
+queues; 2 fakeregfile_128x64: read data buffer), 75,242 flops, 91,152 um^2
+(``report_design_area``: standard cells and the macros' LEF area). Slow corner worst -214 ps,
+TNS -22,858 ps, every one of the ten worst paths register to register from the store splitter
+``u_lsu.u_stp.u_ste`` into the index reader's store stream (``u_lsu.u_ixr``
+``gen_stream[2].u_q`` ``o_count``, ``cred_r[2]`` and ``out_r[0]``); in to register +155 ps
+(``i_axi_arready`` to ``u_lsu.u_ixr`` ``out_r[0]``), register to out +486 ps (``u_ctrl.u_regs``
+``cpuif_addr`` to ``o_apb_prdata``), in to out +109 ps (``i_ord_tag`` to ``o_ord_ready``). Fast
+corner setup +233 ps (in to out, the same path). Hold before clock-tree synthesis, fast corner:
+register to register -25 ps (``u_cluster_top.u_seq_a2.u_res`` ``res_fflags_r`` to a result
+queue macro's ``wdata_in`` in ``u_wb``), in to register -53 ps (``i_scan_en`` to a read data
+buffer macro's ``wen_in``), register to out -29 ps (``u_wb.u_retire`` ``o_cpl_valid``), in to
+out -48 ps (``i_ord_valid`` to ``o_ord_ready``); slow corner -55 ps (``i_ord_store`` into
+``u_lsu.u_cpl.u_ord`` ``store_r``), register to register +24 ps. Per unit instance (cells,
+flops, um^2 of standard cells, macros):
+
+================================ ======== ======= ======== ======
+instance                         cells    flops   um^2     macros
+================================ ======== ======= ======== ======
+u_lsu                            184,995  22,460  23,812   2
+u_perm                            86,425   9,577  11,093   0
+g_lane[1].u_lane.u_cluster_lane   84,537   5,402  10,668   0
+g_lane[0].u_lane.u_cluster_lane   84,332   5,402  10,665   0
+u_cluster_top.u_seq_a2            31,590   5,938   4,478   0
+u_wb                              31,234   4,839   4,444   8
+u_seq_a0                          30,218   5,204   4,113   0
+u_cluster_top.u_seq_a1            27,229   5,239   3,842   0
+u_hif                             27,392   4,505   3,683   0
+u_sched (issue, sb, six hz)       24,929   1,407   2,922   0
+u_ctrl                            13,566   2,506   2,040   0
+g_lane[i].u_lane.u_valu_lane      11,341   349     1,226   0  (lane 0; lane 1 11,523)
+g_lane[i].u_lane.u_vrf_slice       9,827   300       991   8  (lane 0; lane 1 9,832)
+u_vrf_ctrl                         9,004   466     1,021   0
+u_cluster_top.u_sport              3,366   774       524   0
+u_dec                              2,072   185       254   0
+(top level)                        1,300   14        126   0
+================================ ======== ======= ======== ======
+
+In ``u_lsu``: ``u_stp`` 62,092, ``u_ldp.u_lda`` 35,406, ``u_liq`` 16,848, ``u_fe`` 16,695,
+``u_ixr`` 14,299, ``u_ldp.u_ar`` 12,229, ``u_ldp.u_rdb`` 7,751 and the 2 macros. In
+``u_perm``: ``u_fred`` 30,151, ``u_red`` 18,265, ``u_slide`` 10,142. In each
+``u_cluster_lane``: ``u_fma.u_core64`` about 25,360, ``u_imul`` about 23,530, ``u_fma.u_core32``
+about 8,070, the divider about 15,000.
+
 Sensor-Hub ``pip_top`` with this round's RAM wrapper rule, the cluster lane's area changes,
 index chaining and strided and indexed segments (``make synth CONFIG=sensor_hub``,
 hierarchical, commit fc529f7: before the register bank clock gates of the sequencers and the
