@@ -20,10 +20,11 @@ file                            content
                                 delays
 ``syn/common.mk``               settings shared by both configurations (below)
 ``syn/edge_dsp/config.mk``      Edge-DSP: file list ``rtl/edge_dsp.f``, macros
-                                fakeregfile_32x46 and fakeregfile_64x64, as the RAM wrapper's
+                                fakeregfile_32x46 and fakeregfile_128x64, as the RAM wrapper's
                                 rule maps the RAMs (common-cells specification, "Flop or macro")
-``syn/sensor_hub/config.mk``    Sensor-Hub: file list ``rtl/sensor_hub.f``, macro
-                                fakeregfile_32x46, as the same rule maps the RAMs
+``syn/sensor_hub/config.mk``    Sensor-Hub: file list ``rtl/sensor_hub.f``, macros
+                                fakeregfile_32x46 and fakeregfile_128x64, as the same rule maps
+                                the RAMs; ``make elab`` checks both lists against the design
 ``syn/synth_timing.tcl``        post-synthesis timing at both corners (``make synth``)
 ``syn/pnr_check.tcl``           checks of the routed design (``make pnr``)
 =============================== =============================================================
@@ -167,7 +168,8 @@ pip_hif after     30,801   4,168     394     791   1,082     394     620  --
 The worst ``pip_lsu`` paths of that run start at ``i_commit_valid`` and end in the AR
 generator's read-buffer tail (-244 ps), the LIQ's outstanding counters (-220 ps) and the AR
 pointer (-211 ps): the commit of the same cycle entered the kill decision. The worst
-``pip_hif`` path runs from ``i_flush_tag`` into the resolution pointer (+306 ps). After the change no ``i_commit_*`` or AXI input is among the ten worst ``pip_lsu`` paths; the
+``pip_hif`` path runs from ``i_flush_tag`` into the resolution pointer (+306 ps). After the
+change no ``i_commit_*`` or AXI input is among the ten worst ``pip_lsu`` paths; the
 worst (-133 ps at the unit's ports, TNS -2,371 ps, was -30,413 ps) runs from ``i_kill_tag``
 through the kill decision into the LIQ's outstanding counters. In pip_top ``i_kill_tag`` is
 ``pip_hif``'s kill register, so the path has the whole cycle instead of the port budget (about
@@ -184,7 +186,8 @@ own entry instead of comparing its distance with the survivor count. Not synthes
 change: ``make synth CONFIG=sensor_hub SYN_TOP=pip_lsu`` was queued behind the machine's
 synthesis lock and had not run when this was written; the -133 ps above is the figure before it.
 
-``pip_lsu`` holds the four fakeregfile_64x64 macros of the read data buffer. ``pip_lane`` was
+In the Edge-DSP units tables above ``pip_lsu`` held the read data buffer of that RTL (64 x
+256) in four fakeregfile_64x64 macros. ``pip_lane`` was
 measured before it held ``pip_cluster_lane``. The cluster's units alone, on the same earlier
 RTL: ``pip_fma`` about 34,000 cells, +53 ps on its request inputs (in-reg), ``pip_imul`` about
 24,000 cells, +186 ps, ``pip_div`` about 16,500 cells, +524 ps, ``pip_fpmisc`` about 10,000
@@ -326,6 +329,79 @@ fast corner +267 ps, hold +44 ps (WC) and -2 ps (BC). The front end's resolution
 of the pip_top runs below (-366 ps and -481 ps) are no longer among the failing paths. Units:
 ``u_ldp`` 66,910 cells, ``u_stp`` 59,689, ``u_liq`` 16,827, ``u_fe`` 14,769, ``u_ixr`` 4,878.
 
+``pip_lsu`` alone at Sensor-Hub with the 128-beat read data buffer in two fakeregfile_128x64
+(``NUM_CORES=3 flock /work/synth.lock make synth CONFIG=sensor_hub SYN_TOP=pip_lsu``,
+hierarchical, on the RTL of commit cc4ebc9 with ``PIP_MACROS = fakeregfile_32x46
+fakeregfile_128x64``; Yosys 22 minutes and 1.3 GB peak on a machine shared with test runs).
+With the earlier list (fakeregfile_32x46 alone) Yosys's ``read_slang`` of the same files and
+defines stops at elaboration on the unknown module fakeregfile_128x64; with this one the target
+elaborates and completes. 184,060 cells
+(of them 2 macros, fakeregfile_128x64), 22,464 flops, 24,267 um^2 (``report_design_area``:
+23,705 of standard cells and the macros' 562 of LEF area); slow corner worst -336 ps, TNS
+-199,132 ps, input to register from ``i_kill_tag[1]`` into the index reader's stream queue
+(``u_ixr`` ``gen_stream[1].u_q`` ``o_full``, ``o_count``, ``rd_ptr_r`` and ``cred_r``: the kill
+decode reaches the queue's pointers and credits in one cycle); register to register -92 ps,
+from the store splitter ``u_stp.u_ste`` into ``u_ixr`` ``gen_stream[2].u_q`` ``o_count``, the
+store-stream path of the pip_top runs below; register to out +716 ps (``u_stp.u_wr`` to
+``o_axi_wvalid``), in to out +161 ps (``i_ord_tag`` to ``o_ord_ready``); fast corner +259 ps
+(``i_ord_tag`` to ``o_ord_ready``). Hold before clock-tree synthesis: -55 ps at the slow
+corner (``i_ord_store`` into ``u_cpl.u_ord`` ``store_r``, input to register; register to
+register +28 ps) and -53 ps at the fast corner (``i_scan_en`` to a macro's ``wen_in``; register
+to register -15 ps, the read data register ``r_data_r`` to a macro's ``wdata_in``, whose 50 ps
+hold the layout's hold repair is to cover). Units: ``u_stp`` 61,741 cells (``u_st`` 36,760,
+``u_ste`` 18,050, ``u_wr`` 6,888), ``u_ldp.u_lda`` 34,832, ``u_liq`` 16,833, ``u_fe`` 16,235,
+``u_ixr`` 15,437, ``u_ldp.u_ar`` 11,793, ``u_ldp.u_rdb`` 7,873 cells, 1,167 flops, 1,029 um^2
+and the 2 macros, ``u_ldp.u_ld`` 7,492, ``u_xlate`` 1,838, ``u_cpl.u_ord`` 869, the top level
+9,115.
+
+Sensor-Hub ``pip_top`` with the RAM wrapper's rule and the 128-beat read data buffer
+(``NUM_CORES=4 flock /work/synth.lock make synth CONFIG=sensor_hub``, hierarchical, the same
+RTL and ``PIP_MACROS`` as the ``pip_lsu`` run above; Yosys 52 minutes and 2.9 GB peak, the
+whole target 56 minutes and 3.4 GB peak, on a machine shared with test runs): 684,738 cells
+against the 350,000-cell target, of them 26 macros (24 fakeregfile_32x46: 16 VRF, 8 result
+queues; 2 fakeregfile_128x64: read data buffer), 75,242 flops, 91,152 um^2
+(``report_design_area``: standard cells and the macros' LEF area). Slow corner worst -214 ps,
+TNS -22,858 ps, every one of the ten worst paths register to register from the store splitter
+``u_lsu.u_stp.u_ste`` into the index reader's store stream (``u_lsu.u_ixr``
+``gen_stream[2].u_q`` ``o_count``, ``cred_r[2]`` and ``out_r[0]``); in to register +155 ps
+(``i_axi_arready`` to ``u_lsu.u_ixr`` ``out_r[0]``), register to out +486 ps (``u_ctrl.u_regs``
+``cpuif_addr`` to ``o_apb_prdata``), in to out +109 ps (``i_ord_tag`` to ``o_ord_ready``). Fast
+corner setup +233 ps (in to out, the same path). Hold before clock-tree synthesis, fast corner:
+register to register -25 ps (``u_cluster_top.u_seq_a2.u_res`` ``res_fflags_r`` to a result
+queue macro's ``wdata_in`` in ``u_wb``), in to register -53 ps (``i_scan_en`` to a read data
+buffer macro's ``wen_in``), register to out -29 ps (``u_wb.u_retire`` ``o_cpl_valid``), in to
+out -48 ps (``i_ord_valid`` to ``o_ord_ready``); slow corner -55 ps (``i_ord_store`` into
+``u_lsu.u_cpl.u_ord`` ``store_r``), register to register +24 ps. Per unit instance (cells,
+flops, um^2 of standard cells, macros):
+
+================================ ======== ======= ======== ======
+instance                         cells    flops   um^2     macros
+================================ ======== ======= ======== ======
+u_lsu                            184,995  22,460  23,812   2
+u_perm                            86,425   9,577  11,093   0
+g_lane[1].u_lane.u_cluster_lane   84,537   5,402  10,668   0
+g_lane[0].u_lane.u_cluster_lane   84,332   5,402  10,665   0
+u_cluster_top.u_seq_a2            31,590   5,938   4,478   0
+u_wb                              31,234   4,839   4,444   8
+u_seq_a0                          30,218   5,204   4,113   0
+u_cluster_top.u_seq_a1            27,229   5,239   3,842   0
+u_hif                             27,392   4,505   3,683   0
+u_sched (issue, sb, six hz)       24,929   1,407   2,922   0
+u_ctrl                            13,566   2,506   2,040   0
+g_lane[i].u_lane.u_valu_lane      11,341   349     1,226   0  (lane 0; lane 1 11,523)
+g_lane[i].u_lane.u_vrf_slice       9,827   300       991   8  (lane 0; lane 1 9,832)
+u_vrf_ctrl                         9,004   466     1,021   0
+u_cluster_top.u_sport              3,366   774       524   0
+u_dec                              2,072   185       254   0
+(top level)                        1,300   14        126   0
+================================ ======== ======= ======== ======
+
+In ``u_lsu``: ``u_stp`` 62,092, ``u_ldp.u_lda`` 35,406, ``u_liq`` 16,848, ``u_fe`` 16,695,
+``u_ixr`` 14,299, ``u_ldp.u_ar`` 12,229, ``u_ldp.u_rdb`` 7,751 and the 2 macros. In
+``u_perm``: ``u_fred`` 30,151, ``u_red`` 18,265, ``u_slide`` 10,142. In each
+``u_cluster_lane``: ``u_fma.u_core64`` about 25,360, ``u_imul`` about 23,530, ``u_fma.u_core32``
+about 8,070, the divider about 15,000.
+
 Sensor-Hub ``pip_top`` with this round's RAM wrapper rule, the cluster lane's area changes,
 index chaining and strided and indexed segments (``make synth CONFIG=sensor_hub``,
 hierarchical, commit fc529f7: before the register bank clock gates of the sequencers and the
@@ -361,7 +437,8 @@ clock-tree synthesis. Per unit: each ``u_cluster_lane`` about 112,650 (``u_imul`
 Units at Sensor-Hub after this round's area changes (``make synth CONFIG=sensor_hub
 SYN_TOP=<unit>``, one reserved core; "inside pip_top" is the run above): ``pip_vrf_slice``
 9,863 cells, 308 flops and 8 fakeregfile_32x46 (22,399 cells inside pip_top; the RAM wrapper's
-rule, doc/units/common.rst); ``pip_wb`` 31,015 cells, 4,847 flops and 8 macros (44,655);
+rule, common-cells specification, "Flop or macro"); ``pip_wb`` 31,015 cells, 4,847 flops and 8
+macros (44,655);
 ``pip_cluster_lane`` 86,558 cells, 5,400 flops (112,026 alone before the changes of the cluster
 specification's "Area of the lane"; worst -91 ps, ``i_s_sel`` into ``u_imul``, register to
 register +455 ps); ``pip_perm`` 84,827 cells, 9,575 flops with its register bank clock gates
@@ -580,7 +657,8 @@ RTL. Slack is at the slow corner before placement.
     stage ``u_imul.s1_rows_r``; register to register +410 ps (the new select flop into the
     same stage). The run kept the unit modules apart (``SYNTH_HIERARCHICAL``, now the default),
     unlike the -108 ps run, so the two do not compare exactly; the change did not meet the
-    budget either way and was withdrawn: the RTL is the one measured at -108 ps. The failing cone is the units' first stages behind an input: the fix
+    budget either way and was withdrawn: the RTL is the one measured at -108 ps. The failing
+    cone is the units' first stages behind an input: the fix
     belongs in ``pip_imul`` and ``pip_fma`` (less logic in stage 1) or in a registered request
     boundary, not in the lane's multiplexer.
     Register to register: +292 ps, ``u_div.u_round.r1_r`` ->
