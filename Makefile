@@ -17,6 +17,9 @@ TOP := pip_top
 BUILD ?= build
 BENCH ?=
 TIMEOUT ?= 300
+# The OpenROAD flow and its ASAP7 platform (make elab reads the kit's Liberty, make synth and
+# make pnr run the flow); the machines set FLOW_HOME, the default is where they install it.
+FLOW_HOME ?= /opt/orfs/flow
 
 # Verilator waivers (each with its reason) apply to lint and to test builds.
 VLT := lint/verilator.vlt
