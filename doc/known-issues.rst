@@ -32,9 +32,9 @@ Failing tests
 Missed targets
 --------------
 
-- Indexed stores at memory rate (``bench_index``, vsuxei32): see its item above. Dense strided accesses
-  meet their figures (``make test``, ``bench_stride`` at Edge-DSP: vlse32 4.000 and vsse32 3.368
-  elements per cycle against 3), and so do segment accesses (``bench_seg``: vlseg4e32 R busy
+- Indexed stores at memory rate (``bench_index``, vsuxei32): see its item above. Dense strided
+  accesses meet their figures (``make test``, ``bench_stride`` at Edge-DSP: vlse32 4.000 and vsse32
+  3.368 elements per cycle against 3), and so do segment accesses (``bench_seg``: vlseg4e32 R busy
   1.000, vsseg2e32 1.000 of the write port bound).
 - Read bursts in flight at Edge-DSP: a unit-stride stream of 16-beat bursts has at most 16 in
   flight (one burst per LSU queue entry; the 256-beat read data buffer), 12.95 on average, not
@@ -46,30 +46,36 @@ Missed targets
 - The read data buffer deviates from the architecture's table: 256 beats at Edge-DSP and 128 at
   Sensor-Hub instead of 64 and 16 (LSU specification, "Queue and buffer sizes", where the
   deviation is argued: full read rate up to 252 cycles at Edge-DSP, 8 bursts of 16 beats at
-  Sensor-Hub). Its area (eight fakeregfile_128x64 at Edge-DSP, two at Sensor-Hub) is estimated
-  from the RAM wrapper's rule, about 3,600 and 1,100 um^2 more; the synthesis figures below
-  predate it.
+  Sensor-Hub). Its area: at Sensor-Hub two fakeregfile_128x64 and ``u_lsu.u_ldp.u_rdb`` 7,751
+  cells, 1,167 flops, 1,030 um^2 of standard cells (``make synth CONFIG=sensor_hub``); at
+  Edge-DSP eight fakeregfile_128x64, estimated from the RAM wrapper's rule at about 3,600 um^2
+  more, not synthesized.
 - vcompress.vm at LMUL 8 below 0.5 EG per cycle when few elements are selected (0.47 with none
   selected, measured by the permute unit's designer on the unit alone).
-- Area: Sensor-Hub ``pip_top`` has 689,026 cells, 27 macros, 74,254 flops, 91,165 um^2 (``make
-  synth CONFIG=sensor_hub``, hierarchical, commit fc529f7: before the register bank clock gates
-  of the sequencers and the permute unit) against its 350,000-cell target: each
-  ``u_cluster_lane`` about 84,450, ``u_lsu`` about 170,000, ``u_perm`` 94,362 (84,827 alone
-  with its clock gates since), ``u_wb`` 31,931, the three sequencers 92,196, ``u_hif`` 27,392,
-  each ``u_vrf_slice`` 9,880 (778,409 cells and no macro on the RTL before this round's area
-  changes). Edge-DSP ``pip_top`` (``make synth``, on the RTL of the previous release step):
-  1,490,654 cells, 152,487 flops against its 700,000-cell target. Storage not yet sized: the
-  LSU's read table addresses and stage queues, the IB records (doc/units/hif.rst).
-- Timing at 500 MHz is not signed off. Sensor-Hub ``pip_top`` (the area figure's run): -230 ps
-  at the slow corner, TNS -44,228 ps, every failing path register to register from the store
-  splitter ``u_lsu.u_stp.u_ste`` into the index reader's store stream (its take reaches the
-  stream's pop and refill in one cycle; -177 ps on the RTL before index chaining); in to
-  register +127 ps, register to out +517 ps, in to out +169 ps; fast corner +263 ps, hold
-  -24 ps before clock-tree synthesis. Edge-DSP ``pip_top`` (its area figure's run): -481 ps,
-  TNS -231,191 ps. Units alone at Sensor-Hub under 40% port budgets: ``pip_cluster_lane``
-  -91 ps (``i_s_sel`` into ``u_imul``'s first stage), ``pip_perm`` -48 ps (``i_hz_ok`` to
-  ``o_hz_nxt``, port to port), ``pip_vrf_ctrl`` -175 ps (request to grant, port to port),
-  ``pip_sched`` -145 ps (hazard ports). No placed timing exists.
+- Area: Sensor-Hub ``pip_top`` has 684,738 cells (26 macros: 24 fakeregfile_32x46, 2
+  fakeregfile_128x64), 75,242 flops, 91,152 um^2 (``make synth CONFIG=sensor_hub``, hierarchical, on
+  the RTL of commit cc4ebc9) against its 350,000-cell target: ``u_lsu`` 184,995, ``u_perm`` 86,425,
+  each ``u_cluster_lane`` about 84,430, the three sequencers 89,037, ``u_wb`` 31,234, ``u_hif``
+  27,392, the scheduler 24,929, ``u_ctrl`` 13,566, each ``u_valu_lane`` about 11,430, each
+  ``u_vrf_slice`` about 9,830, ``u_vrf_ctrl`` 9,004. Edge-DSP ``pip_top`` (``make synth``, on the
+  RTL of the previous release step): 1,490,654 cells, 152,487 flops against its 700,000-cell target.
+  Storage not yet sized: the LSU's read table addresses and stage queues, the IB records
+  (doc/units/hif.rst).
+- Timing at 500 MHz is not signed off. Sensor-Hub ``pip_top`` (the area figure's run): -214 ps at
+  the slow corner, TNS -22,858 ps, every failing path among the ten worst register to register from
+  the store splitter ``u_lsu.u_stp.u_ste`` into the index reader's store stream (``u_lsu.u_ixr``
+  ``gen_stream[2]`` queue count, credits, output register); in to register +155 ps
+  (``i_axi_arready`` to ``u_ixr`` ``out_r``), register to out +486 ps (``u_ctrl.u_regs``
+  ``cpuif_addr`` to ``o_apb_prdata``), in to out +109 ps (``i_ord_tag`` to ``o_ord_ready``); fast
+  corner setup +233 ps; hold before clock-tree synthesis at the fast corner -25 ps register to
+  register (``u_seq_a2.u_res`` ``res_fflags_r`` to a result queue macro's ``wdata_in``), -53 ps in
+  to register (``i_scan_en`` to a read data buffer macro's ``wen_in``), -29 ps register to out
+  (``o_cpl_valid``), -48 ps in to out (``i_ord_valid`` to ``o_ord_ready``); -55 ps at the slow
+  corner (``i_ord_store`` into ``u_cpl.u_ord`` ``store_r``). Edge-DSP ``pip_top`` (its area figure's
+  run): -481 ps, TNS -231,191 ps. Units alone at Sensor-Hub under 40% port budgets:
+  ``pip_cluster_lane`` -91 ps (``i_s_sel`` into ``u_imul``'s first stage), ``pip_perm`` -48 ps
+  (``i_hz_ok`` to ``o_hz_nxt``, port to port), ``pip_vrf_ctrl`` -175 ps (request to grant, port to
+  port), ``pip_sched`` -145 ps (hazard ports). No placed timing exists.
 - ``make pnr`` on Sensor-Hub has not passed. The only partition laid out, ``pip_div`` (17,612
   cells, one layout for both lanes) under ``syn/block.sdc`` (``make pnr CONFIG=sensor_hub
   SYN_TOP=pip_div``, one core), passed synthesis, floorplan, placement, clock-tree synthesis and
@@ -146,9 +152,9 @@ Waived or skipped checks
   without an active element they are compared.
 - The model's FP arithmetic was compared with the host FPU in four rounding modes; the RMM mode,
   which the host lacks, has directed checks only.
-- ``pip_vrf_ctrl``'s registered grant stage is not proved. ``pip_arb_age`` is proved at N = 5 and N = 8 only. ``make eqy``
-  (restructured counting cells against their earlier version) needs the repository's history
-  and is not part of CI.
+- ``pip_vrf_ctrl``'s registered grant stage is not proved. ``pip_arb_age`` is proved at N = 5 and N
+  = 8 only. ``make eqy`` (restructured counting cells against their earlier version) needs the
+  repository's history and is not part of CI.
 - Line and branch coverage leave out the if/else/case arms whose statement is a ``return`` (the
   ``report-arm`` line of ``dv/coverage/coverage.vlt``; 33 arms in ``rtl/``): Verilator's counter
   for such an arm sits after the ``return`` and never counts; the report fails if one is ever
