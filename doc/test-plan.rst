@@ -1193,7 +1193,7 @@ Runs (7 shared cores, ``taskset -c 0-4,6``, ``-j2``):
                             7.7 GB
 =========================== ================== ================== ===========================
 
-The netlist is the hierarchical Sensor-Hub pip_top of this round's ``make synth
+The netlist is the hierarchical Sensor-Hub pip_top of the ``make synth
 CONFIG=sensor_hub`` run (778,409 cells, 83,789 flops; doc/units/syn.rst, "What was run and
 what was not"). On the loaded machine (load 12 to 24 on the shared cores) its Verilator run had not
 finished when it was stopped at the deadline; the C++ compile and the two tests were not

@@ -773,10 +773,9 @@ without an empty PRIME, vcompress TAIL reads), designer's checks:
   ``sh1_r``), +628 ps at the fast corner; ``u_red`` 19,051, ``u_slide`` 12,163, ``u_gather`` 7,936,
   ``u_mask`` 7,465, ``u_res`` 7,102, ``u_step`` 4,201 cells.
 
-Not run on this revision: synthesis (the machine's one synthesis slot was taken until after the
-end of this round, so the cells and slack of ``pip_perm_fadd`` and of the registered rows are
-not measured); the Edge-DSP synthesis; formal checks of the FP engine's control; the unit
-bench's other tests.
+Not run on this revision: synthesis (the machine's one synthesis slot was taken by other runs, so
+the cells and slack of ``pip_perm_fadd`` and of the registered rows are not measured); the Edge-DSP
+synthesis; formal checks of the FP engine's control; the unit bench's other tests.
 
 Not built
 ---------

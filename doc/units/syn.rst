@@ -402,7 +402,7 @@ In ``u_lsu``: ``u_stp`` 62,092, ``u_ldp.u_lda`` 35,406, ``u_liq`` 16,848, ``u_fe
 ``u_cluster_lane``: ``u_fma.u_core64`` about 25,360, ``u_imul`` about 23,530, ``u_fma.u_core32``
 about 8,070, the divider about 15,000.
 
-Sensor-Hub ``pip_top`` with this round's RAM wrapper rule, the cluster lane's area changes,
+Sensor-Hub ``pip_top`` with the RAM wrapper's flop or macro rule, the cluster lane's area changes,
 index chaining and strided and indexed segments (``make synth CONFIG=sensor_hub``,
 hierarchical, commit fc529f7: before the register bank clock gates of the sequencers and the
 permute unit and the segment load's field-position fix; Yosys 55 minutes, 3.1 GB peak, on one
@@ -434,7 +434,7 @@ clock-tree synthesis. Per unit: each ``u_cluster_lane`` about 112,650 (``u_imul`
 44,655, ``u_seq_a2`` 33,092, ``u_seq_a0`` 30,861, ``u_seq_a1`` 28,206, ``u_hif`` 27,298, each
 ``u_vrf_slice`` 22,399, ``u_ctrl`` 13,640, ``u_vrf_ctrl`` 8,996, ``u_dec`` 2,121.
 
-Units at Sensor-Hub after this round's area changes (``make synth CONFIG=sensor_hub
+Units at Sensor-Hub on the RTL of the run above (``make synth CONFIG=sensor_hub
 SYN_TOP=<unit>``, one reserved core; "inside pip_top" is the run above): ``pip_vrf_slice``
 9,863 cells, 308 flops and 8 fakeregfile_32x46 (22,399 cells inside pip_top; the RAM wrapper's
 rule, common-cells specification, "Flop or macro"); ``pip_wb`` 31,015 cells, 4,847 flops and 8
@@ -458,7 +458,7 @@ corner +256 ps, hold -12 ps before clock-tree synthesis. Per unit: ``u_perm`` 95
 ``u_seq_a1`` 27,975, ``u_hif`` 27,298, ``u_ctrl`` 13,592, ``u_vrf_ctrl`` 9,068, ``u_dec``
 2,121.
 
-The previous run, before this round (49 minutes wall, Yosys 46 minutes and 2.3 GB peak, on 8
+The run before those area changes (49 minutes wall, Yosys 46 minutes and 2.3 GB peak, on 8
 cores shared with a test run):
 
 ============ ======== ======= ======== ======= ======= ======= ======= ======= ========
@@ -475,7 +475,7 @@ register to register inside ``pip_perm``: from a register of the FP reduction en
 so that a level costs 5 cycles, which puts its operand selection in front of the FMA's own first
 stage. The other classes pass. Cells per unit instance (kept hierarchy; the hierarchical netlist
 is larger than a flat one, which optimizes across module boundaries: the flat run of the issue
-gave 651,440 cells on the RTL before this round):
+gave 651,440 cells on the RTL before those area changes):
 
 ================================ ======== ======= ========
 instance                         cells    flops   um^2
@@ -815,7 +815,7 @@ pip_cluster_lane    81,746      = Edge-DSP   2 (the four units above and their g
 pip_valu_lane       10,665      = Edge-DSP   2
 pip_vrf_slice       34,745 e     22,383      2 (half the rows of Edge-DSP)
 pip_seq (CH 0)      60,686       30,565      3 (ARITH0, 1, 2: three parameter sets; 34,239
-                                             before this round's storage changes, 37,540
+                                             before the sequencer storage changes, 37,540
                                              before the queue sizing)
 pip_wb              80,776       45,085      1 (7,997 flops; 73,862 and 17,157 before)
 pip_perm           138,761 e    101,565      1 (see "pip_perm at Sensor-Hub")
@@ -1083,7 +1083,7 @@ iteration after 22 more, so that iteration alone takes about 32 minutes and the 
 whole, with the later iterations, fill and the check, at least 70 minutes on one core (the
 reserved core 7, not shared; 3,340 s of the run were spent when it was stopped, 4.1 GB peak): at
 most about 15,000 synthesized cells an hour, half the 30,000 of the tool notes. The whole-chip
-netlist of this round has 778,409 cells, of which about 632,000 are distinct blocks to lay out
+netlist of that run has 778,409 cells, of which about 632,000 are distinct blocks to lay out
 (the second lane's ``pip_cluster_lane``, ``pip_valu_lane`` and ``pip_vrf_slice``, 146,497 cells,
 reuse the first lane's layouts). At this rate that is about 42 hours of sequential layout on one
 core, about 10 times the 4-hour budget. The budget therefore needs about eleven blocks laid out
@@ -1140,7 +1140,7 @@ What was run and what was not
   ``o_dec[42]`` to itself), so the check failed as it should. ``HOLD_SLACK_MARGIN`` was added
   after that run and has not been run yet.
 - ``flock /tmp/pip-synth.lock make synth CONFIG=sensor_hub SYN_TOP=pip_seq`` on the RTL of
-  this round's sequencer storage changes (section "Sequencer and host interface storage");
+  the sequencer storage changes (section "Sequencer and host interface storage");
   ``SYN_TOP=pip_hif`` on the host interface's change was queued and did not run; Sensor-Hub
   pip_top was not synthesized again after these changes, so its 801,254 cells are those of the
   RTL before them.
@@ -1165,13 +1165,13 @@ What was run and what was not
   pip_top was run.
 - ``make smoke`` (:doc:`../test-plan`, "Netlist smoke test"): on the RTL at both configurations
   (both smoke tests pass, and fail on planted faults). On the hierarchical Sensor-Hub pip_top
-  netlist of the whole-chip ``make synth CONFIG=sensor_hub`` run of this round (778,409 cells,
+  netlist of the whole-chip ``make synth CONFIG=sensor_hub`` run (778,409 cells,
   83,789 flops, ``1_2_yosys.v``; slow corner -177 ps, TNS -8,448 ps, fast corner +256 ps before
   placement), ``make smoke CONFIG=sensor_hub NETLIST=<that file>`` was started at 01:24 UTC on
   the shared cores: Verilator was still elaborating it after 1 h 42 min (59 minutes of CPU
   time on a machine at a load of 12 to 24, 7.7 GB) and was stopped at the deadline, so no
   gate-level run of the smoke tests exists; its wall time and memory to completion are not
-  known. A first attempt on the previous round's netlist was stopped after 34 minutes (5.7
+  known. A first attempt on an earlier netlist was stopped after 34 minutes (5.7
   minutes of CPU, 7.5 GB) to keep memory for the synthesis run.
 - ``make pnr CONFIG=sensor_hub SYN_TOP=pip_div PNR_SMOKE=0`` under ``syn/block.sdc`` (section
   "First partition layout: pip_div"): synthesis, floorplan, placement, clock tree and global
