@@ -177,10 +177,10 @@ class env;
       endcase
       hooks.set_model_fault(vpn);
     end
-    cfg.ld_fault_pages.delete();
-    foreach (tbl.fault_ld[vpn]) cfg.ld_fault_pages.push_back(vpn << 12);
-    cfg.st_fault_pages.delete();
-    foreach (tbl.fault_st[vpn]) cfg.st_fault_pages.push_back(vpn << 12);
+    cfg.ld_flt_pages.delete();
+    foreach (tbl.fault_ld[vpn]) cfg.ld_flt_pages.push_back(vpn << 12);
+    cfg.st_flt_pages.delete();
+    foreach (tbl.fault_st[vpn]) cfg.st_flt_pages.push_back(vpn << 12);
     // With faulting pages, two pages above the data region that no access of the region
     // touches: the first readable (a fixed byte pattern in both memories), the second with a
     // load page fault. Fault-only-first segment loads placed across their boundary trim there;

@@ -6,6 +6,8 @@
 /* verilator lint_off UNUSEDSIGNAL */
 /* verilator lint_off UNDRIVEN */
 class env_cfg;
+  typedef longint unsigned page_q_t[$];
+
   // Run control
   int unsigned     seed          = 1;
   longint unsigned max_cycles    = 400000;  // watchdog
@@ -51,14 +53,6 @@ class env_cfg;
   bit              remap         = 0;  // random VA page -> PA page permutation of the data region
   int unsigned     device_pages  = 0;  // pages of the data region that are not idempotent
   bit              cacheable     = 1;
-  // Filled when the environment builds the translation table (not knobs): the virtual page
-  // addresses of the data region with a load fault and with a store fault, for generators
-  // that aim at them
-  longint unsigned ld_fault_pages[$];
-  longint unsigned st_fault_pages[$];
-  // and, with faulting pages, the page above the data region whose load fault is kept for
-  // fault-only-first loads to trim at (0: none)
-  longint unsigned fof_trim_page;
 
   // Memory layout of the random programs (virtual = physical unless remapped)
   longint unsigned data_base     = 64'h8000_0000;
@@ -151,6 +145,14 @@ class env_cfg;
 
   // Trace-driven mode
   string           trace         = "";  // path prefix: <trace>.trace and <trace>.mem
+
+  // Filled when the environment builds the translation table (not knobs): the virtual page
+  // addresses of the data region with a load fault and with a store fault, for generators
+  // that aim at them, and, with faulting pages, the page above the data region whose load
+  // fault is kept for fault-only-first loads to trim at (0: none)
+  page_q_t         ld_flt_pages;
+  page_q_t         st_flt_pages;
+  longint unsigned fof_trim_page = 0;
 
   function void apply_plusargs();
     void'($value$plusargs("seed=%d", seed));

@@ -250,8 +250,8 @@ class scoreboard extends host_listener;
         longint unsigned pa = pip_model_dpi_pkg::pip_model_res_store_elem(h, seq, int'(i));
         if (e.berr_write != 0) e.st_elem.push_back(pa);
         for (int unsigned b = 0; b < e.st_eb; b++) begin
-          e.st_left[pa+longint'(b)] =
-              e.st_left.exists(pa + longint'(b)) ? e.st_left[pa+longint'(b)] + 1 : 1;
+          e.st_left[pa+longint'(b)] = e.st_left.exists(pa + longint'(b)) ?
+              e.st_left[pa+longint'(b)] + 1 : 1;
         end
         e.st_nleft += longint'(e.st_eb);
       end

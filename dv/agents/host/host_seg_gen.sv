@@ -12,7 +12,7 @@
 // data region that nothing else touches, so never repaired) and the segments [vstart, k) on
 // the readable page below it, so that the load trims vl (n_fof_aim); three in four of the
 // strided ones put segment k > vstart on a page of the data region with a fault of its
-// direction (env_cfg's ld_fault_pages, st_fault_pages) and the segments [vstart, k) on pages
+// direction (env_cfg's ld_flt_pages, st_flt_pages) and the segments [vstart, k) on pages
 // without one, so that the access traps at k (n_stride_aim; a trap repairs its page, so such an
 // access finds the fault only while no older access trapped there). Strided segments
 // take dense, spaced, beat, page, negative, zero and overlapping strides (zero and overlapping
@@ -229,14 +229,16 @@ class host_seg_gen;
       longint unsigned shift = 4096 - (fa & 64'hFFF);
       longint unsigned top = ((st < 0) ? a : a + mag * ((vl > 1) ? longint'(vl) - 1 : 0)) +
           longint'(sb) + shift;
+      int unsigned n_flt = store ? cfg.st_flt_pages.size() : cfg.ld_flt_pages.size();
       if ((fa & 64'hFFF) != 0 && top <= lo + rsz) begin
         a = a + shift;
         at_edge = 1;
       end
-      if (vs + 1 < vl && (store ? cfg.st_fault_pages.size() : cfg.ld_fault_pages.size()) != 0 &&
-          $urandom % 4 != 0 && stride_fault(vl, vs, sb, eew, store, st, a)) begin
-        at_edge = 1;
-        n_stride_aim++;
+      if (vs + 1 < vl && n_flt != 0 && $urandom % 4 != 0) begin
+        if (stride_fault(vl, vs, sb, eew, store, st, a)) begin
+          at_edge = 1;
+          n_stride_aim++;
+        end
       end
     end
     if (eew > 1 && host_rand_ctx::chance(cfg.p_misalign)) a = a + 1;
@@ -246,9 +248,9 @@ class host_seg_gen;
   // Whether the page of byte address x has a fault of the direction (store or load).
   function bit faults(longint unsigned x, bit store);
     if (store) begin
-      foreach (cfg.st_fault_pages[i]) if (cfg.st_fault_pages[i] == (x & ~64'hFFF)) return 1;
+      foreach (cfg.st_flt_pages[i]) if (cfg.st_flt_pages[i] == (x & ~64'hFFF)) return 1;
     end else begin
-      foreach (cfg.ld_fault_pages[i]) if (cfg.ld_fault_pages[i] == (x & ~64'hFFF)) return 1;
+      foreach (cfg.ld_flt_pages[i]) if (cfg.ld_flt_pages[i] == (x & ~64'hFFF)) return 1;
     end
     return 0;
   endfunction
@@ -262,8 +264,8 @@ class host_seg_gen;
     longint unsigned lo = cfg.data_base;
     longint unsigned hi = cfg.data_base + longint'(cfg.data_pages) * 4096;
     for (int t = 0; t < 8; t++) begin
-      longint unsigned pg = store ? cfg.st_fault_pages[$urandom%cfg.st_fault_pages.size()] :
-          cfg.ld_fault_pages[$urandom%cfg.ld_fault_pages.size()];
+      longint unsigned pg = store ? cfg.st_flt_pages[$urandom%cfg.st_flt_pages.size()] :
+          cfg.ld_flt_pages[$urandom%cfg.ld_flt_pages.size()];
       int unsigned k = host_rand_ctx::urange(vs + 1, vl - 1);
       int unsigned f = host_rand_ctx::urange(0, (sb / eew) - 1);
       longint b = longint'(pg) - longint'(k) * st - longint'(f) * longint'(eew);
