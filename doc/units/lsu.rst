@@ -422,9 +422,9 @@ either one element or, in dense mode, a *group* of consecutive elements.
 - **Indexed mode** (start with ``ix``): the walk has no multiplication phase; its index stream
   comes from the index reader (next section). E0 holds an address only once the index of its
   element has been taken: when E0 is empty, or moves on in that cycle, and the reader shows the
-  next element's index, E0 is loaded with ``base + index`` (one 64-bit add from the reader's
-  output register) and the index is taken. So with indices available and the cache hitting, the
-  walk still moves one element per cycle.
+  next element's index, E0 is loaded with ``base + index`` (one 64-bit add from the slot the
+  reader's output ring shows) and the index is taken. So with indices available and the cache
+  hitting, the walk still moves one element per cycle.
 - **Element stage E0** (element index i, address a): a misaligned element needs no translation;
   otherwise the cache hits when it is valid and its page number equals ``a >> 12``. A hit, or a
   misaligned element, loads the output register E1 when E1 is free or taken in that cycle, and
@@ -577,16 +577,31 @@ of one: at Edge-DSP 3 x 5 x 256 bits (3,840 flops; 1,280 before), at Sensor-Hub 
 
 **Extraction** (per stream, one element per cycle). Element c (from ``f`` up) takes bytes ``[(c <<
 ei) mod DB, ((c << ei) mod DB) + 2^ei)`` of the stream's head EG (a DB-byte right shift of the EG
-and a mask by ``ei``), zero-extended to 64 bits, into the stream's output register (valid, index)
-when it is empty or taken in that cycle. The head EG is popped with its last element (``((c + 1)
-<< ei) mod DB = 0``, or ``c = n - 1``). The owner's generator takes the output (take) and forms
-``base + index`` in its E0 in the next cycle. After element ``n - 1`` is taken the stream is
-idle.
+and a mask by ``ei``), zero-extended to 64 bits, into the stream's *output ring* of two slots
+(valid, index, last element) when one of its slots is free at the start of the cycle. The head EG
+is popped with its last element (``((c + 1) << ei) mod DB = 0``, or ``c = n - 1``). The ring
+shows its older slot (``o_rsp`` valid and index, from the cycle after the element's extraction);
+the owner's generator takes it (take) and forms ``base + index`` in its E0 in the next cycle.
+After element ``n - 1`` is taken the stream is idle.
+
+**Take.** A take empties the shown slot at the end of its cycle and moves the ring's read side to
+the other slot; it reaches the ring's read pointer, its valid bits and the end of the walk, and
+nothing else. The extraction, the pop of the head EG and the credits see only the ring's state at
+the start of the cycle. The owner decides its take late in the cycle: E0 takes the next index
+when it moves on, which it does when E1 is free or taken, and the store access walk's E1 is
+taken by the element splitter after its data, W-queue and record conditions. A take that entered
+the extraction would run on through the pop into the queue's count and the credit sum and into
+the enables of the index register, one cycle's logic in series. The rate stays one element per
+cycle: while the owner takes every cycle, one slot is shown and the other, taken in the cycle
+before, is refilled (a ring of one slot refilled only at the start of a cycle would give one
+element per two cycles). The latency is that of a single output register: an element extracted
+into an empty ring is shown in the next cycle. The second slot (index, last element, valid) and
+the two slot pointers cost 68 flops per stream.
 
 **Timing.** Start in cycle t (the walk registers are loaded at the end of t). Access streams: the
 first request is loaded in t+1 and shown from t+2, granted in t+2 at the earliest, its data
-arrives in t+2+L (``L = VRF_RD_LAT``) and is queued, the first index is in the output register in
-t+4+L, E0 holds its address in t+5+L and, on a cache hit, the generator's output E1 shows the
+arrives in t+2+L (``L = VRF_RD_LAT``) and is queued, the first index is shown by the output ring
+in t+4+L, E0 holds its address in t+5+L and, on a cache hit, the generator's output E1 shows the
 element in t+6+L. The check stream queries its first word in t+1 and loads the request in t+2 at
 the earliest, one cycle later throughout. Then one element per cycle while indices are queued
 and the cache hits.
@@ -594,7 +609,7 @@ and the cache hits.
 **Stop and kill.** A stop by the owner (the check walk stopping at its trap element, or at a kill
 of its entry in its start cycle) or a kill of the owner's LIQ entry (``i_kill_vec``; a walk started
 in its entry's kill cycle is ended in the next cycle) ends the stream's reading at once: its queue
-and output register are cleared at the end of that cycle, its credits return and no further
+and output ring are cleared at the end of that cycle, its credits return and no further
 request of it is loaded. A stopped check stream whose entry is not killed goes on with
 verification while words are left: it queries one word per two cycles and ends after the last
 (it is busy until then). A request of the stream held in the request register stays until it is
@@ -908,7 +923,13 @@ enter the element queue of ``pip_lsu_ste`` (below).
   element's address from
   the generator and its data from the data-queue head EG (popped with the EG's last body
   element); the last popped EG is kept in a register (*previous EG*): active = ``vm`` or the
-  element's v0 bit (read after the data's hazard check, so final).
+  element's v0 bit (read after the data's hazard check, so final). The store's EEW, its kind
+  (segment store or not), the stride class of its beats and ``vm`` are registered at the walk's
+  start from the element queue's head and its LIQ entry, which stay unchanged until the walk
+  ends: the splitter's take decision starts at those registers, the generator's output and the
+  splitter's own state, not behind the queue's and the LIQ's read multiplexers. The take of the
+  generator that follows it reaches the store stream of the index reader only at its output
+  ring's read side (section "Index reader", "Take").
 
   - A single element (one per cycle): an active element makes one W beat: its bytes rotated from
     offset ``(i << e) mod DB`` to the lane offset ``pa mod DB`` (a DB-byte rotation), WSTRB = its
