@@ -6,8 +6,10 @@
 // Start: i_req[w].start with i_req[w].walk while o_rsp[w].ready (stream w idle). The index EGs
 //   of [first, fin) are requested in increasing order while one of IXQ_DEPTH = VRF_RD_LAT + 2
 //   credits of the stream is free; data arrive VRF_RD_LAT cycles after the grant into the
-//   stream's queue. Extraction: one element per cycle from the queue head into the output
-//   register (o_rsp[w].valid, .index), taken by i_req[w].take.
+//   stream's queue. Extraction: one element per cycle from the queue head into a two-slot
+//   output ring while a slot is free at the start of the cycle; the oldest slot is shown
+//   (o_rsp[w].valid, .index, in the cycle after its extraction) and taken by i_req[w].take,
+//   which reaches only the ring's read side, never the extraction, the pop or the credits.
 // Check stream: an index word is requested only once the scheduler reports that no live
 //   writer still has to write it (o_ixq_* the next word, registered; i_ixq_wait one cycle
 //   later): at most one EG per two cycles. After a stop (trap element) it goes on querying the
@@ -73,9 +75,12 @@ module pip_lsu_ixr
   pip_vl_t fin_r[NXW];
   logic [NXW-1:0] x_left_r;  // elements left to extract
   logic [CR_W-1:0] cred_r[NXW];
-  logic [NXW-1:0] out_valid_r;
-  logic [NXW-1:0] out_last_r;
-  logic [XLEN-1:0] out_r[NXW];
+  // Output ring of two slots per stream: valid, last element, index; read and write slot
+  logic [1:0] ov_r[NXW];
+  logic [1:0] ol_r[NXW];
+  logic [XLEN-1:0] os_r[NXW][2];
+  logic [NXW-1:0] rp_r;
+  logic [NXW-1:0] wp_r;
   logic vfy_r;  // check stream: query only
   logic ans_r;  // query of last cycle, same word
 
@@ -132,7 +137,7 @@ module pip_lsu_ixr
       killed[s] = run_r[s] && (i_kill_vec[idx_r[s]] || kst_r[s]);
       stop[s] = run_r[s] && i_req[s].stop;
       ends[s] = killed[s] || stop[s];
-      take[s] = out_valid_r[s] && i_req[s].take;
+      take[s] = ov_r[s][rp_r[s]] && i_req[s].take;
       rd_on[s] = run_r[s] && !((s == XW_CHK) && vfy_r);
       // A request may be loaded in the cycle its walk ends: it is granted and its data dropped.
       cand[s]   = rd_on[s] && rq_left_r[s] && (cred_r[s] < CR_W'(IXQ_DEPTH)) &&
@@ -165,7 +170,7 @@ module pip_lsu_ixr
       end else begin
         kst_r[s] <= start[s] && i_kill_vec[i_req[s].walk.idx];
         if (start[s]) run_r[s] <= 1'b1;
-        else if (fin || (take[s] && out_last_r[s])) run_r[s] <= 1'b0;
+        else if (fin || (take[s] && ol_r[s][rp_r[s]])) run_r[s] <= 1'b0;
       end
     end
 
@@ -254,33 +259,57 @@ module pip_lsu_ixr
       eg_end[s] = b1 == '0;
     end
 
+    // An element is extracted when a ring slot is free at the start of the cycle: the take of
+    // the cycle (the owner's late decision) does not reach the extraction, the pop of the head
+    // EG or the credits. Two slots keep one element per cycle: a slot taken in cycle t is
+    // refilled in t+1 while the other is shown.
     assign x_last[s]   = (c_r[s] + 1'b1) == fin_r[s];
-    assign ext_fire[s] = run_r[s] && x_left_r[s] && q_valid[s] && (!out_valid_r[s] || take[s]);
+    assign ext_fire[s] = run_r[s] && x_left_r[s] && q_valid[s] && !(&ov_r[s]);
     assign pop_eg[s]   = ext_fire[s] && (eg_end[s] || x_last[s]);
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
-        x_left_r[s]    <= 1'b0;
-        out_valid_r[s] <= 1'b0;
+        x_left_r[s] <= 1'b0;
+      end else if (start[s]) begin
+        x_left_r[s] <= 1'b1;
+      end else if (ends[s] || (ext_fire[s] && x_last[s])) begin
+        x_left_r[s] <= 1'b0;
+      end
+    end
+
+    // Ring: the extraction writes slot wp_r, the take empties slot rp_r. An extraction finds
+    // a free slot, and a take a full one, so in a cycle with both they are different slots.
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        ov_r[s] <= '0;
+        rp_r[s] <= 1'b0;
+        wp_r[s] <= 1'b0;
+      end else if (ends[s]) begin
+        ov_r[s] <= '0;
+        rp_r[s] <= 1'b0;
+        wp_r[s] <= 1'b0;
       end else begin
-        if (start[s]) x_left_r[s] <= 1'b1;
-        else if (ends[s] || (ext_fire[s] && x_last[s])) x_left_r[s] <= 1'b0;
-        if (ends[s]) out_valid_r[s] <= 1'b0;
-        else if (ext_fire[s]) out_valid_r[s] <= 1'b1;
-        else if (take[s]) out_valid_r[s] <= 1'b0;
+        if (ext_fire[s]) begin
+          ov_r[s][wp_r[s]] <= 1'b1;
+          wp_r[s]          <= !wp_r[s];
+        end
+        if (take[s]) begin
+          ov_r[s][rp_r[s]] <= 1'b0;
+          rp_r[s]          <= !rp_r[s];
+        end
       end
     end
 
     always_ff @(posedge i_clk) begin
       if (ext_fire[s]) begin
-        out_r[s]      <= ix_val[s];
-        out_last_r[s] <= x_last[s];
+        os_r[s][wp_r[s]] <= ix_val[s];
+        ol_r[s][wp_r[s]] <= x_last[s];
       end
     end
 
     assign o_rsp[s].ready = idle[s];
-    assign o_rsp[s].valid = out_valid_r[s];
-    assign o_rsp[s].index = out_r[s];
+    assign o_rsp[s].valid = ov_r[s][rp_r[s]];
+    assign o_rsp[s].index = os_r[s][rp_r[s]];
   end
 
   // ---------------------------------------------------------------------------------------
@@ -379,6 +408,39 @@ module pip_lsu_ixr
     a_credit_underflow :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) pop_eg[w] |-> (cred_r[w] != '0))
     else $error("pip_lsu_ixr: index queue credits underflow");
+
+    // Output ring: element number of each slot and the next element the owner must take.
+    pip_vl_t a_el_r [2];
+    pip_vl_t a_nx_r;
+
+    always_ff @(posedge i_clk) begin
+      if (ext_fire[w]) a_el_r[wp_r[w]] <= c_r[w];
+      if (start[w]) a_nx_r <= i_req[w].walk.first;
+      else if (take[w]) a_nx_r <= a_nx_r + 1'b1;
+    end
+
+    a_ring_ptrs :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (ov_r[w][0] ^ ov_r[w][1]) ? (ov_r[w][rp_r[w]] && (rp_r[w] != wp_r[w])) :
+                                  (rp_r[w] == wp_r[w]))
+    else $error("pip_lsu_ixr: output ring pointers disagree with its valid slots");
+
+    a_ring_free :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) ext_fire[w] |-> !ov_r[w][wp_r[w]])
+    else $error("pip_lsu_ixr: index extracted into a full output slot");
+
+    a_ring_idle :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !run_r[w] |-> (ov_r[w] == '0))
+    else $error("pip_lsu_ixr: index shown by a stream without a walk");
+
+    a_take_order :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      take[w] |-> (a_el_r[rp_r[w]] == a_nx_r))
+    else $error("pip_lsu_ixr: index taken out of element order, lost or repeated");
+
+    a_ring_known :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(ov_r[w]))
+    else $error("pip_lsu_ixr: output ring state unknown");
   end
 
   a_one_load :
@@ -402,7 +464,7 @@ module pip_lsu_ixr
 
   a_state_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
-      {run_r, rq_valid_r, rq_left_r, x_left_r, out_valid_r, vld_sr, keep_sr, vfy_r, ans_r}
+      {run_r, rq_valid_r, rq_left_r, x_left_r, rp_r, wp_r, vld_sr, keep_sr, vfy_r, ans_r}
   ))
   else $error("pip_lsu_ixr: control state unknown");
 `endif
