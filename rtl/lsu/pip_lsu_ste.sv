@@ -17,6 +17,7 @@
 // with stride EEW; an inactive one makes no beat. Records with a transfer are pushed with their
 // first beat; records without one (inactive element or piece) when the walk takes the element
 // or piece, so a store's ending record never ends it in pip_lsu_wr before this walk has ended.
+// The walk's EEW, kind, stride class and vm are registered at its start for the splitter.
 module pip_lsu_ste
   import pip_cfg_pkg::*;
   import pip_pkg::*;
@@ -191,6 +192,26 @@ module pip_lsu_ste
 
   assign q_pop = e_take && el.last;
 
+  // Constants of the walk, loaded at its start from the queue head and its LIQ entry (which
+  // stay unchanged until the walk ends): the splitter's take decision starts at these flops,
+  // not behind the queue's read multiplexer and the LIQ entry multiplexer.
+  logic       [     1:0] eew_r;
+  logic                  seg_r;  // strided or indexed segment store: pieces, image EGs
+  logic       [LS_W-1:0] ls_r;  // stride class of the beat's elements (a segment: EEW)
+  logic                  vm_r;
+  lsu_dense_t            h_dn;
+
+  assign h_dn = dense_ls(h_sn.ix, h_sn.stride, h_sn.eew, h_sn.base[2:0]);
+
+  always_ff @(posedge i_clk) begin
+    if (start) begin
+      eew_r <= h_sn.eew;
+      seg_r <= h_sn.elem && (h_sn.nf != 3'd0);
+      ls_r  <= (h_sn.elem && (h_sn.nf != 3'd0)) ? LS_W'(h_sn.eew) : h_dn.ls;
+      vm_r  <= q_head.vm;
+    end
+  end
+
   // ---------------------------------------------------------------------------------------
   // Element splitter
   // ---------------------------------------------------------------------------------------
@@ -206,15 +227,14 @@ module pip_lsu_ste
   lsu_ewr_t              er_in;
 
   logic                  s_take;  // single element taken
-  logic                  seg;  // strided or indexed segment store: pieces, image EGs
   logic                  g_take;  // last beat of a group: the group is taken
 
-  assign active = q_head.vm || i_v0[ELEM_W'(el.i)];
-  assign s_take = run_r && ev && !el.grp && !seg && i_sd_valid && (!active || i_w_ready) &&
+  assign active = vm_r || i_v0[ELEM_W'(el.i)];
+  assign s_take = run_r && ev && !el.grp && !seg_r && i_sd_valid && (!active || i_w_ready) &&
                   !er_full;
   assign e_take = s_take || g_take;
-  assign egofs = LG_DB'(el.i << h_sn.eew);
-  assign nxt = LG_DB'((el.i + 1'b1) << h_sn.eew);
+  assign egofs = LG_DB'(el.i << eew_r);
+  assign nxt = LG_DB'((el.i + 1'b1) << eew_r);
   // The EG's last body element pops it: the next element starts a new EG, or this is the last.
   logic s_pop;
   logic g_pop;
@@ -224,61 +244,56 @@ module pip_lsu_ste
   // Data rotated left by (pa - egofs) mod DB bytes: byte egofs lands on lane pa mod DB.
   assign rot    = el.pa[LG_DB-1:0] - egofs;
   assign twice  = {DLEN'(i_sd_data), DLEN'(i_sd_data)} << {rot, 3'b000};
-  assign emask  = DB'(((1 << (1 << h_sn.eew)) - 1) << el.pa[LG_DB-1:0]);
+  assign emask  = DB'(((1 << (1 << eew_r)) - 1) << el.pa[LG_DB-1:0]);
 
   // ---------------------------------------------------------------------------------------
   // Group beats of a dense store
   // ---------------------------------------------------------------------------------------
   localparam int unsigned VW = (VLEN + 31) / 32;  // 32-bit words of v0
 
-  lsu_dense_t             h_dn;
-  logic       [ LS_W-1:0] g_ls;  // stride class of the beat's elements (a segment: EEW)
-  pip_vl_t                t_r;  // segment store: image field of the next piece's first field
-  logic                   g_act_r;  // inside a group: g_i_r, g_rem_r, g_pos_r are current
-  pip_vl_t                g_i_r;
-  pip_vl_t                g_rem_r;
-  logic       [LG_DB-1:0] g_pos_r;
-  logic                   sp_r;  // the beat's first elements are in the previous EG
-  logic       [ DLEN-1:0] prev_r;
-  pip_vl_t                g_i;
-  pip_vl_t                g_rem;
-  logic       [LG_DB-1:0] g_pos;
-  logic       [  LG_DB:0] g_room;
-  pip_vl_t                g_c;
-  logic       [LG_DB-1:0] g_egofs;
-  logic       [  LG_DB:0] g_bend;
-  logic                   g_here;
-  logic                   g_first;
-  logic                   g_strad;
-  logic                   g_beat;
-  logic                   g_spl;  // straddle pop: head EG into the previous-EG register
-  logic                   g_nt;  // piece of an inactive segment: no transfer
-  logic       [ DLEN-1:0] g_data;
-  logic       [   DB-1:0] g_strb;
-  logic       [   DB-1:0] g_act;  // v0 bits of the beat's elements
+  pip_vl_t             t_r;  // segment store: image field of the next piece's first field
+  logic                g_act_r;  // inside a group: g_i_r, g_rem_r, g_pos_r are current
+  pip_vl_t             g_i_r;
+  pip_vl_t             g_rem_r;
+  logic    [LG_DB-1:0] g_pos_r;
+  logic                sp_r;  // the beat's first elements are in the previous EG
+  logic    [ DLEN-1:0] prev_r;
+  pip_vl_t             g_i;
+  pip_vl_t             g_rem;
+  logic    [LG_DB-1:0] g_pos;
+  logic    [  LG_DB:0] g_room;
+  pip_vl_t             g_c;
+  logic    [LG_DB-1:0] g_egofs;
+  logic    [  LG_DB:0] g_bend;
+  logic                g_here;
+  logic                g_first;
+  logic                g_strad;
+  logic                g_beat;
+  logic                g_spl;  // straddle pop: head EG into the previous-EG register
+  logic                g_nt;  // piece of an inactive segment: no transfer
+  logic    [ DLEN-1:0] g_data;
+  logic    [   DB-1:0] g_strb;
+  logic    [   DB-1:0] g_act;  // v0 bits of the beat's elements
 
   // A segment piece (cnt fields from image field t_r) is stepped like a group of a walk with
   // stride EEW: the expansion is the identity and its beats hold consecutive image bytes. A
   // piece of an inactive segment makes no beat (its image bytes are consumed all the same).
-  assign h_dn = dense_ls(h_sn.ix, h_sn.stride, h_sn.eew, h_sn.base[2:0]);
-  assign seg = h_sn.elem && (h_sn.nf != 3'd0);
-  assign g_ls = seg ? LS_W'(h_sn.eew) : h_dn.ls;
-  assign g_here = run_r && ev && (el.grp || seg);
+  assign g_here = run_r && ev && (el.grp || seg_r);
   assign g_first = !g_act_r;
-  assign g_i = g_act_r ? g_i_r : (seg ? t_r : el.i);
+  assign g_i = g_act_r ? g_i_r : (seg_r ? t_r : el.i);
   assign g_rem = g_act_r ? g_rem_r : el.cnt;
   assign g_pos = g_act_r ? g_pos_r : el.pa[LG_DB-1:0];
-  assign g_room = (LG_DB + 1)'(LG_DB'(DB - 1) - g_pos) >> g_ls;
+  assign g_room = (LG_DB + 1)'(LG_DB'(DB - 1) - g_pos) >> ls_r;
   assign g_c = (g_rem > pip_vl_t'(g_room)) ? pip_vl_t'(g_room) + 1'b1 : g_rem;
-  assign g_egofs = LG_DB'(g_i << h_sn.eew);
-  assign g_bend = (LG_DB + 1)'(g_egofs) + (LG_DB + 1)'(g_c << h_sn.eew);
+  assign g_egofs = LG_DB'(g_i << eew_r);
+  assign g_bend = (LG_DB + 1)'(g_egofs) + (LG_DB + 1)'(g_c << eew_r);
   assign g_strad = !sp_r && (g_bend > (LG_DB + 1)'(DB));
   // A straddling beat pops the head EG first. A beat of a transfer (a group, a piece of an
   // active segment) needs the W queue, and its first beat, which pushes the record, the
   // element-record queue. A piece without a transfer pushes its record with its last beat, so
   // each of its beats waits while the element-record queue is full.
   assign g_spl = g_here && g_strad && i_sd_valid;
-  assign g_nt = seg && !active;
+  assign g_nt = seg_r && !active;
   assign g_beat  = g_here && !g_strad && i_sd_valid && (g_nt || i_w_ready) &&
                    (!er_full || (!g_nt && !g_first));
   assign g_take = g_beat && (g_c == g_rem);
@@ -303,14 +318,14 @@ module pip_lsu_ste
     g_act = DB'(v64 >> vi[4:0]);
     pair = {DLEN'(i_sd_data), sp_r ? prev_r : DLEN'(i_sd_data)};
     r1 = DLEN'(pair >> {g_egofs, 3'b000});
-    ex = dense_expand(r1, h_sn.eew, g_ls);
+    ex = dense_expand(r1, eew_r, ls_r);
     w2 = {ex, ex} << {g_pos, 3'b000};
     for (int unsigned x = 0; x < DB; x++) begin
       logic [LG_DB-1:0] m;
-      m = LG_DB'(x >> h_sn.eew);
-      mb[8*x+:8] = {8{(pip_vl_t'(m) < g_c) && (seg ? active : (q_head.vm || g_act[m]))}};
+      m = LG_DB'(x >> eew_r);
+      mb[8*x+:8] = {8{(pip_vl_t'(m) < g_c) && (seg_r ? active : (vm_r || g_act[m]))}};
     end
-    exm = dense_expand(mb, h_sn.eew, g_ls);
+    exm = dense_expand(mb, eew_r, ls_r);
     m2 = {exm, exm} << {g_pos, 3'b000};
     g_data = w2[2*DLEN-1:DLEN];
     for (int unsigned x = 0; x < DB; x++) g_strb[x] = m2[DLEN+8*x];
@@ -332,14 +347,14 @@ module pip_lsu_ste
     if (g_beat) begin
       g_i_r   <= g_i + g_c;
       g_rem_r <= g_rem - g_c;
-      g_pos_r <= g_pos + LG_DB'(g_c << g_ls);
+      g_pos_r <= g_pos + LG_DB'(g_c << ls_r);
     end
     if (start) t_r <= pip_vl_t'(nf_mul(IMG_W'(q_head.vstart), h_sn.nf));
     else if (g_take) t_r <= g_i + g_c;
     if (g_spl) prev_r <= DLEN'(i_sd_data);
   end
 
-  assign o_w_push = (s_take && active) || (g_beat && (!seg || active));
+  assign o_w_push = (s_take && active) || (g_beat && (!seg_r || active));
   assign o_w_data = g_beat ? g_data : twice[2*DLEN-1:DLEN];
   assign o_w_strb = g_beat ? g_strb : emask;
 
@@ -353,13 +368,13 @@ module pip_lsu_ste
   assign er_push = s_take || (g_nt ? g_take : (g_beat && g_first));
 
   always_comb begin
-    er_in.pa     = (el.grp || seg) ? {el.pa[AXI_ADDR_W-1:LG_DB], LG_DB'(0)} : el.pa;
-    er_in.eew    = h_sn.eew;
+    er_in.pa     = (el.grp || seg_r) ? {el.pa[AXI_ADDR_W-1:LG_DB], LG_DB'(0)} : el.pa;
+    er_in.eew    = eew_r;
     er_in.active = el.grp || active;
     er_in.last   = el.last;
     er_in.idem   = el.pg.idem;
     er_in.cache  = el.pg.cache;
-    er_in.grp    = el.grp || seg;
+    er_in.grp    = el.grp || seg_r;
     er_in.blen   = el.blen;
   end
 
@@ -449,24 +464,31 @@ module pip_lsu_ste
 
   a_sd_eg :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    s_take |-> (i_sd_j == (EG_W - 1)'((IMG_W'(el.i) << h_sn.eew) >> LG_DB)))
+    s_take |-> (i_sd_j == (EG_W - 1)'((IMG_W'(el.i) << eew_r) >> LG_DB)))
   else $error("pip_lsu_ste: element paired with the data of another EG");
 
   a_sd_eg_grp :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (g_beat && !seg) |->
-      (i_sd_j == (EG_W - 1)'((IMG_W'(pip_vl_t'(g_i + g_c - 1'b1)) << h_sn.eew) >> LG_DB)))
+    (g_beat && !seg_r) |->
+      (i_sd_j == (EG_W - 1)'((IMG_W'(pip_vl_t'(g_i + g_c - 1'b1)) << eew_r) >> LG_DB)))
   else $error("pip_lsu_ste: group beat paired with the data of another EG");
 
   a_grp_dense :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (g_here && !seg) |-> h_dn.dense && !el.misal)
+    (g_here && !seg_r) |-> h_dn.dense && !el.misal)
   else $error("pip_lsu_ste: group of a store that is not dense");
 
   a_seg_piece :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (g_here && seg) |-> el.seg && !el.grp && (el.cnt != '0))
+    (g_here && seg_r) |-> el.seg && !el.grp && (el.cnt != '0))
   else $error("pip_lsu_ste: segment store output that is not a piece");
+
+  a_walk_const :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    run_r |-> (eew_r == h_sn.eew) && (vm_r == q_head.vm) &&
+              (seg_r == (h_sn.elem && (h_sn.nf != 3'd0))) &&
+              (ls_r == (seg_r ? LS_W'(h_sn.eew) : h_dn.ls)))
+  else $error("pip_lsu_ste: registered walk constants differ from the walked store");
 
   a_elem_in_body :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
