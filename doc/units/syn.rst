@@ -354,6 +354,34 @@ hold the layout's hold repair is to cover). Units: ``u_stp`` 61,741 cells (``u_s
 and the 2 macros, ``u_ldp.u_ld`` 7,492, ``u_xlate`` 1,838, ``u_cpl.u_ord`` 869, the top level
 9,115.
 
+The same unit run after the store splitter's take was moved off the index reader's pop and
+credits (LSU specification, "Index reader": the two-slot output ring; "Store back end": the
+splitter's walk constants), ``flock /work/synth.lock make synth CONFIG=sensor_hub SYN_TOP=pip_lsu
+NUM_CORES=3 PIP_MACROS="fakeregfile_32x46 fakeregfile_128x64"`` on a copy of cc4ebc9 and on the
+changed RTL, each path class read from the two netlists with OpenSTA at the slow corner
+(before placement):
+
+=============================================== ======================= ===================
+path                                            cc4ebc9                 changed RTL
+=============================================== ======================= ===================
+``u_ste`` to ``u_ixr``                          -92 ps (queue pointer   +609 ps
+                                                to ``gen_stream[2]``
+                                                ``o_count``)
+``u_ste`` to the W queue of ``u_st``            -91 ps                  +411 ps
+``u_ste`` to its address generator              +52 ps                  +558 ps
+``u_ixr`` to the address generator              +848 ps                 +699 ps (ring read)
+``pip_lsu`` register to register, worst         -92 ps                  +101 ps
+``pip_lsu`` in to register, worst               -336 ps                 -188 ps
+cells / flops                                   184,060 / 22,464        187,670 / 22,674
+=============================================== ======================= ===================
+
+After the change the worst register to register paths are the load bus-error check's range
+arithmetic behind the LIQ entry multiplexer (``u_ldp.u_lda.u_lerr``, the held entry index into
+``hi_r``: +101 to +146 ps, under the 150 ps placement margin); the worst input path is
+``i_kill_tag`` into the read address generator's ``va_r`` under the unit's port budget (in
+pip_top ``i_kill_tag`` comes from the host interface's kill register). Sensor-Hub pip_top has not
+been synthesized on the changed RTL.
+
 Sensor-Hub ``pip_top`` with the RAM wrapper's rule and the 128-beat read data buffer
 (``NUM_CORES=4 flock /work/synth.lock make synth CONFIG=sensor_hub``, hierarchical, the same
 RTL and ``PIP_MACROS`` as the ``pip_lsu`` run above; Yosys 52 minutes and 2.9 GB peak, the

@@ -159,23 +159,20 @@ with one `N passed, N failed` line over the six targets; the latest took 17 min 
 CPU seconds on 8 cores (`607 passed, 0 failed`), and an earlier tree 79 min 46 s and 8,411 CPU
 seconds on 2 cores (doc/test-plan.rst, "CI run time").
 
-Area and timing on ASAP7 are not signed off (doc/units/syn.rst, doc/known-issues.rst).
-Sensor-Hub pip_top (`make synth CONFIG=sensor_hub`, hierarchical, before placement, on the RTL
-before the sequencers' and permute unit's register bank clock gates): 689,026 cells and 27
-register-file macros, 74,254 flops, against the 350,000-cell target (778,409 cells before this
-round's RAM macros and cluster changes); worst setup slack -230 ps at the slow corner (TNS
--44,228 ps; register to register, the store splitter into the index reader's store stream),
-+263 ps at the fast corner.
-The permute unit alone with its register bank clock gates (`make synth CONFIG=sensor_hub
-SYN_TOP=pip_perm`): 84,827 cells (94,362 inside that pip_top). Edge-DSP
-pip_top (`make synth`, on the RTL of the previous release step): 1,490,654 cells against
-700,000, -481 ps at the slow corner. Layout: one partition (`make pnr CONFIG=sensor_hub
-SYN_TOP=pip_div`, 17,612 cells) ran through global route (setup +141 ps) and was stopped in
-detailed route. The netlist smoke test (`make smoke`) passes on the RTL and on the Sensor-Hub
-`pip_dec` and `pip_vrf_slice` synthesis netlists (the latter with its 8 RAM macros); no routed
-or pip_top netlist has run. Every port has a minimum input and output delay, so hold at the
-ports is checked; before placement it is negative at the fast corner (listed). The synthesis
-figures above predate the larger read data buffer and the LSU changes that came with it.
+Area and timing on ASAP7 are not signed off (doc/units/syn.rst, doc/known-issues.rst). Sensor-Hub
+pip_top (`make synth CONFIG=sensor_hub`, hierarchical, before placement, on the RTL of commit
+cc4ebc9): 684,738 cells and 26 register-file macros, 75,242 flops, against the 350,000-cell target;
+worst setup slack -214 ps at the slow corner (TNS -22,858 ps; register to register, the store
+splitter into the index reader's store stream), +233 ps at the fast corner. That path has been
+re-timed since at unit level: `pip_lsu` alone (`make synth CONFIG=sensor_hub SYN_TOP=pip_lsu`) +101
+ps register to register, the splitter into the index reader +609 ps; pip_top has not been
+synthesized again. Edge-DSP pip_top (`make synth`, on the RTL of the previous release step):
+1,490,654 cells against 700,000, -481 ps at the slow corner. Layout: one partition (`make pnr
+CONFIG=sensor_hub SYN_TOP=pip_div`, 17,612 cells) ran through global route (setup +141 ps) and was
+stopped in detailed route. The netlist smoke test (`make smoke`) passes on the RTL and on the
+Sensor-Hub `pip_dec` and `pip_vrf_slice` synthesis netlists (the latter with its 8 RAM macros); no
+routed or pip_top netlist has run. Every port has a minimum input and output delay, so hold at the
+ports is checked; before placement it is negative at the fast corner (listed).
 
 ## Documents
 
