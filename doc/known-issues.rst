@@ -72,12 +72,11 @@ Missed targets
   to register (``i_scan_en`` to a read data buffer macro's ``wen_in``), -29 ps register to out
   (``o_cpl_valid``), -48 ps in to out (``i_ord_valid`` to ``o_ord_ready``); -55 ps at the slow
   corner (``i_ord_store`` into ``u_cpl.u_ord`` ``store_r``). That store-stream path has been
-  re-timed since at unit level (``make synth
-CONFIG=sensor_hub SYN_TOP=pip_lsu``): ``pip_lsu`` register to register -92 ps before, +101 ps
-after, the splitter into the index reader +609 ps; the worst is now the load bus-error check's
-range arithmetic (``u_ldp.u_lda.u_lerr``, +101 to +146 ps, under the 150 ps margin); pip_top
-has not been synthesized on that RTL. Edge-DSP ``pip_top`` (its area figure's
-  run): -481 ps, TNS -231,191 ps. Units alone at Sensor-Hub under 40% port budgets:
+  re-timed since at unit level (``make synth CONFIG=sensor_hub SYN_TOP=pip_lsu``): ``pip_lsu``
+  register to register -92 ps before, +101 ps after, the splitter into the index reader +609 ps; the
+  worst is now the load bus-error check's range arithmetic (``u_ldp.u_lda.u_lerr``, +101 to +146 ps,
+  under the 150 ps margin); pip_top has not been synthesized on that RTL. Edge-DSP ``pip_top`` (its
+  area figure's run): -481 ps, TNS -231,191 ps. Units alone at Sensor-Hub under 40% port budgets:
   ``pip_cluster_lane`` -91 ps (``i_s_sel`` into ``u_imul``'s first stage), ``pip_perm`` -48 ps
   (``i_hz_ok`` to ``o_hz_nxt``, port to port), ``pip_vrf_ctrl`` -175 ps (request to grant, port to
   port), ``pip_sched`` -145 ps (hazard ports). No placed timing exists.
