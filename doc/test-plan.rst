@@ -1647,8 +1647,17 @@ passed, 0 failed``, exit status 0; lint 1/1, test 466/466, elab 1/1, coverage 30
 listed), formal 17/17, mutants 29/29 (M24 the listed survivor). The estimate made before it
 follows.
 
-Latest: ``/usr/bin/time -v bash .ci/run`` in a fresh clone of the tree with the store
-completion at the last W beat, the 256-beat read data buffer, the mended store walk end,
+Latest: ``/usr/bin/time -v bash .ci/run`` in a fresh clone of the tree with the ordering tag
+table's one ending event per instruction, the flow's macro check in ``make elab``, the LSU
+bench's walk-based read attribution, the scoreboard's write-burst attribution by AW order, the
+M24 and ``pip_wb`` k-induction proofs and the index reader's output ring (``env -i`` with PATH
+only, an empty HOME, ``CI=true``, 8 cores with the machine otherwise idle): 18 min 53 s wall,
+8,526 CPU seconds (8,133 user, 393 system), 2.7 GB peak, exit status 0, ``645 passed, 0
+failed``; lint 1/1, test 564/564 (the listed failing tests ran as expected failures), elab 1/1,
+coverage 32/32, formal 17/17, mutants 30/30 (26 killed, M06 and M24 equivalent, M13 and M27
+waived).
+
+Before that, on the tree with the store completion at the last W beat, the 256-beat read data buffer, the mended store walk end,
 element address generator drain and load bus-error check, and the lane clock-gate, scan and FP
 reduction changes (``env -i`` with PATH, FLOW_HOME and PDK_ROOT, an empty HOME, ``CI=true``, 8
 cores with the machine otherwise idle): 17 min 50 s wall, 7,810 CPU seconds (7,450 user, 360

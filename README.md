@@ -155,8 +155,8 @@ counts left out, each with its reason in `dv/coverage/coverage.vlt`); cover-poin
 the writeback's allocation and credits). `make mutants`: 30 planted faults behind run-time
 guards in one copy of the RTL (one build per bench): 26 killed, M06 and M24 proved equivalent
 by k-induction, M13 and M27 waived (doc/test-plan.rst, "Mutants"). `.ci/run` ends
-with one `N passed, N failed` line over the six targets; the latest took 17 min 50 s and 7,810
-CPU seconds on 8 cores (`607 passed, 0 failed`), and an earlier tree 79 min 46 s and 8,411 CPU
+with one `N passed, N failed` line over the six targets; the latest took 18 min 53 s and 8,526
+CPU seconds on 8 cores (`645 passed, 0 failed`), and an earlier tree 79 min 46 s and 8,411 CPU
 seconds on 2 cores (doc/test-plan.rst, "CI run time").
 
 Area and timing on ASAP7 are not signed off (doc/units/syn.rst, doc/known-issues.rst). Sensor-Hub
