@@ -102,6 +102,18 @@ class test_lsu_tagreuse_mon;
     return longint'(n) == longint'(rg[r].hi - rg[r].lo + 1);
   endfunction
 
+  // A burst as its address handshake gives it (AW or AR), no beat seen yet.
+  local static function burst_t new_burst(logic [pip_pkg::AXI_ID_W-1:0] id, longint unsigned addr,
+                                          int unsigned len, int unsigned size);
+    burst_t b;
+    b.id   = id;
+    b.addr = addr;
+    b.len  = len;
+    b.size = size;
+    b.beat = 0;
+    return b;
+  endfunction
+
   // Byte address of beat k of an INCR burst.
   local static function longint unsigned beat_addr(burst_t b, int unsigned k);
     if (k == 0) return b.addr;
@@ -170,14 +182,8 @@ class test_lsu_tagreuse_mon;
   local function void sample_axi(longint unsigned cyc);
     virtual tb_axi_if a = e.avif;
     if (a.awvalid && a.awready) begin
-      burst_t b;
       int r = region_of(longint'(a.awaddr));
-      b.id   = a.awid;
-      b.addr = longint'(a.awaddr);
-      b.len  = int'(a.awlen);
-      b.size = int'(a.awsize);
-      b.beat = 0;
-      aw.push_back(b);
+      aw.push_back(new_burst(a.awid, longint'(a.awaddr), int'(a.awlen), int'(a.awsize)));
       if (r >= 0 && rg[r].first_aw == 0) rg[r].first_aw = cyc;
     end
     if (a.wvalid && a.wready) begin
@@ -222,14 +228,8 @@ class test_lsu_tagreuse_mon;
       end
     end
     if (a.arvalid && a.arready) begin
-      burst_t b;
       int r = region_of(longint'(a.araddr));
-      b.id   = a.arid;
-      b.addr = longint'(a.araddr);
-      b.len  = int'(a.arlen);
-      b.size = int'(a.arsize);
-      b.beat = 0;
-      ar.push_back(b);
+      ar.push_back(new_burst(a.arid, longint'(a.araddr), int'(a.arlen), int'(a.arsize)));
       if (r >= 0 && rg[r].first_ar == 0) rg[r].first_ar = cyc;
     end
     if (a.rvalid && a.rready) begin
